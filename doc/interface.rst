@@ -1,0 +1,424 @@
+Spantik-PRF interface
+=====================
+
+Spantik-PRF sits between decode and the execution clusters of one core. You
+instantiate it as ``spk_top #(.CFG(spk_pkg::CFG_SERVER))``, the one
+configuration shipped. Every port group is a packed struct of ``spk_pkg``.
+One clock (``clk``, 333 MHz) and one active-low asynchronous reset
+(``rst_n``) serve the whole block.
+
+Timing conventions
+------------------
+
+Every input except the result buses is registered at the block boundary, and
+every output comes from a flop. The result buses arrive late in their cycle
+and only feed the result registers and the late-forward mux of the issue
+registers. In the tables below, *cycle t* is the cycle in which a value is
+presented on the port.
+
+A micro-op is identified by its ROB id (``rob_id_t``), a ROB index of 0 to 223
+with a wrap bit that toggles each time the index wraps. Of two ids in flight,
+the older is the one ``spk_pkg::rob_older()`` returns true for.
+
+Reset
+-----
+
+While ``rst_n`` is low, no port accepts a transfer: ``spk_dec_ready_dq`` is
+low, no issue port is valid, the commit port is not valid, and the flush and
+trap outputs are idle. Result buses, reports, resolutions, credits and the
+interrupt input are ignored. Reset maps logical register i of each class to
+physical register i and marks those registers ready. It frees every other
+register, empties the decode queue, the pipeline, the issue queues and the
+ROB, and makes the committed checkpoint and the retirement map equal to the
+reset map. The LQ and SQ credit counts return to 48 and 32. Register values
+are undefined after reset, so a program must write a register before it reads
+it. Decode may offer a group in the first cycle after ``rst_n`` rises, and
+the block accepts it.
+
+Decode
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type
+     - Meaning
+   * - ``dec_spk_valid_dq``
+     - in
+     - logic
+     - a group is offered
+   * - ``dec_spk_group_dq``
+     - in
+     - ``dec_group_t``
+     - up to six micro-ops and the new-stream mark
+   * - ``spk_dec_ready_dq``
+     - out
+     - logic
+     - the group is taken in this cycle
+
+A group transfers when valid and ready are both high. The valid slots of a
+group must form a prefix (slot 0 first, in program order). Ready is high when
+at least six of the 18 decode-queue entries are free.
+
+.. list-table:: ``dec_uop_t`` fields
+   :header-rows: 1
+
+   * - Field
+     - Meaning
+   * - ``valid``
+     - slot holds a micro-op
+   * - ``uclass``
+     - class (``uclass_e``), which selects the port and the latency
+   * - ``func``
+     - function code, passed through to the port
+   * - ``src[0..2]``
+     - source registers (class ``RC_NONE``, ``RC_INT`` or ``RC_FP``, index 0 to
+       31). Integer index 0 reads zero and is never renamed
+   * - ``dst``
+     - destination register. An integer index 0 allocates nothing
+   * - ``imm``
+     - immediate, passed through
+   * - ``ftag``
+     - fetch tag, passed through and returned by the trap output
+   * - ``exc_valid``, ``exc_cause``
+     - decode-time exception. The micro-op does not execute and traps when
+       its region is the oldest
+
+Classes and ports:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Class
+     - Ports
+     - Result bus
+     - Latency
+   * - ``UC_ALU``
+     - I0, I1, I2, I3
+     - int 0 to 3
+     - 1
+   * - ``UC_BRANCH``, ``UC_JAL``, ``UC_JALR``
+     - I0, I1
+     - int 0, 1
+     - 1
+   * - ``UC_SYS`` (CSR, FENCE, FENCE.I, SFENCE.VMA, AMO, LR, SC, MRET, SRET, WFI)
+     - I0
+     - int 0
+     - 1
+   * - ``UC_MUL``
+     - I3
+     - int 3
+     - 3
+   * - ``UC_DIV``
+     - I3
+     - int 3
+     - variable
+   * - ``UC_F2I`` (FP compare, classify, move and convert to integer)
+     - I3
+     - int 3
+     - 2
+   * - ``UC_LOAD``
+     - L0, L1
+     - int 4, 5 (integer destination) or FP 2, 3 (FP destination)
+     - variable
+   * - ``UC_STORE``
+     - S0
+     - none (completes by report)
+     - variable
+   * - ``UC_FPU`` (FP arithmetic and integer-to-FP)
+     - F0, F1
+     - FP 0, 1
+     - 4
+   * - ``UC_FDIV``
+     - F1
+     - FP 1
+     - variable
+   * - ``UC_NOP``
+     - none
+     - none
+     - completes when renamed
+
+Conditional branches (``UC_BRANCH``), ``UC_JALR`` and ``UC_SYS`` take a
+rename checkpoint. A ``UC_SYS`` micro-op sits alone in its region and issues
+only when it is the oldest micro-op in the ROB. At its retire, every younger
+micro-op is flushed (kind ``RK_SERIAL``) and decode restarts after it.
+
+Recovery and the decode queue
+-----------------------------
+
+A restore happens in the cycle after the winning request was presented (the
+*restore cycle*). In the restore cycle the decode queue drops what it holds.
+
+* When a mispredict wins the restore, decode must offer the branch's correct
+  successor from the restore cycle on, as the first group of a new stream
+  (``new_stream`` set). The group offered in the restore cycle is taken, and
+  its first micro-op enters rename (RN1) two cycles after the resolution was
+  presented.
+* After any other restore, decode learns of it from the flush output (valid
+  in the cycle after the restore cycle). The block discards every offered
+  group until one with ``new_stream`` set is offered in a cycle after the
+  flush output was valid. Groups with ``new_stream`` set that are offered in
+  the restore cycle or in the flush cycle are discarded too, because they
+  belong to the stream of a request that lost.
+
+While groups are discarded, ``spk_dec_ready_dq`` is high, so decode sees them
+taken. Outside a recovery, ``new_stream`` is ignored.
+
+Issue ports
+-----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type
+     - Meaning
+   * - ``spk_exe_valid_ex[p]``
+     - out
+     - logic
+     - a micro-op is presented on port p
+   * - ``spk_exe_uop_ex[p]``
+     - out
+     - ``iss_uop_t``
+     - class, function, immediate, fetch tag, ROB id, destination tag, LQ and
+       SQ index, and the three operand values
+   * - ``exe_spk_ready_is[p]``
+     - in
+     - logic
+     - port p may be selected
+
+Ports are numbered as ``port_e``: I0 to I3 are 0 to 3, L0 and L1 are 4 and 5,
+S0 is 6, F0 and F1 are 7 and 8. A port must take every micro-op presented to
+it, because it is selected two cycles before. When ``exe_spk_ready_is[p]`` is
+low in cycle t, no micro-op is presented on p in cycle t+3. Micro-ops already
+selected may still arrive in cycles t+1 and t+2.
+
+Operand ``opnd[i]`` carries the value of source i. A source of class
+``RC_NONE`` or integer register 0 reads zero. ``dst`` names the physical
+destination (``rclass`` and index) that the result must carry. ``lq`` is
+valid for loads and ``sq`` for stores.
+
+Dependent single-cycle micro-ops issue in consecutive cycles: a consumer of
+an ALU micro-op on any port can be presented in the cycle after its producer.
+
+Result buses
+------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type
+     - Meaning
+   * - ``exe_spk_int_result_ex[6]``
+     - in
+     - ``result_t``
+     - integer result buses 0 to 5
+   * - ``exe_spk_fp_result_ex[4]``
+     - in
+     - ``result_t``
+     - FP result buses 0 to 3
+
+Each bus belongs to one port (see the class table). A result carries the
+ROB id, the destination tag from the issued micro-op (class ``RC_NONE`` when
+there is none), the 64-bit value and fflags. Every executed micro-op except a
+store presents exactly one result, also when it has no destination, and that
+result completes it. A fixed-latency micro-op presented on its port in cycle
+t presents its result in cycle t + latency - 1. A variable-latency result
+(divide, FP divide and square root, load) may come at any later cycle, but
+only while the room count of its destination bank is at least the bus's rank
+(see Bank room). A result arriving in the cycle the flush output is valid, or
+later, must not belong to a flushed micro-op.
+
+Two results never name the same destination register in one cycle.
+
+Bank room
+---------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type
+     - Meaning
+   * - ``spk_exe_int_room_wb[8]``
+     - out
+     - 4 bits each
+     - room count of integer banks 0 to 7
+   * - ``spk_exe_fp_room_wb[8]``
+     - out
+     - 4 bits each
+     - room count of FP banks 0 to 7
+
+Physical register p is in bank p mod 8. Each result bus has a fixed rank:
+integer buses 0 to 5 are ranks 1 to 6, FP buses 0 to 3 are ranks 1 to 4. A
+variable-latency result for bank b may be presented on a bus of rank r in
+cycle t only if the room count of bank b in cycle t is at least r. The count
+is 0 to 8.
+
+Branch resolution
+-----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type
+     - Meaning
+   * - ``bru_spk_resolve_ex[2]``
+     - in
+     - ``resolve_t``
+     - resolutions from I0 and I1
+
+A resolution names the branch's ROB id and whether it mispredicted. Every
+``UC_BRANCH`` and ``UC_JALR`` presents exactly one resolution, no later than
+its result. A mispredicting resolution restores the branch's checkpoint in
+the next cycle and flushes every younger micro-op.
+
+Memory-order violation
+----------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type
+     - Meaning
+   * - ``lsu_spk_violation_ex``
+     - in
+     - ``violation_t``
+     - a load must be replayed
+
+The report names the load. It restores the load's bound checkpoint (the
+nearest older checkpoint, or the committed checkpoint) and flushes every
+micro-op after that checkpoint, the load included. A violation must be
+reported no later than the completion report of the store that detects it.
+With ``precise`` set the replay is handled as an exception: once the load's
+region is the oldest, the committed checkpoint is restored and precise mode
+begins.
+
+Exception and completion reports
+--------------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type
+     - Meaning
+   * - ``exe_spk_report_ex[4]``
+     - in
+     - ``report_t``
+     - reports from L0, L1, S0 and the integer cluster
+
+A report with ``complete`` set completes the named micro-op (stores complete
+this way). A report with ``exc_valid`` set marks an exception with
+``exc_cause``. An exception must be reported no later than the micro-op's
+completion.
+
+Load and store queue credits
+----------------------------
+
+``lsu_spk_credit_rt`` (``credit_t``) returns freed LQ and SQ entries, up to 6
+of each a cycle. The block starts with 48 LQ and 32 SQ credits, takes one for
+each load or store it renames, and gets back the entries of flushed
+micro-ops by itself. The load-store unit returns an entry only after the
+commit port has named it. LQ and SQ indices are handed out in program order,
+modulo 48 and 32.
+
+Commit
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type
+     - Meaning
+   * - ``spk_lsu_commit_valid_rt``
+     - out
+     - logic
+     - micro-ops retired
+   * - ``spk_lsu_commit_rt``
+     - out
+     - ``commit_t``
+     - number retired, loads and stores among them, OR of their fflags
+   * - ``lsu_spk_commit_ready_rt``
+     - in
+     - logic
+     - the record is taken
+
+A commit record is presented for every cycle in which micro-ops retire, and
+holds until taken. Retire stalls while a record is waiting. Loads and stores
+retire in program order, so the counts name the oldest entries of the LQ and
+SQ.
+
+Redirect
+--------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type
+     - Meaning
+   * - ``spk_fe_flush_rs``
+     - out
+     - ``flush_t``
+     - one-cycle flush: kind, oldest flushed ROB id, new LQ and SQ tails
+   * - ``spk_fe_trap_rs``
+     - out
+     - ``trap_t``
+     - one-cycle trap: cause, interrupt flag, fetch tag of the trapping micro-op
+   * - ``spk_lsu_precise_rt``
+     - out
+     - logic
+     - precise mode is on
+
+The flush output is valid in the cycle after the restore cycle. From that
+cycle on, execution units and the load-store unit must drop every micro-op
+whose ROB id is at or younger than ``flush.rob`` and present no result,
+resolution or report for it. Results that arrive in the restore cycle for
+flushed micro-ops are dropped by the block.
+
+Interrupt
+---------
+
+``irq_spk_pending`` is a level. The block takes the interrupt at the next
+point where no region is part-way through retire and no ``UC_SYS`` micro-op
+has issued without retiring. It restores the committed checkpoint, flushes
+everything and presents a trap with ``interrupt`` set and the fetch tag of
+the oldest flushed micro-op.
+
+Requests that meet
+------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - two requests in one cycle
+     - the request whose restore point is oldest wins. The committed
+       checkpoint and the retirement map are older than every live
+       checkpoint
+   * - mispredict and replay restoring the same checkpoint
+     - the mispredict wins, so the restart is the branch's correct successor
+   * - request for a micro-op flushed earlier or in the same cycle
+     - ignored
+   * - two results for one register in a cycle
+     - not allowed
+   * - restore in the cycle a group is offered
+     - see Recovery and the decode queue
+   * - commit not ready while a region is complete
+     - retire waits. Nothing else stalls until the ROB or a queue fills

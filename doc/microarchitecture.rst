@@ -1,0 +1,209 @@
+Spantik-PRF microarchitecture
+=============================
+
+This guide describes how the units of Spantik-PRF work together. The ports of
+the block are in the interface guide. The register organization follows the
+paper "Decoupled State-Execute Architecture" (Sections 3, 3.1 and 3.2): the
+physical file is read right after rename, only for sources already computed,
+and every other operand is captured from the result buses into the issue
+queue payload.
+
+Pipeline
+--------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Unit
+     - Work
+   * - DQ
+     - ``spk_decode_queue``
+     - 18-entry queue write
+   * - RN1
+     - ``spk_rat``, ``spk_freelist``, ``spk_ready``
+     - prefix decision and dequeue, map read, compare within the group and
+       with the group in RN2, ready lookup, register pick, checkpoint slot
+       assignment
+   * - RN2
+     - ``spk_rat``, ``spk_live``, ``spk_freelist``, ``spk_rob``,
+       ``spk_dispatch``
+     - map write, checkpoint copies, ROB and LSQ allocation
+   * - AR
+     - ``spk_arb``
+     - bank arbitration of ready sources, prefix advance
+   * - RR
+     - ``spk_arb``, ``spk_prf``
+     - bank read with write-queue forwarding
+   * - DS
+     - ``spk_dispatch``, ``spk_ready``
+     - steering, queue write, prefix advance
+   * - IS
+     - ``spk_iq``
+     - wakeup and select
+   * - PL
+     - ``spk_iq``, ``spk_bypass``
+     - payload read, late forward, issue register load
+   * - EX
+     - outside
+     - execution
+   * - WB
+     - ``spk_bypass``, ``spk_prf``, ``spk_live``, ``spk_ready``, ``spk_iq``,
+       ``spk_rob``
+     - result registers, bank write or write queue, filter, ready set,
+       payload capture, completion
+
+A micro-op keeps its slot position (0 to 5) from RN1 to DS. Stages do not
+compact a group: when AR or DS passes a prefix of its slots on, the rest stay
+in place and the next stage receives a group with empty slots. A stage takes
+a new group only when it is empty or passes its whole group on in the same
+cycle. Age inside a stage follows the slot position.
+
+Internal signals
+----------------
+
+Names follow ``source_destination_meaning_stage``. ``all`` as destination
+means a broadcast. A restore (``rcv_all_restore_rs.valid``) empties DQ, RN1,
+RN2, AR, RR and DS in the restore cycle, because every micro-op in those
+stages is younger than any restore point.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Meaning
+   * - ``dq_rat_head_rn1``
+     - the oldest six decode-queue entries, with ``valid`` for those present
+   * - ``rat_dq_take_rn1``
+     - number of head entries that enter RN2 at the end of the cycle
+   * - ``rat_fl_req_rn1[s]``
+     - class of the destination register that slot s needs (``RC_NONE`` for
+       none or x0)
+   * - ``fl_rat_preg_rn1[s]``, ``fl_rat_avail_rn1[s]``
+     - register offered to slot s. ``avail`` is high when slot s can have its
+       register together with every older requesting slot. Slots that request
+       nothing have ``avail`` high
+   * - ``rat_fl_take_rn1[s]``
+     - slot s enters RN2 at the end of the cycle (a prefix). The freelist
+       allocates the offered register of every taken slot that requested one
+   * - ``rat_fl_bound_rn1[s]``
+     - checkpoint slot that the taken micro-op in slot s is bound to (its
+       allocation vector)
+   * - ``rat_rdy_src_rn1``, ``rdy_rat_ready_rn1``
+     - renamed source tags of RN1 and their ready bits. The lookup includes
+       registers set ready by the result registers in the same cycle
+   * - ``rob_rat_free_rn1``, ``dsp_rat_lq_free_rn1``, ``dsp_rat_sq_free_rn1``
+     - free ROB, LQ and SQ entries, counting the group in RN2 as allocated
+   * - ``rat_all_group_rn2``
+     - the RN2 register. ``rob``, ``lq`` and ``sq`` are not filled in
+   * - ``arb_rat_stall_rn2``
+     - the AR register cannot take the RN2 group. The group *fires* (leaves
+       RN2) in a cycle with a valid slot, no stall and no restore. Every unit
+       that allocates at RN2 does so exactly once, in the cycle the group
+       fires
+   * - ``rob_arb_id_rn2``, ``dsp_arb_lq_rn2``, ``dsp_arb_sq_rn2``
+     - ROB id and LQ and SQ indices of each RN2 slot, valid in the firing
+       cycle
+   * - ``rat_rob_close_rn2``
+     - a checkpoint taken on the youngest micro-op already in the ROB, while
+       RN1 takes nothing and RN2 is empty. The ROB marks its youngest entry as
+       the end of the region
+   * - ``rob_rat_close_req_rt``
+     - retire waits on the open region. Rename places a checkpoint on the
+       youngest micro-op it takes, or takes ``rat_rob_close_rn2`` when idle
+   * - ``arb_all_adv_ar[s]``
+     - slot s of AR moves to RR at the end of the cycle
+   * - ``arb_prf_int_read_rr``, ``arb_prf_fp_read_rr``
+     - row read on each bank port in RR
+   * - ``arb_prf_route_rr[s][i]``
+     - bank and port that deliver source i of slot s in RR (valid for ready,
+       non-zero sources)
+   * - ``prf_dsp_int_value_rr``, ``prf_dsp_fp_value_rr``
+     - value of each routed source, from the bank or its write queue
+   * - ``arb_dsp_group_rr``, ``dsp_arb_stall_rr``
+     - the RR register, and DS not taking it this cycle
+   * - ``rdy_dsp_opnd_ds[s][i]``
+     - snoop state of source i of DS slot s, including the broadcasts and
+       result registers of this cycle. Sources that were ready at rename are
+       filled by dispatch from the bank read
+   * - ``dsp_all_adv_ds[s]``
+     - slot s of DS is written to a queue this cycle
+   * - ``dsp_iq_write_ds[p][k]``
+     - up to two queue writes per port a cycle, older in k = 0
+   * - ``iq_dsp_count_ds[p]``
+     - registered occupancy of queue p (0 to 16)
+   * - ``iq_all_wake_is[b]``
+     - tag broadcast for bus b: valid in cycle w means the result arrives on
+       bus b in cycle w+2. Single-cycle producers broadcast in their select
+       cycle. Load buses carry no broadcast (loads wake by capture)
+   * - ``iq_prf_select_is[p]``
+     - a fixed-latency micro-op with a destination was selected on port p
+       (destination and latency), for the room count
+   * - ``iq_byp_uop_pl[p]``
+     - the micro-op selected in the previous cycle, with its payload. No
+       micro-op flushed by an earlier restore appears here
+   * - ``byp_all_int_wb``, ``byp_all_fp_wb``
+     - the result registers (bus of the previous cycle), with results of
+       micro-ops flushed by a restore in this or the previous cycle removed
+   * - ``live_prf_int_keep_wb``, ``live_prf_fp_keep_wb``
+     - the result in this result register must be written (not filtered)
+   * - ``rob_all_head_rt``
+     - registered ROB head id
+   * - ``rob_all_retire_rt[k]``
+     - micro-ops retiring this cycle, a prefix in program order
+   * - ``rob_all_commit_rt``
+     - checkpoint slots that become committed this cycle, older first. The
+       last valid one is the new committed checkpoint. The old committed slot
+       and any earlier slot in this list are freed
+   * - ``rat_rcv_committed_rt``
+     - the committed checkpoint slot
+   * - ``rcv_rob_lookup_rs``, ``rob_rcv_slot_rs``
+     - for the two resolutions, the checkpoint slot the branch took. For the
+       violation, the load's bound slot
+   * - ``rob_rcv_slot_rob_rs[c]``
+     - ROB id of the micro-op that took checkpoint c
+   * - ``rcv_all_restore_rs``
+     - restore command of this cycle, applied by every unit at the end of the
+       cycle: the checkpoint slot (or the retirement map) and the oldest
+       flushed ROB id
+   * - ``rcv_all_precise_rt``
+     - precise mode is on: no write is filtered, micro-ops retire one by one
+
+Checkpoints
+-----------
+
+Checkpoint slots form a circular queue of 33 in program order. The oldest
+allocated slot is the committed checkpoint. A slot holds the integer and FP
+maps, the per-bank mapped counts and a live-mask column as they stand after
+its micro-op, and its micro-op's allocation vector groups every register
+allocated by micro-ops bound to the slot. A micro-op that takes a checkpoint
+is bound to the previous one. A restore to slot c writes the speculative map,
+the counts and the speculative live column from slot c, returns the
+allocation vectors of c and every younger slot, and frees every younger slot.
+
+Regions
+-------
+
+A region runs from the micro-op after one checkpoint to the next checkpoint's
+micro-op. Rename closes the open region when it reaches 32 micro-ops, before
+a ``UC_SYS`` micro-op, and on the youngest micro-op when retire waits on the
+open region. A region retires, up to six micro-ops a cycle across at most two
+region ends, only when every micro-op in it has completed without an
+exception. Micro-ops without execution (``UC_NOP`` and those with a
+decode-time exception) are marked complete when the ROB allocates them.
+
+Write queue room
+----------------
+
+Each bank keeps a room count, registered each cycle:
+
+  room = 8 - queued - pending - variable
+
+``queued`` is the number of write-queue entries in use, ``pending`` the
+number of fixed-latency writers selected for the bank that have not reached
+the result registers, and ``variable`` the number of variable-latency ranks
+that the previous room count allowed (each could have sent a result that has
+not yet been counted). The count is floored at zero. A select on a port of
+rank r takes a fixed-latency candidate for bank b only while room(b) is at
+least r. A select flushed after it was counted stays in ``pending`` until its
+result would have arrived, so the count never leaks.

@@ -1,0 +1,15 @@
+rtl/spk_pkg.sv
+rtl/spk_decode_queue.sv
+rtl/spk_rat.sv
+rtl/spk_freelist.sv
+rtl/spk_live.sv
+rtl/spk_ready.sv
+rtl/spk_arb.sv
+rtl/spk_prf_bank.sv
+rtl/spk_prf.sv
+rtl/spk_dispatch.sv
+rtl/spk_iq.sv
+rtl/spk_bypass.sv
+rtl/spk_rob.sv
+rtl/spk_recover.sv
+rtl/spk_top.sv

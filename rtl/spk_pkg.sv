@@ -1,0 +1,438 @@
+// Spantik-PRF shared definitions
+
+package spk_pkg;
+
+  // Field widths (fixed at server size so reduced configurations fit the same structs)
+  localparam int XLEN = 64;
+  localparam int LREG_W = 5;
+  localparam int PREG_W = 8;
+  localparam int ROB_W = 8;
+  localparam int CKPT_W = 6;
+  localparam int LQ_W = 6;
+  localparam int SQ_W = 6;
+  localparam int BANK_W = 3;
+  localparam int ROW_W = 5;
+  localparam int ROOM_W = 4;
+  localparam int IMM_W = 32;
+  localparam int FUNC_W = 8;
+  localparam int FTAG_W = 40;
+  localparam int CAUSE_W = 6;
+  localparam int FFLAGS_W = 5;
+  localparam int COUNT_W = 3;
+
+  // Fixed widths of the pipeline
+  localparam int DEC_WIDTH = 6;
+  localparam int RET_WIDTH = 6;
+  localparam int NUM_SRC = 3;
+  localparam int NUM_BANKS = 8;
+  localparam int BANK_READ_PORTS = 2;
+  localparam int BANK_WRITE_PORTS = 2;
+  localparam int NUM_PORTS = 9;
+  localparam int NUM_INT_BUSES = 6;
+  localparam int NUM_FP_BUSES = 4;
+  localparam int NUM_BUSES = NUM_INT_BUSES + NUM_FP_BUSES;
+  localparam int NUM_BRANCH_PORTS = 2;
+  localparam int NUM_REPORTS = 4;
+  localparam int IQ_WRITES = 2;
+  localparam int MAX_CKPT_PER_GROUP = 2;
+  localparam int MAX_PREGS = 256;
+  localparam int MAX_SLOTS = 33;
+
+  // Configuration
+  typedef struct packed {
+    int unsigned int_pregs;
+    int unsigned fp_pregs;
+    int unsigned lregs;
+    int unsigned banks;
+    int unsigned ckpt_slots;
+    int unsigned rob_entries;
+    int unsigned dq_entries;
+    int unsigned iq_entries;
+    int unsigned wq_entries;
+    int unsigned lq_entries;
+    int unsigned sq_entries;
+    int unsigned region_max;
+    int unsigned lat_alu;
+    int unsigned lat_mul;
+    int unsigned lat_f2i;
+    int unsigned lat_fpu;
+  } cfg_t;
+
+  localparam cfg_t CFG_SERVER = '{
+      int_pregs: 224,
+      fp_pregs: 192,
+      lregs: 32,
+      banks: 8,
+      ckpt_slots: 33,
+      rob_entries: 224,
+      dq_entries: 18,
+      iq_entries: 16,
+      wq_entries: 8,
+      lq_entries: 48,
+      sq_entries: 32,
+      region_max: 32,
+      lat_alu: 1,
+      lat_mul: 3,
+      lat_f2i: 2,
+      lat_fpu: 4
+  };
+
+  // Reduced size for formal harnesses of single units
+  localparam cfg_t CFG_FORMAL = '{
+      int_pregs: 16,
+      fp_pregs: 16,
+      lregs: 8,
+      banks: 8,
+      ckpt_slots: 5,
+      rob_entries: 16,
+      dq_entries: 18,
+      iq_entries: 4,
+      wq_entries: 2,
+      lq_entries: 4,
+      sq_entries: 4,
+      region_max: 8,
+      lat_alu: 1,
+      lat_mul: 3,
+      lat_f2i: 2,
+      lat_fpu: 4
+  };
+
+  // Register classes and micro-op classes
+  typedef enum logic [1:0] {
+    RC_NONE = 2'd0,
+    RC_INT  = 2'd1,
+    RC_FP   = 2'd2
+  } rclass_e;
+
+  typedef enum logic [3:0] {
+    UC_NOP    = 4'd0,
+    UC_ALU    = 4'd1,
+    UC_BRANCH = 4'd2,
+    UC_JAL    = 4'd3,
+    UC_JALR   = 4'd4,
+    UC_MUL    = 4'd5,
+    UC_DIV    = 4'd6,
+    UC_LOAD   = 4'd7,
+    UC_STORE  = 4'd8,
+    UC_FPU    = 4'd9,
+    UC_FDIV   = 4'd10,
+    UC_F2I    = 4'd11,
+    UC_SYS    = 4'd12
+  } uclass_e;
+
+  typedef enum logic [3:0] {
+    PORT_I0 = 4'd0,
+    PORT_I1 = 4'd1,
+    PORT_I2 = 4'd2,
+    PORT_I3 = 4'd3,
+    PORT_L0 = 4'd4,
+    PORT_L1 = 4'd5,
+    PORT_S0 = 4'd6,
+    PORT_F0 = 4'd7,
+    PORT_F1 = 4'd8
+  } port_e;
+
+  typedef enum logic [2:0] {
+    RK_MISPREDICT = 3'd0,
+    RK_REPLAY     = 3'd1,
+    RK_EXCEPTION  = 3'd2,
+    RK_INTERRUPT  = 3'd3,
+    RK_SERIAL     = 3'd4,
+    RK_TRAP       = 3'd5
+  } rkind_e;
+
+  // Register names
+  typedef struct packed {
+    rclass_e rclass;
+    logic [LREG_W-1:0] idx;
+  } areg_t;
+
+  typedef struct packed {
+    rclass_e rclass;
+    logic [PREG_W-1:0] idx;
+  } ptag_t;
+
+  // ROB index with a wrap bit; age order is decided by rob_older()
+  typedef struct packed {
+    logic wrap;
+    logic [ROB_W-1:0] idx;
+  } rob_id_t;
+
+  // Decode port
+  typedef struct packed {
+    logic valid;
+    uclass_e uclass;
+    logic [FUNC_W-1:0] func;
+    areg_t [NUM_SRC-1:0] src;
+    areg_t dst;
+    logic [IMM_W-1:0] imm;
+    logic [FTAG_W-1:0] ftag;
+    logic exc_valid;
+    logic [CAUSE_W-1:0] exc_cause;
+  } dec_uop_t;
+
+  typedef struct packed {
+    logic new_stream;
+    dec_uop_t [DEC_WIDTH-1:0] uop;
+  } dec_group_t;
+
+  // Renamed source: zero marks x0, ready marks a value computed at rename
+  typedef struct packed {
+    ptag_t tag;
+    logic zero;
+    logic ready;
+  } ren_src_t;
+
+  // Renamed micro-op, carried from RN1 to DS with the same slot position in every stage
+  typedef struct packed {
+    logic valid;
+    uclass_e uclass;
+    logic [FUNC_W-1:0] func;
+    logic [IMM_W-1:0] imm;
+    logic [FTAG_W-1:0] ftag;
+    logic exc_valid;
+    logic [CAUSE_W-1:0] exc_cause;
+    ren_src_t [NUM_SRC-1:0] src;
+    ptag_t dst;
+    logic [LREG_W-1:0] dst_lreg;
+    logic [PREG_W-1:0] prev;
+    logic ckpt_valid;
+    logic [CKPT_W-1:0] ckpt;
+    logic [CKPT_W-1:0] bound;
+    rob_id_t rob;
+    logic [LQ_W-1:0] lq;
+    logic [SQ_W-1:0] sq;
+  } ren_uop_t;
+
+  // Operand state in the snoop, the issue queues and the issue registers
+  typedef struct packed {
+    ptag_t tag;
+    logic ready;
+    logic captured;
+    logic [XLEN-1:0] value;
+  } opnd_t;
+
+  // Issue-queue entry and PL-stage micro-op
+  typedef struct packed {
+    uclass_e uclass;
+    logic [FUNC_W-1:0] func;
+    logic [IMM_W-1:0] imm;
+    logic [FTAG_W-1:0] ftag;
+    rob_id_t rob;
+    ptag_t dst;
+    logic [LQ_W-1:0] lq;
+    logic [SQ_W-1:0] sq;
+    opnd_t [NUM_SRC-1:0] opnd;
+  } iq_uop_t;
+
+  typedef struct packed {
+    logic valid;
+    iq_uop_t uop;
+  } iq_write_t;
+
+  // Issue port
+  typedef struct packed {
+    uclass_e uclass;
+    logic [FUNC_W-1:0] func;
+    logic [IMM_W-1:0] imm;
+    logic [FTAG_W-1:0] ftag;
+    rob_id_t rob;
+    ptag_t dst;
+    logic [LQ_W-1:0] lq;
+    logic [SQ_W-1:0] sq;
+    logic [NUM_SRC-1:0][XLEN-1:0] opnd;
+  } iss_uop_t;
+
+  // Result bus
+  typedef struct packed {
+    logic valid;
+    rob_id_t rob;
+    ptag_t dst;
+    logic [XLEN-1:0] value;
+    logic [FFLAGS_W-1:0] fflags;
+  } result_t;
+
+  // Tag broadcast for the wakeup of fixed-latency consumers
+  typedef struct packed {
+    logic valid;
+    ptag_t tag;
+  } wake_t;
+
+  // Events
+  typedef struct packed {
+    logic valid;
+    rob_id_t rob;
+    logic mispredict;
+  } resolve_t;
+
+  typedef struct packed {
+    logic valid;
+    rob_id_t rob;
+    logic precise;
+  } violation_t;
+
+  typedef struct packed {
+    logic valid;
+    rob_id_t rob;
+    logic complete;
+    logic exc_valid;
+    logic [CAUSE_W-1:0] exc_cause;
+  } report_t;
+
+  typedef struct packed {
+    logic [COUNT_W-1:0] lq;
+    logic [COUNT_W-1:0] sq;
+  } credit_t;
+
+  // Commit port
+  typedef struct packed {
+    logic [COUNT_W-1:0] retired;
+    logic [COUNT_W-1:0] loads;
+    logic [COUNT_W-1:0] stores;
+    logic [FFLAGS_W-1:0] fflags;
+  } commit_t;
+
+  // Redirect outputs
+  typedef struct packed {
+    logic valid;
+    rkind_e kind;
+    rob_id_t rob;
+    logic [LQ_W-1:0] lq_tail;
+    logic [SQ_W-1:0] sq_tail;
+  } flush_t;
+
+  typedef struct packed {
+    logic valid;
+    logic interrupt;
+    logic [CAUSE_W-1:0] cause;
+    logic [FTAG_W-1:0] ftag;
+  } trap_t;
+
+  // Restore command, decided and applied in the restore cycle
+  typedef struct packed {
+    logic valid;
+    rkind_e kind;
+    logic retire_map;
+    logic [CKPT_W-1:0] slot;
+    rob_id_t flush_rob;
+  } restore_t;
+
+  // Checkpoint on the youngest renamed micro-op, taken while rename is idle
+  typedef struct packed {
+    logic valid;
+    logic [CKPT_W-1:0] slot;
+  } close_t;
+
+  // Select of a fixed-latency writer, for the room count of its bank
+  typedef struct packed {
+    logic valid;
+    ptag_t dst;
+    logic [2:0] latency;
+  } select_t;
+
+  // PL-stage micro-op from a queue to its issue register
+  typedef struct packed {
+    logic valid;
+    iq_uop_t uop;
+  } pl_uop_t;
+
+  // Bank read request and the route of one source to a bank read port
+  typedef struct packed {
+    logic valid;
+    logic [ROW_W-1:0] row;
+  } bank_read_t;
+
+  typedef struct packed {
+    logic valid;
+    logic [BANK_W-1:0] bank;
+    logic port;
+  } read_route_t;
+
+  // Exception at the head region, as the ROB reports it to recovery
+  typedef struct packed {
+    logic valid;
+    rob_id_t rob;
+    logic [CAUSE_W-1:0] cause;
+    logic [FTAG_W-1:0] ftag;
+    logic at_head;
+  } rob_exc_t;
+
+  // Retire slot and checkpoint commit
+  typedef struct packed {
+    logic valid;
+    ptag_t dst;
+    logic [LREG_W-1:0] dst_lreg;
+    logic [PREG_W-1:0] prev;
+  } retire_t;
+
+  typedef struct packed {
+    logic [MAX_CKPT_PER_GROUP-1:0] valid;
+    logic [MAX_CKPT_PER_GROUP-1:0][CKPT_W-1:0] slot;
+  } ckpt_commit_t;
+
+  // Age order of two ROB ids that are at most rob_entries apart
+  function automatic logic rob_older(rob_id_t a, rob_id_t b);
+    if (a.wrap == b.wrap) return a.idx < b.idx;
+    return a.idx > b.idx;
+  endfunction
+
+  function automatic rob_id_t rob_add(rob_id_t a, int unsigned n, int unsigned entries);
+    rob_id_t result;
+    logic [ROB_W:0] sum;
+    sum = {1'b0, a.idx} + (ROB_W + 1)'(n);
+    if (sum >= (ROB_W + 1)'(entries)) begin
+      result.idx = ROB_W'(sum - (ROB_W + 1)'(entries));
+      result.wrap = ~a.wrap;
+    end else begin
+      result.idx = sum[ROB_W-1:0];
+      result.wrap = a.wrap;
+    end
+    return result;
+  endfunction
+
+  // Bank of a physical register and its row in the bank
+  function automatic logic [BANK_W-1:0] preg_bank(logic [PREG_W-1:0] preg);
+    return preg[BANK_W-1:0];
+  endfunction
+
+  function automatic logic [ROW_W-1:0] preg_row(logic [PREG_W-1:0] preg);
+    return preg[PREG_W-1:BANK_W];
+  endfunction
+
+  // Classes each port executes
+  function automatic logic port_accepts(port_e port, uclass_e uclass);
+    unique case (port)
+      PORT_I0: return uclass inside {UC_ALU, UC_BRANCH, UC_JAL, UC_JALR, UC_SYS};
+      PORT_I1: return uclass inside {UC_ALU, UC_BRANCH, UC_JAL, UC_JALR};
+      PORT_I2: return uclass == UC_ALU;
+      PORT_I3: return uclass inside {UC_ALU, UC_MUL, UC_DIV, UC_F2I};
+      PORT_L0, PORT_L1: return uclass == UC_LOAD;
+      PORT_S0: return uclass == UC_STORE;
+      PORT_F0: return uclass == UC_FPU;
+      PORT_F1: return uclass inside {UC_FPU, UC_FDIV};
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  // Fixed latency of a class in cycles, zero for variable latency
+  function automatic int unsigned class_latency(cfg_t cfg, uclass_e uclass);
+    unique case (uclass)
+      UC_ALU, UC_BRANCH, UC_JAL, UC_JALR, UC_SYS: return cfg.lat_alu;
+      UC_MUL: return cfg.lat_mul;
+      UC_F2I: return cfg.lat_f2i;
+      UC_FPU: return cfg.lat_fpu;
+      default: return 0;
+    endcase
+  endfunction
+
+  // Micro-ops that take a checkpoint of their own
+  function automatic logic class_takes_ckpt(uclass_e uclass);
+    return uclass inside {UC_BRANCH, UC_JALR, UC_SYS};
+  endfunction
+
+  // Micro-ops that complete without execution
+  function automatic logic class_no_exec(uclass_e uclass);
+    return uclass == UC_NOP;
+  endfunction
+
+endpackage
