@@ -5,6 +5,7 @@ rtl/spk_freelist.sv
 rtl/spk_live.sv
 rtl/spk_ready.sv
 rtl/spk_arb.sv
+rtl/spk_ram_2r2w.sv
 rtl/spk_prf_bank.sv
 rtl/spk_prf.sv
 rtl/spk_dispatch.sv

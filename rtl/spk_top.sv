@@ -140,6 +140,7 @@ module spk_top
       .dec_dq_valid_dq    (dec_spk_valid_dq),
       .dec_dq_group_dq    (dec_spk_group_dq),
       .dq_dec_ready_dq    (spk_dec_ready_dq),
+      .bru_dq_resolve_ex  (bru_spk_resolve_ex),
       .rcv_all_restore_rs (rcv_all_restore_rs),
       .dq_rat_head_rn1    (dq_rat_head_rn1),
       .rat_dq_take_rn1    (rat_dq_take_rn1)
