@@ -344,6 +344,7 @@ package spk_pkg;
 
   typedef struct packed {
     logic valid;
+    rclass_e rclass;
     logic [BANK_W-1:0] bank;
     logic port;
   } read_route_t;
