@@ -1,8 +1,14 @@
 rtl/spk_pkg.sv
 rtl/spk_decode_queue.sv
+rtl/spk_rat_ckpt.sv
 rtl/spk_rat.sv
+rtl/spk_freelist_file.sv
 rtl/spk_freelist.sv
+rtl/spk_live_ring.sv
+rtl/spk_live_file.sv
 rtl/spk_live.sv
+rtl/spk_ready_table.sv
+rtl/spk_ready_snoop.sv
 rtl/spk_ready.sv
 rtl/spk_arb.sv
 rtl/spk_ram_2r2w.sv

@@ -1,0 +1,1027 @@
+// Rename unit bench
+
+module tb_rat_bench
+  import spk_pkg::*;
+#(
+    parameter cfg_t CFG = CFG_SERVER,
+    parameter int CYCLES = 24000
+) (
+    input  logic clk,
+    input  logic rst_n,
+    output logic done
+);
+
+  localparam int LREGS = CFG.lregs;
+  localparam int SLOTS = CFG.ckpt_slots;
+  localparam int ROB_CAP = CFG.rob_entries;
+  localparam int PHASE_CYCLES = 1000;
+
+  // Stream and environment modes
+  typedef enum int {
+    M_RANDOM,
+    M_SAME_REG,
+    M_TWO_WRITERS,
+    M_CKPT_SLOTS,
+    M_TWO_CKPTS,
+    M_FORCED,
+    M_SYS,
+    M_RESTORE,
+    M_DRAIN
+  } mode_e;
+
+  typedef struct {
+    int cls;
+    int lreg;
+    int preg;
+    int prev;
+    bit writes;
+    bit ckpt;
+    int slot;
+    bit sys;
+  } rob_ent_t;
+
+  typedef int map_t[2][LREGS];
+
+  // DUT ports
+  dec_uop_t     [DEC_WIDTH-1:0]              dq_rat_head_rn1;
+  logic         [  COUNT_W-1:0]              rat_dq_take_rn1;
+  rclass_e      [DEC_WIDTH-1:0]              rat_fl_req_rn1;
+  logic         [DEC_WIDTH-1:0][ PREG_W-1:0] fl_rat_preg_rn1;
+  logic         [DEC_WIDTH-1:0]              fl_rat_avail_rn1;
+  logic         [DEC_WIDTH-1:0]              rat_fl_take_rn1;
+  logic         [DEC_WIDTH-1:0][ CKPT_W-1:0] rat_fl_bound_rn1;
+  ptag_t        [DEC_WIDTH-1:0][NUM_SRC-1:0] rat_rdy_src_rn1;
+  logic         [DEC_WIDTH-1:0][NUM_SRC-1:0] rdy_rat_ready_rn1;
+  logic         [      ROB_W:0]              rob_rat_free_rn1;
+  logic         [       LQ_W:0]              dsp_rat_lq_free_rn1;
+  logic         [       SQ_W:0]              dsp_rat_sq_free_rn1;
+  logic                                      arb_rat_stall_rn2;
+  ren_uop_t     [DEC_WIDTH-1:0]              rat_all_group_rn2;
+  logic                                      rob_rat_close_req_rt;
+  close_t                                    rat_rob_close_rn2;
+  retire_t      [RET_WIDTH-1:0]              rob_all_retire_rt;
+  ckpt_commit_t                              rob_all_commit_rt;
+  logic         [   CKPT_W-1:0]              rat_rcv_committed_rt;
+  restore_t                                  rcv_all_restore_rs;
+
+  spk_rat #(
+      .CFG(CFG)
+  ) u_rat (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .dq_rat_head_rn1     (dq_rat_head_rn1),
+      .rat_dq_take_rn1     (rat_dq_take_rn1),
+      .rat_fl_req_rn1      (rat_fl_req_rn1),
+      .fl_rat_preg_rn1     (fl_rat_preg_rn1),
+      .fl_rat_avail_rn1    (fl_rat_avail_rn1),
+      .rat_fl_take_rn1     (rat_fl_take_rn1),
+      .rat_fl_bound_rn1    (rat_fl_bound_rn1),
+      .rat_rdy_src_rn1     (rat_rdy_src_rn1),
+      .rdy_rat_ready_rn1   (rdy_rat_ready_rn1),
+      .rob_rat_free_rn1    (rob_rat_free_rn1),
+      .dsp_rat_lq_free_rn1 (dsp_rat_lq_free_rn1),
+      .dsp_rat_sq_free_rn1 (dsp_rat_sq_free_rn1),
+      .arb_rat_stall_rn2   (arb_rat_stall_rn2),
+      .rat_all_group_rn2   (rat_all_group_rn2),
+      .rob_rat_close_req_rt(rob_rat_close_req_rt),
+      .rat_rob_close_rn2   (rat_rob_close_rn2),
+      .rob_all_retire_rt   (rob_all_retire_rt),
+      .rob_all_commit_rt   (rob_all_commit_rt),
+      .rat_rcv_committed_rt(rat_rcv_committed_rt),
+      .rcv_all_restore_rs  (rcv_all_restore_rs)
+  );
+
+  // Freelist stand-in: distinct offers per slot, avail as a prefix over requests
+  logic [DEC_WIDTH-1:0][PREG_W-1:0] pick_int;
+  logic [DEC_WIDTH-1:0][PREG_W-1:0] pick_fp;
+  logic [DEC_WIDTH-1:0]             pick_int_ok;
+  logic [DEC_WIDTH-1:0]             pick_fp_ok;
+  logic [DEC_WIDTH-1:0]             pick_fail;
+
+  always_comb begin
+    logic ok;
+    ok = 1'b1;
+    for (int s = 0; s < DEC_WIDTH; s++) begin
+      fl_rat_preg_rn1[s] = (rat_fl_req_rn1[s] == RC_FP) ? pick_fp[s] : pick_int[s];
+      if (rat_fl_req_rn1[s] == RC_INT) ok &= pick_int_ok[s] && !pick_fail[s];
+      if (rat_fl_req_rn1[s] == RC_FP) ok &= pick_fp_ok[s] && !pick_fail[s];
+      fl_rat_avail_rn1[s] = (rat_fl_req_rn1[s] == RC_NONE) ? 1'b1 : ok;
+    end
+  end
+
+  // Reference state
+  dec_uop_t stream                       [        $];
+  map_t     m_map;
+  int       m_writer                     [        2] [LREGS];
+  map_t     m_ret;
+  map_t     m_ckpt                       [    SLOTS];
+  bit       m_ckpt_from_ret              [    SLOTS];
+  int       m_slots                      [        $];
+  int       m_region;
+  rob_ent_t m_rob                        [        $];
+  rob_ent_t m_rn2                        [        $];
+  ren_uop_t m_rn2_exp                    [DEC_WIDTH];
+  int       m_rn2_seq;
+  int       m_seq;
+  bit       m_close_valid;
+  int       m_close_slot;
+  int       m_free_int                   [        $];
+  int       m_free_fp                    [        $];
+  int       m_ftag;
+
+  // Environment
+  bit       first_after_reset;
+  int       since_reset;
+  bit       reset_restore_pending;
+  int       pause;
+  bit       in_reset;
+  mode_e    mode;
+  bit       precise;
+  int       stall_pct;
+  int       room_pct;
+  int       restore_pct;
+  int       close_pct;
+  int       fail_pct;
+  int       cycle;
+  int       renamed;
+
+  // Scenario counters
+  int       cov_same_reg_rn2;
+  int       cov_two_writers;
+  int       cov_ckpt_slot                [DEC_WIDTH];
+  int       cov_two_ckpts;
+  int       cov_forced;
+  int       cov_sys_after_ckpt;
+  int       cov_sys_close;
+  int       cov_close_req;
+  int       cov_restore_live;
+  int       cov_restore_committed;
+  int       cov_restore_retire_map;
+  int       cov_restore_after_retire_map;
+  int       cov_restore_fire;
+  int       cov_reset_mid;
+  int       cov_first_after_reset;
+  int       cov_restore_reset_map;
+  int       cov_drained_open;
+
+  // Restore chosen for this cycle
+  bit       r_valid;
+  bit       r_retire_map;
+  int       r_slot;
+  int       r_rob_keep;
+
+  // Retire chosen for this cycle
+  int       ret_count;
+  bit       close_commit;
+
+  function automatic int cls_of(rclass_e rclass);
+    return (rclass == RC_FP) ? 1 : 0;
+  endfunction
+
+  function automatic int slot_next(int slot);
+    return (slot == SLOTS - 1) ? 0 : slot + 1;
+  endfunction
+
+  task automatic fail(string msg);
+    $display("TEST FAILED: rename cycle %0d: %s", cycle, msg);
+    $fatal(1, "rename bench mismatch");
+  endtask
+
+  // Build the reset state of the reference
+  task automatic model_reset();
+    stream.delete();
+    m_rob.delete();
+    m_rn2.delete();
+    m_slots.delete();
+    m_free_int.delete();
+    m_free_fp.delete();
+    for (int c = 0; c < 2; c++) begin
+      for (int l = 0; l < LREGS; l++) begin
+        m_map[c][l] = l;
+        m_ret[c][l] = l;
+        m_writer[c][l] = 0;
+      end
+    end
+    m_ckpt[0] = m_map;
+    m_ckpt_from_ret[0] = 0;
+    m_slots.push_back(0);
+    m_region = 0;
+    m_close_valid = 0;
+    m_seq = 1;
+    m_rn2_seq = 0;
+    for (int s = 0; s < DEC_WIDTH; s++) m_rn2_exp[s] = '0;
+    for (int p = LREGS; p < CFG.int_pregs; p++) m_free_int.push_back(p);
+    for (int p = LREGS; p < CFG.fp_pregs; p++) m_free_fp.push_back(p);
+  endtask
+
+  // Micro-op generator
+  function automatic int pick_lreg(bit narrow);
+    if (narrow || $urandom_range(1, 0) == 1) return $urandom_range(7, 0);
+    return $urandom_range(LREGS - 1, 0);
+  endfunction
+
+  function automatic dec_uop_t gen_uop();
+    dec_uop_t uop;
+    int       roll;
+    bit       narrow;
+    uop = '0;
+    uop.valid = 1'b1;
+    narrow = mode != M_RANDOM;
+    roll = $urandom_range(99, 0);
+    case (mode)
+      M_SAME_REG, M_TWO_WRITERS, M_FORCED:
+      uop.uclass = (roll < 70) ? UC_ALU : (roll < 80) ? UC_LOAD : (roll < 88) ? UC_STORE : UC_FPU;
+      M_CKPT_SLOTS: uop.uclass = ((m_ftag % 7) == 3) ? UC_BRANCH : UC_ALU;
+      M_TWO_CKPTS: uop.uclass = (roll < 40) ? UC_BRANCH : (roll < 50) ? UC_JALR : UC_ALU;
+      M_SYS: uop.uclass = (roll < 15) ? UC_SYS : (roll < 90) ? UC_ALU : UC_FPU;
+      M_DRAIN:
+      uop.uclass = (roll < 4) ? UC_SYS : (roll < 80) ? UC_ALU : (roll < 90) ? UC_LOAD : UC_FPU;
+      default: begin
+        uop.uclass = uclass_e'($urandom_range(12, 0));
+      end
+    endcase
+    uop.func = FUNC_W'($urandom);
+    uop.imm  = $urandom;
+    uop.ftag = FTAG_W'(m_ftag);
+    m_ftag++;
+    uop.exc_valid = $urandom_range(99, 0) < 2;
+    uop.exc_cause = CAUSE_W'($urandom);
+
+    // Sources and destination by class
+    case (uop.uclass)
+      UC_FPU, UC_FDIV: begin
+        for (int i = 0; i < NUM_SRC; i++) uop.src[i] = '{RC_FP, LREG_W'(pick_lreg(narrow))};
+        if ($urandom_range(1, 0) == 0) uop.src[2] = '{RC_NONE, '0};
+        uop.dst = '{RC_FP, LREG_W'(pick_lreg(narrow))};
+      end
+      UC_F2I: begin
+        uop.src[0] = '{RC_FP, LREG_W'(pick_lreg(narrow))};
+        uop.dst = '{RC_INT, LREG_W'(pick_lreg(narrow))};
+      end
+      UC_LOAD: begin
+        uop.src[0] = '{RC_INT, LREG_W'(pick_lreg(narrow))};
+        uop.dst = '{($urandom_range(1, 0) == 0) ? RC_INT : RC_FP, LREG_W'(pick_lreg(narrow))};
+      end
+      UC_STORE: begin
+        uop.src[0] = '{RC_INT, LREG_W'(pick_lreg(narrow))};
+        uop.src[1] = '{($urandom_range(1, 0) == 0) ? RC_INT : RC_FP, LREG_W'(pick_lreg(narrow))};
+      end
+      UC_BRANCH: begin
+        uop.src[0] = '{RC_INT, LREG_W'(pick_lreg(narrow))};
+        uop.src[1] = '{RC_INT, LREG_W'(pick_lreg(narrow))};
+      end
+      UC_NOP: ;
+      default: begin
+        uop.src[0] = '{RC_INT, LREG_W'(pick_lreg(narrow))};
+        if ($urandom_range(1, 0) == 0) uop.src[1] = '{RC_INT, LREG_W'(pick_lreg(narrow))};
+        if (uop.uclass != UC_JAL || $urandom_range(3, 0) != 0) begin
+          uop.dst = '{RC_INT, LREG_W'(pick_lreg(narrow))};
+        end
+      end
+    endcase
+
+    // Read and rewrite one register in every micro-op
+    if (mode == M_SAME_REG && uop.uclass == UC_ALU) begin
+      uop.src[0] = '{RC_INT, LREG_W'(5)};
+      uop.dst = '{RC_INT, LREG_W'(5)};
+    end
+    if (mode == M_SAME_REG && uop.uclass == UC_FPU) begin
+      uop.src[1] = '{RC_FP, LREG_W'(5)};
+      uop.dst = '{RC_FP, LREG_W'(5)};
+    end
+    if (mode == M_TWO_WRITERS && uop.dst.rclass != RC_NONE) begin
+      uop.dst.idx = LREG_W'($urandom_range(8, 7));
+    end
+    return uop;
+  endfunction
+
+  // Retire plan from the ROB model
+  task automatic plan_retire();
+    int budget;
+    int ends;
+    int last_ckpt;
+    ret_count = 0;
+    close_commit = 0;
+    rob_all_retire_rt = '0;
+    rob_all_commit_rt = '0;
+    ends = 0;
+    if (m_rob.size() == 0 || $urandom_range(99, 0) < 20) budget = 0;
+    else budget = precise ? 1 : $urandom_range(DEC_WIDTH, 1);
+    last_ckpt = -1;
+    for (int e = 0; e < m_rob.size(); e++) if (m_rob[e].ckpt) last_ckpt = e;
+    for (int e = 0; e < m_rob.size() && ret_count < budget; e++) begin
+      if (!precise && e > last_ckpt) break;
+      if (m_rob[e].ckpt && ends == MAX_CKPT_PER_GROUP) break;
+      if (m_close_valid && e == m_rob.size() - 1 && ends == MAX_CKPT_PER_GROUP) break;
+      rob_all_retire_rt[ret_count].valid = 1'b1;
+      if (m_rob[e].writes) begin
+        rob_all_retire_rt[ret_count].dst = '{m_rob[e].cls ? RC_FP : RC_INT, PREG_W'(m_rob[e].preg)};
+        rob_all_retire_rt[ret_count].dst_lreg = LREG_W'(m_rob[e].lreg);
+        rob_all_retire_rt[ret_count].prev = PREG_W'(m_rob[e].prev);
+      end
+      if (m_rob[e].ckpt) begin
+        rob_all_commit_rt.valid[ends] = 1'b1;
+        rob_all_commit_rt.slot[ends]  = CKPT_W'(m_rob[e].slot);
+        ends++;
+      end
+      ret_count++;
+    end
+
+    // An idle close arriving after its micro-op retired is committed by the ROB itself
+    if (m_close_valid && ret_count == m_rob.size()) begin
+      rob_all_commit_rt.valid[ends] = 1'b1;
+      rob_all_commit_rt.slot[ends] = CKPT_W'(m_close_slot);
+      close_commit = 1;
+    end
+  endtask
+
+  // Restore plan: a live checkpoint after this cycle's commits, or the retirement map
+  task automatic plan_restore();
+    int committed;
+    int choices[$];
+    int roll;
+    r_valid = 0;
+    r_retire_map = 0;
+    r_slot = 0;
+    r_rob_keep = 0;
+    rcv_all_restore_rs = '0;
+    if (reset_restore_pending && since_reset >= 4 && ret_count == 0 &&
+        rob_all_commit_rt.valid == '0 && m_slots[0] == 0) begin
+      // Restore the reset map held in the committed slot soon after each reset
+      reset_restore_pending = 0;
+      cov_restore_reset_map++;
+      r_valid = 1;
+      r_slot = 0;
+      r_rob_keep = 0;
+      rcv_all_restore_rs.valid = 1'b1;
+      rcv_all_restore_rs.slot = '0;
+      rcv_all_restore_rs.kind = RK_INTERRUPT;
+      return;
+    end
+    if ($urandom_range(999, 0) >= restore_pct || first_after_reset || close_commit) return;
+    committed = m_slots[0];
+    for (int k = 0; k < MAX_CKPT_PER_GROUP; k++) begin
+      if (rob_all_commit_rt.valid[k]) committed = rob_all_commit_rt.slot[k];
+    end
+    roll = $urandom_range(99, 0);
+    r_valid = 1;
+    if (roll < 15) begin
+      r_retire_map = 1;
+      r_slot = committed;
+      r_rob_keep = ret_count;
+    end else if (roll < 35 || (m_ckpt_from_ret[committed] && roll < 60)) begin
+      r_slot = committed;
+      r_rob_keep = ret_count;
+    end else begin
+      for (int e = ret_count; e < m_rob.size(); e++) if (m_rob[e].ckpt) choices.push_back(e);
+      if (choices.size() == 0) begin
+        r_slot = committed;
+        r_rob_keep = ret_count;
+      end else begin
+        int e;
+        e = choices[$urandom_range(choices.size()-1, 0)];
+        r_slot = m_rob[e].slot;
+        r_rob_keep = e + 1;
+      end
+    end
+    rcv_all_restore_rs.valid = 1'b1;
+    rcv_all_restore_rs.retire_map = r_retire_map;
+    rcv_all_restore_rs.slot = CKPT_W'(r_retire_map ? 0 : r_slot);
+    rcv_all_restore_rs.kind = r_retire_map ? RK_EXCEPTION : rkind_e'($urandom_range(4, 0));
+  endtask
+
+  // Drive every input of the cycle
+  task automatic drive_inputs();
+    int true_free;
+    bit region_open;
+
+    plan_retire();
+    plan_restore();
+
+    arb_rat_stall_rn2 = $urandom_range(99, 0) < stall_pct;
+
+    true_free = ROB_CAP - m_rob.size() - m_rn2.size();
+    rob_rat_free_rn1 = (ROB_W + 1)'(true_free);
+    // Keep the ROB short under precise retire so that pauses drain it
+    if (mode == M_DRAIN && true_free != ROB_CAP) begin
+      int occupied;
+      occupied = ROB_CAP - true_free;
+      rob_rat_free_rn1 = (ROB_W + 1)'((occupied < 40) ? 40 - occupied : 0);
+    end
+
+    // Understate the room only while something is allocated, because an empty ROB
+    // always reports its full size
+    if ($urandom_range(99, 0) >= room_pct && !first_after_reset && true_free != ROB_CAP) begin
+      rob_rat_free_rn1 = (ROB_W + 1)'($urandom_range((true_free < 7) ? true_free : 7, 0));
+    end
+    dsp_rat_lq_free_rn1 = ($urandom_range(99, 0) < room_pct || first_after_reset) ?
+        (LQ_W + 1)'(CFG.lq_entries) : (LQ_W + 1)'($urandom_range(3, 0));
+    dsp_rat_sq_free_rn1 = ($urandom_range(99, 0) < room_pct || first_after_reset) ?
+        (SQ_W + 1)'(CFG.sq_entries) : (SQ_W + 1)'($urandom_range(3, 0));
+
+    // Retire waits on the open region when no checkpoint is in the ROB, except
+    // under precise retire
+    region_open = m_rob.size() != 0;
+    foreach (m_rob[e]) if (m_rob[e].ckpt) region_open = 0;
+    rob_rat_close_req_rt = !precise &&
+        ((region_open && $urandom_range(99, 0) < close_pct) || $urandom_range(99, 0) < 2);
+
+    for (int s = 0; s < DEC_WIDTH; s++) begin
+      for (int i = 0; i < NUM_SRC; i++) rdy_rat_ready_rn1[s][i] = $urandom_range(1, 0);
+    end
+
+    // Rotate the free lists and offer their first entries
+    repeat ($urandom_range(
+        5, 0
+    )) begin
+      if (m_free_int.size() > 0) m_free_int.push_back(m_free_int.pop_front());
+      if (m_free_fp.size() > 0) m_free_fp.push_back(m_free_fp.pop_front());
+    end
+    for (int s = 0; s < DEC_WIDTH; s++) begin
+      pick_int_ok[s] = s < m_free_int.size();
+      pick_fp_ok[s] = s < m_free_fp.size();
+      pick_int[s] = pick_int_ok[s] ? PREG_W'(m_free_int[s]) : '0;
+      pick_fp[s] = pick_fp_ok[s] ? PREG_W'(m_free_fp[s]) : '0;
+      pick_fail[s] = $urandom_range(99, 0) < fail_pct && !first_after_reset;
+    end
+
+    // Present the oldest six of the stream, sometimes fewer
+    while (stream.size() < DEC_WIDTH) stream.push_back(gen_uop());
+    dq_rat_head_rn1 = '0;
+    begin
+      int present;
+      present = ($urandom_range(99, 0) < 85) ? DEC_WIDTH : $urandom_range(DEC_WIDTH, 0);
+      if (first_after_reset) present = DEC_WIDTH;
+
+      // Pause the stream now and then under precise retire so the ROB drains
+      if (pause > 0) pause--;
+      else if (precise && $urandom_range(99, 0) < 3) pause = 80;
+      if (pause > 0 && !first_after_reset) present = 0;
+      for (int s = 0; s < present; s++) dq_rat_head_rn1[s] = stream[s];
+    end
+  endtask
+
+  task automatic drive_idle();
+    dq_rat_head_rn1 = '0;
+    pick_int = '0;
+    pick_fp = '0;
+    pick_int_ok = '0;
+    pick_fp_ok = '0;
+    pick_fail = '0;
+    rdy_rat_ready_rn1 = '0;
+    rob_rat_free_rn1 = '0;
+    dsp_rat_lq_free_rn1 = '0;
+    dsp_rat_sq_free_rn1 = '0;
+    arb_rat_stall_rn2 = 1'b0;
+    rob_rat_close_req_rt = 1'b0;
+    rob_all_retire_rt = '0;
+    rob_all_commit_rt = '0;
+    rcv_all_restore_rs = '0;
+  endtask
+
+  // Compare the maps inside the DUT with the reference
+  task automatic check_map(string what, logic [1:0][LREGS-1:0][PREG_W-1:0] dut_map, map_t ref_map);
+    for (int c = 0; c < 2; c++) begin
+      for (int l = 0; l < LREGS; l++) begin
+        if (int'(dut_map[c][l]) != ref_map[c][l]) begin
+          fail(
+              $sformatf(
+              "%s class %0d x%0d: got p%0d, expected p%0d", what, c, l, dut_map[c][l], ref_map[c][l]
+              ));
+        end
+      end
+    end
+  endtask
+
+  task automatic check_group(int s, ren_uop_t got, ren_uop_t exp);
+    string where;
+    where = $sformatf("RN2 slot %0d (ftag %0d)", s, exp.ftag);
+    if (got.valid != exp.valid)
+      fail($sformatf("%s valid %0b, expected %0b", where, got.valid, exp.valid));
+    if (!exp.valid) return;
+    if (got.uclass != exp.uclass || got.func != exp.func || got.imm != exp.imm ||
+        got.ftag != exp.ftag || got.exc_valid != exp.exc_valid || got.exc_cause != exp.exc_cause)
+      fail($sformatf("%s payload differs", where));
+    for (int i = 0; i < NUM_SRC; i++) begin
+      if (got.src[i] != exp.src[i]) begin
+        fail($sformatf(
+             "%s src %0d: got class %0d p%0d zero %0b ready %0b, expected %0d p%0d %0b %0b",
+             where,
+             i,
+             got.src[i].tag.rclass,
+             got.src[i].tag.idx,
+             got.src[i].zero,
+             got.src[i].ready,
+             exp.src[i].tag.rclass,
+             exp.src[i].tag.idx,
+             exp.src[i].zero,
+             exp.src[i].ready
+             ));
+      end
+    end
+    if (got.dst != exp.dst || got.dst_lreg != exp.dst_lreg) begin
+      fail($sformatf(
+           "%s dst: got class %0d p%0d x%0d, expected %0d p%0d x%0d",
+           where,
+           got.dst.rclass,
+           got.dst.idx,
+           got.dst_lreg,
+           exp.dst.rclass,
+           exp.dst.idx,
+           exp.dst_lreg
+           ));
+    end
+    if (got.prev != exp.prev) begin
+      fail($sformatf("%s previous mapping: got p%0d, expected p%0d", where, got.prev, exp.prev));
+    end
+    if (got.ckpt_valid != exp.ckpt_valid || (exp.ckpt_valid && got.ckpt != exp.ckpt)) begin
+      fail($sformatf(
+           "%s checkpoint: got %0b slot %0d, expected %0b slot %0d",
+           where,
+           got.ckpt_valid,
+           got.ckpt,
+           exp.ckpt_valid,
+           exp.ckpt
+           ));
+    end
+    if (got.bound != exp.bound) begin
+      fail($sformatf("%s bound: got %0d, expected %0d", where, got.bound, exp.bound));
+    end
+    if (got.rob != '0 || got.lq != '0 || got.sq != '0)
+      fail($sformatf("%s ROB or LSQ field set", where));
+  endtask
+
+  // Reference step for one cycle: check the outputs, then advance to the clock edge
+  task automatic model_step();
+    bit      rn2_busy;
+    bit      fire;
+    bit      drained;
+    int      region;
+    bit      sys_wait;
+    int      take;
+    int      ckpt_free;
+    int      loads;
+    int      stores;
+    int      ckpts;
+    bit      need      [DEC_WIDTH];
+    bit      forced    [DEC_WIDTH];
+    bit      close;
+    rclass_e req       [DEC_WIDTH];
+    bit      avail     [DEC_WIDTH];
+    bit      ok;
+
+    // Registered outputs
+    if (int'(rat_rcv_committed_rt) != m_slots[0]) begin
+      fail($sformatf("committed slot %0d, expected %0d", rat_rcv_committed_rt, m_slots[0]));
+    end
+    for (int s = 0; s < DEC_WIDTH; s++) check_group(s, rat_all_group_rn2[s], m_rn2_exp[s]);
+    if (rat_rob_close_rn2.valid != m_close_valid ||
+        (m_close_valid && int'(rat_rob_close_rn2.slot) != m_close_slot)) begin
+      fail($sformatf(
+           "close %0b slot %0d, expected %0b slot %0d",
+           rat_rob_close_rn2.valid,
+           rat_rob_close_rn2.slot,
+           m_close_valid,
+           m_close_slot
+           ));
+    end
+    check_map("retirement map", u_rat.rat_retire_q, m_ret);
+    if (m_rn2.size() == 0) check_map("speculative map", u_rat.rat_spec_q, m_map);
+
+    // Freelist requests
+    for (int s = 0; s < DEC_WIDTH; s++) begin
+      dec_uop_t uop;
+      uop = dq_rat_head_rn1[s];
+      req[s] = RC_NONE;
+      if (uop.valid && uop.dst.rclass == RC_FP) req[s] = RC_FP;
+      if (uop.valid && uop.dst.rclass == RC_INT && uop.dst.idx != 0) req[s] = RC_INT;
+      if (rat_fl_req_rn1[s] != req[s]) begin
+        fail($sformatf("slot %0d request class %0d, expected %0d", s, rat_fl_req_rn1[s], req[s]));
+      end
+    end
+    ok = 1;
+    for (int s = 0; s < DEC_WIDTH; s++) begin
+      if (req[s] == RC_INT) ok &= pick_int_ok[s] && !pick_fail[s];
+      if (req[s] == RC_FP) ok &= pick_fp_ok[s] && !pick_fail[s];
+      avail[s] = (req[s] == RC_NONE) || ok;
+    end
+
+    // Prefix decision
+    rn2_busy = m_rn2.size() != 0;
+    fire = rn2_busy && !arb_rat_stall_rn2 && !r_valid;
+    drained = !rn2_busy && int'(rob_rat_free_rn1) == ROB_CAP;
+    region = drained ? 0 : m_region;
+    if (drained && m_region != 0) cov_drained_open++;
+    ckpt_free = SLOTS - m_slots.size();
+    sys_wait = dq_rat_head_rn1[0].valid && dq_rat_head_rn1[0].uclass == UC_SYS && region != 0;
+    take = 0;
+    loads = 0;
+    stores = 0;
+    ckpts = 0;
+    for (int s = 0; s < DEC_WIDTH; s++) begin
+      need[s]   = 0;
+      forced[s] = 0;
+    end
+    if (!r_valid && (!rn2_busy || !arb_rat_stall_rn2) && !sys_wait) begin
+      int run;
+      run = region;
+      for (int s = 0; s < DEC_WIDTH; s++) begin
+        dec_uop_t uop;
+        int       end_ckpts;
+        uop = dq_rat_head_rn1[s];
+        if (!uop.valid) break;
+        need[s] = class_takes_ckpt(uop.uclass) || (s + 1 < DEC_WIDTH && dq_rat_head_rn1[s+1].valid
+                                                   && dq_rat_head_rn1[s+1].uclass == UC_SYS);
+        if (!need[s] && run + 1 == CFG.region_max) begin
+          need[s]   = 1;
+          forced[s] = 1;
+        end
+        end_ckpts = ckpts + ((rob_rat_close_req_rt || need[s]) ? 1 : 0);
+        if (!avail[s]) break;
+        if (end_ckpts > MAX_CKPT_PER_GROUP || end_ckpts > ckpt_free) break;
+        if (s + 1 > int'(rob_rat_free_rn1)) break;
+        if (uop.uclass == UC_LOAD && loads + 1 > int'(dsp_rat_lq_free_rn1)) break;
+        if (uop.uclass == UC_STORE && stores + 1 > int'(dsp_rat_sq_free_rn1)) break;
+        if (uop.uclass == UC_LOAD) loads++;
+        if (uop.uclass == UC_STORE) stores++;
+        if (need[s]) ckpts++;
+        run = need[s] ? 0 : run + 1;
+        take++;
+      end
+      if (take > 0 && rob_rat_close_req_rt && !need[take-1]) begin
+        need[take-1] = 1;
+        cov_close_req++;
+      end
+    end
+    if (int'(rat_dq_take_rn1) != take) begin
+      fail($sformatf("take %0d, expected %0d", rat_dq_take_rn1, take));
+    end
+    for (int s = 0; s < DEC_WIDTH; s++) begin
+      if (rat_fl_take_rn1[s] != (s < take)) fail($sformatf("freelist take slot %0d", s));
+    end
+
+    close = !r_valid && !rn2_busy && take == 0 && region != 0 && ckpt_free > 0 &&
+        (rob_rat_close_req_rt || sys_wait);
+
+    // Retire in this cycle
+    for (int k = 0; k < ret_count; k++) begin
+      rob_ent_t ent;
+      ent = m_rob.pop_front();
+      if (ent.writes) begin
+        m_ret[ent.cls][ent.lreg] = ent.preg;
+        if (ent.cls == 1) m_free_fp.push_back(ent.prev);
+        else m_free_int.push_back(ent.prev);
+      end
+      if (ent.ckpt) begin
+        if (m_slots.size() < 2 || m_slots[1] != ent.slot) fail("commit out of ring order");
+        void'(m_slots.pop_front());
+      end
+    end
+    if (r_valid) r_rob_keep -= ret_count;
+
+    // Idle close reaches the ROB in the cycle after its decision
+    if (close_commit) begin
+      if (m_slots.size() < 2 || m_slots[1] != m_close_slot) fail("close commit out of ring order");
+      void'(m_slots.pop_front());
+    end
+    if (m_close_valid && !r_valid) begin
+      if (!close_commit) begin
+        if (m_rob.size() == 0) fail("close with an empty ROB");
+        m_rob[$].ckpt = 1;
+        m_rob[$].slot = m_close_slot;
+      end
+      m_ckpt[m_close_slot] = m_map;
+      m_ckpt_from_ret[m_close_slot] = 0;
+    end
+    m_close_valid = 0;
+
+    // The RN2 group leaves or is flushed
+    if (fire) begin
+      foreach (m_rn2[k]) m_rob.push_back(m_rn2[k]);
+      m_rn2.delete();
+      for (int s = 0; s < DEC_WIDTH; s++) m_rn2_exp[s] = '0;
+    end
+
+    if (r_valid) begin
+      apply_restore(rn2_busy);
+      return;
+    end
+
+    if (take > 0) begin
+      apply_take(take, need, forced, region, rn2_busy ? m_rn2_seq : 0);
+    end else if (close) begin
+      m_close_valid = 1;
+      m_close_slot  = slot_next(m_slots[$]);
+      m_slots.push_back(m_close_slot);
+      m_region = 0;
+      if (sys_wait) cov_sys_close++;
+      else cov_close_req++;
+    end else begin
+      m_region = region;
+    end
+  endtask
+
+  task automatic apply_restore(bit rn2_busy);
+    if (rn2_busy && !arb_rat_stall_rn2) cov_restore_fire++;
+    if (r_retire_map) begin
+      cov_restore_retire_map++;
+      m_map = m_ret;
+      m_ckpt[m_slots[0]] = m_ret;
+      m_ckpt_from_ret[m_slots[0]] = 1;
+    end else begin
+      if (r_slot == m_slots[0]) begin
+        cov_restore_committed++;
+        if (m_ckpt_from_ret[r_slot]) cov_restore_after_retire_map++;
+      end else begin
+        cov_restore_live++;
+      end
+      m_map = m_ckpt[r_slot];
+    end
+
+    // Return the registers of flushed micro-ops
+    while (m_rob.size() > r_rob_keep) begin
+      rob_ent_t ent;
+      ent = m_rob.pop_back();
+      if (ent.writes && ent.cls == 1) m_free_fp.push_back(ent.preg);
+      if (ent.writes && ent.cls == 0) m_free_int.push_back(ent.preg);
+    end
+    foreach (m_rn2[k]) begin
+      if (m_rn2[k].writes && m_rn2[k].cls == 1) m_free_fp.push_back(m_rn2[k].preg);
+      if (m_rn2[k].writes && m_rn2[k].cls == 0) m_free_int.push_back(m_rn2[k].preg);
+    end
+    m_rn2.delete();
+    for (int s = 0; s < DEC_WIDTH; s++) m_rn2_exp[s] = '0;
+
+    // Free every younger slot
+    while (m_slots[$] != (r_retire_map ? m_slots[0] : r_slot)) void'(m_slots.pop_back());
+    for (int c = 0; c < 2; c++) for (int l = 0; l < LREGS; l++) m_writer[c][l] = 0;
+    m_region = 0;
+    stream.delete();
+  endtask
+
+  task automatic apply_take(int take, bit need[DEC_WIDTH], bit forced[DEC_WIDTH], int region,
+                            int rn2_seq);
+    int run;
+    int seq;
+    int group_ckpts;
+    bit written[2][LREGS];
+    bit two_writers;
+    seq = m_seq++;
+    run = region;
+    group_ckpts = 0;
+    two_writers = 0;
+    for (int c = 0; c < 2; c++) for (int l = 0; l < LREGS; l++) written[c][l] = 0;
+
+    for (int s = 0; s < take; s++) begin
+      dec_uop_t uop;
+      ren_uop_t exp;
+      rob_ent_t ent;
+      uop = stream.pop_front();
+      exp = '0;
+      exp.valid = 1'b1;
+      exp.uclass = uop.uclass;
+      exp.func = uop.func;
+      exp.imm = uop.imm;
+      exp.ftag = uop.ftag;
+      exp.exc_valid = uop.exc_valid;
+      exp.exc_cause = uop.exc_cause;
+
+      // Sources
+      for (int i = 0; i < NUM_SRC; i++) begin
+        areg_t src;
+        int    c;
+        src = uop.src[i];
+        c   = cls_of(src.rclass);
+        if (src.rclass == RC_NONE || (src.rclass == RC_INT && src.idx == 0)) begin
+          exp.src[i] = '{tag: '{RC_NONE, '0}, zero: 1'b1, ready: 1'b1};
+        end else begin
+          bit dep;
+          dep = m_writer[c][src.idx] == seq || (rn2_seq != 0 && m_writer[c][src.idx] == rn2_seq);
+          if (rn2_seq != 0 && m_writer[c][src.idx] == rn2_seq) cov_same_reg_rn2++;
+          exp.src[i].tag   = '{src.rclass, PREG_W'(m_map[c][src.idx])};
+          exp.src[i].zero  = 1'b0;
+          exp.src[i].ready = !dep && rdy_rat_ready_rn1[s][i];
+        end
+        if (rat_rdy_src_rn1[s][i] != exp.src[i].tag) begin
+          fail($sformatf(
+               "ready lookup slot %0d src %0d: got class %0d p%0d, expected %0d p%0d",
+               s,
+               i,
+               rat_rdy_src_rn1[s][i].rclass,
+               rat_rdy_src_rn1[s][i].idx,
+               exp.src[i].tag.rclass,
+               exp.src[i].tag.idx
+               ));
+        end
+      end
+
+      // Destination
+      ent = '{default: 0};
+      ent.sys = uop.uclass == UC_SYS;
+      if (uop.dst.rclass == RC_FP || (uop.dst.rclass == RC_INT && uop.dst.idx != 0)) begin
+        int c;
+        c = cls_of(uop.dst.rclass);
+        ent.writes = 1;
+        ent.cls = c;
+        ent.lreg = uop.dst.idx;
+        ent.prev = m_map[c][uop.dst.idx];
+        ent.preg = (c == 1) ? int'(pick_fp[s]) : int'(pick_int[s]);
+        if (written[c][uop.dst.idx]) two_writers = 1;
+        written[c][uop.dst.idx] = 1;
+        m_map[c][uop.dst.idx] = ent.preg;
+        m_writer[c][uop.dst.idx] = seq;
+        if (c == 1) remove_free(m_free_fp, ent.preg);
+        else remove_free(m_free_int, ent.preg);
+        exp.dst = '{uop.dst.rclass, PREG_W'(ent.preg)};
+        exp.dst_lreg = uop.dst.idx;
+        exp.prev = PREG_W'(ent.prev);
+      end
+
+      // Checkpoint and bound
+      exp.bound = CKPT_W'(m_slots[$]);
+      if (int'(rat_fl_bound_rn1[s]) != m_slots[$]) begin
+        fail($sformatf("slot %0d bound %0d, expected %0d", s, rat_fl_bound_rn1[s], m_slots[$]));
+      end
+      if (need[s]) begin
+        ent.ckpt = 1;
+        ent.slot = slot_next(m_slots[$]);
+        m_slots.push_back(ent.slot);
+        m_ckpt[ent.slot] = m_map;
+        m_ckpt_from_ret[ent.slot] = 0;
+        exp.ckpt_valid = 1'b1;
+        exp.ckpt = CKPT_W'(ent.slot);
+        cov_ckpt_slot[s]++;
+        group_ckpts++;
+        if (forced[s]) cov_forced++;
+      end
+      if (ent.sys) begin
+        if (s > 0) cov_sys_after_ckpt++;
+      end
+      run = need[s] ? 0 : run + 1;
+      m_rn2_exp[s] = exp;
+      m_rn2.push_back(ent);
+      renamed++;
+    end
+    for (int s = take; s < DEC_WIDTH; s++) m_rn2_exp[s] = '0;
+    m_region = run;
+    if (group_ckpts == 2) cov_two_ckpts++;
+    if (two_writers) cov_two_writers++;
+    m_rn2_seq = seq;
+  endtask
+
+  task automatic remove_free(ref int list[$], input int preg);
+    int idx[$];
+    idx = list.find_first_index(x) with (x == preg);
+    if (idx.size() == 0) fail($sformatf("register p%0d offered but not free", preg));
+    list.delete(idx[0]);
+  endtask
+
+  // Environment per mode
+  task automatic set_mode(mode_e next);
+    mode = next;
+    precise = 0;
+    stall_pct = 20;
+    room_pct = 90;
+    restore_pct = 8;
+    close_pct = 60;
+    fail_pct = 3;
+    case (mode)
+      M_SAME_REG, M_TWO_WRITERS, M_CKPT_SLOTS, M_TWO_CKPTS: begin
+        stall_pct = 5;
+        room_pct = 100;
+        restore_pct = 3;
+        fail_pct = 0;
+      end
+      M_FORCED: begin
+        stall_pct = 5;
+        room_pct = 100;
+        restore_pct = 1;
+        close_pct = 0;
+        fail_pct = 0;
+      end
+      M_SYS: begin
+        restore_pct = 5;
+      end
+      M_RESTORE: begin
+        restore_pct = 60;
+        precise = $urandom_range(1, 0);
+      end
+      M_DRAIN: begin
+        restore_pct = 2;
+        precise = 1;
+      end
+      default: ;
+    endcase
+    if (precise) $display("[rename] cycle %0d: phase %s with precise retire", cycle, mode.name());
+    else $display("[rename] cycle %0d: phase %s", cycle, mode.name());
+  endtask
+
+  always @(posedge rst_n) first_after_reset = 1;
+
+  initial begin
+    mode_e order[$];
+    done = 0;
+    cycle = 0;
+    renamed = 0;
+    m_ftag = 0;
+    mode = M_RANDOM;
+    drive_idle();
+    model_reset();
+    order = '{
+        M_RANDOM,
+        M_SAME_REG,
+        M_TWO_WRITERS,
+        M_CKPT_SLOTS,
+        M_TWO_CKPTS,
+        M_FORCED,
+        M_SYS,
+        M_RESTORE,
+        M_DRAIN
+    };
+    while (cycle < CYCLES) begin
+      @(negedge clk);
+      if (!rst_n) begin
+        if (cycle > 0 && !in_reset) cov_reset_mid++;
+        in_reset = 1;
+        since_reset = 0;
+        reset_restore_pending = 1;
+        pause = 0;
+        drive_idle();
+        model_reset();
+        continue;
+      end
+      in_reset = 0;
+      if (cycle % PHASE_CYCLES == 0) begin
+        if (cycle / PHASE_CYCLES < order.size()) set_mode(order[cycle/PHASE_CYCLES]);
+        else set_mode(mode_e'($urandom_range(M_DRAIN, 0)));
+      end
+      drive_inputs();
+      #1;
+      if (first_after_reset && rat_dq_take_rn1 != '0) cov_first_after_reset++;
+      model_step();
+      first_after_reset = 0;
+      since_reset++;
+      cycle++;
+      if (cycle % 4000 == 0) begin
+        $display("[rename] cycle %0d: %0d renamed, ROB model %0d, live slots %0d", cycle, renamed,
+                 m_rob.size(), m_slots.size());
+      end
+    end
+    report();
+    done = 1;
+  end
+
+  task automatic report();
+    string missing;
+    missing = "";
+    $display("[rename] scenarios:");
+    $display("  back-to-back groups reading and rewriting one register (RN2 dependence): %0d",
+             cov_same_reg_rn2);
+    $display("  two writers of one register in a group:                 %0d", cov_two_writers);
+    for (int s = 0; s < DEC_WIDTH; s++) begin
+      $display("  checkpoint in slot %0d:                                   %0d", s,
+               cov_ckpt_slot[s]);
+      if (cov_ckpt_slot[s] == 0) missing = {missing, $sformatf(" checkpoint-slot-%0d", s)};
+    end
+    $display("  two checkpoints in one group:                           %0d", cov_two_ckpts);
+    $display("  forced checkpoint at region limit:                      %0d", cov_forced);
+    $display("  region closed before UC_SYS inside a group:             %0d", cov_sys_after_ckpt);
+    $display("  region closed before UC_SYS by idle close:              %0d", cov_sys_close);
+    $display("  checkpoint for a close request:                         %0d", cov_close_req);
+    $display("  restore of a live checkpoint:                           %0d", cov_restore_live);
+    $display("  restore of the committed checkpoint:                    %0d",
+             cov_restore_committed);
+    $display("  restore of the retirement map:                          %0d",
+             cov_restore_retire_map);
+    $display("  committed restore after a retirement-map restore:       %0d",
+             cov_restore_after_retire_map);
+    $display("  restore in the cycle an RN2 group would fire:           %0d", cov_restore_fire);
+    $display("  restore of the reset map soon after reset:              %0d",
+             cov_restore_reset_map);
+    $display("  open region drained by precise retire:                  %0d", cov_drained_open);
+    $display("  reset in mid-traffic:                                   %0d", cov_reset_mid);
+    $display("  group taken in the first cycle after reset:             %0d",
+             cov_first_after_reset);
+    if (cov_same_reg_rn2 == 0) missing = {missing, " back-to-back"};
+    if (cov_two_writers == 0) missing = {missing, " two-writers"};
+    if (cov_two_ckpts == 0) missing = {missing, " two-checkpoints"};
+    if (cov_forced == 0) missing = {missing, " forced"};
+    if (cov_sys_after_ckpt == 0 || cov_sys_close == 0) missing = {missing, " sys-close"};
+    if (cov_close_req == 0) missing = {missing, " close-request"};
+    if (cov_restore_live == 0) missing = {missing, " restore-live"};
+    if (cov_restore_committed == 0) missing = {missing, " restore-committed"};
+    if (cov_restore_retire_map == 0 || cov_restore_after_retire_map == 0) begin
+      missing = {missing, " restore-retire-map"};
+    end
+    if (cov_restore_fire == 0) missing = {missing, " restore-with-fire"};
+    if (cov_restore_reset_map == 0) missing = {missing, " restore-reset-map"};
+    if (cov_drained_open == 0) missing = {missing, " drained-region"};
+    if (cov_reset_mid == 0 || cov_first_after_reset == 0) missing = {missing, " reset"};
+    if (missing != "") begin
+      $display("TEST FAILED: rename scenarios not reached:%s", missing);
+      $fatal(1, "rename coverage");
+    end
+    $display("[rename] %0d cycles, %0d micro-ops renamed and checked", cycle, renamed);
+  endtask
+
+endmodule

@@ -1,0 +1,155 @@
+// Rename checker
+
+module spk_rat_chk
+  import spk_pkg::*;
+#(
+    parameter cfg_t CFG = CFG_SERVER
+) (
+    input logic                                                      clk,
+    input logic                                                      rst_n,
+    input dec_uop_t     [                             DEC_WIDTH-1:0] dq_rat_head_rn1,
+    input logic         [                               COUNT_W-1:0] rat_dq_take_rn1,
+    input logic         [                             DEC_WIDTH-1:0] rat_fl_take_rn1,
+    input logic         [                             DEC_WIDTH-1:0] take_ckpt_rn1,
+    input ren_uop_t     [                             DEC_WIDTH-1:0] group_next_rn1,
+    input ren_uop_t     [                             DEC_WIDTH-1:0] rat_all_group_rn2,
+    // Only some fields are checked
+    /* verilator lint_off UNUSEDSIGNAL */
+    input close_t                                                    rat_rob_close_rn2,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic                                                      close_rn1,
+    input ckpt_commit_t                                              rob_all_commit_rt,
+    // Only some fields are checked
+    /* verilator lint_off UNUSEDSIGNAL */
+    input restore_t                                                  rcv_all_restore_rs,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic         [                                CKPT_W-1:0] rat_committed_q,
+    input logic         [                                CKPT_W-1:0] rat_young_q,
+    input logic         [                                CKPT_W-1:0] rat_tail_q,
+    input logic         [                                CKPT_W-1:0] rat_free_q,
+    input logic         [                                CKPT_W-1:0] committed_next_rt,
+    input logic         [$clog2(CFG.region_max + DEC_WIDTH + 1)-1:0] rat_region_q,
+    input logic                                                      rob_drained_rn1
+);
+
+  localparam int SLOTS = CFG.ckpt_slots;
+
+  typedef logic [CKPT_W-1:0] slot_t;
+
+  function automatic slot_t slot_inc(slot_t slot);
+    return (slot == slot_t'(SLOTS - 1)) ? '0 : slot + 1'b1;
+  endfunction
+
+  function automatic slot_t slot_dist(slot_t older, slot_t younger);
+    return (younger >= older) ? younger - older : younger + slot_t'(SLOTS) - older;
+  endfunction
+
+  logic [DEC_WIDTH-1:0] rn2_ckpt;
+  logic                 rn2_busy;
+  logic                 alloc_in_order;
+  logic                 sys_alone;
+
+  // Walk the taken group in slot order to check its allocations and UC_SYS regions
+  always_comb begin
+    slot_t expected;
+    expected = rat_tail_q;
+    alloc_in_order = 1'b1;
+    sys_alone = 1'b1;
+    for (int s = 0; s < DEC_WIDTH; s++) begin
+      rn2_ckpt[s] = rat_all_group_rn2[s].valid && rat_all_group_rn2[s].ckpt_valid;
+      if (take_ckpt_rn1[s]) begin
+        alloc_in_order &= group_next_rn1[s].ckpt == expected && expected != rat_committed_q;
+        expected = slot_inc(expected);
+      end
+      if (rat_fl_take_rn1[s] && dq_rat_head_rn1[s].uclass == UC_SYS) begin
+        if (s == 0) sys_alone &= rat_region_q == '0 || rob_drained_rn1;
+        else sys_alone &= take_ckpt_rn1[s-1];
+        sys_alone &= take_ckpt_rn1[s];
+      end
+    end
+    rn2_busy = 1'b0;
+    for (int s = 0; s < DEC_WIDTH; s++) rn2_busy |= rat_all_group_rn2[s].valid;
+  end
+
+  // Take is a prefix and never happens in a restore cycle
+  a_take_prefix :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ((rat_fl_take_rn1 + 1'b1) & rat_fl_take_rn1) == '0 &&
+      $countones(
+      rat_fl_take_rn1
+  ) == int'(rat_dq_take_rn1));
+
+  a_no_take_restore :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rcv_all_restore_rs.valid |-> rat_fl_take_rn1 == '0 && !close_rn1);
+
+  // At most two checkpoints per group
+  a_group_ckpt_max :
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(
+      rn2_ckpt
+  ) <= MAX_CKPT_PER_GROUP && $countones(
+      take_ckpt_rn1
+  ) <= MAX_CKPT_PER_GROUP);
+
+  // Slots are allocated in ring order and never past the committed slot
+  a_ring_tail :
+  assert property (@(posedge clk) disable iff (!rst_n) rat_tail_q == slot_inc(rat_young_q));
+
+  a_ring_free :
+  assert property (@(posedge clk) disable iff (!rst_n) rat_free_q == slot_t'(SLOTS - 1) - slot_dist(
+      rat_committed_q, rat_young_q
+  ));
+
+  a_alloc_order :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_in_order);
+
+  a_alloc_room :
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(
+      take_ckpt_rn1
+  ) + int'(close_rn1) <= int'(rat_free_q));
+
+  // Only allocated slots are committed, in ring order
+  a_commit_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rob_all_commit_rt.valid[0] |->
+      rob_all_commit_rt.slot[0] == slot_inc(
+      rat_committed_q
+  ) && rat_committed_q != rat_young_q);
+
+  a_commit_pair :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rob_all_commit_rt.valid[1] |->
+      rob_all_commit_rt.valid[0] && rob_all_commit_rt.slot[1] == slot_inc(
+      rob_all_commit_rt.slot[0]
+  ) && rob_all_commit_rt.slot[0] != rat_young_q);
+
+  // A restore keeps the committed slot and frees only younger ones
+  a_restore_live :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rcv_all_restore_rs.valid && !rcv_all_restore_rs.retire_map |->
+      slot_dist(
+      committed_next_rt, rcv_all_restore_rs.slot
+  ) <= slot_dist(
+      committed_next_rt, rat_young_q
+  ) && slot_dist(
+      rat_committed_q, committed_next_rt
+  ) <= slot_dist(
+      rat_committed_q, rat_young_q
+  ));
+
+  // The idle close happens only with RN2 empty
+  a_close_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) rat_rob_close_rn2.valid |-> !rn2_busy);
+
+  // The open region never exceeds the limit, and a UC_SYS sits alone in its region
+  a_region_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) rat_region_q < $bits(
+      rat_region_q
+  )'(CFG.region_max));
+
+  a_sys_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) sys_alone);
+
+endmodule
+
+bind spk_rat spk_rat_chk #(.CFG(CFG)) u_rat_chk (.*);

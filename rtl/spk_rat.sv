@@ -1,0 +1,680 @@
+// Register alias table
+
+module spk_rat
+  import spk_pkg::*;
+#(
+    parameter cfg_t CFG = CFG_SERVER
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Decode queue head
+    input  dec_uop_t [DEC_WIDTH-1:0] dq_rat_head_rn1,
+    output logic     [  COUNT_W-1:0] rat_dq_take_rn1,
+
+    // Freelist
+    output rclass_e [DEC_WIDTH-1:0]             rat_fl_req_rn1,
+    input  logic    [DEC_WIDTH-1:0][PREG_W-1:0] fl_rat_preg_rn1,
+    input  logic    [DEC_WIDTH-1:0]             fl_rat_avail_rn1,
+    output logic    [DEC_WIDTH-1:0]             rat_fl_take_rn1,
+    output logic    [DEC_WIDTH-1:0][CKPT_W-1:0] rat_fl_bound_rn1,
+
+    // Ready table
+    output ptag_t [DEC_WIDTH-1:0][NUM_SRC-1:0] rat_rdy_src_rn1,
+    input  logic  [DEC_WIDTH-1:0][NUM_SRC-1:0] rdy_rat_ready_rn1,
+
+    // Allocation room
+    input logic [ROB_W:0] rob_rat_free_rn1,
+    input logic [ LQ_W:0] dsp_rat_lq_free_rn1,
+    input logic [ SQ_W:0] dsp_rat_sq_free_rn1,
+
+    // RN2 group
+    input  logic                     arb_rat_stall_rn2,
+    output ren_uop_t [DEC_WIDTH-1:0] rat_all_group_rn2,
+
+    // Region close
+    input  logic   rob_rat_close_req_rt,
+    output close_t rat_rob_close_rn2,
+
+    // Retire and checkpoint commit
+    input  retire_t      [RET_WIDTH-1:0] rob_all_retire_rt,
+    input  ckpt_commit_t                 rob_all_commit_rt,
+    output logic         [   CKPT_W-1:0] rat_rcv_committed_rt,
+
+    // Restore (kind and flush_rob are for other units)
+    /* verilator lint_off UNUSEDSIGNAL */
+    input restore_t rcv_all_restore_rs
+    /* verilator lint_on UNUSEDSIGNAL */
+);
+
+  localparam int LREGS = CFG.lregs;
+  localparam int LIDX_W = $clog2(LREGS);
+  localparam int SLOTS = CFG.ckpt_slots;
+  localparam int REGION_MAX = CFG.region_max;
+  localparam int REGION_W = $clog2(REGION_MAX + DEC_WIDTH + 1);
+  localparam int GROUP_COUNT_W = $clog2(DEC_WIDTH + 1);
+  localparam int CKPT_COUNT_W = $clog2(MAX_CKPT_PER_GROUP + 1);
+  localparam int CLASS_INT = 0;
+  localparam int CLASS_FP = 1;
+
+  typedef logic [CKPT_W-1:0] slot_t;
+  typedef logic [REGION_W-1:0] region_t;
+  typedef logic [GROUP_COUNT_W-1:0] group_count_t;
+  typedef logic [CKPT_COUNT_W-1:0] ckpt_count_t;
+  typedef logic [LREGS-1:0][PREG_W-1:0] map_t;
+  typedef map_t [1:0] maps_t;
+
+  // Slot ring arithmetic
+  function automatic slot_t slot_inc(slot_t slot);
+    return (slot == slot_t'(SLOTS - 1)) ? '0 : slot + 1'b1;
+  endfunction
+
+  // Distance from an older slot to a younger one along the ring
+  function automatic slot_t slot_dist(slot_t older, slot_t younger);
+    return (younger >= older) ? younger - older : younger + slot_t'(SLOTS) - older;
+  endfunction
+
+  function automatic logic [LIDX_W-1:0] lidx(logic [LREG_W-1:0] idx);
+    return idx[LIDX_W-1:0];
+  endfunction
+
+  // Map read by register class
+  function automatic logic [PREG_W-1:0] map_read(maps_t maps, areg_t areg);
+    return (areg.rclass == RC_FP) ? maps[CLASS_FP][lidx(areg.idx)] :
+        maps[CLASS_INT][lidx(areg.idx)];
+  endfunction
+
+  // Keep the highest set bit of a slot vector
+  function automatic logic [DEC_WIDTH-1:0] youngest(logic [DEC_WIDTH-1:0] match);
+    logic [DEC_WIDTH-1:0] result;
+    for (int j = 0; j < DEC_WIDTH; j++) begin
+      result[j] = match[j] && ((match >> (j + 1)) == '0);
+    end
+    return result;
+  endfunction
+
+  // Apply the destinations of the masked RN2 slots to a map, youngest last
+  function automatic maps_t maps_apply(maps_t maps, ren_uop_t [DEC_WIDTH-1:0] group,
+                                       logic [DEC_WIDTH-1:0] mask);
+    maps_t result;
+    result = maps;
+    for (int j = 0; j < DEC_WIDTH; j++) begin
+      if (mask[j] && group[j].valid && group[j].dst.rclass == RC_INT) begin
+        result[CLASS_INT][lidx(group[j].dst_lreg)] = group[j].dst.idx;
+      end
+      if (mask[j] && group[j].valid && group[j].dst.rclass == RC_FP) begin
+        result[CLASS_FP][lidx(group[j].dst_lreg)] = group[j].dst.idx;
+      end
+    end
+    return result;
+  endfunction
+
+  // Reset map: logical i of each class on physical i
+  function automatic maps_t maps_reset();
+    maps_t result;
+    for (int l = 0; l < LREGS; l++) begin
+      result[CLASS_INT][l] = PREG_W'(l);
+      result[CLASS_FP][l]  = PREG_W'(l);
+    end
+    return result;
+  endfunction
+
+  // State
+  maps_t                                     rat_spec_q;
+  maps_t                                     rat_retire_q;
+  ren_uop_t     [DEC_WIDTH-1:0]              rat_group_q;
+  close_t                                    rat_close_q;
+  slot_t                                     rat_committed_q;
+  slot_t                                     rat_young_q;
+  slot_t                                     rat_tail_q;
+  slot_t                                     rat_free_q;
+  region_t                                   rat_region_q;
+
+  // RN1 decode
+  logic         [DEC_WIDTH-1:0]              head_valid_rn1;
+  rclass_e      [DEC_WIDTH-1:0]              head_dst_class_rn1;
+  logic         [DEC_WIDTH-1:0]              head_load_rn1;
+  logic         [DEC_WIDTH-1:0]              head_store_rn1;
+  logic         [DEC_WIDTH-1:0]              head_natural_rn1;
+  logic         [DEC_WIDTH-1:0]              head_forced_rn1;
+  logic         [DEC_WIDTH-1:0]              head_need_rn1;
+  group_count_t [DEC_WIDTH-1:0]              head_ckpt_before_rn1;
+
+  // RN1 rename
+  logic         [DEC_WIDTH-1:0][NUM_SRC-1:0] src_zero_rn1;
+  logic         [DEC_WIDTH-1:0][NUM_SRC-1:0] src_dep_rn1;
+  ptag_t        [DEC_WIDTH-1:0][NUM_SRC-1:0] src_tag_rn1;
+  logic         [DEC_WIDTH-1:0][ PREG_W-1:0] dst_prev_rn1;
+
+  // RN1 prefix decision
+  logic                                      rn2_busy_rn1;
+  logic                                      rn1_open_rn1;
+  logic                                      rob_drained_rn1;
+  region_t                                   region_rn1;
+  logic                                      sys_wait_rn1;
+  group_count_t                              ckpt_limit_rn1;
+  logic         [DEC_WIDTH-1:0]              slot_ok_rn1;
+  logic         [DEC_WIDTH-1:0]              take_rn1;
+  logic         [  COUNT_W-1:0]              take_count_rn1;
+  logic         [DEC_WIDTH-1:0]              take_last_rn1;
+  logic         [DEC_WIDTH-1:0]              take_ckpt_rn1;
+  ckpt_count_t                               alloc_count_rn1;
+  slot_t                                     tail_next_rn1;
+  region_t      [DEC_WIDTH-1:0]              region_after_rn1;
+  logic                                      close_rn1;
+  ren_uop_t     [DEC_WIDTH-1:0]              group_next_rn1;
+
+  // RN2 and restore
+  logic                                      restore_rs;
+  logic                                      fire_rn2;
+  logic         [DEC_WIDTH-1:0]              group_ckpt_rn2;
+  logic         [DEC_WIDTH-1:0]              mask_first_rn2;
+  logic         [DEC_WIDTH-1:0]              mask_second_rn2;
+  logic                                      has_first_rn2;
+  logic                                      has_second_rn2;
+  slot_t                                     slot_first_rn2;
+  slot_t                                     slot_second_rn2;
+  maps_t                                     maps_first_rn2;
+  maps_t                                     maps_second_rn2;
+  maps_t                                     maps_group_rn2;
+  maps_t                                     maps_ckpt_rs;
+  logic         [          1:0]              ckpt_write_rn2;
+  slot_t        [          1:0]              ckpt_write_slot_rn2;
+  maps_t        [          1:0]              ckpt_write_maps_rn2;
+
+  // Retire
+  maps_t                                     retire_next_rt;
+  slot_t                                     committed_next_rt;
+  ckpt_count_t                               commit_count_rt;
+
+  // Next state
+  logic                                      retire_any_rt;
+  logic                                      ring_update;
+  maps_t                                     spec_next;
+  slot_t                                     young_next;
+  slot_t                                     free_next;
+  region_t                                   region_next;
+
+  assign restore_rs = rcv_all_restore_rs.valid;
+
+  // Decode the head, where x0 and absent destinations request nothing
+  always_comb begin
+    for (int s = 0; s < DEC_WIDTH; s++) begin
+      head_valid_rn1[s] = dq_rat_head_rn1[s].valid;
+      head_load_rn1[s]  = head_valid_rn1[s] && dq_rat_head_rn1[s].uclass == UC_LOAD;
+      head_store_rn1[s] = head_valid_rn1[s] && dq_rat_head_rn1[s].uclass == UC_STORE;
+      unique case (dq_rat_head_rn1[s].dst.rclass)
+        RC_INT: begin
+          head_dst_class_rn1[s] = (dq_rat_head_rn1[s].dst.idx != '0) ? RC_INT : RC_NONE;
+        end
+        RC_FP:   head_dst_class_rn1[s] = RC_FP;
+        default: head_dst_class_rn1[s] = RC_NONE;
+      endcase
+      if (!head_valid_rn1[s]) head_dst_class_rn1[s] = RC_NONE;
+    end
+  end
+
+  assign rat_fl_req_rn1 = head_dst_class_rn1;
+
+  // Take a checkpoint by class, and on the micro-op ahead of a UC_SYS
+  always_comb begin
+    for (int s = 0; s < DEC_WIDTH; s++) begin
+      head_natural_rn1[s] = head_valid_rn1[s] && class_takes_ckpt(dq_rat_head_rn1[s].uclass);
+      if (s + 1 < DEC_WIDTH) begin
+        head_natural_rn1[s] |= head_valid_rn1[s] && head_valid_rn1[s+1] &&
+            dq_rat_head_rn1[s+1].uclass == UC_SYS;
+      end
+    end
+  end
+
+  // Force a checkpoint on the micro-op that fills the open region
+  always_comb begin
+    for (int s = 0; s < DEC_WIDTH; s++) begin
+      head_forced_rn1[s] = 1'b0;
+      if (REGION_MAX - 1 - s >= 0) begin
+        head_forced_rn1[s] = head_valid_rn1[s] &&
+            region_rn1 == region_t'(REGION_MAX - 1 - s) &&
+            (head_natural_rn1 & DEC_WIDTH'((1 << s) - 1)) == '0;
+      end
+    end
+    head_need_rn1 = head_natural_rn1 | head_forced_rn1;
+  end
+
+  // Count checkpoints ahead of each slot
+  always_comb begin
+    for (int s = 0; s < DEC_WIDTH; s++) begin
+      head_ckpt_before_rn1[s] = '0;
+      for (int j = 0; j < s; j++) begin
+        head_ckpt_before_rn1[s] += group_count_t'(head_need_rn1[j]);
+      end
+    end
+  end
+
+  // RN1 rename
+
+  // Compare every source and destination with the older slots of the group and
+  // with the RN2 group in parallel, then pick the youngest match
+  always_comb begin
+    for (int s = 0; s < DEC_WIDTH; s++) begin
+      for (int i = 0; i < NUM_SRC; i++) begin
+        areg_t                 src;
+        logic  [DEC_WIDTH-1:0] group_match;
+        logic  [DEC_WIDTH-1:0] rn2_match;
+        logic  [DEC_WIDTH-1:0] group_pick;
+        logic  [DEC_WIDTH-1:0] rn2_pick;
+        logic  [   PREG_W-1:0] group_preg;
+        logic  [   PREG_W-1:0] rn2_preg;
+        src = dq_rat_head_rn1[s].src[i];
+        src_zero_rn1[s][i] = src.rclass == RC_NONE || (src.rclass == RC_INT && src.idx == '0);
+
+        for (int j = 0; j < DEC_WIDTH; j++) begin
+          group_match[j] = j < s && head_dst_class_rn1[j] != RC_NONE &&
+              head_dst_class_rn1[j] == src.rclass && dq_rat_head_rn1[j].dst.idx == src.idx;
+          rn2_match[j] = rat_group_q[j].valid && rat_group_q[j].dst.rclass != RC_NONE &&
+              rat_group_q[j].dst.rclass == src.rclass && rat_group_q[j].dst_lreg == src.idx;
+        end
+        group_pick = youngest(group_match);
+        rn2_pick   = youngest(rn2_match);
+
+        group_preg = '0;
+        rn2_preg   = '0;
+        for (int j = 0; j < DEC_WIDTH; j++) begin
+          group_preg |= fl_rat_preg_rn1[j] & {PREG_W{group_pick[j]}};
+          rn2_preg |= rat_group_q[j].dst.idx & {PREG_W{rn2_pick[j]}};
+        end
+
+        src_dep_rn1[s][i] = !src_zero_rn1[s][i] && (|group_match || |rn2_match);
+        src_tag_rn1[s][i].rclass = src_zero_rn1[s][i] ? RC_NONE : src.rclass;
+        if (src_zero_rn1[s][i]) begin
+          src_tag_rn1[s][i].idx = '0;
+        end else if (|group_match) begin
+          src_tag_rn1[s][i].idx = group_preg;
+        end else if (|rn2_match) begin
+          src_tag_rn1[s][i].idx = rn2_preg;
+        end else begin
+          src_tag_rn1[s][i].idx = map_read(rat_spec_q, src);
+        end
+      end
+    end
+  end
+
+  assign rat_rdy_src_rn1 = src_tag_rn1;
+
+  // Previous mapping: youngest older writer in the group, then RN2, then the map
+  always_comb begin
+    for (int s = 0; s < DEC_WIDTH; s++) begin
+      areg_t                 dst;
+      logic  [DEC_WIDTH-1:0] group_match;
+      logic  [DEC_WIDTH-1:0] rn2_match;
+      logic  [DEC_WIDTH-1:0] group_pick;
+      logic  [DEC_WIDTH-1:0] rn2_pick;
+      logic  [   PREG_W-1:0] group_preg;
+      logic  [   PREG_W-1:0] rn2_preg;
+      dst = '{rclass: head_dst_class_rn1[s], idx: dq_rat_head_rn1[s].dst.idx};
+
+      for (int j = 0; j < DEC_WIDTH; j++) begin
+        group_match[j] = j < s && dst.rclass != RC_NONE && head_dst_class_rn1[j] == dst.rclass &&
+            dq_rat_head_rn1[j].dst.idx == dst.idx;
+        rn2_match[j] = rat_group_q[j].valid && dst.rclass != RC_NONE &&
+            rat_group_q[j].dst.rclass == dst.rclass && rat_group_q[j].dst_lreg == dst.idx;
+      end
+      group_pick = youngest(group_match);
+      rn2_pick   = youngest(rn2_match);
+
+      group_preg = '0;
+      rn2_preg   = '0;
+      for (int j = 0; j < DEC_WIDTH; j++) begin
+        group_preg |= fl_rat_preg_rn1[j] & {PREG_W{group_pick[j]}};
+        rn2_preg |= rat_group_q[j].dst.idx & {PREG_W{rn2_pick[j]}};
+      end
+
+      if (dst.rclass == RC_NONE) begin
+        dst_prev_rn1[s] = '0;
+      end else if (|group_match) begin
+        dst_prev_rn1[s] = group_preg;
+      end else if (|rn2_match) begin
+        dst_prev_rn1[s] = rn2_preg;
+      end else begin
+        dst_prev_rn1[s] = map_read(rat_spec_q, dst);
+      end
+    end
+  end
+
+  // RN1 prefix decision
+
+  assign rn2_busy_rn1 = |{rat_group_q[5].valid, rat_group_q[4].valid, rat_group_q[3].valid,
+                          rat_group_q[2].valid, rat_group_q[1].valid, rat_group_q[0].valid};
+  assign rn1_open_rn1 = !restore_rs && (!rn2_busy_rn1 || !arb_rat_stall_rn2);
+
+  // An empty ROB and RN2 leave the open region empty. Only precise retire can
+  // drain a region before it closes, and no close may name a missing micro-op.
+  assign rob_drained_rn1 = !rn2_busy_rn1 && rob_rat_free_rn1 == (ROB_W + 1)'(CFG.rob_entries);
+  assign region_rn1 = rob_drained_rn1 ? '0 : rat_region_q;
+
+  // Hold a UC_SYS at the head until the open region is closed
+  assign sys_wait_rn1 = head_valid_rn1[0] && dq_rat_head_rn1[0].uclass == UC_SYS &&
+      region_rn1 != '0;
+
+  assign ckpt_limit_rn1 = (rat_free_q >= slot_t'(MAX_CKPT_PER_GROUP)) ?
+      group_count_t'(MAX_CKPT_PER_GROUP) : group_count_t'(rat_free_q);
+
+  always_comb begin
+    for (int s = 0; s < DEC_WIDTH; s++) begin
+      group_count_t loads;
+      group_count_t stores;
+      group_count_t ckpts;
+      loads  = '0;
+      stores = '0;
+      for (int j = 0; j <= s; j++) begin
+        loads += group_count_t'(head_load_rn1[j]);
+        stores += group_count_t'(head_store_rn1[j]);
+      end
+
+      // A close request puts a checkpoint on the youngest slot taken
+      ckpts = head_ckpt_before_rn1[s] + group_count_t'(rob_rat_close_req_rt || head_need_rn1[s]);
+
+      slot_ok_rn1[s] = head_valid_rn1[s] && fl_rat_avail_rn1[s] &&
+          ckpts <= ckpt_limit_rn1 &&
+          (ROB_W + 1)'(s + 1) <= rob_rat_free_rn1 &&
+          (LQ_W + 1)'(loads) <= dsp_rat_lq_free_rn1 &&
+          (SQ_W + 1)'(stores) <= dsp_rat_sq_free_rn1;
+    end
+    slot_ok_rn1[0] &= !sys_wait_rn1;
+  end
+
+  always_comb begin
+    logic prefix;
+    prefix = rn1_open_rn1;
+    take_count_rn1 = '0;
+    for (int s = 0; s < DEC_WIDTH; s++) begin
+      prefix &= slot_ok_rn1[s];
+      take_rn1[s] = prefix;
+      take_count_rn1 += COUNT_W'(prefix);
+    end
+  end
+
+  assign rat_dq_take_rn1 = take_count_rn1;
+  assign rat_fl_take_rn1 = take_rn1;
+
+  // Mark checkpoint takers among the taken slots
+  assign take_last_rn1   = take_rn1 & ~(take_rn1 >> 1);
+
+  always_comb begin
+    take_ckpt_rn1 = take_rn1 & (head_need_rn1 | (take_last_rn1 & {DEC_WIDTH{rob_rat_close_req_rt}}));
+    alloc_count_rn1 = '0;
+    for (int s = 0; s < DEC_WIDTH; s++) begin
+      alloc_count_rn1 += ckpt_count_t'(take_ckpt_rn1[s]);
+    end
+  end
+
+  // Close the open region on the youngest micro-op in the ROB while idle
+  assign close_rn1 = !restore_rs && !rn2_busy_rn1 && take_count_rn1 == '0 &&
+      region_rn1 != '0 && rat_free_q != '0 &&
+      (rob_rat_close_req_rt || sys_wait_rn1);
+
+  // Slot assignment and bound per slot
+  assign tail_next_rn1 = slot_inc(rat_tail_q);
+
+  always_comb begin
+    for (int s = 0; s < DEC_WIDTH; s++) begin
+      unique case (head_ckpt_before_rn1[s])
+        group_count_t'(0): rat_fl_bound_rn1[s] = rat_young_q;
+        group_count_t'(1): rat_fl_bound_rn1[s] = rat_tail_q;
+        default: rat_fl_bound_rn1[s] = tail_next_rn1;
+      endcase
+    end
+  end
+
+  // Open-region length after each slot
+  always_comb begin
+    region_t length;
+    length = region_rn1;
+    for (int s = 0; s < DEC_WIDTH; s++) begin
+      length = head_need_rn1[s] ? '0 : length + 1'b1;
+      region_after_rn1[s] = length;
+    end
+  end
+
+  // Next RN2 group
+  always_comb begin
+    for (int s = 0; s < DEC_WIDTH; s++) begin
+      group_next_rn1[s] = '0;
+      group_next_rn1[s].valid = take_rn1[s];
+      group_next_rn1[s].uclass = dq_rat_head_rn1[s].uclass;
+      group_next_rn1[s].func = dq_rat_head_rn1[s].func;
+      group_next_rn1[s].imm = dq_rat_head_rn1[s].imm;
+      group_next_rn1[s].ftag = dq_rat_head_rn1[s].ftag;
+      group_next_rn1[s].exc_valid = dq_rat_head_rn1[s].exc_valid;
+      group_next_rn1[s].exc_cause = dq_rat_head_rn1[s].exc_cause;
+      for (int i = 0; i < NUM_SRC; i++) begin
+        group_next_rn1[s].src[i].tag = src_tag_rn1[s][i];
+        group_next_rn1[s].src[i].zero = src_zero_rn1[s][i];
+        group_next_rn1[s].src[i].ready = src_zero_rn1[s][i] ||
+            (!src_dep_rn1[s][i] && rdy_rat_ready_rn1[s][i]);
+      end
+      group_next_rn1[s].dst.rclass = head_dst_class_rn1[s];
+      group_next_rn1[s].dst.idx = (head_dst_class_rn1[s] == RC_NONE) ? '0 : fl_rat_preg_rn1[s];
+      group_next_rn1[s].dst_lreg = (head_dst_class_rn1[s] == RC_NONE) ? '0 : dq_rat_head_rn1[s].dst.idx;
+      group_next_rn1[s].prev = dst_prev_rn1[s];
+      group_next_rn1[s].ckpt_valid = take_ckpt_rn1[s];
+      group_next_rn1[s].ckpt = (head_ckpt_before_rn1[s] == '0) ? rat_tail_q : tail_next_rn1;
+      group_next_rn1[s].bound = rat_fl_bound_rn1[s];
+    end
+  end
+
+  // RN2 map write and checkpoint copies
+
+  assign fire_rn2 = rn2_busy_rn1 && !arb_rat_stall_rn2 && !restore_rs;
+
+  // Split the group at its first and second checkpoint
+  always_comb begin
+    logic [1:0] seen;
+    seen = '0;
+    has_first_rn2 = 1'b0;
+    has_second_rn2 = 1'b0;
+    slot_first_rn2 = '0;
+    slot_second_rn2 = '0;
+    for (int s = 0; s < DEC_WIDTH; s++) begin
+      group_ckpt_rn2[s]  = rat_group_q[s].valid && rat_group_q[s].ckpt_valid;
+      mask_first_rn2[s]  = seen == 2'd0;
+      mask_second_rn2[s] = seen != 2'd2;
+      if (group_ckpt_rn2[s] && seen == 2'd0) begin
+        has_first_rn2  = 1'b1;
+        slot_first_rn2 = rat_group_q[s].ckpt;
+      end
+      if (group_ckpt_rn2[s] && seen == 2'd1) begin
+        has_second_rn2  = 1'b1;
+        slot_second_rn2 = rat_group_q[s].ckpt;
+      end
+      seen += 2'(group_ckpt_rn2[s]);
+    end
+  end
+
+  assign maps_first_rn2  = maps_apply(rat_spec_q, rat_group_q, mask_first_rn2);
+  assign maps_second_rn2 = maps_apply(rat_spec_q, rat_group_q, mask_second_rn2);
+  assign maps_group_rn2  = maps_apply(rat_spec_q, rat_group_q, '1);
+
+  // Port 0 also takes the idle close and the retirement-map copy into the
+  // committed slot, which never meet a group firing in the same cycle
+  always_comb begin
+    ckpt_write_rn2[0]      = fire_rn2 && has_first_rn2;
+    ckpt_write_slot_rn2[0] = slot_first_rn2;
+    ckpt_write_maps_rn2[0] = maps_first_rn2;
+    if (restore_rs && rcv_all_restore_rs.retire_map) begin
+      ckpt_write_rn2[0]      = 1'b1;
+      ckpt_write_slot_rn2[0] = committed_next_rt;
+      ckpt_write_maps_rn2[0] = retire_next_rt;
+    end else if (!restore_rs && rat_close_q.valid) begin
+      ckpt_write_rn2[0]      = 1'b1;
+      ckpt_write_slot_rn2[0] = rat_close_q.slot;
+      ckpt_write_maps_rn2[0] = rat_spec_q;
+    end
+    ckpt_write_rn2[1]      = fire_rn2 && has_second_rn2;
+    ckpt_write_slot_rn2[1] = slot_second_rn2;
+    ckpt_write_maps_rn2[1] = maps_second_rn2;
+  end
+
+  spk_rat_ckpt #(
+      .LREGS (LREGS),
+      .SLOTS (SLOTS),
+      .WRITES(MAX_CKPT_PER_GROUP)
+  ) u_ckpt (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .rat_ckpt_write_rn2     (ckpt_write_rn2),
+      .rat_ckpt_write_slot_rn2(ckpt_write_slot_rn2),
+      .rat_ckpt_write_maps_rn2(ckpt_write_maps_rn2),
+      .rcv_ckpt_slot_rs       (rcv_all_restore_rs.slot),
+      .ckpt_rat_maps_rs       (maps_ckpt_rs)
+  );
+
+  // Retire and commit
+
+  // Write the retirement map, youngest retiring writer last
+  always_comb begin
+    retire_next_rt = rat_retire_q;
+    for (int k = 0; k < RET_WIDTH; k++) begin
+      if (rob_all_retire_rt[k].valid && rob_all_retire_rt[k].dst.rclass == RC_INT && rob_all_retire_rt[k].dst_lreg != '0) begin
+        retire_next_rt[CLASS_INT][lidx(rob_all_retire_rt[k].dst_lreg)] =
+            rob_all_retire_rt[k].dst.idx;
+      end
+      if (rob_all_retire_rt[k].valid && rob_all_retire_rt[k].dst.rclass == RC_FP) begin
+        retire_next_rt[CLASS_FP][lidx(rob_all_retire_rt[k].dst_lreg)] =
+            rob_all_retire_rt[k].dst.idx;
+      end
+    end
+  end
+
+  // Advance the committed slot to the last listed one
+  always_comb begin
+    committed_next_rt = rat_committed_q;
+    commit_count_rt   = '0;
+    for (int k = 0; k < MAX_CKPT_PER_GROUP; k++) begin
+      if (rob_all_commit_rt.valid[k]) begin
+        committed_next_rt = rob_all_commit_rt.slot[k];
+        commit_count_rt += 1'b1;
+      end
+    end
+  end
+
+  assign rat_rcv_committed_rt = rat_committed_q;
+
+  // Next state
+
+  // Restore wins over a group firing and over a take in the same cycle
+  always_comb begin
+    if (restore_rs) begin
+      spec_next = rcv_all_restore_rs.retire_map ? retire_next_rt : maps_ckpt_rs;
+    end else if (fire_rn2) begin
+      spec_next = maps_group_rn2;
+    end else begin
+      spec_next = rat_spec_q;
+    end
+  end
+
+  always_comb begin
+    if (restore_rs) begin
+      young_next = rcv_all_restore_rs.retire_map ? committed_next_rt : rcv_all_restore_rs.slot;
+      free_next  = slot_t'(SLOTS - 1) - slot_dist(committed_next_rt, young_next);
+    end else begin
+      young_next = rat_young_q;
+      if (alloc_count_rn1 == ckpt_count_t'(1) || close_rn1) young_next = rat_tail_q;
+      if (alloc_count_rn1 == ckpt_count_t'(2)) young_next = tail_next_rn1;
+      free_next = rat_free_q - slot_t'(alloc_count_rn1) - slot_t'(close_rn1) +
+          slot_t'(commit_count_rt);
+    end
+  end
+
+  always_comb begin
+    if (restore_rs || close_rn1) begin
+      region_next = '0;
+    end else if (take_count_rn1 != '0) begin
+      region_next = '0;
+      for (int s = 0; s < DEC_WIDTH; s++) begin
+        if (take_count_rn1 == COUNT_W'(s + 1)) begin
+          region_next = rob_rat_close_req_rt ? '0 : region_after_rn1[s];
+        end
+      end
+    end else begin
+      region_next = region_rn1;
+    end
+  end
+
+  assign retire_any_rt = |{rob_all_retire_rt[5].valid, rob_all_retire_rt[4].valid,
+                           rob_all_retire_rt[3].valid, rob_all_retire_rt[2].valid,
+                           rob_all_retire_rt[1].valid, rob_all_retire_rt[0].valid};
+  assign ring_update = restore_rs || close_rn1 || alloc_count_rn1 != '0 || commit_count_rt != '0;
+
+  // Maps
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rat_spec_q <= maps_reset();
+    end else if (restore_rs || fire_rn2) begin
+      rat_spec_q <= spec_next;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rat_retire_q <= maps_reset();
+    end else if (retire_any_rt) begin
+      rat_retire_q <= retire_next_rt;
+    end
+  end
+
+  // Slot ring
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rat_committed_q <= '0;
+    end else if (commit_count_rt != '0) begin
+      rat_committed_q <= committed_next_rt;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rat_young_q <= '0;
+      rat_tail_q  <= slot_t'(1);
+      rat_free_q  <= slot_t'(SLOTS - 1);
+    end else if (ring_update) begin
+      rat_young_q <= young_next;
+      rat_tail_q  <= slot_inc(young_next);
+      rat_free_q  <= free_next;
+    end
+  end
+
+  // Open region and idle close
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rat_region_q <= '0;
+    end else begin
+      rat_region_q <= region_next;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rat_close_q <= '0;
+    end else if (close_rn1 || rat_close_q.valid) begin
+      rat_close_q.valid <= close_rn1;
+      rat_close_q.slot  <= rat_tail_q;
+    end
+  end
+
+  // RN2 group
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rat_group_q <= '0;
+    end else if (restore_rs) begin
+      rat_group_q <= '0;
+    end else if (take_count_rn1 != '0) begin
+      rat_group_q <= group_next_rn1;
+    end else if (fire_rn2) begin
+      rat_group_q <= '0;
+    end
+  end
+
+  assign rat_all_group_rn2 = rat_group_q;
+  assign rat_rob_close_rn2 = rat_close_q;
+
+endmodule
