@@ -1,0 +1,95 @@
+// Reference mask checker
+
+module spk_live_chk
+  import spk_pkg::*;
+#(
+    parameter cfg_t    CFG        = CFG_SERVER,
+    parameter rclass_e FILE_CLASS = RC_INT,
+    parameter int      ENTRIES    = 224,
+    parameter int      WRITERS    = NUM_INT_BUSES
+) (
+    input logic                                       clk,
+    input logic                                       rst_n,
+    input logic                                       group_fire_rn2,
+    input ren_uop_t [     DEC_WIDTH-1:0]              rat_all_group_rn2,
+    input retire_t  [     RET_WIDTH-1:0]              rob_all_retire_rt,
+    input logic     [       ENTRIES-1:0]              spec_q,
+    input logic     [       ENTRIES-1:0]              retire_q,
+    input logic     [CFG.ckpt_slots-1:0][ENTRIES-1:0] slot_q,
+    input logic     [       ENTRIES-1:0]              named_q,
+    input result_t  [       WRITERS-1:0]              byp_all_result_wb,
+    input logic     [       WRITERS-1:0]              live_prf_keep_wb
+);
+
+  localparam int SLOTS = CFG.ckpt_slots;
+
+  logic [ENTRIES-1:0] named_all;
+  logic               spec_filtered;
+  logic               fire_named;
+  logic               retire_named;
+
+  // Merge every column
+  always_comb begin
+    named_all = spec_q | retire_q;
+    for (int j = 0; j < SLOTS; j++) begin
+      named_all = named_all | slot_q[j];
+    end
+  end
+
+  // Find a write of a register that the speculative map names and that is dropped
+  always_comb begin
+    spec_filtered = 1'b0;
+    for (int i = 0; i < WRITERS; i++) begin
+      for (int p = 0; p < ENTRIES; p++) begin
+        if (byp_all_result_wb[i].valid && (byp_all_result_wb[i].dst.rclass == FILE_CLASS) &&
+            (byp_all_result_wb[i].dst.idx == PREG_W'(p)) && spec_q[p] && !live_prf_keep_wb[i]) begin
+          spec_filtered = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Find a new destination that a map still names
+  always_comb begin
+    fire_named   = 1'b0;
+    retire_named = 1'b0;
+    for (int p = 0; p < ENTRIES; p++) begin
+      for (int s = 0; s < DEC_WIDTH; s++) begin
+        if (group_fire_rn2 && rat_all_group_rn2[s].valid &&
+            (rat_all_group_rn2[s].dst.rclass == FILE_CLASS) &&
+            (rat_all_group_rn2[s].dst.idx == PREG_W'(p)) && (spec_q[p] || retire_q[p])) begin
+          fire_named = 1'b1;
+        end
+      end
+      for (int k = 0; k < RET_WIDTH; k++) begin
+        if (rob_all_retire_rt[k].valid && (rob_all_retire_rt[k].dst.rclass == FILE_CLASS) &&
+            (rob_all_retire_rt[k].dst.idx == PREG_W'(p)) && retire_q[p]) begin
+          retire_named = 1'b1;
+        end
+      end
+    end
+  end
+
+  // The registered named vector is the OR of the columns
+  a_named_merge :
+  assert property (@(posedge clk) disable iff (!rst_n) named_q == named_all);
+
+  // A register of the speculative map is never filtered
+  a_spec_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) !spec_filtered);
+
+  // A register is allocated and retired only while no map names it
+  a_fire_fresh :
+  assert property (@(posedge clk) disable iff (!rst_n) !fire_named);
+
+  a_retire_fresh :
+  assert property (@(posedge clk) disable iff (!rst_n) !retire_named);
+
+endmodule
+
+bind spk_live_file spk_live_chk #(
+    .CFG       (CFG),
+    .FILE_CLASS(FILE_CLASS),
+    .ENTRIES   (ENTRIES),
+    .WRITERS   (WRITERS)
+) u_live_chk (.*);
