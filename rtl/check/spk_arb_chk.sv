@@ -1,0 +1,140 @@
+// Bank arbiter checks
+
+module spk_arb_chk
+  import spk_pkg::*;
+(
+    input logic                                             clk,
+    input logic                                             rst_n,
+    input logic        [DEC_WIDTH-1:0]                      ar_valid_q,
+    input logic        [DEC_WIDTH-1:0]                      ar_early_q,
+    input logic        [DEC_WIDTH-1:0]                      slot_adv_ar,
+    input logic        [DEC_WIDTH-1:0]                      slot_split_ar,
+    input logic                                             rr_accept_ar,
+    input logic                                             restore_rs,
+    input logic                                             arb_rat_stall_rn2,
+    input logic                                             arb_perf_conflict_ar,
+    input logic        [DEC_WIDTH-1:0]                      rr_valid_q,
+    input ren_uop_t    [DEC_WIDTH-1:0]                      rr_uop_q,
+    input bank_read_t  [NUM_BANKS-1:0][BANK_READ_PORTS-1:0] rr_int_read_q,
+    input bank_read_t  [NUM_BANKS-1:0][BANK_READ_PORTS-1:0] rr_fp_read_q,
+    input read_route_t [DEC_WIDTH-1:0][        NUM_SRC-1:0] rr_route_q
+);
+
+  localparam int EARLY_SRCS = 2;
+
+  // Sources already read early, tracked into RR
+  logic [DEC_WIDTH-1:0] rr_early_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rr_early_q <= '0;
+    end else if (restore_rs) begin
+      rr_early_q <= '0;
+    end else if (rr_accept_ar) begin
+      rr_early_q <= ar_early_q & slot_adv_ar;
+    end
+  end
+
+  // Stall and conflict follow the advance mask
+  a_stall :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      arb_rat_stall_rn2 == |(ar_valid_q & ~slot_adv_ar));
+
+  a_no_adv_blocked :
+  assert property (@(posedge clk) disable iff (!rst_n) !rr_accept_ar |-> slot_adv_ar == '0);
+
+  a_no_adv_restore :
+  assert property (@(posedge clk) disable iff (!rst_n) restore_rs |-> slot_adv_ar == '0);
+
+  a_conflict_holds :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      arb_perf_conflict_ar |-> rr_accept_ar && |(ar_valid_q & ~slot_adv_ar));
+
+  a_split_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) |slot_split_ar |-> $onehot(
+      slot_split_ar
+  ) && slot_adv_ar == '0 && arb_perf_conflict_ar);
+
+  for (genvar slot = 0; slot < DEC_WIDTH; slot++) begin : g_slot
+    // Advance only valid slots, oldest first
+    a_adv_valid :
+    assert property (@(posedge clk) disable iff (!rst_n) slot_adv_ar[slot] |-> ar_valid_q[slot]);
+
+    for (genvar older = 0; older < slot; older++) begin : g_older
+      a_adv_prefix :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          slot_adv_ar[slot] && ar_valid_q[older] |-> slot_adv_ar[older]);
+
+      a_split_oldest :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          slot_split_ar[slot] |-> !ar_valid_q[older]);
+
+      a_early_oldest :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          ar_early_q[slot] && ar_valid_q[slot] |-> !ar_valid_q[older]);
+    end
+
+    for (genvar src = 0; src < NUM_SRC; src++) begin : g_src
+      ren_src_t source;
+      read_route_t route;
+      bank_read_t port_read;
+      logic needs_read;
+
+      assign source = rr_uop_q[slot].src[src];
+      assign route = rr_route_q[slot][src];
+      assign port_read = (route.rclass == RC_FP) ? rr_fp_read_q[route.bank][route.port] :
+          rr_int_read_q[route.bank][route.port];
+      assign needs_read = rr_valid_q[slot] && source.ready && !source.zero &&
+          (source.tag.rclass inside {RC_INT, RC_FP}) &&
+          !(rr_early_q[slot] && (src < EARLY_SRCS));
+
+      // Route names the port that reads this source's row
+      a_route_legal :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          route.valid |-> source.ready && !source.zero && route.rclass == source.tag.rclass &&
+              route.bank == preg_bank(
+          source.tag.idx
+      ) && port_read.valid && port_read.row == preg_row(
+          source.tag.idx
+      ))
+      else $error("slot %0d source %0d: route does not read its register", slot, src);
+
+      // Every ready source of an RR slot has a route
+      a_route_present :
+      assert property (@(posedge clk) disable iff (!rst_n) needs_read |-> route.valid)
+      else $error("slot %0d source %0d: ready source without a route", slot, src);
+    end
+  end
+
+  // Each bank port reads one register, and a register takes one port
+  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
+    a_int_shared :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rr_int_read_q[bank][0].valid && rr_int_read_q[bank][1].valid |->
+            rr_int_read_q[bank][0].row != rr_int_read_q[bank][1].row);
+
+    a_fp_shared :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rr_fp_read_q[bank][0].valid && rr_fp_read_q[bank][1].valid |->
+            rr_fp_read_q[bank][0].row != rr_fp_read_q[bank][1].row);
+  end
+
+endmodule
+
+bind spk_arb spk_arb_chk u_arb_chk (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .ar_valid_q          (ar_valid_q),
+    .ar_early_q          (ar_early_q),
+    .slot_adv_ar         (slot_adv_ar),
+    .slot_split_ar       (slot_split_ar),
+    .rr_accept_ar        (rr_accept_ar),
+    .restore_rs          (restore_rs),
+    .arb_rat_stall_rn2   (arb_rat_stall_rn2),
+    .arb_perf_conflict_ar(arb_perf_conflict_ar),
+    .rr_valid_q          (rr_valid_q),
+    .rr_uop_q            (rr_uop_q),
+    .rr_int_read_q       (rr_int_read_q),
+    .rr_fp_read_q        (rr_fp_read_q),
+    .rr_route_q          (rr_route_q)
+);

@@ -1,0 +1,121 @@
+// Banked physical register file
+
+module spk_prf
+  import spk_pkg::*;
+#(
+    parameter cfg_t CFG = CFG_SERVER,
+    parameter rclass_e FILE_CLASS = RC_INT,
+    parameter int ENTRIES = 224,
+    parameter int WRITERS = NUM_INT_BUSES
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Bank reads and routes to operand slots
+    input  bank_read_t  [NUM_BANKS-1:0][BANK_READ_PORTS-1:0]           arb_prf_read_rr,
+    input  read_route_t [DEC_WIDTH-1:0][        NUM_SRC-1:0]           arb_prf_route_rr,
+    output logic        [DEC_WIDTH-1:0][        NUM_SRC-1:0][XLEN-1:0] prf_dsp_value_rr,
+
+    // Results
+    input result_t [WRITERS-1:0] byp_prf_result_wb,
+    input logic    [WRITERS-1:0] live_prf_keep_wb,
+
+    // Selects and room
+    input  select_t [NUM_PORTS-1:0]             iq_prf_select_is,
+    output logic    [NUM_BANKS-1:0][ROOM_W-1:0] prf_all_room_wb
+);
+
+  localparam int ROWS = ENTRIES / NUM_BANKS;
+  localparam int HELD = 2;
+
+  // Mark variable-latency ranks
+  // Divide sits on I3 (rank 4) and F1 (rank 2), and the load buses rank above
+  // them, so every rank from the divide port up can return at any time.
+  localparam int FIRST_VARIABLE = (FILE_CLASS == RC_FP) ? 2 : 4;
+  localparam logic [WRITERS-1:0] VARIABLE_RANKS = ~WRITERS'((1 << (FIRST_VARIABLE - 1)) - 1);
+
+  logic [NUM_BANKS-1:0][BANK_READ_PORTS-1:0][XLEN-1:0] bank_value_rr;
+  logic [DEC_WIDTH-1:0][HELD-1:0][XLEN-1:0] held_value_q;
+
+  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
+    logic [BANK_READ_PORTS-1:0][ROW_W-1:0] read_row_rr;
+    logic [WRITERS-1:0] write_valid_wb;
+    logic [WRITERS-1:0][ROW_W-1:0] write_row_wb;
+    logic [WRITERS-1:0][XLEN-1:0] write_value_wb;
+    logic [NUM_PORTS-1:0] select_valid_is;
+    logic [NUM_PORTS-1:0][2:0] select_latency_is;
+
+    for (genvar port = 0; port < BANK_READ_PORTS; port++) begin : g_read
+      assign read_row_rr[port] = arb_prf_read_rr[bank][port].row;
+    end
+
+    // Steer kept results of this file to their bank
+    for (genvar bus = 0; bus < WRITERS; bus++) begin : g_write
+      assign write_valid_wb[bus] = byp_prf_result_wb[bus].valid && live_prf_keep_wb[bus] &&
+          (byp_prf_result_wb[bus].dst.rclass == FILE_CLASS) &&
+          (preg_bank(
+          byp_prf_result_wb[bus].dst.idx
+      ) == BANK_W'(bank));
+      assign write_row_wb[bus] = preg_row(byp_prf_result_wb[bus].dst.idx);
+      assign write_value_wb[bus] = byp_prf_result_wb[bus].value;
+    end
+
+    // Count selects that will write this bank
+    for (genvar port = 0; port < NUM_PORTS; port++) begin : g_select
+      assign select_valid_is[port] = iq_prf_select_is[port].valid &&
+          (iq_prf_select_is[port].dst.rclass == FILE_CLASS) &&
+          (preg_bank(
+          iq_prf_select_is[port].dst.idx
+      ) == BANK_W'(bank));
+      assign select_latency_is[port] = iq_prf_select_is[port].latency;
+    end
+
+    spk_prf_bank #(
+        .DEPTH         (ROWS),
+        .WRITERS       (WRITERS),
+        .WQ_ENTRIES    (CFG.wq_entries),
+        .SELECTS       (NUM_PORTS),
+        .VARIABLE_RANKS(VARIABLE_RANKS)
+    ) u_bank (
+        .clk                       (clk),
+        .rst_n                     (rst_n),
+        .prf_bank_read_row_rr      (read_row_rr),
+        .bank_prf_read_value_rr    (bank_value_rr[bank]),
+        .prf_bank_write_valid_wb   (write_valid_wb),
+        .prf_bank_write_row_wb     (write_row_wb),
+        .prf_bank_write_value_wb   (write_value_wb),
+        .prf_bank_select_valid_is  (select_valid_is),
+        .prf_bank_select_latency_is(select_latency_is),
+        .bank_prf_room_wb          (prf_all_room_wb[bank])
+    );
+  end
+
+  // Route bank ports to operand slots
+  // A slot whose three sources share one bank reads sources 0 and 1 a cycle
+  // early. Their values are kept here and shown while the route is idle.
+  for (genvar slot = 0; slot < DEC_WIDTH; slot++) begin : g_slot
+    for (genvar src = 0; src < NUM_SRC; src++) begin : g_src
+      logic route_hit_rr;
+      logic [XLEN-1:0] route_value_rr;
+
+      assign route_hit_rr = arb_prf_route_rr[slot][src].valid &&
+          (arb_prf_route_rr[slot][src].rclass == FILE_CLASS);
+      assign route_value_rr =
+          bank_value_rr[arb_prf_route_rr[slot][src].bank][arb_prf_route_rr[slot][src].port];
+
+      if (src < HELD) begin : g_held
+        always_ff @(posedge clk) begin
+          if (route_hit_rr) begin
+            held_value_q[slot][src] <= route_value_rr;
+          end
+        end
+
+        assign prf_dsp_value_rr[slot][src] = route_hit_rr ? route_value_rr :
+            held_value_q[slot][src];
+      end else begin : g_direct
+        assign prf_dsp_value_rr[slot][src] = route_hit_rr ? route_value_rr : '0;
+      end
+    end
+  end
+
+endmodule
