@@ -1,0 +1,884 @@
+// Recovery unit testbench
+
+module tb_spk_recover;
+  import spk_pkg::*;
+
+  localparam cfg_t CFG = CFG_SERVER;
+  localparam int SLOTS = CFG.ckpt_slots;
+  localparam int ROB_SIZE = CFG.rob_entries;
+  localparam int RANDOM_CYCLES = 40000;
+
+  // Micro-op kinds of the ROB model
+  localparam int K_OTHER = 0;
+  localparam int K_BRANCH = 1;
+  localparam int K_LOAD = 2;
+  localparam int K_SYS = 3;
+
+  // Request priorities among equal restore points
+  localparam int P_SERIAL = 0;
+  localparam int P_IRQ = 1;
+  localparam int P_TRAP = 2;
+  localparam int P_EXCEPTION = 3;
+  localparam int P_PRECISE_REPLAY = 4;
+  localparam int P_MISPREDICT = 5;
+  localparam int P_REPLAY = 6;
+
+  typedef struct {
+    longint seq;
+    int kind;
+    int slot;
+    int bound;
+    logic [FTAG_W-1:0] ftag;
+    int pinned;
+  } entry_t;
+
+  typedef struct {
+    bit valid;
+    rkind_e kind;
+    bit retire_map;
+    int slot;
+    longint flush_seq;
+    longint key;
+    int prio;
+    bit enter_precise;
+    bit trap;
+    bit interrupt;
+    logic [CAUSE_W-1:0] cause;
+    logic [FTAG_W-1:0] ftag;
+  } cand_t;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  resolve_t [NUM_BRANCH_PORTS-1:0] bru_rcv_resolve_ex;
+  violation_t lsu_rcv_violation_ex;
+  logic irq_rcv_pending;
+  rob_id_t rob_all_head_rt;
+  rob_id_t [NUM_BRANCH_PORTS:0] rcv_rob_lookup_rs;
+  logic [NUM_BRANCH_PORTS:0][CKPT_W-1:0] rob_rcv_slot_rs;
+  rob_id_t [MAX_SLOTS-1:0] rob_rcv_slot_rob_rs;
+  rob_exc_t rob_rcv_exc_rt;
+  logic rob_rcv_serial_rt;
+  logic [CKPT_W-1:0] rob_rcv_serial_slot_rt;
+  rob_id_t rob_rcv_serial_rob_rt;
+  logic rob_rcv_region_busy_rt;
+  logic [FTAG_W-1:0] rob_rcv_head_ftag_rt;
+  logic rob_rcv_empty_rt;
+  ckpt_commit_t rob_all_commit_rt;
+  logic [CKPT_W-1:0] rat_rcv_committed_rt;
+  logic iq_rcv_serial_issued_is;
+  logic [LQ_W-1:0] dsp_rcv_lq_tail_rs;
+  logic [SQ_W-1:0] dsp_rcv_sq_tail_rs;
+  restore_t rcv_all_restore_rs;
+  logic rcv_all_precise_rt;
+  flush_t rcv_fe_flush_rs;
+  trap_t rcv_fe_trap_rs;
+  logic rcv_lsu_precise_rt;
+
+  spk_recover #(
+      .CFG(CFG)
+  ) u_dut (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .bru_rcv_resolve_ex     (bru_rcv_resolve_ex),
+      .lsu_rcv_violation_ex   (lsu_rcv_violation_ex),
+      .irq_rcv_pending        (irq_rcv_pending),
+      .rob_all_head_rt        (rob_all_head_rt),
+      .rcv_rob_lookup_rs      (rcv_rob_lookup_rs),
+      .rob_rcv_slot_rs        (rob_rcv_slot_rs),
+      .rob_rcv_slot_rob_rs    (rob_rcv_slot_rob_rs),
+      .rob_rcv_exc_rt         (rob_rcv_exc_rt),
+      .rob_rcv_serial_rt      (rob_rcv_serial_rt),
+      .rob_rcv_serial_slot_rt (rob_rcv_serial_slot_rt),
+      .rob_rcv_serial_rob_rt  (rob_rcv_serial_rob_rt),
+      .rob_rcv_region_busy_rt (rob_rcv_region_busy_rt),
+      .rob_rcv_head_ftag_rt   (rob_rcv_head_ftag_rt),
+      .rob_rcv_empty_rt       (rob_rcv_empty_rt),
+      .rob_all_commit_rt      (rob_all_commit_rt),
+      .rat_rcv_committed_rt   (rat_rcv_committed_rt),
+      .iq_rcv_serial_issued_is(iq_rcv_serial_issued_is),
+      .dsp_rcv_lq_tail_rs     (dsp_rcv_lq_tail_rs),
+      .dsp_rcv_sq_tail_rs     (dsp_rcv_sq_tail_rs),
+      .rcv_all_restore_rs     (rcv_all_restore_rs),
+      .rcv_all_precise_rt     (rcv_all_precise_rt),
+      .rcv_fe_flush_rs        (rcv_fe_flush_rs),
+      .rcv_fe_trap_rs         (rcv_fe_trap_rs),
+      .rcv_lsu_precise_rt     (rcv_lsu_precise_rt)
+  );
+
+  always #5 clk = ~clk;
+
+  // ROB model: entries in program order, identified by a sequence number
+  entry_t rob_q[$];
+  longint tail_seq;
+  int committed_slot;
+  int next_slot;
+  int last_slot;
+  longint slot_seq[SLOTS];
+  int cycle_count;
+  int error_count;
+  int restore_count;
+  int kind_count[6];
+
+  // Events presented in the current cycle
+  resolve_t [NUM_BRANCH_PORTS-1:0] ev_resolve;
+  violation_t ev_violation;
+  bit ev_irq;
+  rob_exc_t ev_exc;
+  bit ev_busy;
+  bit ev_issue;
+  int ev_retire;
+  longint ev_resolve_seq[NUM_BRANCH_PORTS];
+  longint ev_violation_seq;
+  longint retired_serial_seq;
+  int since_restore;
+
+  // Model of the registered requests and the mode state
+  typedef struct {
+    bit valid;
+    bit flag;
+    longint seq;
+  } mreq_t;
+
+  mreq_t m_resolve[NUM_BRANCH_PORTS];
+  mreq_t m_violation;
+  bit m_irq;
+  bit m_serial;
+  longint m_serial_seq;
+  int m_serial_slot;
+  bit m_inflight;
+  bit m_precise;
+  int m_precise_slot;
+  bit m_prev_valid;
+  longint m_prev_flush;
+  cand_t m_expect_flush;
+  cand_t m_expect_trap;
+  logic [LQ_W-1:0] m_lq_tail;
+  logic [SQ_W-1:0] m_sq_tail;
+  cand_t last_win;
+
+  function automatic rob_id_t id_of(longint seq);
+    rob_id_t id;
+    id.idx  = ROB_W'(seq % ROB_SIZE);
+    id.wrap = 1'((seq / ROB_SIZE) % 2);
+    return id;
+  endfunction
+
+  function automatic int find_seq(longint seq);
+    foreach (rob_q[i]) if (rob_q[i].seq == seq) return i;
+    return -1;
+  endfunction
+
+  function automatic int find_id(rob_id_t id);
+    foreach (rob_q[i]) if (id_of(rob_q[i].seq) == id) return i;
+    return -1;
+  endfunction
+
+  function automatic longint head_seq();
+    return (rob_q.size() > 0) ? rob_q[0].seq : tail_seq;
+  endfunction
+
+  function automatic int live_slots();
+    int count;
+    count = 0;
+    foreach (rob_q[i]) if (rob_q[i].kind inside {K_BRANCH, K_SYS}) count++;
+    return count;
+  endfunction
+
+  // Append one micro-op at the tail
+  function automatic longint alloc(int kind);
+    entry_t entry;
+    entry.seq = tail_seq;
+    entry.kind = kind;
+    entry.bound = last_slot;
+    entry.slot = -1;
+    entry.ftag = {$urandom(), $urandom()};
+    entry.pinned = 0;
+    if (kind inside {K_BRANCH, K_SYS}) begin
+      entry.slot = next_slot;
+      slot_seq[next_slot] = tail_seq;
+      last_slot = next_slot;
+      next_slot = (next_slot + 1) % SLOTS;
+    end
+    rob_q.push_back(entry);
+    tail_seq++;
+    return entry.seq;
+  endfunction
+
+  function automatic void reset_world();
+    rob_q.delete();
+    tail_seq = longint'($urandom_range(0, 4 * ROB_SIZE));
+    committed_slot = 0;
+    next_slot = 1;
+    last_slot = 0;
+    foreach (slot_seq[c]) slot_seq[c] = tail_seq - 1;
+  endfunction
+
+  function automatic void clear_events();
+    ev_resolve = '0;
+    ev_violation = '0;
+    ev_exc = '0;
+    ev_issue = 1'b0;
+    ev_retire = 0;
+  endfunction
+
+  // Drive the ROB state and answer the lookups
+  task automatic drive_state();
+    rob_all_head_rt = id_of(head_seq());
+    rob_rcv_head_ftag_rt = (rob_q.size() > 0) ? rob_q[0].ftag : '0;
+    rob_rcv_empty_rt = rob_q.size() == 0;
+    rat_rcv_committed_rt = CKPT_W'(committed_slot);
+    for (int c = 0; c < MAX_SLOTS; c++) begin
+      rob_rcv_slot_rob_rs[c] = (c < SLOTS) ? id_of(slot_seq[c]) : '0;
+    end
+    for (int l = 0; l <= NUM_BRANCH_PORTS; l++) begin
+      int index;
+      index = find_id(rcv_rob_lookup_rs[l]);
+      rob_rcv_slot_rs[l] = '0;
+      if (index >= 0) begin
+        rob_rcv_slot_rs[l] = CKPT_W'((l < NUM_BRANCH_PORTS) ? rob_q[index].slot :
+                                     rob_q[index].bound);
+      end
+    end
+    dsp_rcv_lq_tail_rs = LQ_W'($urandom_range(0, CFG.lq_entries - 1));
+    dsp_rcv_sq_tail_rs = SQ_W'($urandom_range(0, CFG.sq_entries - 1));
+  endtask
+
+  task automatic drive_events();
+    for (int b = 0; b < NUM_BRANCH_PORTS; b++) begin
+      ev_resolve_seq[b] = ev_resolve[b].valid ? rob_q[find_id(ev_resolve[b].rob)].seq : 0;
+    end
+    ev_violation_seq = ev_violation.valid ? rob_q[find_id(ev_violation.rob)].seq : 0;
+    bru_rcv_resolve_ex = ev_resolve;
+    lsu_rcv_violation_ex = ev_violation;
+    irq_rcv_pending = ev_irq;
+    rob_rcv_exc_rt = ev_exc;
+    rob_rcv_region_busy_rt = ev_busy;
+    iq_rcv_serial_issued_is = ev_issue;
+    rob_rcv_serial_rt = 1'b0;
+    rob_rcv_serial_slot_rt = '0;
+    rob_rcv_serial_rob_rt = '0;
+    rob_all_commit_rt = '0;
+  endtask
+
+  function automatic bit flushed(longint seq);
+    return m_prev_valid && seq >= m_prev_flush;
+  endfunction
+
+  function automatic void offer(ref cand_t best, input cand_t cand);
+    if (!cand.valid) return;
+    if (!best.valid || cand.key < best.key || (cand.key == best.key && cand.prio < best.prio)) begin
+      best = cand;
+    end
+  endfunction
+
+  // Choose the expected restore from the spec: oldest restore point, ties by kind
+  function automatic cand_t expect_restore();
+    cand_t  best;
+    cand_t  cand;
+    longint head;
+    best = '{kind: RK_MISPREDICT, default: 0};
+    head = head_seq();
+
+    if (m_serial) begin
+      cand = '{kind: RK_MISPREDICT, default: 0};
+      cand.valid = 1;
+      cand.kind = RK_SERIAL;
+      cand.retire_map = m_precise;
+      cand.slot = m_serial_slot;
+      cand.flush_seq = m_serial_seq + 1;
+      cand.key = -1;
+      cand.prio = P_SERIAL;
+      offer(best, cand);
+    end
+
+    if (m_irq && (m_precise || !ev_busy) && !m_inflight && rob_q.size() > 0 && !flushed(head)) begin
+      cand = '{kind: RK_MISPREDICT, default: 0};
+      cand.valid = 1;
+      cand.kind = RK_INTERRUPT;
+      cand.retire_map = m_precise;
+      cand.slot = committed_slot;
+      cand.flush_seq = head;
+      cand.key = -1;
+      cand.prio = P_IRQ;
+      cand.trap = 1;
+      cand.interrupt = 1;
+      cand.ftag = rob_q[0].ftag;
+      offer(best, cand);
+    end
+
+    if (ev_exc.valid) begin
+      int index;
+      index = find_id(ev_exc.rob);
+      if (index >= 0 && !flushed(rob_q[index].seq)) begin
+        cand = '{kind: RK_MISPREDICT, default: 0};
+        cand.valid = 1;
+        cand.slot = committed_slot;
+        cand.flush_seq = head;
+        cand.key = -1;
+        if (!m_precise) begin
+          cand.kind = RK_EXCEPTION;
+          cand.prio = P_EXCEPTION;
+          cand.enter_precise = 1;
+          offer(best, cand);
+        end else if (ev_exc.at_head) begin
+          cand.kind = RK_TRAP;
+          cand.prio = P_TRAP;
+          cand.retire_map = 1;
+          cand.trap = 1;
+          cand.cause = ev_exc.cause;
+          cand.ftag = ev_exc.ftag;
+          offer(best, cand);
+        end
+      end
+    end
+
+    if (m_violation.valid && !flushed(m_violation.seq)) begin
+      int index;
+      index = find_seq(m_violation.seq);
+      cand = '{kind: RK_MISPREDICT, default: 0};
+      cand.valid = 1;
+      if (m_violation.flag && !m_precise && !ev_busy) begin
+        cand.kind = RK_EXCEPTION;
+        cand.prio = P_PRECISE_REPLAY;
+        cand.slot = committed_slot;
+        cand.flush_seq = head;
+        cand.key = -1;
+        cand.enter_precise = 1;
+      end else begin
+        cand.kind = RK_REPLAY;
+        cand.prio = P_REPLAY;
+        cand.slot = rob_q[index].bound;
+        if (cand.slot == committed_slot) begin
+          cand.key = -1;
+          cand.flush_seq = head;
+          cand.retire_map = m_precise;
+        end else begin
+          cand.key = slot_seq[cand.slot];
+          cand.flush_seq = slot_seq[cand.slot] + 1;
+        end
+      end
+      offer(best, cand);
+    end
+
+    for (int b = 0; b < NUM_BRANCH_PORTS; b++) begin
+      if (m_resolve[b].valid && m_resolve[b].flag && !flushed(m_resolve[b].seq)) begin
+        int index;
+        index = find_seq(m_resolve[b].seq);
+        cand = '{kind: RK_MISPREDICT, default: 0};
+        cand.valid = 1;
+        cand.kind = RK_MISPREDICT;
+        cand.prio = P_MISPREDICT;
+        cand.slot = rob_q[index].slot;
+        cand.key = m_resolve[b].seq;
+        cand.flush_seq = m_resolve[b].seq + 1;
+        offer(best, cand);
+      end
+    end
+    return best;
+  endfunction
+
+  task automatic fail(string message);
+    error_count++;
+    $display("ERROR cycle %0d: %s", cycle_count, message);
+  endtask
+
+  // Compare the outputs with the model
+  task automatic check_outputs(cand_t win);
+    if (rcv_all_restore_rs.valid !== win.valid) begin
+      fail($sformatf("restore valid %0b, expected %0b", rcv_all_restore_rs.valid, win.valid));
+    end else if (win.valid) begin
+      if (rcv_all_restore_rs.kind !== win.kind) begin
+        fail($sformatf(
+             "restore kind %s, expected %s", rcv_all_restore_rs.kind.name(), win.kind.name()));
+      end
+      if (rcv_all_restore_rs.retire_map !== win.retire_map) begin
+        fail($sformatf("retire_map %0b, expected %0b", rcv_all_restore_rs.retire_map, win.retire_map
+             ));
+      end
+      if (!win.retire_map && rcv_all_restore_rs.slot !== CKPT_W'(win.slot)) begin
+        fail($sformatf("restore slot %0d, expected %0d", rcv_all_restore_rs.slot, win.slot));
+      end
+      if (rcv_all_restore_rs.flush_rob !== id_of(win.flush_seq)) begin
+        fail($sformatf(
+             "flush_rob %0d/%0d, expected %0d/%0d",
+             rcv_all_restore_rs.flush_rob.wrap,
+             rcv_all_restore_rs.flush_rob.idx,
+             id_of(
+                 win.flush_seq
+             ).wrap,
+             id_of(
+                 win.flush_seq
+             ).idx
+             ));
+      end
+    end
+
+    if (rcv_fe_flush_rs.valid !== m_expect_flush.valid) begin
+      fail($sformatf("flush valid %0b, expected %0b", rcv_fe_flush_rs.valid, m_expect_flush.valid));
+    end else if (m_expect_flush.valid) begin
+      if (rcv_fe_flush_rs.kind !== m_expect_flush.kind || rcv_fe_flush_rs.rob !== id_of(
+              m_expect_flush.flush_seq
+          ) || rcv_fe_flush_rs.lq_tail !== dsp_rcv_lq_tail_rs ||
+              rcv_fe_flush_rs.sq_tail !== dsp_rcv_sq_tail_rs) begin
+        fail("flush output fields differ from the restore");
+      end
+    end
+
+    if (rcv_fe_trap_rs.valid !== m_expect_trap.trap) begin
+      fail($sformatf("trap valid %0b, expected %0b", rcv_fe_trap_rs.valid, m_expect_trap.trap));
+    end else if (m_expect_trap.trap) begin
+      if (rcv_fe_trap_rs.interrupt !== m_expect_trap.interrupt ||
+          rcv_fe_trap_rs.ftag !== m_expect_trap.ftag ||
+          (!m_expect_trap.interrupt && rcv_fe_trap_rs.cause !== m_expect_trap.cause)) begin
+        fail("trap output fields differ from the model");
+      end
+    end
+
+    if (rcv_all_precise_rt !== m_precise || rcv_lsu_precise_rt !== m_precise) begin
+      fail($sformatf("precise %0b, expected %0b", rcv_all_precise_rt, m_precise));
+    end
+  endtask
+
+  // Retire micro-ops from the head, stopping at pinned entries and at a checkpoint limit
+  task automatic retire(int count, bit allow_serial);
+    int commits;
+    commits = 0;
+    for (int n = 0; n < count && rob_q.size() > 0; n++) begin
+      if (rob_q[0].pinned > cycle_count) break;
+      if (rob_q[0].kind == K_SYS) begin
+        if (!allow_serial || n > 0) break;
+        rob_rcv_serial_rt = 1'b1;
+        rob_rcv_serial_slot_rt = CKPT_W'(rob_q[0].slot);
+        rob_rcv_serial_rob_rt = id_of(rob_q[0].seq);
+        retired_serial_seq = rob_q[0].seq;
+      end
+      if (rob_q[0].kind inside {K_BRANCH, K_SYS}) begin
+        if (commits == MAX_CKPT_PER_GROUP) break;
+        rob_all_commit_rt.valid[commits] = 1'b1;
+        rob_all_commit_rt.slot[commits] = CKPT_W'(rob_q[0].slot);
+        committed_slot = rob_q[0].slot;
+        commits++;
+      end
+      void'(rob_q.pop_front());
+      if (rob_rcv_serial_rt) break;
+    end
+  endtask
+
+  // Advance the model state and the ROB model to the next cycle
+  task automatic update_model(cand_t win);
+    bit commit_hit;
+    commit_hit = 0;
+    for (int k = 0; k < MAX_CKPT_PER_GROUP; k++) begin
+      if (rob_all_commit_rt.valid[k] && int'(rob_all_commit_rt.slot[k]) == m_precise_slot) begin
+        commit_hit = 1;
+      end
+    end
+
+    if (win.valid && win.enter_precise) begin
+      m_precise = 1;
+      m_precise_slot = (committed_slot + 1) % SLOTS;
+    end else if (m_precise && ((win.valid && win.trap) || commit_hit)) begin
+      m_precise = 0;
+    end
+
+    if (win.valid && win.flush_seq == head_seq()) m_inflight = 0;
+    else if (ev_issue) m_inflight = 1;
+    else if (rob_rcv_serial_rt) m_inflight = 0;
+
+    m_expect_flush = win;
+    m_expect_trap = win;
+    m_expect_trap.trap = win.valid && win.trap;
+    m_prev_valid = win.valid;
+    m_prev_flush = win.flush_seq;
+
+    for (int b = 0; b < NUM_BRANCH_PORTS; b++) begin
+      m_resolve[b].valid = ev_resolve[b].valid;
+      m_resolve[b].flag  = ev_resolve[b].mispredict;
+      m_resolve[b].seq   = ev_resolve_seq[b];
+    end
+    m_violation.valid = ev_violation.valid;
+    m_violation.flag = ev_violation.precise;
+    m_violation.seq = ev_violation_seq;
+    m_irq = ev_irq;
+    m_serial = rob_rcv_serial_rt;
+    if (rob_rcv_serial_rt) begin
+      m_serial_slot = int'(rob_rcv_serial_slot_rt);
+      m_serial_seq  = retired_serial_seq;
+    end
+
+    // Cut the ROB model at the flush point
+    if (win.valid) begin
+      while (rob_q.size() > 0 && rob_q[$].seq >= win.flush_seq) void'(rob_q.pop_back());
+      tail_seq = win.flush_seq;
+      if (win.key >= 0) begin
+        last_slot = win.slot;
+      end else begin
+        last_slot = committed_slot;
+      end
+      next_slot = (last_slot + 1) % SLOTS;
+      restore_count++;
+      kind_count[int'(win.kind)]++;
+      since_restore = 0;
+    end else begin
+      since_restore++;
+    end
+  endtask
+
+  // Run one clock cycle: drive, check, retire and update
+  task automatic step(bit allow_retire = 0, bit allow_serial = 0);
+    cand_t win;
+    @(posedge clk);
+    #1;
+    cycle_count++;
+    drive_events();
+    drive_state();
+    #1;
+    win = expect_restore();
+    check_outputs(win);
+    if (!win.valid && allow_retire) retire(ev_retire, allow_serial);
+    update_model(win);
+    last_win = win;
+    clear_events();
+  endtask
+
+  // Run one cycle and require a restore of the given kind
+  task automatic step_expect(string name, bit expect_valid, rkind_e kind = RK_MISPREDICT,
+                             int slot = -1);
+    step();
+    if (last_win.valid !== expect_valid || (expect_valid && last_win.kind !== kind) ||
+        (expect_valid && slot >= 0 && last_win.slot != slot)) begin
+      fail($sformatf(
+           "%s: model chose valid %0b kind %s slot %0d",
+           name,
+           last_win.valid,
+           last_win.kind.name(),
+           last_win.slot
+           ));
+    end
+  endtask
+
+  task automatic settle(int cycles);
+    for (int n = 0; n < cycles; n++) step();
+  endtask
+
+  // Directed: two mispredicts in one cycle, the older branch wins
+  task automatic test_two_mispredicts();
+    longint older;
+    longint younger;
+    int older_slot;
+    $display("directed: two mispredicts in one cycle");
+    void'(alloc(K_OTHER));
+    older = alloc(K_BRANCH);
+    older_slot = last_slot;
+    void'(alloc(K_LOAD));
+    younger = alloc(K_BRANCH);
+    void'(alloc(K_OTHER));
+    ev_resolve[0] = '{valid: 1'b1, rob: id_of(younger), mispredict: 1'b1};
+    ev_resolve[1] = '{valid: 1'b1, rob: id_of(older), mispredict: 1'b1};
+    step();
+    step_expect("two mispredicts", 1'b1, RK_MISPREDICT, older_slot);
+    if (rcv_all_restore_rs.slot != CKPT_W'(older_slot)) fail("older branch did not win");
+    settle(2);
+
+    older = alloc(K_BRANCH);
+    older_slot = last_slot;
+    younger = alloc(K_BRANCH);
+    ev_resolve[0] = '{valid: 1'b1, rob: id_of(older), mispredict: 1'b1};
+    ev_resolve[1] = '{valid: 1'b1, rob: id_of(younger), mispredict: 1'b1};
+    step();
+    step_expect("two mispredicts swapped", 1'b1, RK_MISPREDICT, older_slot);
+    settle(2);
+  endtask
+
+  // Directed: mispredict and replay restore the same checkpoint, the mispredict wins
+  task automatic test_same_checkpoint();
+    longint branch;
+    longint load;
+    int slot;
+    $display("directed: mispredict and replay on one checkpoint");
+    branch = alloc(K_BRANCH);
+    slot   = last_slot;
+    void'(alloc(K_OTHER));
+    load = alloc(K_LOAD);
+    ev_resolve[1] = '{valid: 1'b1, rob: id_of(branch), mispredict: 1'b1};
+    ev_violation = '{valid: 1'b1, rob: id_of(load), precise: 1'b0};
+    step();
+    step_expect("same checkpoint", 1'b1, RK_MISPREDICT, slot);
+    if (rcv_all_restore_rs.flush_rob != id_of(branch + 1)) fail("mispredict flush id wrong");
+    settle(2);
+
+    // A replay bound to an older checkpoint beats a younger mispredict
+    void'(alloc(K_BRANCH));
+    slot = last_slot;
+    load = alloc(K_LOAD);
+    branch = alloc(K_BRANCH);
+    ev_resolve[0] = '{valid: 1'b1, rob: id_of(branch), mispredict: 1'b1};
+    ev_violation = '{valid: 1'b1, rob: id_of(load), precise: 1'b0};
+    step();
+    step_expect("older replay", 1'b1, RK_REPLAY, slot);
+    settle(2);
+
+    // A replay bound to the committed checkpoint flushes from the head
+    settle(1);
+    rob_q.delete();
+    tail_seq = tail_seq + 3;
+    last_slot = committed_slot;
+    next_slot = (committed_slot + 1) % SLOTS;
+    load = alloc(K_LOAD);
+    branch = alloc(K_BRANCH);
+    ev_resolve[0] = '{valid: 1'b1, rob: id_of(branch), mispredict: 1'b1};
+    ev_violation = '{valid: 1'b1, rob: id_of(load), precise: 1'b0};
+    step();
+    step_expect("committed replay", 1'b1, RK_REPLAY, committed_slot);
+    if (rcv_all_restore_rs.flush_rob != id_of(load)) fail("committed replay must flush the head");
+    settle(2);
+  endtask
+
+  // Directed: requests of micro-ops flushed by the previous restore are ignored
+  task automatic test_flushed_ignored();
+    longint first;
+    longint second;
+    longint load;
+    $display("directed: requests of flushed micro-ops");
+    first = alloc(K_BRANCH);
+    second = alloc(K_BRANCH);
+    load = alloc(K_LOAD);
+    ev_resolve[0] = '{valid: 1'b1, rob: id_of(first), mispredict: 1'b1};
+    step();
+    ev_resolve[1] = '{valid: 1'b1, rob: id_of(second), mispredict: 1'b1};
+    ev_violation  = '{valid: 1'b1, rob: id_of(load), precise: 1'b0};
+    step_expect("first restore", 1'b1, RK_MISPREDICT);
+    step_expect("flushed requests", 1'b0);
+    if (rcv_all_restore_rs.valid) fail("restore for a flushed micro-op");
+    settle(2);
+  endtask
+
+  // Directed: interrupts wait for the region and for a serializing micro-op
+  task automatic test_interrupt_gates();
+    longint sys;
+    $display("directed: interrupt gating");
+    rob_q.delete();
+    tail_seq = tail_seq + 5;
+    last_slot = committed_slot;
+    next_slot = (committed_slot + 1) % SLOTS;
+
+    // Empty ROB holds the interrupt
+    ev_irq = 1'b1;
+    ev_busy = 1'b0;
+    step();
+    step_expect("empty ROB", 1'b0);
+
+    // Busy region holds the interrupt
+    void'(alloc(K_OTHER));
+    ev_busy = 1'b1;
+    for (int n = 0; n < 4; n++) step_expect("busy region", 1'b0);
+
+    // Serializing micro-op between issue and retire holds it
+    rob_q.delete();
+    tail_seq = tail_seq + 2;
+    sys = alloc(K_SYS);
+    void'(alloc(K_OTHER));
+    void'(alloc(K_OTHER));
+    ev_busy  = 1'b0;
+    ev_issue = 1'b1;
+    step_expect("serial issue", 1'b1, RK_INTERRUPT);
+
+    // The interrupt above flushed it, so issue again with the interrupt held off
+    ev_irq = 1'b0;
+    settle(3);
+    sys = alloc(K_SYS);
+    void'(alloc(K_OTHER));
+    ev_issue = 1'b1;
+    step();
+    ev_irq = 1'b1;
+    for (int n = 0; n < 5; n++) step_expect("serial in flight", 1'b0);
+
+    // Retire it: the serial flush comes first, the interrupt after it
+    ev_retire = 1;
+    step(1'b1, 1'b1);
+    if (rob_rcv_serial_rt !== 1'b1) fail("serial micro-op did not retire");
+    step_expect("serial restore", 1'b1, RK_SERIAL);
+    if (rcv_all_restore_rs.flush_rob != id_of(sys + 1)) fail("serial flush id wrong");
+    step_expect("empty after serial", 1'b0);
+    void'(alloc(K_OTHER));
+    step_expect("interrupt taken", 1'b1, RK_INTERRUPT);
+    step();
+    if (!rcv_fe_trap_rs.valid || !rcv_fe_trap_rs.interrupt) fail("interrupt trap missing");
+    ev_irq = 1'b0;
+    settle(2);
+  endtask
+
+  // Directed: exception, precise mode, trap through the retirement map
+  task automatic test_precise_trap();
+    longint fault;
+    logic [FTAG_W-1:0] ftag;
+    $display("directed: exception, precise mode and trap");
+    rob_q.delete();
+    tail_seq  = tail_seq + 7;
+    last_slot = committed_slot;
+    next_slot = (committed_slot + 1) % SLOTS;
+    void'(alloc(K_OTHER));
+    fault = alloc(K_OTHER);
+    void'(alloc(K_BRANCH));
+    ev_exc = '{valid: 1'b1, rob: id_of(fault), cause: 6'd5, ftag: 40'h12345, at_head: 1'b0};
+    step_expect("exception", 1'b1, RK_EXCEPTION, committed_slot);
+    step();
+    if (!rcv_all_precise_rt || !rcv_lsu_precise_rt) fail("precise mode not entered");
+
+    // Refetched micro-ops retire one by one up to the faulting one
+    void'(alloc(K_OTHER));
+    fault = alloc(K_OTHER);
+    void'(alloc(K_BRANCH));
+    step();
+    ev_retire = 1;
+    step(1'b1);
+    ev_exc = '{valid: 1'b1, rob: id_of(fault), cause: 6'd13, ftag: 40'hABCDE, at_head: 1'b0};
+    step_expect("exception not at head", 1'b0);
+    ftag   = 40'hABCDE;
+    ev_exc = '{valid: 1'b1, rob: id_of(fault), cause: 6'd13, ftag: ftag, at_head: 1'b1};
+    step_expect("trap", 1'b1, RK_TRAP);
+    if (!rcv_all_restore_rs.retire_map) fail("trap must restore the retirement map");
+    step();
+    if (!rcv_fe_trap_rs.valid || rcv_fe_trap_rs.cause != 6'd13 || rcv_fe_trap_rs.ftag != ftag)
+      fail("trap output wrong");
+    if (rcv_all_precise_rt) fail("precise mode not left after the trap");
+
+    // Precise mode also ends when its first checkpoint commits
+    void'(alloc(K_OTHER));
+    fault = alloc(K_OTHER);
+    void'(alloc(K_BRANCH));
+    void'(alloc(K_OTHER));
+    ev_exc = '{valid: 1'b1, rob: id_of(fault), cause: 6'd2, ftag: 40'h1, at_head: 1'b0};
+    step_expect("second exception", 1'b1, RK_EXCEPTION);
+    void'(alloc(K_OTHER));
+    void'(alloc(K_BRANCH));
+    void'(alloc(K_OTHER));
+    step();
+    if (!rcv_all_precise_rt) fail("precise mode not entered again");
+    ev_retire = 2;
+    step(1'b1);
+    step();
+    if (rcv_all_precise_rt) fail("precise mode not left at the first checkpoint commit");
+    settle(2);
+  endtask
+
+  // Random traffic against the model
+  task automatic random_traffic(int cycles);
+    for (int n = 0; n < cycles; n++) begin
+      // Allocate, except right after a restore
+      if (since_restore >= 2 && rob_q.size() < 64) begin
+        int count;
+        count = $urandom_range(0, 4);
+        for (int a = 0; a < count; a++) begin
+          int roll;
+          int kind;
+          roll = $urandom_range(0, 99);
+          kind = roll < 18 ? K_BRANCH : roll < 40 ? K_LOAD : roll < 42 ? K_SYS : K_OTHER;
+          if (kind inside {K_BRANCH, K_SYS} && live_slots() >= SLOTS - 3) kind = K_OTHER;
+          void'(alloc(kind));
+        end
+      end
+
+      // Present events for micro-ops in the ROB model, pinned so they do not retire early
+      if (rob_q.size() > 0) begin
+        for (int b = 0; b < NUM_BRANCH_PORTS; b++) begin
+          int index;
+          index = $urandom_range(0, rob_q.size() - 1);
+          if (rob_q[index].kind == K_BRANCH && $urandom_range(0, 99) < 25) begin
+            ev_resolve[b] = '{
+                valid: 1'b1,
+                rob: id_of(rob_q[index].seq),
+                mispredict: 1'($urandom_range(0, 99) < 40)
+            };
+            rob_q[index].pinned = cycle_count + 3;
+          end
+        end
+        begin
+          int index;
+          index = $urandom_range(0, rob_q.size() - 1);
+          if (rob_q[index].kind == K_LOAD && $urandom_range(0, 99) < 10) begin
+            ev_violation = '{
+                valid: 1'b1,
+                rob: id_of(rob_q[index].seq),
+                precise: 1'($urandom_range(0, 99) < 20)
+            };
+            rob_q[index].pinned = cycle_count + 3;
+          end
+        end
+        if ($urandom_range(0, 99) < 3) begin
+          int index;
+          index = $urandom_range(0, rob_q.size() > 4 ? 4 : rob_q.size() - 1);
+          ev_exc = '{
+              valid: 1'b1,
+              rob: id_of(rob_q[index].seq),
+              cause: CAUSE_W'($urandom()),
+              ftag: {$urandom(), $urandom()},
+              at_head: index == 0
+          };
+        end
+        if (rob_q[0].kind == K_SYS && !m_inflight && $urandom_range(0, 99) < 30) begin
+          ev_issue = 1'b1;
+        end
+      end
+      if (ev_irq ? $urandom_range(0, 99) < 30 : $urandom_range(0, 999) < 5) ev_irq = ~ev_irq;
+      ev_busy   = $urandom_range(0, 99) < 30;
+      ev_retire = $urandom_range(0, 3);
+      step(1'b1, m_inflight);
+      if (cycle_count % 10000 == 0) begin
+        $display("cycle %0d: %0d restores, %0d errors", cycle_count, restore_count, error_count);
+      end
+    end
+  endtask
+
+  initial begin
+    int seed;
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    $display("tb_spk_recover: seed %0d", seed);
+
+    reset_world();
+    clear_events();
+    ev_irq = 0;
+    ev_busy = 0;
+    m_resolve = '{default: '{default: 0}};
+    m_violation = '{default: 0};
+    m_irq = 0;
+    m_serial = 0;
+    m_inflight = 0;
+    m_precise = 0;
+    m_prev_valid = 0;
+    since_restore = 2;
+    m_expect_flush = '{kind: RK_MISPREDICT, default: 0};
+    m_expect_trap = '{kind: RK_MISPREDICT, default: 0};
+    last_win = '{kind: RK_MISPREDICT, default: 0};
+    drive_events();
+    drive_state();
+    repeat (3) @(posedge clk);
+    #1 rst_n = 1'b1;
+
+    test_two_mispredicts();
+    test_same_checkpoint();
+    test_flushed_ignored();
+    test_interrupt_gates();
+    test_precise_trap();
+    $display("directed tests done at cycle %0d, %0d errors", cycle_count, error_count);
+
+    random_traffic(RANDOM_CYCLES);
+    $display(
+        "restores by kind: mispredict %0d replay %0d exception %0d interrupt %0d serial %0d trap %0d",
+        kind_count[RK_MISPREDICT], kind_count[RK_REPLAY], kind_count[RK_EXCEPTION],
+        kind_count[RK_INTERRUPT], kind_count[RK_SERIAL], kind_count[RK_TRAP]);
+
+    foreach (kind_count[k]) begin
+      if (kind_count[k] == 0) fail($sformatf("no restore of kind %0d in the run", k));
+    end
+    if (error_count != 0) begin
+      $display("TEST FAILED: %0d mismatches", error_count);
+      $fatal(1, "tb_spk_recover failed");
+    end
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,318 @@
+// Recovery request choice
+
+module spk_recover
+  import spk_pkg::*;
+#(
+    parameter cfg_t CFG = CFG_SERVER
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Events at the block boundary
+    input resolve_t   [NUM_BRANCH_PORTS-1:0] bru_rcv_resolve_ex,
+    input violation_t                        lsu_rcv_violation_ex,
+    input logic                              irq_rcv_pending,
+
+    // ROB state and lookups
+    input  rob_id_t                                       rob_all_head_rt,
+    output rob_id_t      [NUM_BRANCH_PORTS:0]             rcv_rob_lookup_rs,
+    input  logic         [NUM_BRANCH_PORTS:0][CKPT_W-1:0] rob_rcv_slot_rs,
+    input  rob_id_t      [     MAX_SLOTS-1:0]             rob_rcv_slot_rob_rs,
+    input  rob_exc_t                                      rob_rcv_exc_rt,
+    input  logic                                          rob_rcv_serial_rt,
+    input  logic         [        CKPT_W-1:0]             rob_rcv_serial_slot_rt,
+    input  rob_id_t                                       rob_rcv_serial_rob_rt,
+    input  logic                                          rob_rcv_region_busy_rt,
+    input  logic         [        FTAG_W-1:0]             rob_rcv_head_ftag_rt,
+    input  logic                                          rob_rcv_empty_rt,
+    input  ckpt_commit_t                                  rob_all_commit_rt,
+    input  logic         [        CKPT_W-1:0]             rat_rcv_committed_rt,
+    input  logic                                          iq_rcv_serial_issued_is,
+    input  logic         [          LQ_W-1:0]             dsp_rcv_lq_tail_rs,
+    input  logic         [          SQ_W-1:0]             dsp_rcv_sq_tail_rs,
+
+    // Restore and redirect
+    output restore_t rcv_all_restore_rs,
+    output logic     rcv_all_precise_rt,
+    output flush_t   rcv_fe_flush_rs,
+    output trap_t    rcv_fe_trap_rs,
+    output logic     rcv_lsu_precise_rt
+);
+
+  // Requests of one restore cycle, committed-checkpoint kinds first
+  typedef struct packed {
+    logic serial;
+    logic irq;
+    logic trap;
+    logic exception;
+    logic precise_replay;
+    logic replay;
+    logic branch0;
+    logic branch1;
+  } request_t;
+
+  typedef struct packed {
+    logic valid;
+    logic [CKPT_W-1:0] slot;
+    rob_id_t rob;
+  } serial_t;
+
+  typedef struct packed {
+    logic valid;
+    logic [CKPT_W-1:0] slot;
+  } precise_t;
+
+  localparam int unsigned LAST_SLOT = CFG.ckpt_slots - 1;
+
+  resolve_t [NUM_BRANCH_PORTS-1:0] resolve_rs;
+  violation_t violation_rs;
+  logic irq_pending_rs;
+  serial_t serial_rs;
+  logic serial_inflight_rt;
+  precise_t precise_rt;
+  flush_t flush_rs;
+  trap_t trap_rs;
+
+  request_t request_rs;
+  request_t choice_rs;
+  logic committed_kind_rs;
+  logic head_restore_rs;
+  logic replay_committed_rs;
+  logic branch0_older_rs;
+  logic [NUM_BRANCH_PORTS-1:0] branch_older_load_rs;
+  logic [NUM_BRANCH_PORTS-1:0] branch_flushed_rs;
+  logic load_flushed_rs;
+  logic head_flushed_rs;
+  logic exc_flushed_rs;
+  rob_id_t [NUM_BRANCH_PORTS-1:0] branch_next_rs;
+  rob_id_t [MAX_SLOTS-1:0] slot_next_rs;
+  rob_id_t replay_next_rs;
+  rob_id_t serial_next_rs;
+  logic [CKPT_W-1:0] committed_next_rs;
+  logic precise_commit_rt;
+  restore_t restore_rs;
+
+  // Register the boundary inputs
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      resolve_rs <= '0;
+      violation_rs <= '0;
+      irq_pending_rs <= 1'b0;
+    end else begin
+      resolve_rs <= bru_rcv_resolve_ex;
+      violation_rs <= lsu_rcv_violation_ex;
+      irq_pending_rs <= irq_rcv_pending;
+    end
+  end
+
+  // Hold the retire of a serializing micro-op for its restore
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      serial_rs <= '0;
+    end else begin
+      serial_rs.valid <= rob_rcv_serial_rt;
+      if (rob_rcv_serial_rt) begin
+        serial_rs.slot <= rob_rcv_serial_slot_rt;
+        serial_rs.rob  <= rob_rcv_serial_rob_rt;
+      end
+    end
+  end
+
+  // Track a serializing micro-op between issue and retire
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      serial_inflight_rt <= 1'b0;
+    end else if (restore_rs.valid && restore_rs.flush_rob == rob_all_head_rt) begin
+      serial_inflight_rt <= 1'b0;
+    end else if (iq_rcv_serial_issued_is) begin
+      serial_inflight_rt <= 1'b1;
+    end else if (rob_rcv_serial_rt) begin
+      serial_inflight_rt <= 1'b0;
+    end
+  end
+
+  // Look up the checkpoints of the registered branches and load
+  always_comb begin
+    for (int b = 0; b < NUM_BRANCH_PORTS; b++) begin
+      rcv_rob_lookup_rs[b] = resolve_rs[b].rob;
+    end
+    rcv_rob_lookup_rs[NUM_BRANCH_PORTS] = violation_rs.rob;
+  end
+
+  // Drop requests of micro-ops that the previous restore flushed
+  always_comb begin
+    for (int b = 0; b < NUM_BRANCH_PORTS; b++) begin
+      branch_flushed_rs[b] = flush_rs.valid && !rob_older(resolve_rs[b].rob, flush_rs.rob);
+    end
+    load_flushed_rs = flush_rs.valid && !rob_older(violation_rs.rob, flush_rs.rob);
+    head_flushed_rs = flush_rs.valid && !rob_older(rob_all_head_rt, flush_rs.rob);
+    exc_flushed_rs  = flush_rs.valid && !rob_older(rob_rcv_exc_rt.rob, flush_rs.rob);
+  end
+
+  // Compare the ages of the raw request ids
+  always_comb begin
+    branch0_older_rs = rob_older(resolve_rs[0].rob, resolve_rs[1].rob);
+    for (int b = 0; b < NUM_BRANCH_PORTS; b++) begin
+      branch_older_load_rs[b] = rob_older(resolve_rs[b].rob, violation_rs.rob);
+    end
+  end
+
+  // Collect the requests
+  always_comb begin
+    request_rs.serial = serial_rs.valid;
+    request_rs.irq = irq_pending_rs && (precise_rt.valid || !rob_rcv_region_busy_rt) &&
+        !serial_inflight_rt && !rob_rcv_empty_rt && !head_flushed_rs;
+    request_rs.trap = rob_rcv_exc_rt.valid && rob_rcv_exc_rt.at_head && precise_rt.valid &&
+        !exc_flushed_rs;
+    request_rs.exception = rob_rcv_exc_rt.valid && !precise_rt.valid && !exc_flushed_rs;
+    request_rs.precise_replay = violation_rs.valid && violation_rs.precise && !precise_rt.valid &&
+        !rob_rcv_region_busy_rt && !load_flushed_rs;
+    request_rs.replay = violation_rs.valid && !load_flushed_rs &&
+        !(violation_rs.precise && !precise_rt.valid && !rob_rcv_region_busy_rt);
+    request_rs.branch0 = resolve_rs[0].valid && resolve_rs[0].mispredict && !branch_flushed_rs[0];
+    request_rs.branch1 = resolve_rs[1].valid && resolve_rs[1].mispredict && !branch_flushed_rs[1];
+  end
+
+  // Choose the request whose restore point is oldest
+  //
+  // A branch restores its own checkpoint and a load restores the nearest checkpoint older
+  // than the load, so the branch's restore point is at least as old exactly when the branch is
+  // older than the load. This keeps the ROB lookups out of the choice.
+  always_comb begin
+    committed_kind_rs = request_rs.serial || request_rs.irq || request_rs.trap ||
+        request_rs.exception || request_rs.precise_replay;
+
+    choice_rs = '0;
+    choice_rs.serial = request_rs.serial;
+    choice_rs.irq = request_rs.irq && !request_rs.serial;
+    choice_rs.trap = request_rs.trap && !request_rs.serial && !request_rs.irq;
+    choice_rs.exception = request_rs.exception && !request_rs.serial && !request_rs.irq;
+    choice_rs.precise_replay = request_rs.precise_replay && !request_rs.serial &&
+        !request_rs.irq && !request_rs.exception;
+    choice_rs.replay = request_rs.replay && !committed_kind_rs &&
+        !(request_rs.branch0 && branch_older_load_rs[0]) &&
+        !(request_rs.branch1 && branch_older_load_rs[1]);
+    choice_rs.branch0 = request_rs.branch0 && !committed_kind_rs && !choice_rs.replay &&
+        (!request_rs.branch1 || branch0_older_rs);
+    choice_rs.branch1 = request_rs.branch1 && !committed_kind_rs && !choice_rs.replay &&
+        (!request_rs.branch0 || !branch0_older_rs);
+    head_restore_rs = choice_rs.irq || choice_rs.trap || choice_rs.exception ||
+        choice_rs.precise_replay;
+  end
+
+  // Compute the flush ids of every candidate in parallel
+  always_comb begin
+    for (int b = 0; b < NUM_BRANCH_PORTS; b++) begin
+      branch_next_rs[b] = rob_add(resolve_rs[b].rob, 1, CFG.rob_entries);
+    end
+    for (int c = 0; c < MAX_SLOTS; c++) begin
+      slot_next_rs[c] = rob_add(rob_rcv_slot_rob_rs[c], 1, CFG.rob_entries);
+    end
+    serial_next_rs = rob_add(serial_rs.rob, 1, CFG.rob_entries);
+  end
+
+  // Select the restore point of the load
+  always_comb begin
+    replay_next_rs = '0;
+    for (int c = 0; c < MAX_SLOTS; c++) begin
+      if (rob_rcv_slot_rs[NUM_BRANCH_PORTS] == CKPT_W'(c)) begin
+        replay_next_rs = slot_next_rs[c];
+      end
+    end
+    replay_committed_rs = rob_rcv_slot_rs[NUM_BRANCH_PORTS] == rat_rcv_committed_rt;
+  end
+
+  // Build the restore command from the one-hot choice
+  always_comb begin
+    restore_rs = '0;
+    restore_rs.valid = |choice_rs;
+
+    // Kind
+    restore_rs.kind = RK_MISPREDICT;
+    if (choice_rs.serial) restore_rs.kind = RK_SERIAL;
+    if (choice_rs.irq) restore_rs.kind = RK_INTERRUPT;
+    if (choice_rs.trap) restore_rs.kind = RK_TRAP;
+    if (choice_rs.exception || choice_rs.precise_replay) restore_rs.kind = RK_EXCEPTION;
+    if (choice_rs.replay) restore_rs.kind = RK_REPLAY;
+
+    // Checkpoint slot
+    restore_rs.slot = ({CKPT_W{choice_rs.branch0}} & rob_rcv_slot_rs[0]) |
+        ({CKPT_W{choice_rs.branch1}} & rob_rcv_slot_rs[1]) |
+        ({CKPT_W{choice_rs.replay}} & rob_rcv_slot_rs[NUM_BRANCH_PORTS]) |
+        ({CKPT_W{choice_rs.serial}} & serial_rs.slot) |
+        ({CKPT_W{head_restore_rs}} & rat_rcv_committed_rt);
+
+    // Retirement map in precise mode
+    restore_rs.retire_map = precise_rt.valid &&
+        (choice_rs.serial || choice_rs.irq || choice_rs.trap ||
+         (choice_rs.replay && replay_committed_rs));
+
+    // Oldest flushed micro-op
+    restore_rs.flush_rob = ({$bits(rob_id_t) {choice_rs.branch0}} & branch_next_rs[0]) |
+        ({$bits(rob_id_t) {choice_rs.branch1}} & branch_next_rs[1]) |
+        ({$bits(rob_id_t) {choice_rs.replay && !replay_committed_rs}} & replay_next_rs) |
+        ({$bits(rob_id_t) {choice_rs.serial}} & serial_next_rs) |
+        ({$bits(rob_id_t) {head_restore_rs || (choice_rs.replay && replay_committed_rs)}} &
+         rob_all_head_rt);
+  end
+
+  assign rcv_all_restore_rs = restore_rs;
+
+  // Find the first checkpoint taken after precise mode began
+  always_comb begin
+    if (rat_rcv_committed_rt == CKPT_W'(LAST_SLOT)) committed_next_rs = '0;
+    else committed_next_rs = rat_rcv_committed_rt + CKPT_W'(1);
+
+    precise_commit_rt = 1'b0;
+    for (int k = 0; k < MAX_CKPT_PER_GROUP; k++) begin
+      if (rob_all_commit_rt.valid[k] && rob_all_commit_rt.slot[k] == precise_rt.slot) begin
+        precise_commit_rt = 1'b1;
+      end
+    end
+  end
+
+  // Enter precise mode with the exception restore and leave it on a trap or commit
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      precise_rt <= '0;
+    end else if (choice_rs.exception || choice_rs.precise_replay) begin
+      precise_rt.valid <= 1'b1;
+      precise_rt.slot  <= committed_next_rs;
+    end else if (precise_rt.valid && (choice_rs.trap || choice_rs.irq || precise_commit_rt)) begin
+      precise_rt.valid <= 1'b0;
+    end
+  end
+
+  assign rcv_all_precise_rt = precise_rt.valid;
+  assign rcv_lsu_precise_rt = precise_rt.valid;
+
+  // Register the flush and trap outputs
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flush_rs <= '0;
+      trap_rs  <= '0;
+    end else begin
+      flush_rs.valid <= restore_rs.valid;
+      if (restore_rs.valid) begin
+        flush_rs.kind <= restore_rs.kind;
+        flush_rs.rob  <= restore_rs.flush_rob;
+      end
+      trap_rs.valid <= choice_rs.trap || choice_rs.irq;
+      if (choice_rs.trap || choice_rs.irq) begin
+        trap_rs.interrupt <= choice_rs.irq;
+        trap_rs.cause <= choice_rs.trap ? rob_rcv_exc_rt.cause : '0;
+        trap_rs.ftag <= choice_rs.trap ? rob_rcv_exc_rt.ftag : rob_rcv_head_ftag_rt;
+      end
+    end
+  end
+
+  // Take the tails from dispatch in the flush cycle
+  always_comb begin
+    rcv_fe_flush_rs = flush_rs;
+    rcv_fe_flush_rs.lq_tail = flush_rs.valid ? dsp_rcv_lq_tail_rs : '0;
+    rcv_fe_flush_rs.sq_tail = flush_rs.valid ? dsp_rcv_sq_tail_rs : '0;
+  end
+
+  assign rcv_fe_trap_rs = trap_rs;
+
+endmodule
