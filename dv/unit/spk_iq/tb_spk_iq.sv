@@ -1,0 +1,1052 @@
+// Spantik-PRF issue queue and bypass testbench
+
+`timescale 1ns / 1ps
+
+module tb_spk_iq;
+  import spk_pkg::*;
+
+  localparam int RING = 4096;
+  localparam int WIN = 64;
+  localparam int NEVER = 32'h3fff_ffff;
+  localparam int ENTRIES = 16;
+  localparam int PEND_MAX = 8;
+  localparam int WINDOW_MAX = 190;
+  localparam int RECENT_MAX = 12;
+  localparam int PHASE_CYCLES = 1500;
+  localparam int DRAIN_CYCLES = 400;
+  localparam int REPORT_CYCLES = 2000;
+  localparam int MAX_ERRORS = 10;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #5 clk = ~clk;
+
+  // Design signals
+  iq_write_t [    NUM_PORTS-1:0][IQ_WRITES-1:0] dsp_iq_write_ds;
+  logic      [    NUM_PORTS-1:0][          4:0] iq_dsp_count_ds;
+  wake_t     [    NUM_BUSES-1:0]                iq_all_wake_is;
+  wake_t     [    NUM_PORTS-1:0]                iq_wake_is;
+  select_t   [    NUM_PORTS-1:0]                iq_prf_select_is;
+  pl_uop_t   [    NUM_PORTS-1:0]                iq_byp_uop_pl;
+  logic      [    NUM_PORTS-1:0]                iq_serial_issued_is;
+  logic      [    NUM_PORTS-1:0]                exe_iq_ready_is;
+  logic      [    NUM_BANKS-1:0][   ROOM_W-1:0] int_room_wb;
+  logic      [    NUM_BANKS-1:0][   ROOM_W-1:0] fp_room_wb;
+  rob_id_t                                      rob_all_head_rt;
+  restore_t                                     rcv_all_restore_rs;
+  result_t   [NUM_INT_BUSES-1:0]                exe_int_result;
+  result_t   [ NUM_FP_BUSES-1:0]                exe_fp_result;
+  result_t   [NUM_INT_BUSES-1:0]                byp_all_int_wb;
+  result_t   [ NUM_FP_BUSES-1:0]                byp_all_fp_wb;
+  logic      [    NUM_PORTS-1:0]                byp_exe_valid_ex;
+  iss_uop_t  [    NUM_PORTS-1:0]                byp_exe_uop_ex;
+
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_iq
+    spk_iq #(
+        .CFG (CFG_SERVER),
+        .PORT(port_e'(port))
+    ) u_iq (
+        .clk                (clk),
+        .rst_n              (rst_n),
+        .dsp_iq_write_ds    (dsp_iq_write_ds[port]),
+        .iq_dsp_count_ds    (iq_dsp_count_ds[port]),
+        .iq_all_wake_is     (iq_all_wake_is),
+        .iq_wake_is         (iq_wake_is[port]),
+        .byp_all_int_wb     (byp_all_int_wb),
+        .byp_all_fp_wb      (byp_all_fp_wb),
+        .exe_iq_ready_is    (exe_iq_ready_is[port]),
+        .prf_iq_int_room_wb (int_room_wb),
+        .prf_iq_fp_room_wb  (fp_room_wb),
+        .rob_all_head_rt    (rob_all_head_rt),
+        .iq_prf_select_is   (iq_prf_select_is[port]),
+        .iq_byp_uop_pl      (iq_byp_uop_pl[port]),
+        .iq_serial_issued_is(iq_serial_issued_is[port]),
+        .rcv_all_restore_rs (rcv_all_restore_rs)
+    );
+  end
+
+  // Broadcasts by bus, wired as in the top level
+  always_comb begin
+    iq_all_wake_is = '0;
+    iq_all_wake_is[0] = iq_wake_is[PORT_I0];
+    iq_all_wake_is[1] = iq_wake_is[PORT_I1];
+    iq_all_wake_is[2] = iq_wake_is[PORT_I2];
+    iq_all_wake_is[3] = iq_wake_is[PORT_I3];
+    iq_all_wake_is[NUM_INT_BUSES+0] = iq_wake_is[PORT_F0];
+    iq_all_wake_is[NUM_INT_BUSES+1] = iq_wake_is[PORT_F1];
+  end
+
+  spk_bypass #(
+      .CFG(CFG_SERVER)
+  ) u_bypass (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .exe_byp_int_result(exe_int_result),
+      .exe_byp_fp_result (exe_fp_result),
+      .byp_all_int_wb    (byp_all_int_wb),
+      .byp_all_fp_wb     (byp_all_fp_wb),
+      .iq_byp_uop_pl     (iq_byp_uop_pl),
+      .byp_exe_valid_ex  (byp_exe_valid_ex),
+      .byp_exe_uop_ex    (byp_exe_uop_ex),
+      .rcv_all_restore_rs(rcv_all_restore_rs)
+  );
+
+  // Micro-op records of the model, indexed by sequence number in a ring
+  typedef struct {
+    int seq;
+    rob_id_t rob;
+    uclass_e uclass;
+    int port;
+    ptag_t dst;
+    logic [FUNC_W-1:0] func;
+    logic [IMM_W-1:0] imm;
+    logic [FTAG_W-1:0] ftag;
+    logic [LQ_W-1:0] lq;
+    logic [SQ_W-1:0] sq;
+    ptag_t src_tag[NUM_SRC];
+    int src_prod[NUM_SRC];
+    logic [XLEN-1:0] src_value[NUM_SRC];
+    bit src_captured[NUM_SRC];
+    logic [XLEN-1:0] result;
+    logic [FFLAGS_W-1:0] fflags;
+    int lat;
+    int bus;
+    int write_cycle;
+    int sel_cycle;
+    int bcast_cycle;
+    int bus_cycle;
+    int flush_cycle;
+    int var_ready;
+    bit flushed;
+    bit completed;
+    bit in_recent;
+    bit holds_refs;
+    int refs;
+  } rec_t;
+
+  rec_t rec[RING];
+
+  // Model state
+  int cycle;
+  int errors;
+  int next_seq;
+  rob_id_t next_rob;
+  int inflight[$];
+  int pend[$];
+  int queue[NUM_PORTS][$];
+  int var_pend[$];
+  int recent_int[$];
+  int recent_fp[$];
+  int int_owner[256];
+  int fp_owner[256];
+  int int_free[$];
+  int fp_free[$];
+
+  bit exe_ready_prev[NUM_PORTS];
+  bit exe_ready_now[NUM_PORTS];
+  int count_start[NUM_PORTS];
+  int sel_now[NUM_PORTS];
+  int sel_prev[NUM_PORTS];
+  int bus_seq[NUM_BUSES][WIN];
+  int bus_cyc[NUM_BUSES][WIN];
+  int issue_seq[NUM_PORTS][WIN];
+  int issue_cyc[NUM_PORTS][WIN];
+  int wake_seq[NUM_PORTS][WIN];
+  int wake_cyc[NUM_PORTS][WIN];
+  int live_seq[NUM_BUSES];
+  bit live_zombie[NUM_BUSES];
+  int held_seq[NUM_BUSES];
+  int write_port[$];
+  int write_seq[$];
+  bit restore_now;
+  int restore_seq;
+
+  // Stimulus mode
+  int mode;
+  int ready_pct;
+  int room_low_pct;
+  int dispatch_pct;
+  int dep_pct;
+  int restore_per_mille;
+  bit draining;
+
+  // Coverage counts
+  int cov_b2b;
+  int cov_live;
+  int cov_held;
+  int cov_capture_is;
+  int cov_payload;
+  int cov_snoop;
+  int cov_write1;
+  int cov_write2;
+  int cov_room_block;
+  int cov_bus_block;
+  int cov_ready_block;
+  int cov_serial;
+  int cov_serial_wait;
+  int cov_restore;
+  int cov_restore_kept;
+  int cov_zombie;
+  int cov_full;
+  int selected_total;
+  int issued_total;
+
+  function automatic int rnd(int n);
+    return int'($urandom % n);
+  endfunction
+
+  function automatic logic [XLEN-1:0] rnd64();
+    return {$urandom, $urandom};
+  endfunction
+
+  function automatic int slot(int seq);
+    return seq % RING;
+  endfunction
+
+  function automatic int int_rank(int port);
+    case (port)
+      PORT_I0: return 1;
+      PORT_I1: return 2;
+      PORT_I2: return 3;
+      PORT_I3: return 4;
+      PORT_L0: return 5;
+      PORT_L1: return 6;
+      default: return 0;
+    endcase
+  endfunction
+
+  function automatic int fp_rank(int port);
+    case (port)
+      PORT_F0: return 1;
+      PORT_F1: return 2;
+      PORT_L0: return 3;
+      PORT_L1: return 4;
+      default: return 0;
+    endcase
+  endfunction
+
+  // Fixed latency from the interface class table, zero for variable
+  function automatic int latency_of(uclass_e uclass);
+    case (uclass)
+      UC_ALU, UC_BRANCH, UC_JAL, UC_JALR, UC_SYS: return 1;
+      UC_MUL: return 3;
+      UC_F2I: return 2;
+      UC_FPU: return 4;
+      default: return 0;
+    endcase
+  endfunction
+
+  function automatic bit broadcasts(int port);
+    return port inside {PORT_I0, PORT_I1, PORT_I2, PORT_I3, PORT_F0, PORT_F1};
+  endfunction
+
+  // Result bus of a micro-op: integer buses 0 to 5, FP buses at 6 to 9
+  function automatic int bus_of(int port, ptag_t dst, uclass_e uclass);
+    if (uclass == UC_STORE) return -1;
+    case (port)
+      PORT_I0, PORT_I1, PORT_I2, PORT_I3: return port;
+      PORT_L0: return (dst.rclass == RC_FP) ? NUM_INT_BUSES + 2 : 4;
+      PORT_L1: return (dst.rclass == RC_FP) ? NUM_INT_BUSES + 3 : 5;
+      PORT_F0: return NUM_INT_BUSES + 0;
+      PORT_F1: return NUM_INT_BUSES + 1;
+      default: return -1;
+    endcase
+  endfunction
+
+  function automatic void fail(string msg);
+    errors++;
+    $display("[%0d] ERROR: %s", cycle, msg);
+    if (errors >= MAX_ERRORS) begin
+      $display("TEST FAILED: %0d errors, first shown above", errors);
+      $fatal(1, "tb_spk_iq failed");
+    end
+  endfunction
+
+  // Pick a class and a port for it
+  function automatic uclass_e pick_class();
+    int roll = rnd(100);
+    if (mode == 3) begin
+      if (roll < 70) return UC_ALU;
+      if (roll < 80) return UC_MUL;
+      if (roll < 90) return UC_F2I;
+      return UC_FPU;
+    end
+    if (roll < 38) return UC_ALU;
+    if (roll < 43) return UC_BRANCH;
+    if (roll < 45) return UC_JAL;
+    if (roll < 46) return UC_JALR;
+    if (roll < 48) return UC_SYS;
+    if (roll < 54) return UC_MUL;
+    if (roll < 56) return UC_DIV;
+    if (roll < 60) return UC_F2I;
+    if (roll < 71) return UC_LOAD;
+    if (roll < 77) return UC_STORE;
+    if (roll < 94) return UC_FPU;
+    return UC_FDIV;
+  endfunction
+
+  function automatic int pick_port(uclass_e uclass);
+    int choices[$];
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (port_accepts(port_e'(p), uclass)) choices.push_back(p);
+    end
+    return choices[rnd(choices.size())];
+  endfunction
+
+  // Class of destination and of each source
+  function automatic rclass_e dst_class(uclass_e uclass);
+    case (uclass)
+      UC_ALU: return (rnd(10) == 0) ? RC_NONE : RC_INT;
+      UC_BRANCH, UC_STORE: return RC_NONE;
+      UC_SYS: return (rnd(2) == 0) ? RC_NONE : RC_INT;
+      UC_LOAD: return (rnd(10) < 3) ? RC_FP : RC_INT;
+      UC_FPU, UC_FDIV: return RC_FP;
+      default: return RC_INT;
+    endcase
+  endfunction
+
+  function automatic rclass_e src_class(uclass_e uclass, int k);
+    case (uclass)
+      UC_ALU: return (k == 0) ? RC_INT : (k == 1 && rnd(10) < 7) ? RC_INT : RC_NONE;
+      UC_BRANCH, UC_MUL, UC_DIV: return (k < 2) ? RC_INT : RC_NONE;
+      UC_JAL: return RC_NONE;
+      UC_JALR, UC_SYS, UC_LOAD: return (k == 0) ? RC_INT : RC_NONE;
+      UC_F2I: return (k == 0 || (k == 1 && rnd(2) == 0)) ? RC_FP : RC_NONE;
+      UC_STORE: return (k == 0) ? RC_INT : (k == 1) ? ((rnd(2) == 0) ? RC_FP : RC_INT) : RC_NONE;
+      UC_FPU: begin
+        if (k == 0) return (rnd(10) == 0) ? RC_INT : RC_FP;
+        if (k == 1) return RC_FP;
+        return (rnd(10) < 3) ? RC_FP : RC_NONE;
+      end
+      UC_FDIV: return (k < 2) ? RC_FP : RC_NONE;
+      default: return RC_NONE;
+    endcase
+  endfunction
+
+  // Create the next micro-op in program order
+  function automatic bit create_uop();
+    int s;
+    rec_t r;
+    rclass_e dclass;
+    r.seq = next_seq;
+    r.rob = next_rob;
+    r.uclass = pick_class();
+    r.port = pick_port(r.uclass);
+    r.func = FUNC_W'($urandom);
+    r.imm = $urandom;
+    r.ftag = {$urandom, $urandom};
+    r.lq = LQ_W'($urandom);
+    r.sq = SQ_W'($urandom);
+    r.result = rnd64();
+    r.fflags = FFLAGS_W'($urandom);
+
+    dclass = dst_class(r.uclass);
+    r.dst = '{rclass: RC_NONE, idx: '0};
+    if (dclass == RC_INT) begin
+      if (int_free.size() == 0) return 1'b0;
+      r.dst = '{rclass: RC_INT, idx: PREG_W'(int_free[0])};
+    end else if (dclass == RC_FP) begin
+      if (fp_free.size() == 0) return 1'b0;
+      r.dst = '{rclass: RC_FP, idx: PREG_W'(fp_free[0])};
+    end
+
+    for (int k = 0; k < NUM_SRC; k++) begin
+      rclass_e sclass = src_class(r.uclass, k);
+      r.src_prod[k] = -1;
+      r.src_captured[k] = 1'b1;
+      if (sclass == RC_NONE) begin
+        r.src_tag[k]   = '{rclass: RC_NONE, idx: '0};
+        r.src_value[k] = '0;
+      end else begin
+        int pool_size = (sclass == RC_INT) ? recent_int.size() : recent_fp.size();
+        if (pool_size > 0 && rnd(100) < dep_pct) begin
+          int pick = (rnd(2) == 0) ? pool_size - 1 : rnd(pool_size);
+          int prod = (sclass == RC_INT) ? recent_int[pick] : recent_fp[pick];
+          r.src_prod[k]  = prod;
+          r.src_tag[k]   = rec[slot(prod)].dst;
+          r.src_value[k] = rec[slot(prod)].result;
+          rec[slot(prod)].refs++;
+        end else begin
+          r.src_tag[k]   = '{rclass: sclass, idx: PREG_W'($urandom % 192)};
+          r.src_value[k] = rnd64();
+        end
+      end
+    end
+    r.holds_refs = 1'b1;
+
+    r.lat = latency_of(r.uclass);
+    r.bus = bus_of(r.port, r.dst, r.uclass);
+    r.write_cycle = NEVER;
+    r.sel_cycle = NEVER;
+    r.bcast_cycle = NEVER;
+    r.bus_cycle = NEVER;
+    r.flush_cycle = NEVER;
+    r.var_ready = NEVER;
+    r.flushed = 1'b0;
+    r.completed = 1'b0;
+    r.in_recent = 1'b0;
+    r.refs = 0;
+
+    s = slot(next_seq);
+    if (rec[s].refs != 0 || rec[s].in_recent) fail("record ring overrun");
+
+    if (dclass == RC_INT) begin
+      int_owner[int_free[0]] = next_seq;
+      void'(int_free.pop_front());
+      recent_int.push_back(next_seq);
+      r.in_recent = 1'b1;
+    end else if (dclass == RC_FP) begin
+      fp_owner[fp_free[0]] = next_seq;
+      void'(fp_free.pop_front());
+      recent_fp.push_back(next_seq);
+      r.in_recent = 1'b1;
+    end
+
+    rec[s] = r;
+    if (recent_int.size() > RECENT_MAX) begin
+      rec[slot(recent_int[0])].in_recent = 1'b0;
+      void'(recent_int.pop_front());
+    end
+    if (recent_fp.size() > RECENT_MAX) begin
+      rec[slot(recent_fp[0])].in_recent = 1'b0;
+      void'(recent_fp.pop_front());
+    end
+
+    pend.push_back(next_seq);
+    inflight.push_back(next_seq);
+    next_seq++;
+    next_rob = rob_add(next_rob, 1, CFG_SERVER.rob_entries);
+    return 1'b1;
+  endfunction
+
+  // Source readiness for select in cycle c
+  function automatic bit source_ready(int prod, int c);
+    if (prod < 0) return 1'b1;
+    if (rec[slot(prod)].bcast_cycle <= c - 1) return 1'b1;
+    if (rec[slot(prod)].bus_cycle != NEVER && rec[slot(prod)].bus_cycle + 1 <= c - 1) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic bit all_ready(int seq, int c);
+    for (int k = 0; k < NUM_SRC; k++) begin
+      if (!source_ready(rec[slot(seq)].src_prod[k], c)) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic bit room_ok(int seq);
+    rec_t r = rec[slot(seq)];
+    if (r.lat == 0 || r.dst.rclass == RC_NONE) return 1'b1;
+    if (r.dst.rclass == RC_FP) return int'(fp_room_wb[r.dst.idx%8]) >= fp_rank(r.port);
+    return int'(int_room_wb[r.dst.idx%8]) >= int_rank(r.port);
+  endfunction
+
+  function automatic bit bus_free(int seq, int c);
+    rec_t r = rec[slot(seq)];
+    int   when = c + r.lat + 1;
+    if (r.lat == 0) return 1'b1;
+    return bus_cyc[r.bus][when%WIN] != when;
+  endfunction
+
+  function automatic rob_id_t head_rob();
+    while (inflight.size() > 0 && rec[slot(inflight[0])].completed) void'(inflight.pop_front());
+    if (inflight.size() == 0) return next_rob;
+    return rec[slot(inflight[0])].rob;
+  endfunction
+
+  // Predict the select of one queue in cycle c
+  function automatic int predict_select(int p, int c, rob_id_t head);
+    bit room_blocked = 1'b0;
+    bit bus_blocked = 1'b0;
+    bit serial_blocked = 1'b0;
+    bit any_ready = 1'b0;
+    foreach (queue[p][n]) begin
+      int   seq = queue[p][n];
+      rec_t r = rec[slot(seq)];
+      if (r.write_cycle > c - 1 || !all_ready(seq, c)) continue;
+      any_ready = 1'b1;
+      if (!exe_ready_prev[p]) continue;
+      if (r.uclass == UC_SYS && r.rob != head) begin
+        serial_blocked = 1'b1;
+        continue;
+      end
+      if (!room_ok(seq)) begin
+        room_blocked = 1'b1;
+        continue;
+      end
+      if (!bus_free(seq, c)) begin
+        bus_blocked = 1'b1;
+        continue;
+      end
+      if (room_blocked) cov_room_block++;
+      if (bus_blocked) cov_bus_block++;
+      if (serial_blocked) cov_serial_wait++;
+      return seq;
+    end
+    if (room_blocked) cov_room_block++;
+    if (bus_blocked) cov_bus_block++;
+    if (serial_blocked) cov_serial_wait++;
+    if (any_ready && !exe_ready_prev[p]) cov_ready_block++;
+    return -1;
+  endfunction
+
+  // Record the effects of a select
+  function automatic void take_select(int p, int seq, int c);
+    rec_t r = rec[slot(seq)];
+    int   n;
+    r.sel_cycle = c;
+    if (r.lat != 0) begin
+      int when = c + r.lat + 1;
+      if (bus_cyc[r.bus][when%WIN] == when)
+        fail($sformatf("model bus collision on bus %0d", r.bus));
+      bus_seq[r.bus][when%WIN] = seq;
+      bus_cyc[r.bus][when%WIN] = when;
+      r.bus_cycle = when;
+      if (broadcasts(p) && r.dst.rclass != RC_NONE) begin
+        r.bcast_cycle = c + r.lat - 1;
+        wake_seq[p][(c+r.lat-1)%WIN] = seq;
+        wake_cyc[p][(c+r.lat-1)%WIN] = c + r.lat - 1;
+      end
+    end
+    issue_seq[p][(c+2)%WIN] = seq;
+    issue_cyc[p][(c+2)%WIN] = c + 2;
+    if (r.holds_refs) begin
+      for (int k = 0; k < NUM_SRC; k++) begin
+        if (r.src_prod[k] >= 0) rec[slot(r.src_prod[k])].refs--;
+      end
+      r.holds_refs = 1'b0;
+    end
+    if (r.uclass == UC_SYS) cov_serial++;
+    for (int k = 0; k < NUM_SRC; k++) begin
+      if (r.src_prod[k] >= 0) begin
+        rec_t prod = rec[slot(r.src_prod[k])];
+        if (prod.lat == 1 && prod.sel_cycle + 1 == c) cov_b2b++;
+        if (prod.bcast_cycle != NEVER && r.write_cycle == prod.bcast_cycle + 1
+            && c == prod.bcast_cycle + 2) begin
+          cov_write1++;
+        end
+        if (prod.bcast_cycle != NEVER && r.write_cycle == prod.bcast_cycle + 2
+            && c == prod.bcast_cycle + 3) begin
+          cov_write2++;
+        end
+      end
+    end
+    rec[slot(seq)] = r;
+    n = -1;
+    foreach (queue[p][i]) if (queue[p][i] == seq) n = i;
+    queue[p].delete(n);
+    selected_total++;
+  endfunction
+
+  // Build a queue write with the snoop of this cycle merged
+  function automatic iq_write_t build_write(int seq, int c);
+    iq_write_t w;
+    rec_t r = rec[slot(seq)];
+    w.valid = 1'b1;
+    w.uop.uclass = r.uclass;
+    w.uop.func = r.func;
+    w.uop.imm = r.imm;
+    w.uop.ftag = r.ftag;
+    w.uop.rob = r.rob;
+    w.uop.dst = r.dst;
+    w.uop.lq = r.lq;
+    w.uop.sq = r.sq;
+    for (int k = 0; k < NUM_SRC; k++) begin
+      w.uop.opnd[k].tag = r.src_tag[k];
+      if (r.src_prod[k] < 0) begin
+        w.uop.opnd[k].ready = 1'b1;
+        w.uop.opnd[k].captured = 1'b1;
+        w.uop.opnd[k].value = r.src_value[k];
+      end else begin
+        rec_t prod = rec[slot(r.src_prod[k])];
+        bit   captured = prod.bus_cycle != NEVER && prod.bus_cycle + 1 <= c;
+        w.uop.opnd[k].captured = captured;
+        w.uop.opnd[k].ready = captured || prod.bcast_cycle <= c;
+        w.uop.opnd[k].value = captured ? r.src_value[k] : rnd64();
+        r.src_captured[k] = captured;
+      end
+    end
+    r.write_cycle  = c;
+    rec[slot(seq)] = r;
+    return w;
+  endfunction
+
+  // Choose the stimulus mode of a phase
+  function automatic void choose_mode();
+    mode = rnd(4);
+    ready_pct = 95;
+    room_low_pct = 10;
+    dispatch_pct = 90;
+    dep_pct = 60;
+    restore_per_mille = 4;
+    case (mode)
+      1: begin
+        ready_pct = 60;
+        room_low_pct = 50;
+      end
+      2: restore_per_mille = 30;
+      3: dep_pct = 90;
+      default: ;
+    endcase
+    $display("[%0d] phase: mode %0d, ready %0d%%, low room %0d%%, dependences %0d%%", cycle, mode,
+             ready_pct, room_low_pct, dep_pct);
+  endfunction
+
+  // Drive the inputs of cycle c and predict its outputs
+  task automatic plan_cycle(int c);
+    rob_id_t head = head_rob();
+    int writes_port[NUM_PORTS];
+    int total;
+
+    for (int p = 0; p < NUM_PORTS; p++) count_start[p] = queue[p].size();
+
+    // Choose port ready, room and restore
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      exe_ready_now[p] = draining || rnd(100) < ready_pct;
+    end
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      int_room_wb[b] = (!draining && rnd(100) < room_low_pct) ? ROOM_W'(rnd(9)) : ROOM_W'(8);
+      fp_room_wb[b]  = (!draining && rnd(100) < room_low_pct) ? ROOM_W'(rnd(9)) : ROOM_W'(8);
+    end
+    restore_now = 1'b0;
+    if (!draining && inflight.size() > 0 && rnd(1000) < restore_per_mille) begin
+      restore_now = 1'b1;
+      restore_seq = inflight[rnd(inflight.size())];
+    end
+    rob_all_head_rt = head;
+    exe_iq_ready_is = '0;
+    for (int p = 0; p < NUM_PORTS; p++) exe_iq_ready_is[p] = exe_ready_now[p];
+    rcv_all_restore_rs = '0;
+    rcv_all_restore_rs.kind = RK_MISPREDICT;
+    if (restore_now) begin
+      rcv_all_restore_rs.valid = 1'b1;
+      rcv_all_restore_rs.flush_rob = rec[slot(restore_seq)].rob;
+    end
+
+    // Predict the selects
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      sel_now[p] = predict_select(p, c, head);
+      if (sel_now[p] >= 0) take_select(p, sel_now[p], c);
+    end
+
+    // Hand issued micro-ops to the execution models
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (issue_cyc[p][c%WIN] == c) begin
+        int seq = issue_seq[p][c%WIN];
+        if (!rec[slot(seq)].flushed) begin
+          if (rec[slot(seq)].uclass == UC_STORE) begin
+            rec[slot(seq)].completed = 1'b1;
+          end else if (rec[slot(seq)].lat == 0) begin
+            rec[slot(seq)].var_ready = c + 1 + rnd((rec[slot(seq)].uclass == UC_LOAD) ? 6 : 16);
+            var_pend.push_back(seq);
+          end
+        end
+      end
+    end
+
+    // Drive the result buses
+    for (int b = 0; b < NUM_BUSES; b++) begin
+      live_seq[b] = -1;
+      live_zombie[b] = 1'b0;
+      if (bus_cyc[b][c%WIN] == c) begin
+        int   seq = bus_seq[b][c%WIN];
+        rec_t r = rec[slot(seq)];
+        if (!r.flushed) begin
+          live_seq[b] = seq;
+        end else if (r.flush_cycle == c - 1 && r.sel_cycle + 2 <= r.flush_cycle && rnd(
+                2
+            ) == 0) begin
+          live_seq[b] = seq;
+          live_zombie[b] = 1'b1;
+        end
+      end
+      if (bus_cyc[b][c%WIN] != c && (draining || rnd(4) != 0)) begin
+        foreach (var_pend[n]) begin
+          if (rec[slot(var_pend[n])].bus == b && rec[slot(var_pend[n])].var_ready <= c) begin
+            live_seq[b] = var_pend[n];
+            var_pend.delete(n);
+            break;
+          end
+        end
+      end
+      if (live_seq[b] >= 0 && !live_zombie[b]) begin
+        rec[slot(live_seq[b])].bus_cycle = c;
+        rec[slot(live_seq[b])].completed = 1'b1;
+      end
+    end
+    exe_int_result = '0;
+    exe_fp_result  = '0;
+    for (int b = 0; b < NUM_BUSES; b++) begin
+      result_t res;
+      res = '0;
+      if (live_seq[b] >= 0) begin
+        rec_t r = rec[slot(live_seq[b])];
+        res.valid = 1'b1;
+        res.rob = r.rob;
+        res.dst = r.dst;
+        res.value = r.result;
+        res.fflags = r.fflags;
+      end
+      if (b < NUM_INT_BUSES) exe_int_result[b] = res;
+      else exe_fp_result[b-NUM_INT_BUSES] = res;
+    end
+
+    // Write the queues in program order with the snoop merged
+    dsp_iq_write_ds = '0;
+    write_port.delete();
+    write_seq.delete();
+    for (int p = 0; p < NUM_PORTS; p++) writes_port[p] = 0;
+    total = 0;
+    while (pend.size() > 0 && total < DEC_WIDTH && rnd(
+        100
+    ) < dispatch_pct + (draining ? 100 : 0)) begin
+      int seq = pend[0];
+      int p = rec[slot(seq)].port;
+      if (writes_port[p] == IQ_WRITES || count_start[p] + writes_port[p] >= ENTRIES) break;
+      dsp_iq_write_ds[p][writes_port[p]] = build_write(seq, c);
+      writes_port[p]++;
+      total++;
+      write_port.push_back(p);
+      write_seq.push_back(seq);
+      void'(pend.pop_front());
+    end
+  endtask
+
+  // Compare the outputs of cycle c with the model
+  task automatic check_cycle(int c);
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      int seq;
+      bit expect_valid;
+
+      if (int'(iq_dsp_count_ds[p]) != count_start[p]) begin
+        fail($sformatf("port %0d count %0d, expected %0d", p, iq_dsp_count_ds[p], count_start[p]));
+      end
+      if (count_start[p] == ENTRIES) cov_full++;
+
+      // PL micro-op from the select of the previous cycle
+      seq = sel_prev[p];
+      expect_valid = seq >= 0 && !rec[slot(seq)].flushed;
+      if (iq_byp_uop_pl[p].valid != expect_valid) begin
+        fail($sformatf(
+             "port %0d PL valid %0b, expected %0b (seq %0d)",
+             p,
+             iq_byp_uop_pl[p].valid,
+             expect_valid,
+             seq
+             ));
+      end else if (expect_valid) begin
+        rec_t r = rec[slot(seq)];
+        if (iq_byp_uop_pl[p].uop.rob != r.rob || iq_byp_uop_pl[p].uop.uclass != r.uclass
+            || iq_byp_uop_pl[p].uop.dst != r.dst || iq_byp_uop_pl[p].uop.imm != r.imm) begin
+          fail($sformatf(
+               "port %0d PL micro-op rob %0h, expected seq %0d rob %0h",
+               p,
+               iq_byp_uop_pl[p].uop.rob,
+               seq,
+               r.rob
+               ));
+        end
+      end
+
+      // Select report, serial issue and broadcast of this cycle
+      seq = sel_now[p];
+      expect_valid = seq >= 0 && rec[slot(seq)].lat != 0 && rec[slot(seq)].dst.rclass != RC_NONE;
+      if (iq_prf_select_is[p].valid != expect_valid) begin
+        fail($sformatf(
+             "port %0d select report %0b, expected %0b", p, iq_prf_select_is[p].valid, expect_valid
+             ));
+      end else if (expect_valid && (iq_prf_select_is[p].dst != rec[slot(
+              seq
+          )].dst || int'(iq_prf_select_is[p].latency) != rec[slot(
+              seq
+          )].lat)) begin
+        fail($sformatf("port %0d select report fields", p));
+      end
+      expect_valid = seq >= 0 && rec[slot(seq)].uclass == UC_SYS;
+      if (iq_serial_issued_is[p] != expect_valid) begin
+        fail($sformatf(
+             "port %0d serial issue %0b, expected %0b", p, iq_serial_issued_is[p], expect_valid));
+      end
+
+      expect_valid = 1'b0;
+      seq = -1;
+      if (wake_cyc[p][c%WIN] == c) begin
+        seq = wake_seq[p][c%WIN];
+        expect_valid = rec[slot(seq)].lat == 1 || !rec[slot(seq)].flushed;
+      end
+      if (iq_wake_is[p].valid != expect_valid) begin
+        fail($sformatf(
+             "port %0d broadcast %0b, expected %0b (seq %0d)",
+             p,
+             iq_wake_is[p].valid,
+             expect_valid,
+             seq
+             ));
+      end else if (expect_valid && iq_wake_is[p].tag != rec[slot(seq)].dst) begin
+        fail($sformatf("port %0d broadcast tag", p));
+      end
+
+      // Issue port
+      expect_valid = 1'b0;
+      seq = -1;
+      if (issue_cyc[p][c%WIN] == c) begin
+        seq = issue_seq[p][c%WIN];
+        expect_valid = !rec[slot(seq)].flushed;
+      end
+      if (byp_exe_valid_ex[p] != expect_valid) begin
+        fail($sformatf(
+             "port %0d issue valid %0b, expected %0b (seq %0d)",
+             p,
+             byp_exe_valid_ex[p],
+             expect_valid,
+             seq
+             ));
+      end else if (expect_valid) begin
+        rec_t r = rec[slot(seq)];
+        issued_total++;
+        if (byp_exe_uop_ex[p].rob != r.rob || byp_exe_uop_ex[p].uclass != r.uclass
+            || byp_exe_uop_ex[p].dst != r.dst || byp_exe_uop_ex[p].func != r.func
+            || byp_exe_uop_ex[p].imm != r.imm || byp_exe_uop_ex[p].ftag != r.ftag
+            || byp_exe_uop_ex[p].lq != r.lq || byp_exe_uop_ex[p].sq != r.sq) begin
+          fail($sformatf("port %0d issued fields differ for seq %0d", p, seq));
+        end
+        for (int k = 0; k < NUM_SRC; k++) begin
+          if (byp_exe_uop_ex[p].opnd[k] != r.src_value[k]) begin
+            fail($sformatf(
+                 "port %0d seq %0d operand %0d = %h, expected %h (producer %0d)",
+                 p,
+                 seq,
+                 k,
+                 byp_exe_uop_ex[p].opnd[k],
+                 r.src_value[k],
+                 r.src_prod[k]
+                 ));
+          end
+          if (r.src_prod[k] >= 0) begin
+            int bus = rec[slot(r.src_prod[k])].bus_cycle;
+            if (r.src_captured[k]) cov_snoop++;
+            else if (bus == r.sel_cycle + 1) cov_live++;
+            else if (bus + 1 == r.sel_cycle + 1) cov_held++;
+            else if (bus + 1 == r.sel_cycle) cov_capture_is++;
+            else cov_payload++;
+          end
+        end
+      end
+    end
+
+    // Result registers hold last cycle's buses, less flushed results
+    for (int b = 0; b < NUM_BUSES; b++) begin
+      result_t held = (b < NUM_INT_BUSES) ? byp_all_int_wb[b] : byp_all_fp_wb[b-NUM_INT_BUSES];
+      bit expect_valid = held_seq[b] >= 0;
+      if (held.valid != expect_valid) begin
+        fail($sformatf("result register %0d valid %0b, expected %0b", b, held.valid, expect_valid));
+      end else if (expect_valid) begin
+        rec_t r = rec[slot(held_seq[b])];
+        if (held.rob != r.rob || held.dst != r.dst || held.value != r.result) begin
+          fail($sformatf("result register %0d contents", b));
+        end
+      end
+    end
+  endtask
+
+  // Flush every micro-op from a sequence number on
+  function automatic void apply_restore(int first, int c);
+    int kept = 0;
+    for (int seq = first; seq < next_seq; seq++) begin
+      rec_t r = rec[slot(seq)];
+      if (r.flushed) continue;
+      r.flushed = 1'b1;
+      r.flush_cycle = c;
+      r.in_recent = 1'b0;
+      if (r.holds_refs) begin
+        for (int k = 0; k < NUM_SRC; k++) begin
+          if (r.src_prod[k] >= 0) rec[slot(r.src_prod[k])].refs--;
+        end
+        r.holds_refs = 1'b0;
+      end
+      rec[slot(seq)] = r;
+    end
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int n = queue[p].size() - 1; n >= 0; n--) begin
+        if (queue[p][n] >= first) queue[p].delete(n);
+      end
+      kept += queue[p].size();
+    end
+    for (int n = pend.size() - 1; n >= 0; n--) if (pend[n] >= first) pend.delete(n);
+    for (int n = var_pend.size() - 1; n >= 0; n--) if (var_pend[n] >= first) var_pend.delete(n);
+    for (int n = inflight.size() - 1; n >= 0; n--) if (inflight[n] >= first) inflight.delete(n);
+    for (int n = recent_int.size() - 1; n >= 0; n--)
+    if (recent_int[n] >= first) recent_int.delete(n);
+    for (int n = recent_fp.size() - 1; n >= 0; n--) if (recent_fp[n] >= first) recent_fp.delete(n);
+    next_rob = rec[slot(first)].rob;
+    cov_restore++;
+    if (kept > 0) cov_restore_kept++;
+  endfunction
+
+  // Return destination tags whose producer and consumers are done
+  function automatic void free_tags(int c);
+    for (int t = 0; t < 256; t++) begin
+      for (int f = 0; f < 2; f++) begin
+        int   owner = (f == 0) ? int_owner[t] : fp_owner[t];
+        rec_t r;
+        if (owner < 0) continue;
+        r = rec[slot(owner)];
+        if (r.refs != 0 || r.in_recent) continue;
+        if (!r.flushed && !(r.bus_cycle != NEVER && c > r.bus_cycle + 1)) continue;
+        if (f == 0) begin
+          int_owner[t] = -1;
+          int_free.push_back(t);
+        end else begin
+          fp_owner[t] = -1;
+          fp_free.push_back(t);
+        end
+      end
+    end
+  endfunction
+
+  // Apply the end of cycle c to the model
+  function automatic void commit_cycle(int c);
+    foreach (write_seq[n]) queue[write_port[n]].push_back(write_seq[n]);
+    if (restore_now) apply_restore(restore_seq, c);
+
+    for (int b = 0; b < NUM_BUSES; b++) begin
+      held_seq[b] = -1;
+      if (live_seq[b] >= 0) begin
+        rec_t r = rec[slot(live_seq[b])];
+        if (!(r.flushed && (r.flush_cycle == c || r.flush_cycle == c - 1)))
+          held_seq[b] = live_seq[b];
+        else if (live_zombie[b]) cov_zombie++;
+      end
+    end
+
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      exe_ready_prev[p] = exe_ready_now[p];
+      sel_prev[p] = sel_now[p];
+    end
+
+    free_tags(c);
+    if (!draining) begin
+      while (pend.size() < PEND_MAX
+             && (inflight.size() == 0 || next_seq - inflight[0] < WINDOW_MAX)) begin
+        if (!create_uop()) break;
+      end
+    end
+  endfunction
+
+  function automatic void report_progress();
+    $display(
+        "[%0d] selected %0d issued %0d restores %0d | b2b %0d live %0d held %0d capture-in-IS %0d payload %0d snoop %0d | room-block %0d bus-block %0d ready-block %0d serial %0d",
+        cycle, selected_total, issued_total, cov_restore, cov_b2b, cov_live, cov_held,
+        cov_capture_is, cov_payload, cov_snoop, cov_room_block, cov_bus_block, cov_ready_block,
+        cov_serial);
+  endfunction
+
+  function automatic void require(string name, int count);
+    if (count == 0) fail($sformatf("case never reached: %s", name));
+  endfunction
+
+  initial begin
+    int seed;
+    int cycles;
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    if (!$value$plusargs("CYCLES=%d", cycles)) cycles = 20000;
+    void'($urandom(seed));
+    $display("tb_spk_iq: seed %0d, %0d cycles", seed, cycles);
+
+    // Reset the model
+    cycle = -1;
+    next_seq = 0;
+    next_rob = '0;
+    for (int t = 0; t < 256; t++) begin
+      int_owner[t] = -1;
+      fp_owner[t]  = -1;
+    end
+    for (int t = 0; t < CFG_SERVER.int_pregs; t++) int_free.push_back(t);
+    for (int t = 0; t < CFG_SERVER.fp_pregs; t++) fp_free.push_back(t);
+    for (int i = 0; i < RING; i++) begin
+      rec[i].refs = 0;
+      rec[i].in_recent = 1'b0;
+    end
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      exe_ready_prev[p] = 1'b0;
+      sel_prev[p] = -1;
+      for (int w = 0; w < WIN; w++) begin
+        issue_cyc[p][w] = -1;
+        wake_cyc[p][w]  = -1;
+      end
+    end
+    for (int b = 0; b < NUM_BUSES; b++) begin
+      held_seq[b] = -1;
+      for (int w = 0; w < WIN; w++) bus_cyc[b][w] = -1;
+    end
+    draining = 1'b0;
+    choose_mode();
+
+    // Hold reset with idle inputs
+    dsp_iq_write_ds = '0;
+    exe_iq_ready_is = '0;
+    int_room_wb = '0;
+    fp_room_wb = '0;
+    rob_all_head_rt = '0;
+    rcv_all_restore_rs = '0;
+    exe_int_result = '0;
+    exe_fp_result = '0;
+    repeat (3) @(posedge clk);
+    #2 rst_n = 1'b1;
+    void'(create_uop());
+
+    for (cycle = 0; cycle < cycles + DRAIN_CYCLES; cycle++) begin
+      @(posedge clk);
+      #1;
+      if (cycle == cycles) begin
+        draining = 1'b1;
+        $display("[%0d] draining", cycle);
+      end else if (cycle > 0 && cycle % PHASE_CYCLES == 0 && !draining) begin
+        choose_mode();
+      end
+      plan_cycle(cycle);
+      #1;
+      check_cycle(cycle);
+      commit_cycle(cycle);
+      if (cycle % REPORT_CYCLES == 0) report_progress();
+    end
+
+    report_progress();
+
+    // Everything drains
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (queue[p].size() != 0 || iq_dsp_count_ds[p] != 0) begin
+        fail($sformatf(
+             "port %0d did not drain: model %0d, count %0d", p, queue[p].size(), iq_dsp_count_ds[p]
+             ));
+      end
+    end
+    if (pend.size() != 0) fail("dispatch did not drain");
+
+    require("dependent single-cycle micro-ops in consecutive cycles", cov_b2b);
+    require("operand from the live bus", cov_live);
+    require("operand from the result register", cov_held);
+    require("operand captured in the select cycle", cov_capture_is);
+    require("operand from the payload", cov_payload);
+    require("operand captured by the snoop", cov_snoop);
+    require("consumer written one cycle after the broadcast", cov_write1);
+    require("consumer written two cycles after the broadcast", cov_write2);
+    require("select withheld for bank room", cov_room_block);
+    require("select withheld for the I3 bus reservation", cov_bus_block);
+    require("select withheld for port ready", cov_ready_block);
+    require("serializing micro-op waiting for the ROB head", cov_serial_wait);
+    require("serializing micro-op selected", cov_serial);
+    require("restore keeping older entries", cov_restore_kept);
+    require("flushed result dropped a cycle after its restore", cov_zombie);
+    require("full queue", cov_full);
+
+    if (errors != 0) begin
+      $display("TEST FAILED: %0d errors", errors);
+      $fatal(1, "tb_spk_iq failed");
+    end
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,216 @@
+// Spantik-PRF result registers and late forward
+
+module spk_bypass
+  import spk_pkg::*;
+#(
+    // The bypass has no size of its own
+    /* verilator lint_off UNUSEDPARAM */
+    parameter cfg_t CFG = CFG_SERVER
+    /* verilator lint_on UNUSEDPARAM */
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Live result buses
+    input result_t [NUM_INT_BUSES-1:0] exe_byp_int_result,
+    input result_t [ NUM_FP_BUSES-1:0] exe_byp_fp_result,
+
+    // Result registers
+    output result_t [NUM_INT_BUSES-1:0] byp_all_int_wb,
+    output result_t [ NUM_FP_BUSES-1:0] byp_all_fp_wb,
+
+    // Issue registers
+    input  pl_uop_t  [NUM_PORTS-1:0] iq_byp_uop_pl,
+    output logic     [NUM_PORTS-1:0] byp_exe_valid_ex,
+    output iss_uop_t [NUM_PORTS-1:0] byp_exe_uop_ex,
+
+    // Recovery, of which only the flush id is used here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input restore_t rcv_all_restore_rs
+    /* verilator lint_on UNUSEDSIGNAL */
+);
+
+  // Buses whose producers broadcast a wakeup: integer 0 to 3 and FP 0 and 1
+  localparam logic [NUM_INT_BUSES-1:0] INT_WAKE_BUSES = 6'b00_1111;
+  localparam logic [NUM_FP_BUSES-1:0] FP_WAKE_BUSES = 4'b0011;
+
+  typedef struct packed {
+    rob_id_t rob;
+    ptag_t dst;
+    logic [XLEN-1:0] value;
+    logic [FFLAGS_W-1:0] fflags;
+  } result_data_t;
+
+  function automatic logic is_flushed(rob_id_t rob, logic flush, rob_id_t flush_rob);
+    return flush && !rob_older(rob, flush_rob);
+  endfunction
+
+  // Flush id of the previous cycle
+  logic    flush_prev_valid_q;
+  rob_id_t flush_prev_rob_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flush_prev_valid_q <= 1'b0;
+      flush_prev_rob_q   <= '0;
+    end else begin
+      flush_prev_valid_q <= rcv_all_restore_rs.valid;
+      if (rcv_all_restore_rs.valid) flush_prev_rob_q <= rcv_all_restore_rs.flush_rob;
+    end
+  end
+
+  // Drop results of micro-ops flushed in this or the previous cycle
+  logic [NUM_INT_BUSES-1:0] int_keep_wb;
+  logic [ NUM_FP_BUSES-1:0] fp_keep_wb;
+
+  always_comb begin
+    for (int b = 0; b < NUM_INT_BUSES; b++) begin
+      int_keep_wb[b] = exe_byp_int_result[b].valid && !is_flushed(
+          exe_byp_int_result[b].rob, rcv_all_restore_rs.valid, rcv_all_restore_rs.flush_rob) &&
+          !is_flushed(exe_byp_int_result[b].rob, flush_prev_valid_q, flush_prev_rob_q);
+    end
+    for (int b = 0; b < NUM_FP_BUSES; b++) begin
+      fp_keep_wb[b] = exe_byp_fp_result[b].valid && !is_flushed(
+          exe_byp_fp_result[b].rob, rcv_all_restore_rs.valid, rcv_all_restore_rs.flush_rob) &&
+          !is_flushed(exe_byp_fp_result[b].rob, flush_prev_valid_q, flush_prev_rob_q);
+    end
+  end
+
+  // Result registers
+  logic         [NUM_INT_BUSES-1:0] int_valid_q;
+  logic         [ NUM_FP_BUSES-1:0] fp_valid_q;
+  result_data_t [NUM_INT_BUSES-1:0] int_data_q;
+  result_data_t [ NUM_FP_BUSES-1:0] fp_data_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      int_valid_q <= '0;
+      fp_valid_q  <= '0;
+    end else begin
+      int_valid_q <= int_keep_wb;
+      fp_valid_q  <= fp_keep_wb;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int b = 0; b < NUM_INT_BUSES; b++) begin
+      if (exe_byp_int_result[b].valid) begin
+        int_data_q[b].rob <= exe_byp_int_result[b].rob;
+        int_data_q[b].dst <= exe_byp_int_result[b].dst;
+        int_data_q[b].value <= exe_byp_int_result[b].value;
+        int_data_q[b].fflags <= exe_byp_int_result[b].fflags;
+      end
+    end
+    for (int b = 0; b < NUM_FP_BUSES; b++) begin
+      if (exe_byp_fp_result[b].valid) begin
+        fp_data_q[b].rob <= exe_byp_fp_result[b].rob;
+        fp_data_q[b].dst <= exe_byp_fp_result[b].dst;
+        fp_data_q[b].value <= exe_byp_fp_result[b].value;
+        fp_data_q[b].fflags <= exe_byp_fp_result[b].fflags;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int b = 0; b < NUM_INT_BUSES; b++) begin
+      byp_all_int_wb[b].valid = int_valid_q[b];
+      byp_all_int_wb[b].rob = int_data_q[b].rob;
+      byp_all_int_wb[b].dst = int_data_q[b].dst;
+      byp_all_int_wb[b].value = int_data_q[b].value;
+      byp_all_int_wb[b].fflags = int_data_q[b].fflags;
+    end
+    for (int b = 0; b < NUM_FP_BUSES; b++) begin
+      byp_all_fp_wb[b].valid = fp_valid_q[b];
+      byp_all_fp_wb[b].rob = fp_data_q[b].rob;
+      byp_all_fp_wb[b].dst = fp_data_q[b].dst;
+      byp_all_fp_wb[b].value = fp_data_q[b].value;
+      byp_all_fp_wb[b].fflags = fp_data_q[b].fflags;
+    end
+  end
+
+  // Late forward into the operands of each PL micro-op. An operand that is
+  // ready but not captured was woken by a broadcast, so only the live buses
+  // that carry broadcasts are compared, to keep the late bus path short.
+  logic [NUM_PORTS-1:0][NUM_SRC-1:0][XLEN-1:0] operand_pl;
+
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int s = 0; s < NUM_SRC; s++) begin
+        logic             live_hit;
+        logic  [XLEN-1:0] live_value;
+        logic  [XLEN-1:0] held_value;
+        // The ready bit is always set on a selected micro-op
+        /* verilator lint_off UNUSEDSIGNAL */
+        opnd_t            opnd;
+        /* verilator lint_on UNUSEDSIGNAL */
+
+        opnd = iq_byp_uop_pl[p].uop.opnd[s];
+        live_hit = 1'b0;
+        live_value = '0;
+        held_value = '0;
+
+        for (int b = 0; b < NUM_INT_BUSES; b++) begin
+          if (INT_WAKE_BUSES[b] && exe_byp_int_result[b].valid
+              && exe_byp_int_result[b].dst == opnd.tag && opnd.tag.rclass == RC_INT) begin
+            live_hit = 1'b1;
+            live_value |= exe_byp_int_result[b].value;
+          end
+          if (byp_all_int_wb[b].valid && byp_all_int_wb[b].dst == opnd.tag
+              && opnd.tag.rclass == RC_INT) begin
+            held_value |= byp_all_int_wb[b].value;
+          end
+        end
+        for (int b = 0; b < NUM_FP_BUSES; b++) begin
+          if (FP_WAKE_BUSES[b] && exe_byp_fp_result[b].valid
+              && exe_byp_fp_result[b].dst == opnd.tag && opnd.tag.rclass == RC_FP) begin
+            live_hit = 1'b1;
+            live_value |= exe_byp_fp_result[b].value;
+          end
+          if (byp_all_fp_wb[b].valid && byp_all_fp_wb[b].dst == opnd.tag
+              && opnd.tag.rclass == RC_FP) begin
+            held_value |= byp_all_fp_wb[b].value;
+          end
+        end
+
+        if (opnd.captured) operand_pl[p][s] = opnd.value;
+        else if (live_hit) operand_pl[p][s] = live_value;
+        else operand_pl[p][s] = held_value;
+      end
+    end
+  end
+
+  // Issue registers
+  logic     [NUM_PORTS-1:0] issue_valid_q;
+  iss_uop_t [NUM_PORTS-1:0] issue_uop_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      issue_valid_q <= '0;
+    end else begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        issue_valid_q[p] <= iq_byp_uop_pl[p].valid && !is_flushed(
+            iq_byp_uop_pl[p].uop.rob, rcv_all_restore_rs.valid, rcv_all_restore_rs.flush_rob);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (iq_byp_uop_pl[p].valid) begin
+        issue_uop_q[p].uclass <= iq_byp_uop_pl[p].uop.uclass;
+        issue_uop_q[p].func <= iq_byp_uop_pl[p].uop.func;
+        issue_uop_q[p].imm <= iq_byp_uop_pl[p].uop.imm;
+        issue_uop_q[p].ftag <= iq_byp_uop_pl[p].uop.ftag;
+        issue_uop_q[p].rob <= iq_byp_uop_pl[p].uop.rob;
+        issue_uop_q[p].dst <= iq_byp_uop_pl[p].uop.dst;
+        issue_uop_q[p].lq <= iq_byp_uop_pl[p].uop.lq;
+        issue_uop_q[p].sq <= iq_byp_uop_pl[p].uop.sq;
+        issue_uop_q[p].opnd <= operand_pl[p];
+      end
+    end
+  end
+
+  assign byp_exe_valid_ex = issue_valid_q;
+  assign byp_exe_uop_ex   = issue_uop_q;
+
+endmodule
