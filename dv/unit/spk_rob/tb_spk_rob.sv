@@ -1,0 +1,1075 @@
+// Reorder buffer unit testbench
+
+module tb_spk_rob;
+  import spk_pkg::*;
+  import spk_rob_model_pkg::*;
+
+  localparam cfg_t CFG = CFG_SERVER;
+  localparam int ENTRIES = CFG.rob_entries;
+  localparam int SLOTS = CFG.ckpt_slots;
+  localparam int NUM_RESULTS = NUM_INT_BUSES + NUM_FP_BUSES;
+  localparam int STUCK_LIMIT = 48;
+  localparam int RANDOM_CYCLES = 24000;
+  localparam int STREAM_CYCLES = 3000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  ren_uop_t [DEC_WIDTH-1:0] rat_all_group_rn2;
+  logic arb_rat_stall_rn2;
+  rob_id_t [DEC_WIDTH-1:0] rob_arb_id_rn2;
+  logic [ROB_W:0] rob_rat_free_rn1;
+  close_t rat_rob_close_rn2;
+  logic rob_rat_close_req_rt;
+  result_t [NUM_INT_BUSES-1:0] byp_all_int_wb;
+  result_t [NUM_FP_BUSES-1:0] byp_all_fp_wb;
+  report_t [NUM_REPORTS-1:0] exe_rob_report_ex;
+  rob_id_t rob_all_head_rt;
+  retire_t [RET_WIDTH-1:0] rob_all_retire_rt;
+  ckpt_commit_t rob_all_commit_rt;
+  commit_t rob_dsp_commit_rt;
+  logic rob_lsu_commit_valid_rt;
+  commit_t rob_lsu_commit_rt;
+  logic lsu_rob_commit_ready_rt;
+  rob_id_t [NUM_BRANCH_PORTS:0] rcv_rob_lookup_rs;
+  logic [NUM_BRANCH_PORTS:0][CKPT_W-1:0] rob_rcv_slot_rs;
+  rob_id_t [MAX_SLOTS-1:0] rob_rcv_slot_rob_rs;
+  rob_exc_t rob_rcv_exc_rt;
+  logic rob_rcv_serial_rt;
+  logic [CKPT_W-1:0] rob_rcv_serial_slot_rt;
+  rob_id_t rob_rcv_serial_rob_rt;
+  logic rob_rcv_region_busy_rt;
+  logic [FTAG_W-1:0] rob_rcv_head_ftag_rt;
+  logic rob_rcv_empty_rt;
+  logic rcv_all_precise_rt;
+  restore_t rcv_all_restore_rs;
+
+  spk_rob #(
+      .CFG(CFG)
+  ) u_rob (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .rat_all_group_rn2      (rat_all_group_rn2),
+      .arb_rat_stall_rn2      (arb_rat_stall_rn2),
+      .rob_arb_id_rn2         (rob_arb_id_rn2),
+      .rob_rat_free_rn1       (rob_rat_free_rn1),
+      .rat_rob_close_rn2      (rat_rob_close_rn2),
+      .rob_rat_close_req_rt   (rob_rat_close_req_rt),
+      .byp_all_int_wb         (byp_all_int_wb),
+      .byp_all_fp_wb          (byp_all_fp_wb),
+      .exe_rob_report_ex      (exe_rob_report_ex),
+      .rob_all_head_rt        (rob_all_head_rt),
+      .rob_all_retire_rt      (rob_all_retire_rt),
+      .rob_all_commit_rt      (rob_all_commit_rt),
+      .rob_dsp_commit_rt      (rob_dsp_commit_rt),
+      .rob_lsu_commit_valid_rt(rob_lsu_commit_valid_rt),
+      .rob_lsu_commit_rt      (rob_lsu_commit_rt),
+      .lsu_rob_commit_ready_rt(lsu_rob_commit_ready_rt),
+      .rcv_rob_lookup_rs      (rcv_rob_lookup_rs),
+      .rob_rcv_slot_rs        (rob_rcv_slot_rs),
+      .rob_rcv_slot_rob_rs    (rob_rcv_slot_rob_rs),
+      .rob_rcv_exc_rt         (rob_rcv_exc_rt),
+      .rob_rcv_serial_rt      (rob_rcv_serial_rt),
+      .rob_rcv_serial_slot_rt (rob_rcv_serial_slot_rt),
+      .rob_rcv_serial_rob_rt  (rob_rcv_serial_rob_rt),
+      .rob_rcv_region_busy_rt (rob_rcv_region_busy_rt),
+      .rob_rcv_head_ftag_rt   (rob_rcv_head_ftag_rt),
+      .rob_rcv_empty_rt       (rob_rcv_empty_rt),
+      .rcv_all_precise_rt     (rcv_all_precise_rt),
+      .rcv_all_restore_rs     (rcv_all_restore_rs)
+  );
+
+  always #5 clk = ~clk;
+
+  // ---------------------------------------------------------------------------
+  // Testbench state
+  // ---------------------------------------------------------------------------
+
+  rob_model model;
+  int cycle;
+  int errors;
+
+  // Stimulus knobs
+  int complete_pct;
+  int ready_pct;
+  int stall_pct;
+  int restore_permille;
+  int exc_pct;
+  int sys_pct;
+  int branch_pct;
+  bit stream_mode;
+
+  // Group in RN2
+  ren_uop_t [DEC_WIDTH-1:0] rn2_group;
+  bit rn2_valid;
+
+  // Checkpoint slots in program order, oldest first, after the committed one
+  int committed_slot;
+  int live_slots[$];
+  int next_slot;
+  bit last_marked;
+  int open_length;
+  logic [FTAG_W-1:0] ftag_count;
+
+  // Recovery actions the testbench takes in place of spk_recover
+  int restore_due;
+  bit restore_pending;
+  bit restore_from_pending;
+  bit precise_after;
+  bit precise_level;
+  int precise_timer;
+  bit alloc_enable;
+  bit ready_on_close;
+
+  // Registered outputs are compared with the model as it stood a cycle earlier
+  int exc_expect_prev;
+  rob_exc_t exc_expect_value;
+  bit close_wanted_prev;
+  int exc_stuck;
+  int close_stuck;
+  int retire_stuck;
+  commit_t commit_expect[$];
+
+  // Directed checks
+  rob_id_t directed_exc_id;
+  bit directed_exc_armed;
+  bit directed_exc_seen;
+
+  // Coverage counters
+  int count_retired;
+  int count_retire_cycles;
+  int count_two_ends;
+  int count_exc_reports;
+  int count_exc_at_head;
+  int count_restores;
+  int count_serial;
+  int count_closes;
+  int count_port_stalls;
+  int count_precise_retired;
+  int count_full;
+
+  function automatic void fail(string reason);
+    errors++;
+    $display("[%0t] cycle %0d ERROR: %s", $time, cycle, reason);
+    if (errors > 10) begin
+      $display("TEST FAILED: %s", reason);
+      $fatal(1, "spk_rob unit test failed");
+    end
+  endfunction
+
+  function automatic int rand_pct();
+    return int'($urandom_range(99, 0));
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Checkpoint slots
+  // ---------------------------------------------------------------------------
+
+  function automatic bit slot_free();
+    return live_slots.size() < SLOTS - 1;
+  endfunction
+
+  function automatic int take_slot();
+    int slot;
+    slot = next_slot;
+    live_slots.push_back(slot);
+    next_slot = (next_slot + 1 == SLOTS) ? 0 : next_slot + 1;
+    return slot;
+  endfunction
+
+  // Rebuild the slot queue and region state from what survived a restore
+  function automatic void rebuild_slots();
+    int last;
+    live_slots.delete();
+    open_length = 0;
+    last_marked = 1'b1;
+    for (int i = 0; i < model.size(); i++) begin
+      if (model.rob[i].uop.ckpt_valid) begin
+        live_slots.push_back(int'(model.rob[i].uop.ckpt));
+        open_length = 0;
+        last_marked = 1'b1;
+      end else begin
+        open_length++;
+        last_marked = 1'b0;
+      end
+    end
+    last = (live_slots.size() != 0) ? live_slots[$] : committed_slot;
+    next_slot = (last + 1 == SLOTS) ? 0 : last + 1;
+  endfunction
+
+  function automatic int current_bound();
+    return (live_slots.size() != 0) ? live_slots[$] : committed_slot;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Stimulus
+  // ---------------------------------------------------------------------------
+
+  function automatic uclass_e pick_class();
+    int roll;
+    roll = rand_pct();
+    if (roll < sys_pct) return UC_SYS;
+    if (roll < sys_pct + branch_pct) return ($urandom_range(3, 0) == 0) ? UC_JALR : UC_BRANCH;
+    roll = rand_pct();
+    if (roll < 35) return UC_ALU;
+    if (roll < 52) return UC_LOAD;
+    if (roll < 64) return UC_STORE;
+    if (roll < 76) return UC_FPU;
+    if (roll < 82) return UC_MUL;
+    if (roll < 85) return UC_DIV;
+    if (roll < 88) return UC_FDIV;
+    if (roll < 92) return UC_F2I;
+    if (roll < 96) return UC_JAL;
+    return UC_NOP;
+  endfunction
+
+  // Build the next RN2 group the way rename would, at most room micro-ops
+  function automatic void make_group(int room);
+    int count;
+    int marks;
+    rn2_group = '0;
+    count = (stream_mode || rand_pct() < 70) ? DEC_WIDTH : int'($urandom_range(DEC_WIDTH, 1));
+    if (count > room) count = room;
+    marks = 0;
+    for (int s = 0; s < count; s++) begin
+      ren_uop_t uop;
+      bit mark;
+      uop = '0;
+      uop.valid = 1'b1;
+      uop.uclass = pick_class();
+      uop.dst.rclass = ($urandom_range(1, 0) != 0) ? RC_INT : RC_FP;
+      uop.dst.idx = PREG_W'($urandom);
+      uop.dst_lreg = LREG_W'($urandom);
+      uop.prev = PREG_W'($urandom);
+      ftag_count = ftag_count + 1'b1;
+      uop.ftag = ftag_count;
+      if (!stream_mode && rand_pct() * 10 < exc_pct) begin
+        uop.exc_valid = 1'b1;
+        uop.exc_cause = CAUSE_W'($urandom);
+      end
+
+      // A serializing micro-op must start its own region
+      if (uop.uclass == UC_SYS && !last_marked) begin
+        if (s > 0 && marks < MAX_CKPT_PER_GROUP && slot_free()) begin
+          rn2_group[s-1].ckpt_valid = 1'b1;
+          rn2_group[s-1].ckpt = CKPT_W'(take_slot());
+          marks++;
+          open_length = 0;
+        end else begin
+          uop.uclass = UC_ALU;
+        end
+      end
+
+      mark = class_takes_ckpt(uop.uclass) || (open_length + 1 >= CFG.region_max) ||
+          (!stream_mode && rand_pct() < 2);
+      if (mark && (marks == MAX_CKPT_PER_GROUP || !slot_free())) begin
+        count = s;
+        break;
+      end
+      uop.bound = CKPT_W'(current_bound());
+      if (mark) begin
+        uop.ckpt_valid = 1'b1;
+        uop.ckpt = CKPT_W'(take_slot());
+        marks++;
+        open_length = 0;
+      end else begin
+        open_length++;
+      end
+      last_marked  = mark;
+      rn2_group[s] = uop;
+    end
+    rn2_valid = (count != 0);
+  endfunction
+
+  // Plan how an allocated micro-op completes
+  function automatic entry_t new_entry(ren_uop_t uop, rob_id_t id);
+    entry_t entry;
+    entry.id = id;
+    entry.uop = uop;
+    entry.cause = uop.exc_cause;
+    entry.fflags = '0;
+    entry.by_report = (uop.uclass == UC_STORE);
+    entry.plan_exc = 1'b0;
+    entry.plan_cause = '0;
+    entry.exc_with_complete = 1'b0;
+    entry.never_done = 1'b0;
+    entry.earliest = cycle + 1 +
+        ((stream_mode || rand_pct() < 50) ? 0 : int'($urandom_range(40, 0)));
+    entry.exc_sent = 1'b0;
+    entry.exc_cycle = NEVER;
+    entry.done_sent = 1'b0;
+    entry.done_visible = NEVER;
+    entry.exc_visible = NEVER;
+    if (class_no_exec(uop.uclass) || uop.exc_valid) begin
+      entry.done_visible = cycle + 1;
+      entry.done_sent = 1'b1;
+      entry.exc_sent = 1'b1;
+      if (uop.exc_valid) entry.exc_visible = cycle + 1;
+    end else if (!stream_mode && rand_pct() * 10 < exc_pct) begin
+      entry.plan_exc = 1'b1;
+      entry.plan_cause = CAUSE_W'($urandom);
+      entry.exc_with_complete = ($urandom_range(1, 0) != 0);
+      entry.never_done = !entry.exc_with_complete && ($urandom_range(3, 0) == 0);
+    end
+    return entry;
+  endfunction
+
+  // Drive results and reports for a random set of waiting micro-ops
+  task automatic drive_completions();
+    int result_order[NUM_RESULTS];
+    int report_order[NUM_REPORTS];
+    int results_used;
+    int reports_used;
+    result_t [NUM_RESULTS-1:0] results;
+    int start;
+    results = '0;
+    exe_rob_report_ex = '0;
+    for (int i = 0; i < NUM_RESULTS; i++) result_order[i] = i;
+    for (int j = 0; j < NUM_REPORTS; j++) report_order[j] = j;
+    result_order.shuffle();
+    report_order.shuffle();
+    results_used = 0;
+    reports_used = 0;
+    start = (model.size() != 0) ? int'($urandom_range(model.size() - 1, 0)) : 0;
+    if (stream_mode) start = 0;
+    for (int n = 0; n < model.size(); n++) begin
+      int pos;
+      pos = (start + n) % model.size();
+      if (model.rob[pos].earliest > cycle || rand_pct() >= complete_pct) continue;
+
+      // Exception report first, completion no earlier than the next cycle
+      if (model.rob[pos].plan_exc && !model.rob[pos].exc_sent) begin
+        if (reports_used == NUM_REPORTS) continue;
+        exe_rob_report_ex[report_order[reports_used]] = '{
+            valid: 1'b1,
+            rob: model.rob[pos].id,
+            complete: model.rob[pos].exc_with_complete,
+            exc_valid: 1'b1,
+            exc_cause: model.rob[pos].plan_cause
+        };
+        reports_used++;
+
+        // A second fault for the same micro-op on another port must not replace the first
+        if (reports_used < NUM_REPORTS && rand_pct() < 25) begin
+          exe_rob_report_ex[report_order[reports_used]] = '{
+              valid: 1'b1,
+              rob: model.rob[pos].id,
+              complete: 1'b0,
+              exc_valid: 1'b1,
+              exc_cause: model.rob[pos].plan_cause ^ CAUSE_W'($urandom_range(63, 1))
+          };
+          reports_used++;
+        end
+        model.rob[pos].exc_sent  = 1'b1;
+        model.rob[pos].exc_cycle = cycle;
+        if (model.rob[pos].exc_with_complete) model.rob[pos].done_sent = 1'b1;
+        continue;
+      end
+
+      // A later fault before completion keeps the first cause
+      if (model.rob[pos].exc_sent && model.rob[pos].plan_exc && !model.rob[pos].done_sent &&
+          model.rob[pos].exc_cycle < cycle && reports_used < NUM_REPORTS && rand_pct() < 20) begin
+        exe_rob_report_ex[report_order[reports_used]] = '{
+            valid: 1'b1,
+            rob: model.rob[pos].id,
+            complete: 1'b0,
+            exc_valid: 1'b1,
+            exc_cause: CAUSE_W'($urandom)
+        };
+        reports_used++;
+        continue;
+      end
+      if (model.rob[pos].done_sent || model.rob[pos].never_done) continue;
+      if (model.rob[pos].plan_exc && model.rob[pos].exc_cycle >= cycle) continue;
+
+      if (model.rob[pos].by_report) begin
+        if (reports_used == NUM_REPORTS) continue;
+        exe_rob_report_ex[report_order[reports_used]] = '{
+            valid: 1'b1,
+            rob: model.rob[pos].id,
+            complete: 1'b1,
+            exc_valid: 1'b0,
+            exc_cause: CAUSE_W'($urandom)
+        };
+        reports_used++;
+      end else begin
+        if (results_used == NUM_RESULTS) continue;
+        results[result_order[results_used]] = '{
+            valid: 1'b1,
+            rob: model.rob[pos].id,
+            dst: model.rob[pos].uop.dst,
+            value: {$urandom, $urandom},
+            fflags: FFLAGS_W'($urandom)
+        };
+        results_used++;
+      end
+      model.rob[pos].done_sent = 1'b1;
+    end
+    byp_all_int_wb = results[NUM_INT_BUSES-1:0];
+    byp_all_fp_wb  = results[NUM_RESULTS-1:NUM_INT_BUSES];
+  endtask
+
+  // Record what the driven results and reports make visible to the DUT
+  function automatic void note_completions();
+    result_t [NUM_RESULTS-1:0] results;
+    results = {byp_all_fp_wb, byp_all_int_wb};
+    for (int i = 0; i < NUM_RESULTS; i++) begin
+      int pos;
+      if (!results[i].valid) continue;
+      pos = model.find(results[i].rob);
+      if (pos < 0) continue;
+      model.rob[pos].done_visible = cycle + 1;
+      model.rob[pos].fflags |= results[i].fflags;
+    end
+    for (int j = 0; j < NUM_REPORTS; j++) begin
+      int pos;
+      if (!exe_rob_report_ex[j].valid) continue;
+      pos = model.find(exe_rob_report_ex[j].rob);
+      if (pos < 0) continue;
+      if (exe_rob_report_ex[j].complete) model.rob[pos].done_visible = cycle + 2;
+      if (exe_rob_report_ex[j].exc_valid && model.rob[pos].exc_visible == NEVER) begin
+        model.rob[pos].exc_visible = cycle + 2;
+        model.rob[pos].cause = exe_rob_report_ex[j].exc_cause;
+      end
+    end
+  endfunction
+
+  // Pick a restore point that no retire can have passed
+  function automatic void drive_restore();
+    int first;
+    int pick;
+    int marks [$];
+    rcv_all_restore_rs   = '0;
+    restore_from_pending = 1'b0;
+    if (restore_pending && cycle >= restore_due) begin
+      rcv_all_restore_rs.valid = 1'b1;
+      rcv_all_restore_rs.kind = RK_EXCEPTION;
+      rcv_all_restore_rs.flush_rob = model.head_id;
+      restore_pending = 1'b0;
+      restore_from_pending = 1'b1;
+      return;
+    end
+    if (restore_pending || model.size() == 0 || $urandom_range(999, 0) >= restore_permille) return;
+    first = model.first_not_ok(cycle);
+    if (first >= model.size()) return;
+    rcv_all_restore_rs.valid = 1'b1;
+    case ($urandom_range(
+        5, 0
+    ))
+      0: begin
+        rcv_all_restore_rs.kind = RK_INTERRUPT;
+        rcv_all_restore_rs.flush_rob = model.head_id;
+      end
+      1, 2: begin
+        rcv_all_restore_rs.kind = RK_REPLAY;
+        pick = int'($urandom_range(model.size() - 1, first));
+        rcv_all_restore_rs.flush_rob = rob_add(model.rob[pick].id, 1, ENTRIES);
+      end
+      default: begin
+        for (int i = first; i < model.size(); i++) begin
+          if (model.rob[i].uop.ckpt_valid) marks.push_back(i);
+        end
+        if (marks.size() == 0) begin
+          rcv_all_restore_rs = '0;
+          return;
+        end
+        rcv_all_restore_rs.kind = RK_MISPREDICT;
+        pick = marks[$urandom_range(marks.size()-1, 0)];
+        rcv_all_restore_rs.flush_rob = rob_add(model.rob[pick].id, 1, ENTRIES);
+      end
+    endcase
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Checks of one cycle, made mid-cycle before the model moves on
+  // ---------------------------------------------------------------------------
+
+  task automatic check_cycle();
+    int count;
+    int ends;
+    bit serial_seen;
+    commit_t record;
+    bit port_busy;
+    bit restore_now;
+    bit close_now;
+    int exc_now;
+
+    restore_now = rcv_all_restore_rs.valid;
+    close_now   = rat_rob_close_rn2.valid && !restore_now;
+    port_busy   = rob_lsu_commit_valid_rt && !lsu_rob_commit_ready_rt;
+
+    // Pointers, room and identifiers
+    if (rob_all_head_rt != model.head_id)
+      fail($sformatf("head %0h, expected %0h", rob_all_head_rt, model.head_id));
+    if (rob_rcv_empty_rt != (model.size() == 0)) fail("empty flag wrong");
+    begin
+      int group_count;
+      group_count = 0;
+      for (int s = 0; s < DEC_WIDTH; s++) if (rn2_valid && rn2_group[s].valid) group_count++;
+      if (int'(rob_rat_free_rn1) != ENTRIES - model.size() - group_count)
+        fail($sformatf(
+             "free %0d, expected %0d", rob_rat_free_rn1, ENTRIES - model.size() - group_count));
+      for (int s = 0; s < DEC_WIDTH; s++) begin
+        if (rn2_valid && rn2_group[s].valid && rob_arb_id_rn2[s] != rob_add(
+                model.tail_id, s, ENTRIES
+            ))
+          fail($sformatf("slot %0d id %0h", s, rob_arb_id_rn2[s]));
+      end
+    end
+    if (model.size() != 0 && rob_rcv_head_ftag_rt != model.rob[0].uop.ftag) fail("head ftag");
+    if (rob_rcv_region_busy_rt != model.busy) fail("region busy flag");
+    if (model.size() == ENTRIES) count_full++;
+
+    // Checkpoint owners and lookups
+    for (int i = 0; i < model.size(); i++) begin
+      if (model.rob[i].uop.ckpt_valid &&
+          rob_rcv_slot_rob_rs[model.rob[i].uop.ckpt] != model.rob[i].id)
+        fail($sformatf(
+             "slot %0d owner %0h, expected %0h",
+             model.rob[i].uop.ckpt,
+             rob_rcv_slot_rob_rs[model.rob[i].uop.ckpt],
+             model.rob[i].id
+             ));
+    end
+    if (model.size() != 0) begin
+      for (int k = 0; k <= NUM_BRANCH_PORTS; k++) begin
+        int pos;
+        pos = model.find(rcv_rob_lookup_rs[k]);
+        if (pos < 0) continue;
+        if (k < NUM_BRANCH_PORTS && model.rob[pos].uop.ckpt_valid &&
+            rob_rcv_slot_rs[k] != model.rob[pos].uop.ckpt)
+          fail($sformatf("branch lookup %0d slot %0d", k, rob_rcv_slot_rs[k]));
+        if (k == NUM_BRANCH_PORTS && rob_rcv_slot_rs[k] != model.rob[pos].uop.bound)
+          fail($sformatf(
+               "load lookup slot %0d, expected %0d", rob_rcv_slot_rs[k], model.rob[pos].uop.bound));
+      end
+    end
+
+    // Commit port against the records retired earlier
+    if (rob_lsu_commit_valid_rt) begin
+      if (commit_expect.size() == 0) fail("commit record with nothing retired");
+      else if (rob_lsu_commit_rt != commit_expect[0]) fail("commit record contents");
+      else if (lsu_rob_commit_ready_rt) void'(commit_expect.pop_front());
+    end else if (commit_expect.size() != 0) begin
+      fail("retired record never presented");
+    end
+
+    // Retire
+    count = 0;
+    for (int k = 0; k < RET_WIDTH; k++) begin
+      if (rob_all_retire_rt[k].valid) begin
+        if (k != count) fail("retire slots are not a prefix");
+        count = k + 1;
+      end
+    end
+    ends = 0;
+    serial_seen = 1'b0;
+    record = '0;
+    if (count != 0) begin
+      if (restore_now) fail("retire in a restore cycle");
+      if (port_busy) fail("retire while the commit record waits");
+      if (model.serial_hold) fail("retire after a serializing micro-op");
+      if (count > model.size()) fail("retire past the tail");
+      if (close_now && count == model.size()) fail("youngest entry retired while closed");
+      if (count > model.size()) count = model.size();
+      for (int k = 0; k < count; k++) begin
+        entry_t entry;
+        entry = model.rob[k];
+        if (serial_seen) fail("retire continued after a serializing micro-op");
+        if (ends == MAX_CKPT_PER_GROUP) fail("retire crossed a third region end");
+        if (rob_all_retire_rt[k].dst != entry.uop.dst ||
+            rob_all_retire_rt[k].dst_lreg != entry.uop.dst_lreg ||
+            rob_all_retire_rt[k].prev != entry.uop.prev)
+          fail($sformatf("retire slot %0d mapping differs for id %0h", k, entry.id));
+        if (!model.ok_at(k, cycle))
+          fail($sformatf("retired id %0h before it completed cleanly", entry.id));
+        if (entry.uop.ckpt_valid) begin
+          if (ends < MAX_CKPT_PER_GROUP && (!rob_all_commit_rt.valid[ends] ||
+                                            rob_all_commit_rt.slot[ends] != entry.uop.ckpt))
+            fail($sformatf("commit list entry %0d for slot %0d", ends, entry.uop.ckpt));
+          ends++;
+        end
+        if (entry.uop.uclass == UC_SYS) begin
+          serial_seen = 1'b1;
+          if (!rob_rcv_serial_rt || rob_rcv_serial_slot_rt != entry.uop.ckpt ||
+              rob_rcv_serial_rob_rt != entry.id)
+            fail("serial pulse missing or wrong");
+        end
+        record.loads += COUNT_W'(entry.uop.uclass == UC_LOAD);
+        record.stores += COUNT_W'(entry.uop.uclass == UC_STORE);
+        record.fflags |= entry.fflags;
+      end
+      if (!rcv_all_precise_rt && !model.region_ready(count - 1, cycle))
+        fail("retire entered a region that has not completed");
+      record.retired = COUNT_W'(count);
+      if (rob_dsp_commit_rt != record) fail("commit record of the retire cycle");
+      commit_expect.push_back(record);
+      count_retired += count;
+      count_retire_cycles++;
+      if (ends == 2) count_two_ends++;
+      if (rcv_all_precise_rt) count_precise_retired += count;
+    end else if (rob_dsp_commit_rt.retired != '0) begin
+      fail("commit record without retire");
+    end
+    for (int e = ends; e < MAX_CKPT_PER_GROUP; e++) begin
+      if (rob_all_commit_rt.valid[e]) fail("extra commit list entry");
+    end
+    if (rob_rcv_serial_rt && !serial_seen) fail("serial pulse without a serializing retire");
+    if (port_busy && model.head_can_retire(cycle, rcv_all_precise_rt)) count_port_stalls++;
+
+    // Retire must not stall on a retirable head
+    if (count == 0 && !restore_now && !port_busy && model.head_can_retire(
+            cycle, rcv_all_precise_rt
+        ) && !(close_now && model.size() == 1)) begin
+      retire_stuck++;
+      if (retire_stuck > STUCK_LIMIT) begin
+        fail("retire stalled on a retirable head");
+        retire_stuck = 0;
+      end
+    end else begin
+      retire_stuck = 0;
+    end
+
+    // Exception report, registered from the previous cycle
+    if (rob_rcv_exc_rt.valid) begin
+      count_exc_reports++;
+      if (rob_rcv_exc_rt.at_head) count_exc_at_head++;
+      if (exc_expect_prev < 0)
+        fail($sformatf("unexpected exception report for %0h", rob_rcv_exc_rt.rob));
+      else if (rob_rcv_exc_rt != exc_expect_value)
+        fail($sformatf("exception report %p, expected %p", rob_rcv_exc_rt, exc_expect_value));
+      if (directed_exc_armed) begin
+        if (rob_rcv_exc_rt.rob != directed_exc_id) fail("younger exception reported first");
+        directed_exc_armed = 1'b0;
+        directed_exc_seen  = 1'b1;
+      end
+      exc_stuck = 0;
+    end else if (exc_expect_prev >= 0) begin
+      exc_stuck++;
+      if (exc_stuck > STUCK_LIMIT) begin
+        fail("exception in the head region never reported");
+        exc_stuck = 0;
+      end
+    end else begin
+      exc_stuck = 0;
+    end
+
+    // Close request, registered from the previous cycle
+    if (rob_rat_close_req_rt && !close_wanted_prev)
+      fail("close request without an open done region");
+    if (close_wanted_prev && !rob_rat_close_req_rt) begin
+      close_stuck++;
+      if (close_stuck > STUCK_LIMIT) begin
+        fail("close request never raised");
+        close_stuck = 0;
+      end
+    end else begin
+      close_stuck = 0;
+    end
+
+    // Expected registered outputs for the next cycle
+    exc_now = model.exc_candidate(cycle, rcv_all_precise_rt);
+    if (restore_now || serial_seen) exc_now = -1;
+    exc_expect_prev = exc_now;
+    if (exc_now >= 0) begin
+      exc_expect_value.valid = 1'b1;
+      exc_expect_value.rob = model.rob[exc_now].id;
+      exc_expect_value.cause = model.rob[exc_now].cause;
+      exc_expect_value.ftag = model.rob[exc_now].uop.ftag;
+      exc_expect_value.at_head = (exc_now == 0);
+    end
+    close_wanted_prev = model.close_wanted(cycle) && !close_now && !restore_now && count == 0;
+
+    // Act on the exception and serial reports as recovery would
+    if (rob_rcv_exc_rt.valid && !restore_pending && !restore_now) begin
+      restore_pending = 1'b1;
+      restore_due = cycle + int'($urandom_range(2, 1));
+      precise_after = !(rcv_all_precise_rt && rob_rcv_exc_rt.at_head);
+    end
+    if (serial_seen) begin
+      count_serial++;
+      restore_pending = 1'b1;
+      restore_due = cycle + int'($urandom_range(3, 1));
+      precise_after = precise_level;
+    end
+
+    // Move the model to the end of the cycle
+    if (restore_now) begin
+      count_restores++;
+      model.restore(rcv_all_restore_rs.flush_rob);
+      rn2_valid = 1'b0;
+      rebuild_slots();
+      if (restore_from_pending) precise_level = precise_after;
+      else if (rcv_all_restore_rs.kind == RK_INTERRUPT) precise_level = 1'b0;
+    end else begin
+      for (int k = 0; k < count; k++) begin
+        entry_t entry;
+        entry = model.pop();
+        if (entry.uop.ckpt_valid) begin
+          committed_slot = int'(entry.uop.ckpt);
+          if (live_slots.size() == 0 || live_slots[0] != committed_slot)
+            fail("testbench slot queue out of order");
+          else void'(live_slots.pop_front());
+        end
+      end
+      if (rn2_valid && !arb_rat_stall_rn2) begin
+        for (int s = 0; s < DEC_WIDTH; s++) begin
+          if (rn2_group[s].valid) model.push(new_entry(rn2_group[s], model.tail_id));
+        end
+        rn2_valid = 1'b0;
+      end
+      if (close_now) begin
+        count_closes++;
+        model.rob[model.size()-1].uop.ckpt_valid = 1'b1;
+        model.rob[model.size()-1].uop.ckpt = rat_rob_close_rn2.slot;
+        open_length = 0;
+        last_marked = 1'b1;
+      end
+    end
+    note_completions();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Cycle driver
+  // ---------------------------------------------------------------------------
+
+  task automatic drive_cycle();
+    bit closing;
+
+    drive_restore();
+
+    // Offer a close when asked and rename is idle
+    rat_rob_close_rn2 = '0;
+    closing = 1'b0;
+    if (rob_rat_close_req_rt && !rn2_valid && slot_free() && rand_pct() < 70 &&
+        !rcv_all_restore_rs.valid && model.size() != 0) begin
+      rat_rob_close_rn2.valid = 1'b1;
+      rat_rob_close_rn2.slot = CKPT_W'(take_slot());
+      closing = 1'b1;
+    end
+
+    rat_all_group_rn2 = rn2_valid ? rn2_group : '0;
+    arb_rat_stall_rn2 = rn2_valid && (rand_pct() < stall_pct);
+    lsu_rob_commit_ready_rt = (rand_pct() < ready_pct) || (ready_on_close && closing);
+    rcv_all_precise_rt = precise_level;
+
+    // Random lookups of live entries
+    for (int k = 0; k <= NUM_BRANCH_PORTS; k++) begin
+      int pick;
+      pick = (model.size() != 0) ? int'($urandom_range(model.size() - 1, 0)) : 0;
+      rcv_rob_lookup_rs[k] = (model.size() != 0) ? model.rob[pick].id : rob_id_t'($urandom);
+    end
+
+    drive_completions();
+
+    // A report for a flushed entry may still arrive in the restore cycle
+    if (rcv_all_restore_rs.valid && model.size() != 0 && rand_pct() < 30) begin
+      int pos;
+      pos = model.find(rcv_all_restore_rs.flush_rob);
+      if (pos >= 0 && !exe_rob_report_ex[NUM_REPORTS-1].valid) begin
+        exe_rob_report_ex[NUM_REPORTS-1] = '{
+            valid: 1'b1,
+            rob: rcv_all_restore_rs.flush_rob,
+            complete: 1'b1,
+            exc_valid: 1'b1,
+            exc_cause: '0
+        };
+      end
+    end
+
+    #4;
+    check_cycle();
+
+    // Next RN2 group, sized by the room shown this cycle
+    if (alloc_enable && !rn2_valid && !closing && !rcv_all_restore_rs.valid) begin
+      if (stream_mode || rand_pct() < 75) make_group(int'(rob_rat_free_rn1));
+    end
+  endtask
+
+  task automatic run_cycles(int cycles, string name);
+    for (int n = 0; n < cycles; n++) begin
+      @(posedge clk);
+      cycle++;
+      #1;
+      if (precise_level) begin
+        if (precise_timer > 1) begin
+          precise_timer--;
+        end else if (precise_timer == 1) begin
+          precise_timer = 0;
+          precise_level = 1'b0;
+        end else begin
+          precise_timer = int'($urandom_range(300, 30));
+        end
+      end
+      drive_cycle();
+      if (n % 2000 == 1999) begin
+        $display("[%0t] %s: cycle %0d, retired %0d, occupancy %0d, restores %0d, exceptions %0d",
+                 $time, name, cycle, count_retired, model.size(), count_restores,
+                 count_exc_reports);
+      end
+    end
+  endtask
+
+  // Reset the DUT and the model together
+  task automatic apply_reset();
+    rst_n = 1'b0;
+    model.reset();
+    rn2_valid = 1'b0;
+    committed_slot = 0;
+    live_slots.delete();
+    next_slot = 1;
+    last_marked = 1'b1;
+    open_length = 0;
+    restore_pending = 1'b0;
+    restore_from_pending = 1'b0;
+    precise_after = 1'b0;
+    precise_level = 1'b0;
+    precise_timer = 0;
+    alloc_enable = 1'b1;
+    ready_on_close = 1'b0;
+    exc_expect_prev = -1;
+    close_wanted_prev = 1'b0;
+    commit_expect.delete();
+    directed_exc_armed = 1'b0;
+    rat_all_group_rn2 = '0;
+    arb_rat_stall_rn2 = 1'b0;
+    rat_rob_close_rn2 = '0;
+    byp_all_int_wb = '0;
+    byp_all_fp_wb = '0;
+    exe_rob_report_ex = '0;
+    lsu_rob_commit_ready_rt = 1'b0;
+    rcv_rob_lookup_rs = '0;
+    rcv_all_precise_rt = 1'b0;
+    rcv_all_restore_rs = '0;
+    repeat (3) @(posedge clk);
+    #1;
+
+    // Offer a group in the first cycle out of reset
+    rst_n = 1'b1;
+    cycle++;
+    make_group(ENTRIES);
+    drive_cycle();
+  endtask
+
+  // Wait until the ROB drains with every completion allowed
+  task automatic drain(string name);
+    int saved_complete;
+    int saved_ready;
+    int guard;
+    saved_complete = complete_pct;
+    saved_ready = ready_pct;
+    complete_pct = 100;
+    ready_pct = 100;
+    guard = 0;
+    alloc_enable = 1'b0;
+    while ((model.size() != 0 || rn2_valid || restore_pending) && guard < 2000) begin
+      run_cycles(1, name);
+      guard++;
+    end
+    if (model.size() != 0) fail("ROB did not drain");
+    alloc_enable = 1'b1;
+    complete_pct = saved_complete;
+    ready_pct = saved_ready;
+  endtask
+
+  // Two exceptions in one region, the younger reported first to the execution side
+  task automatic directed_exception_order();
+    ren_uop_t [DEC_WIDTH-1:0] group;
+    rob_id_t first_id;
+    drain("exception order");
+    $display("[%0t] directed: two exceptions in one region", $time);
+    group = '0;
+    for (int s = 0; s < DEC_WIDTH; s++) begin
+      group[s].valid = 1'b1;
+      group[s].uclass = UC_ALU;
+      group[s].bound = CKPT_W'(current_bound());
+      ftag_count = ftag_count + 1'b1;
+      group[s].ftag = ftag_count;
+    end
+    group[DEC_WIDTH-1].uclass = UC_BRANCH;
+    group[DEC_WIDTH-1].ckpt_valid = 1'b1;
+    group[DEC_WIDTH-1].ckpt = CKPT_W'(take_slot());
+    last_marked = 1'b1;
+    open_length = 0;
+    rn2_group = group;
+    rn2_valid = 1'b1;
+    first_id = model.tail_id;
+    complete_pct = 0;
+    stall_pct = 0;
+    restore_permille = 0;
+    alloc_enable = 1'b0;
+    run_cycles(1, "exception order");
+    if (model.size() != DEC_WIDTH) fail("directed group not allocated");
+
+    // Slot 4 faults early, slot 1 faults late, everything else completes
+    for (int pos = 0; pos < DEC_WIDTH; pos++) begin
+      model.rob[pos].earliest   = cycle + 1;
+      model.rob[pos].plan_exc   = 1'b0;
+      model.rob[pos].never_done = 1'b0;
+    end
+    model.rob[4].plan_exc = 1'b1;
+    model.rob[4].plan_cause = 6'd13;
+    model.rob[4].exc_with_complete = 1'b1;
+    model.rob[1].plan_exc = 1'b1;
+    model.rob[1].plan_cause = 6'd5;
+    model.rob[1].exc_with_complete = 1'b1;
+    model.rob[1].earliest = cycle + 20;
+    directed_exc_id = rob_add(first_id, 1, ENTRIES);
+    directed_exc_armed = 1'b1;
+    directed_exc_seen = 1'b0;
+    complete_pct = 100;
+    run_cycles(60, "exception order");
+    if (!directed_exc_seen) fail("directed exception never reported");
+    drain("exception order");
+    set_random_knobs();
+  endtask
+
+  // An open region that completes must be closed on request before it retires
+  task automatic directed_close(bit precise);
+    int start_closes;
+    drain("close");
+    $display("[%0t] directed: close of a completed open region%s", $time,
+             precise ? " in precise mode" : "");
+    precise_level = precise;
+    precise_timer = precise ? 200 : 0;
+    start_closes = count_closes;
+    rn2_group = '0;
+    for (int s = 0; s < 4; s++) begin
+      rn2_group[s].valid = 1'b1;
+      rn2_group[s].uclass = UC_ALU;
+      rn2_group[s].bound = CKPT_W'(current_bound());
+      ftag_count = ftag_count + 1'b1;
+      rn2_group[s].ftag = ftag_count;
+    end
+    last_marked = 1'b0;
+    open_length = 4;
+    rn2_valid = 1'b1;
+    stall_pct = 0;
+    restore_permille = 0;
+    complete_pct = 100;
+    alloc_enable = 1'b0;
+
+    // In precise mode the first retire leaves a record waiting, and the port opens with the close
+    ready_pct = precise ? 0 : 100;
+    ready_on_close = precise;
+    run_cycles(1, "close");
+    for (int pos = 0; pos < model.size(); pos++) begin
+      model.rob[pos].earliest   = cycle + ((pos == 0) ? 1 : 4);
+      model.rob[pos].plan_exc   = 1'b0;
+      model.rob[pos].never_done = 1'b0;
+    end
+    run_cycles(40, "close");
+    ready_pct = 100;
+    ready_on_close = 1'b0;
+    run_cycles(10, "close");
+    // Precise mode retires without regions, so it must not ask for a close
+    if (!precise && count_closes == start_closes) fail("completed open region was never closed");
+    if (precise && count_closes != start_closes) fail("close requested in precise mode");
+    if (model.size() != 0) fail("closed region did not retire");
+    alloc_enable = 1'b1;
+    set_random_knobs();
+  endtask
+
+  // Full-rate stream without faults, measuring the retire rate
+  task automatic stream_rate();
+    int  start_retired;
+    int  start_cycle;
+    real rate;
+    drain("stream");
+    $display("[%0t] directed: full-rate stream", $time);
+    stream_mode = 1'b1;
+    complete_pct = 100;
+    ready_pct = 100;
+    stall_pct = 0;
+    restore_permille = 0;
+    sys_pct = 0;
+    branch_pct = 12;
+    run_cycles(200, "stream");
+    start_retired = count_retired;
+    start_cycle   = cycle;
+    run_cycles(STREAM_CYCLES, "stream");
+    rate = real'(count_retired - start_retired) / real'(cycle - start_cycle);
+    $display("[%0t] stream retire rate %0.2f micro-ops per cycle", $time, rate);
+    if (rate < 5.4) fail($sformatf("stream retire rate %0.2f below 5.4", rate));
+    stream_mode = 1'b0;
+  endtask
+
+  task automatic set_random_knobs();
+    complete_pct = 12;
+    ready_pct = 85;
+    stall_pct = 10;
+    restore_permille = 6;
+    exc_pct = 3;
+    sys_pct = 2;
+    branch_pct = 10;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Test sequence
+  // ---------------------------------------------------------------------------
+
+  initial begin
+    int seed;
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    $display("[%0t] spk_rob unit test, seed %0d", $time, seed);
+    model = new(ENTRIES);
+    errors = 0;
+    cycle = 0;
+    ftag_count = '0;
+    stream_mode = 1'b0;
+    set_random_knobs();
+    apply_reset();
+
+    // Random traffic, with a long backpressure stretch and a precise-mode stretch
+    run_cycles(RANDOM_CYCLES / 3, "random");
+    $display("[%0t] commit port held off", $time);
+    ready_pct = 3;
+    run_cycles(400, "backpressure");
+    set_random_knobs();
+    $display("[%0t] precise mode", $time);
+    drain("precise");
+    precise_level = 1'b1;
+    precise_timer = 2000;
+    run_cycles(2000, "precise");
+    run_cycles(RANDOM_CYCLES / 3, "random");
+
+    // Reset in mid-traffic and carry on
+    $display("[%0t] reset in mid-traffic", $time);
+    apply_reset();
+    run_cycles(RANDOM_CYCLES / 3, "random");
+
+    // Slow completion, so that the ROB fills
+    complete_pct = 2;
+    run_cycles(1500, "full");
+    set_random_knobs();
+
+    directed_exception_order();
+    directed_close(1'b0);
+    directed_close(1'b1);
+    stream_rate();
+    drain("end");
+
+    $display("[%0t] retired %0d in %0d cycles, two-end cycles %0d, exceptions %0d (at head %0d)",
+             $time, count_retired, count_retire_cycles, count_two_ends, count_exc_reports,
+             count_exc_at_head);
+    $display("[%0t] restores %0d, serial %0d, closes %0d, port stalls %0d, precise %0d, full %0d",
+             $time, count_restores, count_serial, count_closes, count_port_stalls,
+             count_precise_retired, count_full);
+    if (count_two_ends == 0) fail("no retire crossed two region ends");
+    if (count_exc_at_head == 0 || count_exc_reports == count_exc_at_head)
+      fail("exception reports not seen both at and behind the head");
+    if (count_serial == 0) fail("no serializing retire");
+    if (count_closes == 0) fail("no region closed on request");
+    if (count_port_stalls == 0) fail("commit backpressure never held a retire");
+    if (count_precise_retired == 0) fail("nothing retired in precise mode");
+    if (count_full == 0) fail("ROB never filled");
+    if (errors != 0) begin
+      $display("TEST FAILED: %0d errors", errors);
+      $fatal(1, "spk_rob unit test failed");
+    end
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,183 @@
+// Spantik-PRF reorder buffer checker
+
+module spk_rob_chk
+  import spk_pkg::*;
+#(
+    parameter cfg_t CFG = CFG_SERVER
+) (
+    input logic                          clk,
+    input logic                          rst_n,
+    input rob_id_t                       head_q,
+    input rob_id_t                       tail_q,
+    input rob_id_t                       scan_q,
+    input rob_id_t                       limit_q,
+    input logic    [            ROB_W:0] free_q,
+    input logic    [CFG.rob_entries-1:0] done_view,
+    input logic    [CFG.rob_entries-1:0] exc_view,
+    input logic    [CFG.rob_entries-1:0] mark_valid_view,
+    input logic                          fire_rn2,
+    input logic    [        COUNT_W-1:0] group_count_rn2,
+    input logic                          close_valid_rn2,
+    input retire_t [      RET_WIDTH-1:0] rob_all_retire_rt,
+    input logic                          serial_hold_q,
+    input logic                          rob_lsu_commit_valid_rt,
+    input commit_t                       rob_lsu_commit_rt,
+    input logic                          lsu_rob_commit_ready_rt,
+    input logic                          exc_valid_rt,
+    input rob_id_t                       exc_rob_rt,
+    input logic                          rcv_all_precise_rt,
+    input logic                          restore_valid_rs,
+    input rob_id_t                       restore_flush_rs
+);
+
+  localparam int unsigned ENTRIES = CFG.rob_entries;
+  localparam int unsigned DIST_W = ROB_W + 1;
+
+  typedef logic [DIST_W-1:0] dist_t;
+
+  function automatic dist_t id_dist(rob_id_t from, rob_id_t to);
+    dist_t diff;
+    diff = {1'b0, to.idx} - {1'b0, from.idx};
+    if (to.wrap != from.wrap) diff = diff + dist_t'(ENTRIES);
+    return diff;
+  endfunction
+
+  dist_t occupancy;
+  dist_t scan_dist;
+  dist_t limit_dist;
+  logic retire_any;
+  logic [RET_WIDTH-1:0] retire_ok;
+  logic region_ok;
+  logic retire_prefix;
+  logic [ROB_W-1:0] youngest;
+
+  // Check every retiring entry, and that the last one closes or leads into a finished region
+  always_comb begin
+    occupancy = id_dist(head_q, tail_q);
+    scan_dist = id_dist(head_q, scan_q);
+    limit_dist = id_dist(head_q, limit_q);
+    retire_any = rob_all_retire_rt[0].valid;
+    youngest = rob_add(tail_q, ENTRIES - 1, ENTRIES).idx;
+    region_ok = 1'b1;
+    retire_prefix = 1'b1;
+    for (int k = 1; k < RET_WIDTH; k++) begin
+      if (rob_all_retire_rt[k].valid && !rob_all_retire_rt[k-1].valid) retire_prefix = 1'b0;
+    end
+    for (int k = 0; k < RET_WIDTH; k++) begin
+      logic [ROB_W-1:0] index;
+      logic walking;
+      index = rob_add(head_q, k, ENTRIES).idx;
+      retire_ok[k] = !rob_all_retire_rt[k].valid ||
+          ((k < int'(occupancy)) && done_view[index] && !exc_view[index]);
+      walking = 1'b0;
+      if (rob_all_retire_rt[k].valid && (k == RET_WIDTH - 1 || !rob_all_retire_rt[k+1].valid)) begin
+        region_ok = 1'b0;
+        walking   = 1'b1;
+        for (int d = k; d < int'(occupancy); d++) begin
+          index = rob_add(head_q, d, ENTRIES).idx;
+          if (walking && (!done_view[index] || exc_view[index])) walking = 1'b0;
+          if (walking && mark_valid_view[index]) begin
+            region_ok = 1'b1;
+            walking   = 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  // The lint reads a disable iff on the reset as a synchronous use of it.
+  /* verilator lint_off SYNCASYNCNET */
+
+  // Pointers
+  a_head_range :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(head_q.idx) < ENTRIES);
+  a_tail_range :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(tail_q.idx) < ENTRIES);
+  a_scan_range :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(scan_q.idx) < ENTRIES);
+  a_limit_range :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(limit_q.idx) < ENTRIES);
+  a_pointer_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      limit_dist <= scan_dist && scan_dist <= occupancy);
+
+  // Occupancy
+  a_occupancy_max :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(occupancy) <= ENTRIES);
+  a_free_count :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(free_q) + int'(occupancy) == ENTRIES);
+  a_alloc_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fire_rn2 |-> dist_t'(group_count_rn2) <= free_q);
+
+  // Retire
+  a_retire_prefix :
+  assert property (@(posedge clk) disable iff (!rst_n) retire_prefix);
+  a_retire_completed :
+  assert property (@(posedge clk) disable iff (!rst_n) &retire_ok);
+  a_retire_region :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      retire_any && !rcv_all_precise_rt |-> region_ok);
+  a_retire_serial_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) serial_hold_q |-> !retire_any);
+  a_retire_restore :
+  assert property (@(posedge clk) disable iff (!rst_n) restore_valid_rs |-> !retire_any);
+  a_retire_port :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      retire_any |-> !rob_lsu_commit_valid_rt || lsu_rob_commit_ready_rt);
+
+  // Commit port holds until taken
+  a_commit_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rob_lsu_commit_valid_rt && !lsu_rob_commit_ready_rt |=>
+      rob_lsu_commit_valid_rt && $stable(
+      rob_lsu_commit_rt
+  ));
+
+  // Close and restore requests
+  a_close_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      close_valid_rn2 && !restore_valid_rs |->
+      !fire_rn2 && occupancy != '0 && !mark_valid_view[youngest]);
+  a_restore_range :
+  assert property (@(posedge clk) disable iff (!rst_n) restore_valid_rs |-> id_dist(
+      head_q, restore_flush_rs
+  ) <= occupancy);
+
+  // Exception report names an allocated entry with an exception
+  a_exc_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) exc_valid_rt |-> id_dist(
+      head_q, exc_rob_rt
+  ) < occupancy && exc_view[exc_rob_rt.idx]);
+
+  /* verilator lint_on SYNCASYNCNET */
+
+endmodule
+
+bind spk_rob spk_rob_chk #(
+    .CFG(CFG)
+) u_spk_rob_chk (
+    .clk                    (clk),
+    .rst_n                  (rst_n),
+    .head_q                 (head_q),
+    .tail_q                 (tail_q),
+    .scan_q                 (scan_q),
+    .limit_q                (limit_q),
+    .free_q                 (free_q),
+    .done_view              (done_view),
+    .exc_view               (exc_view),
+    .mark_valid_view        (mark_valid_view),
+    .fire_rn2               (fire_rn2),
+    .group_count_rn2        (group_count_rn2),
+    .close_valid_rn2        (rat_rob_close_rn2.valid),
+    .rob_all_retire_rt      (rob_all_retire_rt),
+    .serial_hold_q          (serial_hold_q),
+    .rob_lsu_commit_valid_rt(rob_lsu_commit_valid_rt),
+    .rob_lsu_commit_rt      (rob_lsu_commit_rt),
+    .lsu_rob_commit_ready_rt(lsu_rob_commit_ready_rt),
+    .exc_valid_rt           (rob_rcv_exc_rt.valid),
+    .exc_rob_rt             (rob_rcv_exc_rt.rob),
+    .rcv_all_precise_rt     (rcv_all_precise_rt),
+    .restore_valid_rs       (rcv_all_restore_rs.valid),
+    .restore_flush_rs       (rcv_all_restore_rs.flush_rob)
+);
