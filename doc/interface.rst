@@ -357,10 +357,11 @@ Commit
      - logic
      - the record is taken
 
-A commit record is presented for every cycle in which micro-ops retire, and
-holds until taken. Retire stalls while a record is waiting. Loads and stores
-retire in program order, so the counts name the oldest entries of the LQ and
-SQ.
+A commit record is made for every cycle in which micro-ops retire. Records
+are presented in order, and each holds until taken. Up to two records wait in
+the block, and retire stalls while two are waiting, so retire runs at most one
+record ahead of a port that stops taking them. Loads and stores retire in
+program order, so the counts name the oldest entries of the LQ and SQ.
 
 Redirect
 --------

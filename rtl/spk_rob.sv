@@ -139,8 +139,8 @@ module spk_rob
   logic close_req_q;
   rob_exc_t exc_report_q;
   report_t [NUM_REPORTS-1:0] report_q;
-  logic commit_valid_q;
-  commit_t commit_q;
+  logic [1:0] commit_count_q;
+  commit_t [1:0] commit_q;
   rob_id_t [MAX_SLOTS-1:0] slot_rob_q;
 
   // Entry storage, gathered from the per-entry flops
@@ -475,7 +475,7 @@ module spk_rob
     // A close in this cycle marks the youngest entry, which must not retire unmarked.
     close_hold = close_apply_rn2 && (scan_q == tail_q);
     ret_bound = rcv_all_precise_rt ? (head_scan_dist - dist_t'(close_hold)) : head_limit_dist;
-    ret_go = !restore && !serial_hold_q && (!commit_valid_q || lsu_rob_commit_ready_rt);
+    ret_go = !restore && !serial_hold_q && (commit_count_q != 2'd2);
     ret_stop = !ret_go;
     ret_ends = '0;
     ret_count = '0;
@@ -528,25 +528,39 @@ module spk_rob
     rob_rcv_serial_rob_rt = serial_rob;
   end
 
-  // Hold the commit record until the load-store unit takes it
+  // Queue two commit records for the load-store unit
+  //
+  // Retire looks only at the registered record count, so the ready input reaches no further
+  // than this queue. Retire can therefore run one record ahead of a port that just stalled.
+  logic commit_pop;
+  logic [1:0] commit_count_next;
+
+  always_comb begin
+    commit_pop = (commit_count_q != 2'd0) && lsu_rob_commit_ready_rt;
+    commit_count_next = commit_count_q + {1'b0, ret_any} - {1'b0, commit_pop};
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      commit_valid_q <= 1'b0;
-    end else if (ret_any) begin
-      commit_valid_q <= 1'b1;
-    end else if (lsu_rob_commit_ready_rt) begin
-      commit_valid_q <= 1'b0;
+      commit_count_q <= '0;
+    end else begin
+      commit_count_q <= commit_count_next;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (ret_any) begin
-      commit_q <= commit_rec;
+    if (commit_pop) begin
+      commit_q[0] <= (commit_count_q == 2'd2) ? commit_q[1] : commit_rec;
+    end else if (ret_any && commit_count_q == 2'd0) begin
+      commit_q[0] <= commit_rec;
+    end
+    if (ret_any && commit_count_q == 2'd1 && !commit_pop) begin
+      commit_q[1] <= commit_rec;
     end
   end
 
-  assign rob_lsu_commit_valid_rt = commit_valid_q;
-  assign rob_lsu_commit_rt = commit_q;
+  assign rob_lsu_commit_valid_rt = (commit_count_q != 2'd0);
+  assign rob_lsu_commit_rt = commit_q[0];
 
   // Pointer update
 

@@ -20,6 +20,7 @@ module spk_rob_chk
     input logic                          close_valid_rn2,
     input retire_t [      RET_WIDTH-1:0] rob_all_retire_rt,
     input logic                          serial_hold_q,
+    input logic    [                1:0] commit_count_q,
     input logic                          rob_lsu_commit_valid_rt,
     input commit_t                       rob_lsu_commit_rt,
     input logic                          lsu_rob_commit_ready_rt,
@@ -123,8 +124,7 @@ module spk_rob_chk
   a_retire_restore :
   assert property (@(posedge clk) disable iff (!rst_n) restore_valid_rs |-> !retire_any);
   a_retire_port :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      retire_any |-> !rob_lsu_commit_valid_rt || lsu_rob_commit_ready_rt);
+  assert property (@(posedge clk) disable iff (!rst_n) retire_any |-> commit_count_q != 2'd2);
 
   // Commit port holds until taken
   a_commit_hold :
@@ -172,6 +172,7 @@ bind spk_rob spk_rob_chk #(
     .close_valid_rn2        (rat_rob_close_rn2.valid),
     .rob_all_retire_rt      (rob_all_retire_rt),
     .serial_hold_q          (serial_hold_q),
+    .commit_count_q         (commit_count_q),
     .rob_lsu_commit_valid_rt(rob_lsu_commit_valid_rt),
     .rob_lsu_commit_rt      (rob_lsu_commit_rt),
     .lsu_rob_commit_ready_rt(lsu_rob_commit_ready_rt),

@@ -496,7 +496,7 @@ module tb_spk_rob;
 
     restore_now = rcv_all_restore_rs.valid;
     close_now   = rat_rob_close_rn2.valid && !restore_now;
-    port_busy   = rob_lsu_commit_valid_rt && !lsu_rob_commit_ready_rt;
+    port_busy   = commit_expect.size() >= 2;
 
     // Pointers, room and identifiers
     if (rob_all_head_rt != model.head_id)
