@@ -300,9 +300,15 @@ The report names the load. It restores the load's bound checkpoint (the
 nearest older checkpoint, or the committed checkpoint) and flushes every
 micro-op after that checkpoint, the load included. A violation must be
 reported no later than the completion report of the store that detects it.
-With ``precise`` set the replay is handled as an exception: once the load's
-region is the oldest, the committed checkpoint is restored and precise mode
-begins.
+With ``precise`` set the report asks for precise mode. If no region is
+part-way through retire and precise mode is off, the committed checkpoint is
+restored at once (flush kind ``RK_EXCEPTION``) and precise mode begins, so
+the load runs again with every older micro-op retiring one by one. Otherwise
+the report is handled as a plain replay, and the load-store unit asks again
+when the load comes back. A load that must wait for an older store of its own
+region to drain must ask this way, because the store can only drain after it
+retires, and outside precise mode its region cannot retire before the load
+completes. ``spk_lsu_precise_rt`` shows whether precise mode is on.
 
 Exception and completion reports
 --------------------------------
@@ -396,10 +402,13 @@ Interrupt
 ---------
 
 ``irq_spk_pending`` is a level. The block takes the interrupt at the next
-point where no region is part-way through retire and no ``UC_SYS`` micro-op
-has issued without retiring. It restores the committed checkpoint, flushes
-everything and presents a trap with ``interrupt`` set and the fetch tag of
-the oldest flushed micro-op.
+point where the ROB is not empty, no region is part-way through retire and no
+``UC_SYS`` micro-op has issued without retiring. In precise mode the region
+condition does not apply, because the retirement map is complete after every
+micro-op. The block restores the committed checkpoint (the retirement map in
+precise mode), flushes everything and presents a trap with ``interrupt`` set,
+``cause`` zero and the fetch tag of the oldest flushed micro-op. The interrupt
+controller supplies the cause.
 
 Requests that meet
 ------------------
@@ -415,6 +424,12 @@ Requests that meet
        checkpoint
    * - mispredict and replay restoring the same checkpoint
      - the mispredict wins, so the restart is the branch's correct successor
+   * - several requests restoring the committed checkpoint or the retirement
+       map
+     - the first of: serializing retire, interrupt, exception or trap, precise
+       replay, replay
+   * - two mispredicts
+     - the older branch wins
    * - request for a micro-op flushed earlier or in the same cycle
      - ignored
    * - two results for one register in a cycle

@@ -109,8 +109,11 @@ stages is younger than any restore point.
        RN1 takes nothing and RN2 is empty. The ROB marks its youngest entry as
        the end of the region
    * - ``rob_rat_close_req_rt``
-     - retire waits on the open region. Rename places a checkpoint on the
-       youngest micro-op it takes, or takes ``rat_rob_close_rn2`` when idle
+     - retire waits on the open region (registered). Rename places a
+       checkpoint on the youngest micro-op it takes, or takes
+       ``rat_rob_close_rn2`` when idle. The request is never raised in precise
+       mode, nor after a cycle that retired, so the youngest entry is still in
+       the ROB when the close arrives
    * - ``arb_all_adv_ar[s]``
      - slot s of AR moves to RR at the end of the cycle
    * - ``arb_prf_int_read_rr``, ``arb_prf_fp_read_rr``
@@ -165,7 +168,8 @@ stages is younger than any restore point.
    * - ``rcv_all_restore_rs``
      - restore command of this cycle, applied by every unit at the end of the
        cycle: the checkpoint slot (or the retirement map) and the oldest
-       flushed ROB id
+       flushed ROB id. Nothing retires in a restore cycle, so the restore is
+       decided from registered state only
    * - ``rcv_all_precise_rt``
      - precise mode is on: no write is filtered, micro-ops retire one by one
 
@@ -189,7 +193,12 @@ micro-op. Rename closes the open region when it reaches 32 micro-ops, before
 a ``UC_SYS`` micro-op, and on the youngest micro-op when retire waits on the
 open region. A region retires, up to six micro-ops a cycle across at most two
 region ends, only when every micro-op in it has completed without an
-exception. Micro-ops without execution (``UC_NOP`` and those with a
+exception. A scan pointer walks ahead of the head over completed,
+exception-free entries (up to eight a cycle) and marks the last region end it
+has passed. Retire runs up to that mark, or up to the scan pointer in precise
+mode. The exception report to recovery names the oldest exception of the head
+region once every older micro-op of the region has completed, and in precise
+mode only when the faulting micro-op is at the head. Micro-ops without execution (``UC_NOP`` and those with a
 decode-time exception) are marked complete when the ROB allocates them.
 
 Write queue room
