@@ -28,6 +28,7 @@ module spk_iq
     input logic    [NUM_BANKS-1:0][ROOM_W-1:0] prf_iq_fp_room_wb,
     /* verilator lint_on UNUSEDSIGNAL */
     input rob_id_t                             rob_all_head_rt,
+    input logic                                rob_iq_drained_rt,
 
     // Select and payload
     output select_t iq_prf_select_is,
@@ -251,7 +252,7 @@ module spk_iq
       end
 
       request_is[i] = entry_valid_q[i] && (&src_ready_q[i]) && room_ok_is[i] && bus_ok_is[i]
-          && (!serial_is[i] || entry_info_q[i].rob == rob_all_head_rt) && exe_ready_q;
+          && (!serial_is[i] || (entry_info_q[i].rob == rob_all_head_rt && rob_iq_drained_rt)) && exe_ready_q;
     end
   end
 

@@ -15,6 +15,7 @@ module spk_rob
     output logic     [      ROB_W:0] rob_rat_free_rn1,
     input  close_t                   rat_rob_close_rn2,
     output logic                     rob_rat_close_req_rt,
+    output logic                     rob_iq_drained_rt,
 
     // Completion
     input result_t [NUM_INT_BUSES-1:0] byp_all_int_wb,
@@ -560,6 +561,7 @@ module spk_rob
   end
 
   assign rob_lsu_commit_valid_rt = (commit_count_q != 2'd0);
+  assign rob_iq_drained_rt = (commit_count_q == 2'd0);
   assign rob_lsu_commit_rt = commit_q[0];
 
   // Pointer update

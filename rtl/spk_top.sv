@@ -49,214 +49,215 @@ module spk_top
 );
 
   // Restore and precise mode
-  restore_t rcv_all_restore_rs;
-  logic     rcv_all_precise_rt;
+  restore_t                                                         rcv_all_restore_rs;
+  logic                                                             rcv_all_precise_rt;
 
   // Decode queue to rename
-  dec_uop_t [DEC_WIDTH-1:0] dq_rat_head_rn1;
-  logic     [  COUNT_W-1:0] rat_dq_take_rn1;
+  dec_uop_t     [     DEC_WIDTH-1:0]                                dq_rat_head_rn1;
+  logic         [       COUNT_W-1:0]                                rat_dq_take_rn1;
 
   // Rename to freelist, ready table and the group in RN2
-  rclass_e  [DEC_WIDTH-1:0]              rat_fl_req_rn1;
-  logic     [DEC_WIDTH-1:0][ PREG_W-1:0] fl_rat_preg_rn1;
-  logic     [DEC_WIDTH-1:0]              fl_rat_avail_rn1;
-  logic     [DEC_WIDTH-1:0]              rat_fl_take_rn1;
-  logic     [DEC_WIDTH-1:0][ CKPT_W-1:0] rat_fl_bound_rn1;
-  ptag_t    [DEC_WIDTH-1:0][NUM_SRC-1:0] rat_rdy_src_rn1;
-  logic     [DEC_WIDTH-1:0][NUM_SRC-1:0] rdy_rat_ready_rn1;
-  ren_uop_t [DEC_WIDTH-1:0]              rat_all_group_rn2;
-  close_t                                rat_rob_close_rn2;
-  logic     [ CKPT_W-1:0]                rat_rcv_committed_rt;
+  rclass_e      [     DEC_WIDTH-1:0]                                rat_fl_req_rn1;
+  logic         [     DEC_WIDTH-1:0][         PREG_W-1:0]           fl_rat_preg_rn1;
+  logic         [     DEC_WIDTH-1:0]                                fl_rat_avail_rn1;
+  logic         [     DEC_WIDTH-1:0]                                rat_fl_take_rn1;
+  logic         [     DEC_WIDTH-1:0][         CKPT_W-1:0]           rat_fl_bound_rn1;
+  ptag_t        [     DEC_WIDTH-1:0][        NUM_SRC-1:0]           rat_rdy_src_rn1;
+  logic         [     DEC_WIDTH-1:0][        NUM_SRC-1:0]           rdy_rat_ready_rn1;
+  ren_uop_t     [     DEC_WIDTH-1:0]                                rat_all_group_rn2;
+  close_t                                                           rat_rob_close_rn2;
+  logic         [        CKPT_W-1:0]                                rat_rcv_committed_rt;
 
   // Allocation room for RN1
-  logic     [  ROB_W:0]                  rob_rat_free_rn1;
-  logic     [   LQ_W:0]                  dsp_rat_lq_free_rn1;
-  logic     [   SQ_W:0]                  dsp_rat_sq_free_rn1;
+  logic         [           ROB_W:0]                                rob_rat_free_rn1;
+  logic         [            LQ_W:0]                                dsp_rat_lq_free_rn1;
+  logic         [            SQ_W:0]                                dsp_rat_sq_free_rn1;
 
   // Allocation in RN2
-  rob_id_t  [DEC_WIDTH-1:0]              rob_arb_id_rn2;
-  logic     [DEC_WIDTH-1:0][   LQ_W-1:0] dsp_arb_lq_rn2;
-  logic     [DEC_WIDTH-1:0][   SQ_W-1:0] dsp_arb_sq_rn2;
-  logic                                  arb_rat_stall_rn2;
+  rob_id_t      [     DEC_WIDTH-1:0]                                rob_arb_id_rn2;
+  logic         [     DEC_WIDTH-1:0][           LQ_W-1:0]           dsp_arb_lq_rn2;
+  logic         [     DEC_WIDTH-1:0][           SQ_W-1:0]           dsp_arb_sq_rn2;
+  logic                                                             arb_rat_stall_rn2;
 
   // Bank arbitration and read
-  logic     [DEC_WIDTH-1:0]              arb_all_adv_ar;
-  logic                                  arb_perf_conflict_ar;
-  bank_read_t [NUM_BANKS-1:0][BANK_READ_PORTS-1:0] arb_prf_int_read_rr;
-  bank_read_t [NUM_BANKS-1:0][BANK_READ_PORTS-1:0] arb_prf_fp_read_rr;
-  read_route_t [DEC_WIDTH-1:0][NUM_SRC-1:0] arb_prf_route_rr;
-  logic     [DEC_WIDTH-1:0][NUM_SRC-1:0][XLEN-1:0] prf_dsp_int_value_rr;
-  logic     [DEC_WIDTH-1:0][NUM_SRC-1:0][XLEN-1:0] prf_dsp_fp_value_rr;
-  ren_uop_t [DEC_WIDTH-1:0]              arb_dsp_group_rr;
-  logic                                  dsp_arb_stall_rr;
+  logic         [     DEC_WIDTH-1:0]                                arb_all_adv_ar;
+  logic                                                             arb_perf_conflict_ar;
+  bank_read_t   [     NUM_BANKS-1:0][BANK_READ_PORTS-1:0]           arb_prf_int_read_rr;
+  bank_read_t   [     NUM_BANKS-1:0][BANK_READ_PORTS-1:0]           arb_prf_fp_read_rr;
+  read_route_t  [     DEC_WIDTH-1:0][        NUM_SRC-1:0]           arb_prf_route_rr;
+  logic         [     DEC_WIDTH-1:0][        NUM_SRC-1:0][XLEN-1:0] prf_dsp_int_value_rr;
+  logic         [     DEC_WIDTH-1:0][        NUM_SRC-1:0][XLEN-1:0] prf_dsp_fp_value_rr;
+  ren_uop_t     [     DEC_WIDTH-1:0]                                arb_dsp_group_rr;
+  logic                                                             dsp_arb_stall_rr;
 
   // Dispatch
-  opnd_t    [DEC_WIDTH-1:0][NUM_SRC-1:0] rdy_dsp_opnd_ds;
-  logic     [DEC_WIDTH-1:0]              dsp_all_adv_ds;
-  iq_write_t [NUM_PORTS-1:0][IQ_WRITES-1:0] dsp_iq_write_ds;
-  logic     [NUM_PORTS-1:0][4:0]         iq_dsp_count_ds;
-  logic     [   LQ_W-1:0]                dsp_rcv_lq_tail_rs;
-  logic     [   SQ_W-1:0]                dsp_rcv_sq_tail_rs;
+  opnd_t        [     DEC_WIDTH-1:0][        NUM_SRC-1:0]           rdy_dsp_opnd_ds;
+  logic         [     DEC_WIDTH-1:0]                                dsp_all_adv_ds;
+  iq_write_t    [     NUM_PORTS-1:0][      IQ_WRITES-1:0]           dsp_iq_write_ds;
+  logic         [     NUM_PORTS-1:0][                4:0]           iq_dsp_count_ds;
+  logic         [          LQ_W-1:0]                                dsp_rcv_lq_tail_rs;
+  logic         [          SQ_W-1:0]                                dsp_rcv_sq_tail_rs;
 
   // Wakeup, select and operand capture
-  wake_t    [NUM_BUSES-1:0]              iq_all_wake_is;
-  select_t  [NUM_PORTS-1:0]              iq_prf_select_is;
-  pl_uop_t  [NUM_PORTS-1:0]              iq_byp_uop_pl;
-  result_t  [NUM_INT_BUSES-1:0]          byp_all_int_wb;
-  result_t  [ NUM_FP_BUSES-1:0]          byp_all_fp_wb;
-  logic     [NUM_INT_BUSES-1:0]          live_prf_int_keep_wb;
-  logic     [ NUM_FP_BUSES-1:0]          live_prf_fp_keep_wb;
-  logic     [MAX_PREGS-1:0]              live_fl_int_retire_map_rt;
-  logic     [MAX_PREGS-1:0]              live_fl_fp_retire_map_rt;
+  wake_t        [     NUM_BUSES-1:0]                                iq_all_wake_is;
+  select_t      [     NUM_PORTS-1:0]                                iq_prf_select_is;
+  pl_uop_t      [     NUM_PORTS-1:0]                                iq_byp_uop_pl;
+  result_t      [ NUM_INT_BUSES-1:0]                                byp_all_int_wb;
+  result_t      [  NUM_FP_BUSES-1:0]                                byp_all_fp_wb;
+  logic         [ NUM_INT_BUSES-1:0]                                live_prf_int_keep_wb;
+  logic         [  NUM_FP_BUSES-1:0]                                live_prf_fp_keep_wb;
+  logic         [     MAX_PREGS-1:0]                                live_fl_int_retire_map_rt;
+  logic         [     MAX_PREGS-1:0]                                live_fl_fp_retire_map_rt;
 
   // Retire
-  rob_id_t                               rob_all_head_rt;
-  retire_t  [RET_WIDTH-1:0]              rob_all_retire_rt;
-  ckpt_commit_t                          rob_all_commit_rt;
-  commit_t                               rob_dsp_commit_rt;
-  logic                                  rob_rat_close_req_rt;
+  rob_id_t                                                          rob_all_head_rt;
+  logic                                                             rob_iq_drained_rt;
+  retire_t      [     RET_WIDTH-1:0]                                rob_all_retire_rt;
+  ckpt_commit_t                                                     rob_all_commit_rt;
+  commit_t                                                          rob_dsp_commit_rt;
+  logic                                                             rob_rat_close_req_rt;
 
   // Recovery lookups
-  rob_id_t  [NUM_BRANCH_PORTS:0]         rcv_rob_lookup_rs;
-  logic     [NUM_BRANCH_PORTS:0][CKPT_W-1:0] rob_rcv_slot_rs;
-  rob_id_t  [MAX_SLOTS-1:0]              rob_rcv_slot_rob_rs;
-  rob_exc_t                              rob_rcv_exc_rt;
-  logic                                  rob_rcv_serial_rt;
-  logic     [ CKPT_W-1:0]                rob_rcv_serial_slot_rt;
-  rob_id_t                               rob_rcv_serial_rob_rt;
-  logic                                  rob_rcv_region_busy_rt;
-  logic     [ FTAG_W-1:0]                rob_rcv_head_ftag_rt;
-  logic                                  rob_rcv_empty_rt;
-  logic                                  iq_rcv_serial_issued_is;
-  wake_t    [NUM_PORTS-1:0]              iq_wake_is;
-  logic     [NUM_PORTS-1:0]              iq_serial_issued_is;
+  rob_id_t      [NUM_BRANCH_PORTS:0]                                rcv_rob_lookup_rs;
+  logic         [NUM_BRANCH_PORTS:0][         CKPT_W-1:0]           rob_rcv_slot_rs;
+  rob_id_t      [     MAX_SLOTS-1:0]                                rob_rcv_slot_rob_rs;
+  rob_exc_t                                                         rob_rcv_exc_rt;
+  logic                                                             rob_rcv_serial_rt;
+  logic         [        CKPT_W-1:0]                                rob_rcv_serial_slot_rt;
+  rob_id_t                                                          rob_rcv_serial_rob_rt;
+  logic                                                             rob_rcv_region_busy_rt;
+  logic         [        FTAG_W-1:0]                                rob_rcv_head_ftag_rt;
+  logic                                                             rob_rcv_empty_rt;
+  logic                                                             iq_rcv_serial_issued_is;
+  wake_t        [     NUM_PORTS-1:0]                                iq_wake_is;
+  logic         [     NUM_PORTS-1:0]                                iq_serial_issued_is;
 
   // Decode queue
   spk_decode_queue #(
       .CFG(CFG)
   ) u_decode_queue (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .dec_dq_valid_dq    (dec_spk_valid_dq),
-      .dec_dq_group_dq    (dec_spk_group_dq),
-      .dq_dec_ready_dq    (spk_dec_ready_dq),
-      .bru_dq_resolve_ex  (bru_spk_resolve_ex),
-      .rcv_all_restore_rs (rcv_all_restore_rs),
-      .dq_rat_head_rn1    (dq_rat_head_rn1),
-      .rat_dq_take_rn1    (rat_dq_take_rn1)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .dec_dq_valid_dq   (dec_spk_valid_dq),
+      .dec_dq_group_dq   (dec_spk_group_dq),
+      .dq_dec_ready_dq   (spk_dec_ready_dq),
+      .bru_dq_resolve_ex (bru_spk_resolve_ex),
+      .rcv_all_restore_rs(rcv_all_restore_rs),
+      .dq_rat_head_rn1   (dq_rat_head_rn1),
+      .rat_dq_take_rn1   (rat_dq_take_rn1)
   );
 
   // Rename maps and checkpoints
   spk_rat #(
       .CFG(CFG)
   ) u_rat (
-      .clk                  (clk),
-      .rst_n                (rst_n),
-      .dq_rat_head_rn1      (dq_rat_head_rn1),
-      .rat_dq_take_rn1      (rat_dq_take_rn1),
-      .rat_fl_req_rn1       (rat_fl_req_rn1),
-      .fl_rat_preg_rn1      (fl_rat_preg_rn1),
-      .fl_rat_avail_rn1     (fl_rat_avail_rn1),
-      .rat_fl_take_rn1      (rat_fl_take_rn1),
-      .rat_fl_bound_rn1     (rat_fl_bound_rn1),
-      .rat_rdy_src_rn1      (rat_rdy_src_rn1),
-      .rdy_rat_ready_rn1    (rdy_rat_ready_rn1),
-      .rob_rat_free_rn1     (rob_rat_free_rn1),
-      .dsp_rat_lq_free_rn1  (dsp_rat_lq_free_rn1),
-      .dsp_rat_sq_free_rn1  (dsp_rat_sq_free_rn1),
-      .arb_rat_stall_rn2    (arb_rat_stall_rn2),
-      .rat_all_group_rn2    (rat_all_group_rn2),
-      .rob_rat_close_req_rt (rob_rat_close_req_rt),
-      .rat_rob_close_rn2    (rat_rob_close_rn2),
-      .rob_all_retire_rt    (rob_all_retire_rt),
-      .rob_all_commit_rt    (rob_all_commit_rt),
-      .rat_rcv_committed_rt (rat_rcv_committed_rt),
-      .rcv_all_restore_rs   (rcv_all_restore_rs)
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .dq_rat_head_rn1     (dq_rat_head_rn1),
+      .rat_dq_take_rn1     (rat_dq_take_rn1),
+      .rat_fl_req_rn1      (rat_fl_req_rn1),
+      .fl_rat_preg_rn1     (fl_rat_preg_rn1),
+      .fl_rat_avail_rn1    (fl_rat_avail_rn1),
+      .rat_fl_take_rn1     (rat_fl_take_rn1),
+      .rat_fl_bound_rn1    (rat_fl_bound_rn1),
+      .rat_rdy_src_rn1     (rat_rdy_src_rn1),
+      .rdy_rat_ready_rn1   (rdy_rat_ready_rn1),
+      .rob_rat_free_rn1    (rob_rat_free_rn1),
+      .dsp_rat_lq_free_rn1 (dsp_rat_lq_free_rn1),
+      .dsp_rat_sq_free_rn1 (dsp_rat_sq_free_rn1),
+      .arb_rat_stall_rn2   (arb_rat_stall_rn2),
+      .rat_all_group_rn2   (rat_all_group_rn2),
+      .rob_rat_close_req_rt(rob_rat_close_req_rt),
+      .rat_rob_close_rn2   (rat_rob_close_rn2),
+      .rob_all_retire_rt   (rob_all_retire_rt),
+      .rob_all_commit_rt   (rob_all_commit_rt),
+      .rat_rcv_committed_rt(rat_rcv_committed_rt),
+      .rcv_all_restore_rs  (rcv_all_restore_rs)
   );
 
   // Free registers
   spk_freelist #(
       .CFG(CFG)
   ) u_freelist (
-      .clk                       (clk),
-      .rst_n                     (rst_n),
-      .rat_fl_req_rn1            (rat_fl_req_rn1),
-      .fl_rat_preg_rn1           (fl_rat_preg_rn1),
-      .fl_rat_avail_rn1          (fl_rat_avail_rn1),
-      .rat_fl_take_rn1           (rat_fl_take_rn1),
-      .rat_fl_bound_rn1          (rat_fl_bound_rn1),
-      .rat_all_group_rn2         (rat_all_group_rn2),
-      .arb_rat_stall_rn2         (arb_rat_stall_rn2),
-      .rob_all_retire_rt         (rob_all_retire_rt),
-      .rob_all_commit_rt         (rob_all_commit_rt),
-      .rat_rcv_committed_rt      (rat_rcv_committed_rt),
-      .live_fl_int_retire_map_rt (live_fl_int_retire_map_rt),
-      .live_fl_fp_retire_map_rt  (live_fl_fp_retire_map_rt),
-      .rcv_all_restore_rs        (rcv_all_restore_rs)
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .rat_fl_req_rn1           (rat_fl_req_rn1),
+      .fl_rat_preg_rn1          (fl_rat_preg_rn1),
+      .fl_rat_avail_rn1         (fl_rat_avail_rn1),
+      .rat_fl_take_rn1          (rat_fl_take_rn1),
+      .rat_fl_bound_rn1         (rat_fl_bound_rn1),
+      .rat_all_group_rn2        (rat_all_group_rn2),
+      .arb_rat_stall_rn2        (arb_rat_stall_rn2),
+      .rob_all_retire_rt        (rob_all_retire_rt),
+      .rob_all_commit_rt        (rob_all_commit_rt),
+      .rat_rcv_committed_rt     (rat_rcv_committed_rt),
+      .live_fl_int_retire_map_rt(live_fl_int_retire_map_rt),
+      .live_fl_fp_retire_map_rt (live_fl_fp_retire_map_rt),
+      .rcv_all_restore_rs       (rcv_all_restore_rs)
   );
 
   // Reference masks and write filter
   spk_live #(
       .CFG(CFG)
   ) u_live (
-      .clk                       (clk),
-      .rst_n                     (rst_n),
-      .rat_all_group_rn2         (rat_all_group_rn2),
-      .arb_rat_stall_rn2         (arb_rat_stall_rn2),
-      .rob_all_retire_rt         (rob_all_retire_rt),
-      .rob_all_commit_rt         (rob_all_commit_rt),
-      .rat_rcv_committed_rt      (rat_rcv_committed_rt),
-      .rcv_all_restore_rs        (rcv_all_restore_rs),
-      .rcv_all_precise_rt        (rcv_all_precise_rt),
-      .byp_all_int_wb            (byp_all_int_wb),
-      .byp_all_fp_wb             (byp_all_fp_wb),
-      .live_prf_int_keep_wb      (live_prf_int_keep_wb),
-      .live_prf_fp_keep_wb       (live_prf_fp_keep_wb),
-      .live_fl_int_retire_map_rt (live_fl_int_retire_map_rt),
-      .live_fl_fp_retire_map_rt  (live_fl_fp_retire_map_rt)
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .rat_all_group_rn2        (rat_all_group_rn2),
+      .arb_rat_stall_rn2        (arb_rat_stall_rn2),
+      .rob_all_retire_rt        (rob_all_retire_rt),
+      .rob_all_commit_rt        (rob_all_commit_rt),
+      .rat_rcv_committed_rt     (rat_rcv_committed_rt),
+      .rcv_all_restore_rs       (rcv_all_restore_rs),
+      .rcv_all_precise_rt       (rcv_all_precise_rt),
+      .byp_all_int_wb           (byp_all_int_wb),
+      .byp_all_fp_wb            (byp_all_fp_wb),
+      .live_prf_int_keep_wb     (live_prf_int_keep_wb),
+      .live_prf_fp_keep_wb      (live_prf_fp_keep_wb),
+      .live_fl_int_retire_map_rt(live_fl_int_retire_map_rt),
+      .live_fl_fp_retire_map_rt (live_fl_fp_retire_map_rt)
   );
 
   // Ready table and snoop
   spk_ready #(
       .CFG(CFG)
   ) u_ready (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .rat_rdy_src_rn1    (rat_rdy_src_rn1),
-      .rdy_rat_ready_rn1  (rdy_rat_ready_rn1),
-      .rat_fl_take_rn1    (rat_fl_take_rn1),
-      .rat_all_group_rn2  (rat_all_group_rn2),
-      .arb_rat_stall_rn2  (arb_rat_stall_rn2),
-      .arb_all_adv_ar     (arb_all_adv_ar),
-      .dsp_arb_stall_rr   (dsp_arb_stall_rr),
-      .arb_dsp_group_rr   (arb_dsp_group_rr),
-      .dsp_all_adv_ds     (dsp_all_adv_ds),
-      .iq_all_wake_is     (iq_all_wake_is),
-      .byp_all_int_wb     (byp_all_int_wb),
-      .byp_all_fp_wb      (byp_all_fp_wb),
-      .rdy_dsp_opnd_ds    (rdy_dsp_opnd_ds),
-      .rcv_all_restore_rs (rcv_all_restore_rs)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .rat_rdy_src_rn1   (rat_rdy_src_rn1),
+      .rdy_rat_ready_rn1 (rdy_rat_ready_rn1),
+      .rat_fl_take_rn1   (rat_fl_take_rn1),
+      .rat_all_group_rn2 (rat_all_group_rn2),
+      .arb_rat_stall_rn2 (arb_rat_stall_rn2),
+      .arb_all_adv_ar    (arb_all_adv_ar),
+      .dsp_arb_stall_rr  (dsp_arb_stall_rr),
+      .arb_dsp_group_rr  (arb_dsp_group_rr),
+      .dsp_all_adv_ds    (dsp_all_adv_ds),
+      .iq_all_wake_is    (iq_all_wake_is),
+      .byp_all_int_wb    (byp_all_int_wb),
+      .byp_all_fp_wb     (byp_all_fp_wb),
+      .rdy_dsp_opnd_ds   (rdy_dsp_opnd_ds),
+      .rcv_all_restore_rs(rcv_all_restore_rs)
   );
 
   // Bank arbitration
   spk_arb #(
       .CFG(CFG)
   ) u_arb (
-      .clk                  (clk),
-      .rst_n                (rst_n),
-      .rat_all_group_rn2    (rat_all_group_rn2),
-      .rob_arb_id_rn2       (rob_arb_id_rn2),
-      .dsp_arb_lq_rn2       (dsp_arb_lq_rn2),
-      .dsp_arb_sq_rn2       (dsp_arb_sq_rn2),
-      .arb_rat_stall_rn2    (arb_rat_stall_rn2),
-      .arb_all_adv_ar       (arb_all_adv_ar),
-      .arb_perf_conflict_ar (arb_perf_conflict_ar),
-      .arb_prf_int_read_rr  (arb_prf_int_read_rr),
-      .arb_prf_fp_read_rr   (arb_prf_fp_read_rr),
-      .arb_prf_route_rr     (arb_prf_route_rr),
-      .arb_dsp_group_rr     (arb_dsp_group_rr),
-      .dsp_arb_stall_rr     (dsp_arb_stall_rr),
-      .rcv_all_restore_rs   (rcv_all_restore_rs)
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .rat_all_group_rn2   (rat_all_group_rn2),
+      .rob_arb_id_rn2      (rob_arb_id_rn2),
+      .dsp_arb_lq_rn2      (dsp_arb_lq_rn2),
+      .dsp_arb_sq_rn2      (dsp_arb_sq_rn2),
+      .arb_rat_stall_rn2   (arb_rat_stall_rn2),
+      .arb_all_adv_ar      (arb_all_adv_ar),
+      .arb_perf_conflict_ar(arb_perf_conflict_ar),
+      .arb_prf_int_read_rr (arb_prf_int_read_rr),
+      .arb_prf_fp_read_rr  (arb_prf_fp_read_rr),
+      .arb_prf_route_rr    (arb_prf_route_rr),
+      .arb_dsp_group_rr    (arb_dsp_group_rr),
+      .dsp_arb_stall_rr    (dsp_arb_stall_rr),
+      .rcv_all_restore_rs  (rcv_all_restore_rs)
   );
 
   // Integer register file
@@ -266,15 +267,15 @@ module spk_top
       .ENTRIES   (CFG.int_pregs),
       .WRITERS   (NUM_INT_BUSES)
   ) u_prf_int (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .arb_prf_read_rr    (arb_prf_int_read_rr),
-      .arb_prf_route_rr   (arb_prf_route_rr),
-      .prf_dsp_value_rr   (prf_dsp_int_value_rr),
-      .byp_prf_result_wb  (byp_all_int_wb),
-      .live_prf_keep_wb   (live_prf_int_keep_wb),
-      .iq_prf_select_is   (iq_prf_select_is),
-      .prf_all_room_wb    (spk_exe_int_room_wb)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .arb_prf_read_rr  (arb_prf_int_read_rr),
+      .arb_prf_route_rr (arb_prf_route_rr),
+      .prf_dsp_value_rr (prf_dsp_int_value_rr),
+      .byp_prf_result_wb(byp_all_int_wb),
+      .live_prf_keep_wb (live_prf_int_keep_wb),
+      .iq_prf_select_is (iq_prf_select_is),
+      .prf_all_room_wb  (spk_exe_int_room_wb)
   );
 
   // FP register file
@@ -284,42 +285,42 @@ module spk_top
       .ENTRIES   (CFG.fp_pregs),
       .WRITERS   (NUM_FP_BUSES)
   ) u_prf_fp (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .arb_prf_read_rr    (arb_prf_fp_read_rr),
-      .arb_prf_route_rr   (arb_prf_route_rr),
-      .prf_dsp_value_rr   (prf_dsp_fp_value_rr),
-      .byp_prf_result_wb  (byp_all_fp_wb),
-      .live_prf_keep_wb   (live_prf_fp_keep_wb),
-      .iq_prf_select_is   (iq_prf_select_is),
-      .prf_all_room_wb    (spk_exe_fp_room_wb)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .arb_prf_read_rr  (arb_prf_fp_read_rr),
+      .arb_prf_route_rr (arb_prf_route_rr),
+      .prf_dsp_value_rr (prf_dsp_fp_value_rr),
+      .byp_prf_result_wb(byp_all_fp_wb),
+      .live_prf_keep_wb (live_prf_fp_keep_wb),
+      .iq_prf_select_is (iq_prf_select_is),
+      .prf_all_room_wb  (spk_exe_fp_room_wb)
   );
 
   // Steering, queue write and load-store queue indices
   spk_dispatch #(
       .CFG(CFG)
   ) u_dispatch (
-      .clk                   (clk),
-      .rst_n                 (rst_n),
-      .rat_all_group_rn2     (rat_all_group_rn2),
-      .arb_rat_stall_rn2     (arb_rat_stall_rn2),
-      .dsp_arb_lq_rn2        (dsp_arb_lq_rn2),
-      .dsp_arb_sq_rn2        (dsp_arb_sq_rn2),
-      .dsp_rat_lq_free_rn1   (dsp_rat_lq_free_rn1),
-      .dsp_rat_sq_free_rn1   (dsp_rat_sq_free_rn1),
-      .lsu_dsp_credit_rt     (lsu_spk_credit_rt),
-      .rob_dsp_commit_rt     (rob_dsp_commit_rt),
-      .arb_dsp_group_rr      (arb_dsp_group_rr),
-      .prf_dsp_int_value_rr  (prf_dsp_int_value_rr),
-      .prf_dsp_fp_value_rr   (prf_dsp_fp_value_rr),
-      .dsp_arb_stall_rr      (dsp_arb_stall_rr),
-      .rdy_dsp_opnd_ds       (rdy_dsp_opnd_ds),
-      .dsp_all_adv_ds        (dsp_all_adv_ds),
-      .dsp_iq_write_ds       (dsp_iq_write_ds),
-      .iq_dsp_count_ds       (iq_dsp_count_ds),
-      .dsp_rcv_lq_tail_rs    (dsp_rcv_lq_tail_rs),
-      .dsp_rcv_sq_tail_rs    (dsp_rcv_sq_tail_rs),
-      .rcv_all_restore_rs    (rcv_all_restore_rs)
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .rat_all_group_rn2   (rat_all_group_rn2),
+      .arb_rat_stall_rn2   (arb_rat_stall_rn2),
+      .dsp_arb_lq_rn2      (dsp_arb_lq_rn2),
+      .dsp_arb_sq_rn2      (dsp_arb_sq_rn2),
+      .dsp_rat_lq_free_rn1 (dsp_rat_lq_free_rn1),
+      .dsp_rat_sq_free_rn1 (dsp_rat_sq_free_rn1),
+      .lsu_dsp_credit_rt   (lsu_spk_credit_rt),
+      .rob_dsp_commit_rt   (rob_dsp_commit_rt),
+      .arb_dsp_group_rr    (arb_dsp_group_rr),
+      .prf_dsp_int_value_rr(prf_dsp_int_value_rr),
+      .prf_dsp_fp_value_rr (prf_dsp_fp_value_rr),
+      .dsp_arb_stall_rr    (dsp_arb_stall_rr),
+      .rdy_dsp_opnd_ds     (rdy_dsp_opnd_ds),
+      .dsp_all_adv_ds      (dsp_all_adv_ds),
+      .dsp_iq_write_ds     (dsp_iq_write_ds),
+      .iq_dsp_count_ds     (iq_dsp_count_ds),
+      .dsp_rcv_lq_tail_rs  (dsp_rcv_lq_tail_rs),
+      .dsp_rcv_sq_tail_rs  (dsp_rcv_sq_tail_rs),
+      .rcv_all_restore_rs  (rcv_all_restore_rs)
   );
 
   // Issue queues, one per port
@@ -340,6 +341,7 @@ module spk_top
         .prf_iq_int_room_wb (spk_exe_int_room_wb),
         .prf_iq_fp_room_wb  (spk_exe_fp_room_wb),
         .rob_all_head_rt    (rob_all_head_rt),
+        .rob_iq_drained_rt  (rob_iq_drained_rt),
         .iq_prf_select_is   (iq_prf_select_is[port]),
         .iq_byp_uop_pl      (iq_byp_uop_pl[port]),
         .iq_serial_issued_is(iq_serial_issued_is[port]),
@@ -364,16 +366,16 @@ module spk_top
   spk_bypass #(
       .CFG(CFG)
   ) u_bypass (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .exe_byp_int_result (exe_spk_int_result_ex),
-      .exe_byp_fp_result  (exe_spk_fp_result_ex),
-      .byp_all_int_wb     (byp_all_int_wb),
-      .byp_all_fp_wb      (byp_all_fp_wb),
-      .iq_byp_uop_pl      (iq_byp_uop_pl),
-      .byp_exe_valid_ex   (spk_exe_valid_ex),
-      .byp_exe_uop_ex     (spk_exe_uop_ex),
-      .rcv_all_restore_rs (rcv_all_restore_rs)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .exe_byp_int_result(exe_spk_int_result_ex),
+      .exe_byp_fp_result (exe_spk_fp_result_ex),
+      .byp_all_int_wb    (byp_all_int_wb),
+      .byp_all_fp_wb     (byp_all_fp_wb),
+      .iq_byp_uop_pl     (iq_byp_uop_pl),
+      .byp_exe_valid_ex  (spk_exe_valid_ex),
+      .byp_exe_uop_ex    (spk_exe_uop_ex),
+      .rcv_all_restore_rs(rcv_all_restore_rs)
   );
 
   // Reorder buffer
@@ -392,6 +394,7 @@ module spk_top
       .byp_all_fp_wb          (byp_all_fp_wb),
       .exe_rob_report_ex      (exe_spk_report_ex),
       .rob_all_head_rt        (rob_all_head_rt),
+      .rob_iq_drained_rt      (rob_iq_drained_rt),
       .rob_all_retire_rt      (rob_all_retire_rt),
       .rob_all_commit_rt      (rob_all_commit_rt),
       .rob_dsp_commit_rt      (rob_dsp_commit_rt),

@@ -59,6 +59,7 @@ module tb_spk_iq;
         .prf_iq_int_room_wb (int_room_wb),
         .prf_iq_fp_room_wb  (fp_room_wb),
         .rob_all_head_rt    (rob_all_head_rt),
+        .rob_iq_drained_rt  (1'b1),
         .iq_prf_select_is   (iq_prf_select_is[port]),
         .iq_byp_uop_pl      (iq_byp_uop_pl[port]),
         .iq_serial_issued_is(iq_serial_issued_is[port]),

@@ -29,6 +29,7 @@ module tb_spk_rob;
   ckpt_commit_t rob_all_commit_rt;
   commit_t rob_dsp_commit_rt;
   logic rob_lsu_commit_valid_rt;
+  logic rob_iq_drained_rt;
   commit_t rob_lsu_commit_rt;
   logic lsu_rob_commit_ready_rt;
   rob_id_t [NUM_BRANCH_PORTS:0] rcv_rob_lookup_rs;
@@ -55,6 +56,7 @@ module tb_spk_rob;
       .rob_rat_free_rn1       (rob_rat_free_rn1),
       .rat_rob_close_rn2      (rat_rob_close_rn2),
       .rob_rat_close_req_rt   (rob_rat_close_req_rt),
+      .rob_iq_drained_rt      (rob_iq_drained_rt),
       .byp_all_int_wb         (byp_all_int_wb),
       .byp_all_fp_wb          (byp_all_fp_wb),
       .exe_rob_report_ex      (exe_rob_report_ex),
@@ -497,6 +499,7 @@ module tb_spk_rob;
     restore_now = rcv_all_restore_rs.valid;
     close_now   = rat_rob_close_rn2.valid && !restore_now;
     port_busy   = commit_expect.size() >= 2;
+    if (rob_iq_drained_rt != (commit_expect.size() == 0)) fail("drained flag wrong");
 
     // Pointers, room and identifiers
     if (rob_all_head_rt != model.head_id)
