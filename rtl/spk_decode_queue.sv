@@ -32,30 +32,30 @@ module spk_decode_queue
   typedef logic [ENTRIES-1:0] ptr_t;
   typedef logic [OCC_W-1:0] occ_t;
 
-  ptr_t                   dq_head_q;
-  ptr_t                   dq_tail_q;
-  occ_t                   dq_count_q;
-  logic                   dq_ready_q;
-  logic                   dq_discard_q;
-  logic                   dq_holdoff_q;
-  dec_uop_t [ENTRIES-1:0] dq_entry_q;
+  ptr_t                     dq_head_q;
+  ptr_t                     dq_tail_q;
+  occ_t                     dq_count_q;
+  logic                     dq_ready_q;
+  logic                     dq_discard_q;
+  logic                     dq_holdoff_q;
+  dec_uop_t [  ENTRIES-1:0] dq_entry_q;
 
-  ptr_t                   dq_head_next;
-  ptr_t                   dq_tail_next;
-  occ_t                   dq_count_next;
-  logic                   dq_ready_next;
-  logic                   dq_discard_next;
-  logic                   dq_holdoff_next;
+  ptr_t                     dq_head_next;
+  ptr_t                     dq_tail_next;
+  occ_t                     dq_count_next;
+  logic                     dq_ready_next;
+  logic                     dq_discard_next;
+  logic                     dq_holdoff_next;
 
-  logic                   dec_handshake_dq;
-  logic                   dec_keep_dq;
-  logic     [COUNT_W-1:0] dec_count_dq;
-  logic     [COUNT_W-1:0] dq_write_count_dq;
-  logic                   rcv_restore_rs;
-  logic                   rcv_mispredict_rs;
-  logic                   bru_mispredict_ex;
-  ptr_t     [ENTRIES-1:0] dq_write_slot_dq;
-  logic     [ENTRIES-1:0] dq_write_en_dq;
+  logic                     dec_handshake_dq;
+  logic                     dec_keep_dq;
+  logic     [  COUNT_W-1:0] dec_count_dq;
+  logic     [  COUNT_W-1:0] dq_write_count_dq;
+  logic                     rcv_restore_rs;
+  logic                     rcv_mispredict_rs;
+  logic                     bru_mispredict_ex;
+  ptr_t     [DEC_WIDTH-1:0] dq_write_slot_dq;
+  logic     [  ENTRIES-1:0] dq_write_en_dq;
 
   // Rotate a one-hot pointer towards higher entries
   function automatic ptr_t ptr_rotate(ptr_t ptr, int amount);

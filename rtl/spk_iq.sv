@@ -29,6 +29,8 @@ module spk_iq
     /* verilator lint_on UNUSEDSIGNAL */
     input rob_id_t                             rob_all_head_rt,
     input logic                                rob_iq_drained_rt,
+    input rob_id_t                             rob_all_scan_rt,
+    input logic                                rcv_iq_order_rt,
 
     // Select and payload
     output select_t iq_prf_select_is,
@@ -226,6 +228,7 @@ module spk_iq
   logic [ENTRIES-1:0] fixed_is;
   logic [ENTRIES-1:0] writes_dst_is;
   logic [ENTRIES-1:0] serial_is;
+  logic [ENTRIES-1:0] ordered_is;
   logic [ENTRIES-1:0] wake_now_is;
   logic [ENTRIES-1:0] room_ok_is;
   logic [ENTRIES-1:0] bus_ok_is;
@@ -237,6 +240,7 @@ module spk_iq
       fixed_is[i] = latency_is[i] != '0;
       writes_dst_is[i] = entry_info_q[i].dst.rclass inside {RC_INT, RC_FP};
       serial_is[i] = entry_info_q[i].uclass == UC_SYS;
+      ordered_is[i] = rcv_iq_order_rt && entry_info_q[i].uclass == UC_LOAD;
       wake_now_is[i] = BROADCAST && fixed_is[i] && writes_dst_is[i] && latency_is[i] == LAT_W'(1);
 
       room_ok_is[i] = 1'b1;
@@ -252,7 +256,8 @@ module spk_iq
       end
 
       request_is[i] = entry_valid_q[i] && (&src_ready_q[i]) && room_ok_is[i] && bus_ok_is[i]
-          && (!serial_is[i] || (entry_info_q[i].rob == rob_all_head_rt && rob_iq_drained_rt)) && exe_ready_q;
+          && (!serial_is[i] || (entry_info_q[i].rob == rob_all_head_rt && rob_iq_drained_rt)) &&
+          (!ordered_is[i] || entry_info_q[i].rob == rob_all_scan_rt) && exe_ready_q;
     end
   end
 

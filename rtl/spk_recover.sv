@@ -36,7 +36,8 @@ module spk_recover
     output logic     rcv_all_precise_rt,
     output flush_t   rcv_fe_flush_rs,
     output trap_t    rcv_fe_trap_rs,
-    output logic     rcv_lsu_precise_rt
+    output logic     rcv_lsu_precise_rt,
+    output logic     rcv_iq_order_rt
 );
 
   // Requests of one restore cycle, committed-checkpoint kinds first
@@ -70,7 +71,9 @@ module spk_recover
   serial_t serial_rs;
   logic serial_inflight_rt;
   precise_t precise_rt;
-  flush_t flush_rs;
+  logic flush_valid_rs;
+  rkind_e flush_kind_rs;
+  rob_id_t flush_rob_rs;
   trap_t trap_rs;
 
   request_t request_rs;
@@ -90,6 +93,9 @@ module spk_recover
   rob_id_t serial_next_rs;
   logic [CKPT_W-1:0] committed_next_rs;
   logic precise_commit_rt;
+  precise_t order_rt;
+  logic [CKPT_W-1:0] replay_next_slot_rs;
+  logic order_commit_rt;
   restore_t restore_rs;
 
   // Register the boundary inputs
@@ -142,11 +148,11 @@ module spk_recover
   // Drop requests of micro-ops that the previous restore flushed
   always_comb begin
     for (int b = 0; b < NUM_BRANCH_PORTS; b++) begin
-      branch_flushed_rs[b] = flush_rs.valid && !rob_older(resolve_rs[b].rob, flush_rs.rob);
+      branch_flushed_rs[b] = flush_valid_rs && !rob_older(resolve_rs[b].rob, flush_rob_rs);
     end
-    load_flushed_rs = flush_rs.valid && !rob_older(violation_rs.rob, flush_rs.rob);
-    head_flushed_rs = flush_rs.valid && !rob_older(rob_all_head_rt, flush_rs.rob);
-    exc_flushed_rs  = flush_rs.valid && !rob_older(rob_rcv_exc_rt.rob, flush_rs.rob);
+    load_flushed_rs = flush_valid_rs && !rob_older(violation_rs.rob, flush_rob_rs);
+    head_flushed_rs = flush_valid_rs && !rob_older(rob_all_head_rt, flush_rob_rs);
+    exc_flushed_rs  = flush_valid_rs && !rob_older(rob_rcv_exc_rt.rob, flush_rob_rs);
   end
 
   // Compare the ages of the raw request ids
@@ -286,16 +292,49 @@ module spk_recover
   assign rcv_all_precise_rt = precise_rt.valid;
   assign rcv_lsu_precise_rt = precise_rt.valid;
 
+  // Order loads after a replay until the region that follows the restored checkpoint retires
+  //
+  // A replay restores the load's bound checkpoint, which also flushes the store that found the
+  // violation. Both run again with the same timing, so without this the same violation can
+  // repeat for ever. While the mode is on, a load issues only once every older micro-op has
+  // completed.
+  always_comb begin
+    if (restore_rs.slot == CKPT_W'(LAST_SLOT)) replay_next_slot_rs = '0;
+    else replay_next_slot_rs = restore_rs.slot + CKPT_W'(1);
+
+    order_commit_rt = 1'b0;
+    for (int k = 0; k < MAX_CKPT_PER_GROUP; k++) begin
+      if (rob_all_commit_rt.valid[k] && rob_all_commit_rt.slot[k] == order_rt.slot) begin
+        order_commit_rt = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      order_rt <= '0;
+    end else if (choice_rs.replay) begin
+      order_rt.valid <= 1'b1;
+      order_rt.slot  <= replay_next_slot_rs;
+    end else if (order_rt.valid && order_commit_rt) begin
+      order_rt.valid <= 1'b0;
+    end
+  end
+
+  assign rcv_iq_order_rt = order_rt.valid;
+
   // Register the flush and trap outputs
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      flush_rs <= '0;
-      trap_rs  <= '0;
+      flush_valid_rs <= 1'b0;
+      flush_kind_rs <= RK_MISPREDICT;
+      flush_rob_rs <= '0;
+      trap_rs <= '0;
     end else begin
-      flush_rs.valid <= restore_rs.valid;
+      flush_valid_rs <= restore_rs.valid;
       if (restore_rs.valid) begin
-        flush_rs.kind <= restore_rs.kind;
-        flush_rs.rob  <= restore_rs.flush_rob;
+        flush_kind_rs <= restore_rs.kind;
+        flush_rob_rs  <= restore_rs.flush_rob;
       end
       trap_rs.valid <= choice_rs.trap || choice_rs.irq;
       if (choice_rs.trap || choice_rs.irq) begin
@@ -308,9 +347,11 @@ module spk_recover
 
   // Take the tails from dispatch in the flush cycle
   always_comb begin
-    rcv_fe_flush_rs = flush_rs;
-    rcv_fe_flush_rs.lq_tail = flush_rs.valid ? dsp_rcv_lq_tail_rs : '0;
-    rcv_fe_flush_rs.sq_tail = flush_rs.valid ? dsp_rcv_sq_tail_rs : '0;
+    rcv_fe_flush_rs.valid = flush_valid_rs;
+    rcv_fe_flush_rs.kind = flush_kind_rs;
+    rcv_fe_flush_rs.rob = flush_rob_rs;
+    rcv_fe_flush_rs.lq_tail = flush_valid_rs ? dsp_rcv_lq_tail_rs : '0;
+    rcv_fe_flush_rs.sq_tail = flush_valid_rs ? dsp_rcv_sq_tail_rs : '0;
   end
 
   assign rcv_fe_trap_rs = trap_rs;

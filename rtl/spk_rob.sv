@@ -16,6 +16,7 @@ module spk_rob
     input  close_t                   rat_rob_close_rn2,
     output logic                     rob_rat_close_req_rt,
     output logic                     rob_iq_drained_rt,
+    output rob_id_t                  rob_all_scan_rt,
 
     // Completion
     input result_t [NUM_INT_BUSES-1:0] byp_all_int_wb,
@@ -562,6 +563,7 @@ module spk_rob
 
   assign rob_lsu_commit_valid_rt = (commit_count_q != 2'd0);
   assign rob_iq_drained_rt = (commit_count_q == 2'd0);
+  assign rob_all_scan_rt = scan_q;
   assign rob_lsu_commit_rt = commit_q[0];
 
   // Pointer update

@@ -112,6 +112,8 @@ module spk_top
   // Retire
   rob_id_t                                                          rob_all_head_rt;
   logic                                                             rob_iq_drained_rt;
+  rob_id_t                                                          rob_all_scan_rt;
+  logic                                                             rcv_iq_order_rt;
   retire_t      [     RET_WIDTH-1:0]                                rob_all_retire_rt;
   ckpt_commit_t                                                     rob_all_commit_rt;
   commit_t                                                          rob_dsp_commit_rt;
@@ -342,6 +344,8 @@ module spk_top
         .prf_iq_fp_room_wb  (spk_exe_fp_room_wb),
         .rob_all_head_rt    (rob_all_head_rt),
         .rob_iq_drained_rt  (rob_iq_drained_rt),
+        .rob_all_scan_rt    (rob_all_scan_rt),
+        .rcv_iq_order_rt    (rcv_iq_order_rt),
         .iq_prf_select_is   (iq_prf_select_is[port]),
         .iq_byp_uop_pl      (iq_byp_uop_pl[port]),
         .iq_serial_issued_is(iq_serial_issued_is[port]),
@@ -395,6 +399,7 @@ module spk_top
       .exe_rob_report_ex      (exe_spk_report_ex),
       .rob_all_head_rt        (rob_all_head_rt),
       .rob_iq_drained_rt      (rob_iq_drained_rt),
+      .rob_all_scan_rt        (rob_all_scan_rt),
       .rob_all_retire_rt      (rob_all_retire_rt),
       .rob_all_commit_rt      (rob_all_commit_rt),
       .rob_dsp_commit_rt      (rob_dsp_commit_rt),
@@ -444,7 +449,8 @@ module spk_top
       .rcv_all_precise_rt     (rcv_all_precise_rt),
       .rcv_fe_flush_rs        (spk_fe_flush_rs),
       .rcv_fe_trap_rs         (spk_fe_trap_rs),
-      .rcv_lsu_precise_rt     (spk_lsu_precise_rt)
+      .rcv_lsu_precise_rt     (spk_lsu_precise_rt),
+      .rcv_iq_order_rt        (rcv_iq_order_rt)
   );
 
 endmodule

@@ -60,6 +60,8 @@ module tb_spk_iq;
         .prf_iq_fp_room_wb  (fp_room_wb),
         .rob_all_head_rt    (rob_all_head_rt),
         .rob_iq_drained_rt  (1'b1),
+        .rob_all_scan_rt    ('0),
+        .rcv_iq_order_rt    (1'b0),
         .iq_prf_select_is   (iq_prf_select_is[port]),
         .iq_byp_uop_pl      (iq_byp_uop_pl[port]),
         .iq_serial_issued_is(iq_serial_issued_is[port]),
