@@ -398,8 +398,8 @@ whose ROB id is at or younger than ``flush.rob`` and present no result,
 resolution or report for it. Results that arrive in the restore cycle for
 flushed micro-ops are dropped by the block.
 
-Interrupt
----------
+Interrupt and non-repeatable accesses
+-------------------------------------
 
 ``irq_spk_pending`` is a level. The block takes the interrupt at the next
 point where the ROB is not empty, no region is part-way through retire and no
@@ -409,6 +409,16 @@ micro-op. The block restores the committed checkpoint (the retirement map in
 precise mode), flushes everything and presents a trap with ``interrupt`` set,
 ``cause`` zero and the fetch tag of the oldest flushed micro-op. The interrupt
 controller supplies the cause.
+
+A load that must happen exactly once (a device read) asks for precise mode
+with a violation report that has ``precise`` set, and is performed only when
+it is the oldest micro-op. From the cycle the load-store unit starts such an
+access until the access completes, it holds ``lsu_spk_nonrep_rt`` high, and
+the block takes no interrupt. While the input is high, the load-store unit
+must also hold back the completion report of any younger store that finds a
+violation on a load bound to the committed checkpoint, and report the
+violation with it once the input is low, because that replay restores the
+retirement map and would flush the access.
 
 Requests that meet
 ------------------

@@ -12,6 +12,7 @@ module spk_recover
     input resolve_t   [NUM_BRANCH_PORTS-1:0] bru_rcv_resolve_ex,
     input violation_t                        lsu_rcv_violation_ex,
     input logic                              irq_rcv_pending,
+    input logic                              lsu_rcv_nonrep_rt,
 
     // ROB state and lookups
     input  rob_id_t                                       rob_all_head_rt,
@@ -68,6 +69,7 @@ module spk_recover
   resolve_t [NUM_BRANCH_PORTS-1:0] resolve_rs;
   violation_t violation_rs;
   logic irq_pending_rs;
+  logic nonrep_rt;
   serial_t serial_rs;
   logic serial_inflight_rt;
   precise_t precise_rt;
@@ -104,10 +106,12 @@ module spk_recover
       resolve_rs <= '0;
       violation_rs <= '0;
       irq_pending_rs <= 1'b0;
+      nonrep_rt <= 1'b0;
     end else begin
       resolve_rs <= bru_rcv_resolve_ex;
       violation_rs <= lsu_rcv_violation_ex;
       irq_pending_rs <= irq_rcv_pending;
+      nonrep_rt <= lsu_rcv_nonrep_rt;
     end
   end
 
@@ -167,7 +171,7 @@ module spk_recover
   always_comb begin
     request_rs.serial = serial_rs.valid;
     request_rs.irq = irq_pending_rs && (precise_rt.valid || !rob_rcv_region_busy_rt) &&
-        !serial_inflight_rt && !rob_rcv_empty_rt && !head_flushed_rs;
+        !serial_inflight_rt && !nonrep_rt && !rob_rcv_empty_rt && !head_flushed_rs;
     request_rs.trap = rob_rcv_exc_rt.valid && rob_rcv_exc_rt.at_head && precise_rt.valid &&
         !exc_flushed_rs;
     request_rs.exception = rob_rcv_exc_rt.valid && !precise_rt.valid && !exc_flushed_rs;

@@ -44,8 +44,9 @@ module spk_top
     output trap_t  spk_fe_trap_rs,
     output logic   spk_lsu_precise_rt,
 
-    // Interrupt
-    input logic irq_spk_pending
+    // Interrupt and non-repeatable access in progress
+    input logic irq_spk_pending,
+    input logic lsu_spk_nonrep_rt
 );
 
   // Restore and precise mode
@@ -429,6 +430,7 @@ module spk_top
       .bru_rcv_resolve_ex     (bru_spk_resolve_ex),
       .lsu_rcv_violation_ex   (lsu_spk_violation_ex),
       .irq_rcv_pending        (irq_spk_pending),
+      .lsu_rcv_nonrep_rt      (lsu_spk_nonrep_rt),
       .rob_all_head_rt        (rob_all_head_rt),
       .rcv_rob_lookup_rs      (rcv_rob_lookup_rs),
       .rob_rcv_slot_rs        (rob_rcv_slot_rs),

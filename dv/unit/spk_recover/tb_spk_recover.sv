@@ -83,6 +83,7 @@ module tb_spk_recover;
       .bru_rcv_resolve_ex     (bru_rcv_resolve_ex),
       .lsu_rcv_violation_ex   (lsu_rcv_violation_ex),
       .irq_rcv_pending        (irq_rcv_pending),
+      .lsu_rcv_nonrep_rt      (1'b0),
       .rob_all_head_rt        (rob_all_head_rt),
       .rcv_rob_lookup_rs      (rcv_rob_lookup_rs),
       .rob_rcv_slot_rs        (rob_rcv_slot_rs),

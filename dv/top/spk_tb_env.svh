@@ -1,0 +1,1244 @@
+// Test environment and tests
+
+typedef struct {
+  longint cycle;
+  bit interrupt;
+  bit has_ftag;
+  longint unsigned ftag;
+  logic [CAUSE_W-1:0] cause;
+} spk_tb_trap_t;
+
+class spk_tb_env;
+  virtual spk_tb_if vif;
+  spk_tb_knobs k;
+  spk_tb_log log;
+  spk_tb_model model;
+  spk_tb_stream stream;
+  spk_tb_exec exec;
+  longint cycle;
+  longint unsigned ftag_base;
+  bit replay_on;
+  bit exc_on;
+  bit irq_on;
+  bit aborted;
+
+  // Group taken last cycle, classified once the flush of this cycle is known
+  bit pend_valid;
+  longint pend_cycle;
+  bit pend_new_stream;
+  spk_tb_uop pend_uops[$];
+  bit discard;
+  longint discard_flush_cycle;
+  longint discarded;
+
+  // Requests of the previous cycles and the flushes they must cause
+  spk_tb_uop mp_prev[$];
+  longint mp_prev_cycle;
+  spk_tb_uop viol_prev;
+  bit viol_prev_precise;
+  longint viol_prev_cycle;
+  spk_tb_uop mp_winner;
+  longint mp_expect_cycle;
+  spk_tb_uop viol_live;
+  spk_tb_uop last_viol;
+  longint last_viol_cycle;
+  bit last_viol_precise;
+  longint viol_expect_cycle;
+  spk_tb_trap_t trap_expect[$];
+  spk_tb_trap_t trap_seen[$];
+  longint last_retire;
+  int dec_ready_low_run;
+
+  // Marked micro-ops of directed tests
+  spk_tb_uop marked[$];
+  longint unsigned watch_pos;
+  longint watch_accept;
+
+  // Measurement window
+  bit measure;
+  longint m_cycles;
+  longint m_renamed;
+  longint m_retired;
+  longint m_conflict;
+  longint m_writes;
+  longint m_filtered;
+  longint m_src_total;
+  longint m_src_ready;
+  longint m_src_ready_rtl;
+  longint m_entered_rn2;
+  longint m_dec_ready_low;
+  longint m_inflight;
+  bit adapt_near;
+  longint win_total;
+  longint win_ready;
+  longint all_conflict;
+
+  // Coverage of the recovery corners
+  longint flush_kind_count[8];
+  longint cov_two_mp;
+  longint cov_mp_ckpt_stall;
+  longint cov_flushed_resolution;
+  longint cov_flushed_mp_resolution;
+  longint cov_replay_committed;
+  longint precise_at_once;
+  longint precise_cycles;
+
+  function new(virtual spk_tb_if vif_h);
+    vif = vif_h;
+    log = new();
+    k = new();
+    ftag_base = 1;
+    watch_pos = '1;
+  endfunction
+
+  // Start a fresh model of an empty block
+  function void fresh_state();
+    model = new(log);
+    stream = new(k, log, ftag_base);
+    exec = new(vif, k, log, model);
+    pend_valid = 0;
+    pend_uops.delete();
+    discard = 0;
+    mp_prev.delete();
+    viol_prev = null;
+    mp_winner = null;
+    viol_live = null;
+    trap_expect.delete();
+    trap_seen.delete();
+    last_retire = cycle;
+    dec_ready_low_run = 0;
+  endfunction
+
+  function void drive_idle();
+    vif.dec_spk_valid_dq = 1'b0;
+    vif.dec_spk_group_dq = '0;
+    vif.exe_spk_ready_is = '1;
+    vif.exe_spk_int_result_ex = '0;
+    vif.exe_spk_fp_result_ex = '0;
+    vif.bru_spk_resolve_ex = '0;
+    vif.lsu_spk_violation_ex = '0;
+    vif.exe_spk_report_ex = '0;
+    vif.lsu_spk_credit_rt = '0;
+    vif.lsu_spk_commit_ready_rt = 1'b1;
+    vif.irq_spk_pending = 1'b0;
+    vif.lsu_spk_nonrep_rt = 1'b0;
+  endfunction
+
+  // Select the knobs of a test
+  function bit configure(string test);
+    k.test = test;
+    case (test)
+      "rand_stream": begin
+        k.cycles   = 50000;
+        adapt_near = 1;
+      end
+      "same_reg": begin
+        k.cycles   = 20000;
+        k.int_only = 1;
+        k.all_sp   = 1;
+      end
+      "redirect_storm", "redirect_replay", "redirect_exc", "redirect_irq": begin
+        k.cycles = 30000;
+        k.full_width = 0;
+        k.gap_pct = 5;
+        k.sp_pct = 0;
+        k.mp_pm = 150;
+        k.wp_mp_pm = 250;
+        k.w_sys = 3;
+        k.port_bp_pct = 10;
+        k.commit_bp_pct = 15;
+        k.credit_hold_pct = 20;
+        k.throwaway = 1;
+        if (test == "redirect_replay") replay_on = 1;
+        if (test == "redirect_exc") exc_on = 1;
+        if (test == "redirect_irq") irq_on = 1;
+        if (replay_on) begin
+          k.replay_pm   = 60;
+          k.precise_pct = 20;
+        end
+        if (exc_on) begin
+          k.dec_fault_pm  = 3;
+          k.exec_fault_pm = 6;
+        end
+        if (irq_on) k.irq_gap = 600;
+      end
+      "b2b_alu", "late_consumer", "steer_uneven", "mispredict_latency": ;
+      "reset_mid", "reset_first": begin
+        k.cycles = 3000;
+        k.full_width = 0;
+        k.mp_pm = 100;
+        k.port_bp_pct = 5;
+        k.commit_bp_pct = 5;
+      end
+      default: return 0;
+    endcase
+    return 1;
+  endfunction
+
+  //--------------------------------------------------------------------------
+  // Per-cycle step
+  //--------------------------------------------------------------------------
+
+  task tick();
+    @(negedge vif.clk);
+    cycle++;
+    log.cycle = cycle;
+    step();
+  endtask
+
+  function void step();
+    flush_t fl;
+    trap_t tr;
+    commit_t cm;
+    bit cm_valid;
+    bit dec_ready;
+
+    fl = vif.spk_fe_flush_rs;
+    tr = vif.spk_fe_trap_rs;
+    cm = vif.spk_lsu_commit_rt;
+    cm_valid = vif.spk_lsu_commit_valid_rt;
+    dec_ready = vif.spk_dec_ready_dq;
+
+    // Check that nothing moves in reset
+    if (!vif.rst_n) begin
+      if (dec_ready || vif.spk_exe_valid_ex != '0 || cm_valid || fl.valid || tr.valid)
+        log.fail("a port is active while reset is asserted");
+      drive_idle();
+      return;
+    end
+    model.bury(cycle);
+    model.pending_retire = cm_valid ? int'(cm.retired) : 0;
+
+    // Check the range of the bank room counts
+    for (int b = 0; b < NUM_BANKS; b++)
+    if (vif.spk_exe_int_room_wb[b] > 4'd8 || vif.spk_exe_fp_room_wb[b] > 4'd8)
+      log.fail($sformatf("bank %0d room count above 8", b));
+
+    // Apply the flush of the restore in the previous cycle
+    if (mp_winner != null && mp_expect_cycle == cycle && !fl.valid)
+      log.fail($sformatf(
+               "mispredict of %s presented at %0d caused no flush", mp_winner.name(), cycle - 2));
+    if (viol_live != null && viol_expect_cycle == cycle && !fl.valid)
+      log.fail($sformatf(
+               "violation for %s presented at %0d caused no flush", viol_live.name(), cycle - 2));
+    if (fl.valid) handle_flush(fl, cm_valid ? int'(cm.retired) : 0);
+    if (mp_expect_cycle <= cycle) mp_winner = null;
+    if (viol_expect_cycle <= cycle) viol_live = null;
+
+    // Follow the winning mispredict of the previous cycle from its restore cycle
+    switch_decode();
+
+    // Keep or discard the group taken in the previous cycle
+    classify(fl);
+
+    // Match traps with their flushes
+    if (tr.valid)
+      trap_seen.push_back('{cycle: cycle, interrupt: tr.interrupt, has_ftag: 1'b1,
+                          ftag: longint'(tr.ftag), cause: tr.cause});
+    match_traps();
+
+    // Take the commit record
+    exec.commit_ready = !(k.commit_bp_pct > 0 && int'($urandom % 100) < k.commit_bp_pct);
+    vif.lsu_spk_commit_ready_rt = exec.commit_ready;
+    if (cm_valid && exec.commit_ready) begin
+      model.retire(cm, cycle);
+      model.pending_retire = 0;
+      exec.lq_credit_owed += int'(cm.loads);
+      exec.sq_credit_owed += int'(cm.stores);
+      last_retire = cycle;
+      if (measure) m_retired += longint'(cm.retired);
+    end
+
+    // Check and execute issued micro-ops
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (!vif.spk_exe_valid_ex[p]) continue;
+      if (!exec.ready_hist[2][p])
+        log.fail($sformatf("port %0d presented a micro-op three cycles after ready was low", p));
+      begin
+        spk_tb_uop u;
+        u = model.check_issue(p, vif.spk_exe_uop_ex[p], cycle);
+        if (u != null) exec.issue(u, p, vif.spk_exe_uop_ex[p], cycle);
+      end
+    end
+
+    // Drive results, reports, resolutions and credits
+    exec.drive(cycle);
+    if (exec.mp_now.size() > 1) cov_two_mp++;
+    if (exec.mp_now.size() > 0 && mp_ckpt_stall()) cov_mp_ckpt_stall++;
+    if (mp_prev.size() > 0 && mp_prev_cycle == cycle - 1 && mp_ckpt_stall()) cov_mp_ckpt_stall++;
+    mp_prev = exec.mp_now;
+    mp_prev_cycle = cycle;
+    viol_prev = exec.violation_now;
+    viol_prev_precise = exec.violation_precise;
+    viol_prev_cycle = cycle;
+    if (viol_prev != null) begin
+      last_viol = viol_prev;
+      last_viol_cycle = cycle;
+      last_viol_precise = viol_prev_precise;
+    end
+
+    // Offer a decode group
+    stream.step();
+    vif.dec_spk_valid_dq = stream.offer_valid;
+    vif.dec_spk_group_dq = stream.offer;
+    if (stream.offer_valid && dec_ready) begin
+      pend_valid = 1;
+      pend_cycle = cycle;
+      pend_new_stream = stream.offer.new_stream;
+      pend_uops = stream.offer_uops;
+      foreach (pend_uops[i]) if (pend_uops[i].pos == watch_pos) watch_accept = cycle;
+      stream.taken();
+    end else begin
+      stream.end_cycle();
+    end
+    dec_ready_low_run = dec_ready ? 0 : dec_ready_low_run + 1;
+
+    // Time rename by the first cycle of each micro-op in RN2
+    for (int s = 0; s < DEC_WIDTH; s++)
+    if (vif.probe_group_rn2[s].valid && model.by_ftag.exists(
+            tag_t'(vif.probe_group_rn2[s].ftag)
+        )) begin
+      spk_tb_uop u;
+      u = model.by_ftag[tag_t'(vif.probe_group_rn2[s].ftag)];
+      if (u.rn2_cycle < 0) begin
+        u.rn2_cycle = cycle;
+        if (measure) m_entered_rn2++;
+        count_ready(u, vif.probe_group_rn2[s], measure);
+      end
+    end
+    if (measure && !dec_ready) m_dec_ready_low++;
+    if (measure) m_inflight += longint'(model.kept.size());
+    adapt_dependences();
+
+    // Count the measured figures at the probe points
+    if (vif.spk_lsu_precise_rt) precise_cycles++;
+    if (vif.probe_conflict_ar) all_conflict++;
+    if (measure) begin
+      m_cycles++;
+      if (vif.probe_conflict_ar) m_conflict++;
+      for (int b = 0; b < NUM_INT_BUSES; b++)
+      if (vif.probe_int_wb[b].valid && vif.probe_int_wb[b].dst.rclass != RC_NONE) begin
+        m_writes++;
+        if (!vif.probe_int_keep_wb[b]) m_filtered++;
+      end
+      for (int b = 0; b < NUM_FP_BUSES; b++)
+      if (vif.probe_fp_wb[b].valid && vif.probe_fp_wb[b].dst.rclass != RC_NONE) begin
+        m_writes++;
+        if (!vif.probe_fp_keep_wb[b]) m_filtered++;
+      end
+    end
+
+    // Watchdog
+    if (model.kept.size() > 0 && cycle - last_retire > longint'(WATCHDOG_CYCLES)) begin
+      log.fail($sformatf(
+               "no retire for %0d cycles, oldest in flight %s (issued %0d, completed %0d)",
+               WATCHDOG_CYCLES,
+               model.kept[0].name(),
+               model.kept[0].issued,
+               model.kept[0].completed
+               ));
+      aborted = 1;
+    end
+    if (log.errors >= log.max_errors) aborted = 1;
+  endfunction
+
+  // A source is ready at rename when its producer's result reached the WB registers by RN1
+  function void count_ready(spk_tb_uop u, ren_uop_t ren, bit counted);
+    for (int i = 0; i < NUM_SRC; i++) begin
+      spk_tb_uop p;
+      bit ready;
+      p = u.prod[i];
+      if (p == null || p.reset_state) continue;
+      ready = p.retired || p.has_result && p.result_cycle <= u.rn2_cycle - 2;
+      win_total++;
+      if (ready) win_ready++;
+      if (!counted) continue;
+      m_src_total++;
+      if (ready) m_src_ready++;
+      if (ren.src[i].ready) m_src_ready_rtl++;
+    end
+  endfunction
+
+  // Steer the share of short dependences so that 40% of sources are ready at rename
+  function void adapt_dependences();
+    if (!adapt_near || cycle % 500 != 0 || win_total < 200) return;
+    if (win_ready * 100 > win_total * 41 && k.near_pct < 90) k.near_pct += 2;
+    if (win_ready * 100 < win_total * 39 && k.near_pct > 0) k.near_pct -= 2;
+    win_total = 0;
+    win_ready = 0;
+  endfunction
+
+  // RN2 holds a checkpoint-taking micro-op while a bank conflict holds AR
+  function bit mp_ckpt_stall();
+    bit ckpt;
+    ckpt = 0;
+    for (int s = 0; s < DEC_WIDTH; s++)
+    if (vif.probe_group_rn2[s].valid && vif.probe_group_rn2[s].ckpt_valid) ckpt = 1;
+    return ckpt && vif.probe_conflict_ar;
+  endfunction
+
+  // Squash what a flush names and restart decode
+  function void handle_flush(flush_t fl, int pend_ret);
+    int size;
+    int cut;
+    spk_tb_uop target;
+    spk_tb_uop prev;
+    longint unsigned restart;
+    bit allowed;
+
+    size = model.kept.size();
+    cut  = model.cut_of(fl.rob);
+    flush_kind_count[fl.kind]++;
+    if (cut > size) begin
+      log.fail($sformatf(
+               "flush names rob %0d.%0d, younger than all %0d micro-ops in flight",
+               fl.rob.wrap,
+               fl.rob.idx,
+               size
+               ));
+      cut = size;
+    end
+    target = cut < size ? model.kept[cut] : null;
+    prev   = cut > 0 ? model.kept[cut-1] : model.last_popped;
+
+    case (fl.kind)
+      RK_MISPREDICT: allowed = k.mp_pm > 0 || k.wp_mp_pm > 0 || k.test == "mispredict_latency";
+      RK_REPLAY: allowed = k.replay_pm > 0;
+      RK_EXCEPTION: allowed = k.dec_fault_pm > 0 || k.exec_fault_pm > 0 || k.precise_pct > 0;
+      RK_TRAP: allowed = k.dec_fault_pm > 0 || k.exec_fault_pm > 0;
+      RK_INTERRUPT: allowed = k.irq_gap > 0;
+      RK_SERIAL: allowed = k.w_sys > 0;
+      default: allowed = 0;
+    endcase
+    if (!allowed) log.fail($sformatf("unexpected flush of kind %s", fl.kind.name()));
+
+    // Check the restore point of each kind
+    case (fl.kind)
+      RK_MISPREDICT: begin
+        if (prev == null || !prev.mispredict || prev.resolve_cycle != cycle - 2)
+          log.fail($sformatf(
+                   "mispredict flush at rob %0d.%0d follows no branch resolved at %0d",
+                   fl.rob.wrap,
+                   fl.rob.idx,
+                   cycle - 2
+                   ));
+        else if (prev != mp_winner)
+          log.fail($sformatf(
+                   "mispredict flush restored %s, expected %s",
+                   prev.name(),
+                   mp_winner == null ? string'("an older replay") : mp_winner.name()
+                   ));
+      end
+      RK_REPLAY: begin
+        if ((viol_live == null || viol_expect_cycle != cycle) && last_viol != null &&
+            last_viol_cycle == cycle - 2 && last_viol_precise && cut <= pend_ret) begin
+          // A precise replay whose region is already the oldest restores the committed checkpoint at once
+          precise_at_once++;
+        end else if (viol_live == null || viol_expect_cycle != cycle) begin
+          log.fail($sformatf(
+                   {
+                     "replay flush at rob %0d.%0d without a live violation report two ",
+                     "cycles earlier (last report at %0d for %s, precise %0d, squashed ",
+                     "at %0d, %0d older micro-ops not retired, %0d in the waiting commit record)"
+                   },
+                   fl.rob.wrap,
+                   fl.rob.idx,
+                   last_viol_cycle,
+                   last_viol == null ? string'("none") : last_viol.name(),
+                   last_viol_precise,
+                   last_viol == null ? -1 : last_viol.squash_cycle,
+                   cut,
+                   pend_ret
+                   ));
+        end else begin
+          int li;
+          li = model.index_of(viol_live);
+          if (li < cut)
+            log.fail($sformatf(
+                     "replay of %s flushed from rob %0d.%0d, after the load",
+                     viol_live.name(),
+                     fl.rob.wrap,
+                     fl.rob.idx
+                     ));
+          for (int i = cut; i < li && i < size; i++)
+          if (model.kept[i].takes_ckpt()) begin
+            log.fail($sformatf(
+                     "replay of %s restored before the nearer checkpoint of %s",
+                     viol_live.name(),
+                     model.kept[i].name()
+                     ));
+            break;
+          end
+          if (cut <= pend_ret) cov_replay_committed++;
+        end
+        if (mp_winner != null && mp_expect_cycle == cycle && cut > model.index_of(mp_winner))
+          log.fail($sformatf("replay won over the older or equal mispredict of %s", mp_winner.name()
+                   ));
+      end
+      RK_EXCEPTION, RK_INTERRUPT, RK_TRAP: begin
+        if (cut > pend_ret)
+          log.fail($sformatf(
+                   "%s flush at rob %0d.%0d leaves %0d older micro-ops unretired",
+                   fl.kind.name(),
+                   fl.rob.wrap,
+                   fl.rob.idx,
+                   cut - pend_ret
+                   ));
+        if (fl.kind == RK_TRAP) begin
+          if (target == null || !(target.dec.exc_valid || target.fault_reported))
+            log.fail($sformatf(
+                     "trap flush at rob %0d.%0d names no faulting micro-op", fl.rob.wrap, fl.rob.idx
+                     ));
+          else
+            trap_expect.push_back(
+                '{cycle: cycle, interrupt: 1'b0, has_ftag: 1'b1, ftag: target.ftag,
+                cause: target.dec.exc_valid ? target.dec.exc_cause : target.exec_cause});
+        end
+        if (fl.kind == RK_INTERRUPT) begin
+          for (int i = cut; i < size; i++)
+          if (model.kept[i].dec.uclass == UC_SYS && model.kept[i].issued)
+            log.fail($sformatf("interrupt taken after %s issued", model.kept[i].name()));
+          trap_expect.push_back('{cycle: cycle, interrupt: 1'b1, has_ftag: target != null,
+                                ftag: target != null ? target.ftag : 0, cause: '0});
+          exec.interrupt_taken(cycle);
+        end
+      end
+      RK_SERIAL: begin
+        if (prev == null || prev.dec.uclass != UC_SYS || !prev.completed)
+          log.fail(
+              $sformatf(
+              "serial flush at rob %0d.%0d follows no completed UC_SYS", fl.rob.wrap, fl.rob.idx));
+      end
+      default: ;
+    endcase
+
+    // Find where decode restarts
+    if (fl.kind == RK_TRAP && target != null) restart = target.pos + 1;
+    else if (target != null) restart = target.pos;
+    else if (size > 0) restart = model.kept[size-1].next_pos;
+    else if (model.last_popped != null) restart = model.last_popped.next_pos;
+    else restart = 0;
+
+    // Count resolutions presented in the restore cycle for branches it flushed
+    for (int i = cut; i < size; i++)
+    if (model.kept[i].resolved && model.kept[i].resolve_cycle == cycle - 1) begin
+      cov_flushed_resolution++;
+      if (model.kept[i].mispredict) cov_flushed_mp_resolution++;
+    end
+
+    // Squash and check the LSQ tails
+    while (model.kept.size() > cut) model.squash_youngest(cycle);
+    if (int'(fl.lq_tail) != model.next_lq || int'(fl.sq_tail) != model.next_sq)
+      log.fail($sformatf(
+               "flush LQ and SQ tails %0d and %0d, expected %0d and %0d",
+               fl.lq_tail,
+               fl.sq_tail,
+               model.next_lq,
+               model.next_sq
+               ));
+    exec.drop_squashed();
+
+    if (fl.kind == RK_MISPREDICT) begin
+      discard = 0;
+    end else begin
+      discard = 1;
+      discard_flush_cycle = cycle;
+      stream.redirect(restart);
+      if (k.throwaway && stream.enabled) stream.offer_throwaway_group();
+    end
+  endfunction
+
+  // Offer the correct successor of the winning mispredict in its restore cycle
+  function void switch_decode();
+    spk_tb_uop win;
+    if (viol_prev != null && viol_prev_cycle == cycle - 1 && !viol_prev.squashed &&
+        !viol_prev_precise) begin
+      viol_live = viol_prev;
+      viol_expect_cycle = cycle + 1;
+    end
+    win = null;
+    if (mp_prev_cycle == cycle - 1)
+      foreach (mp_prev[i])
+      if (!mp_prev[i].squashed && (win == null || mp_prev[i].kseq < win.kseq)) win = mp_prev[i];
+    if (win == null) return;
+    if (viol_live != null && viol_expect_cycle == cycle + 1 && viol_live.kseq < win.kseq) return;
+    mp_winner = win;
+    mp_expect_cycle = cycle + 1;
+    stream.redirect(win.pos + 1);
+    discard = 0;
+  endfunction
+
+  function void classify(flush_t fl);
+    bit keep;
+    if (!pend_valid) return;
+    if (pend_cycle != cycle - 1) log.fail("testbench lost a decode group");
+    if (fl.valid && fl.kind == RK_MISPREDICT) keep = 1;
+    else if (discard) begin
+      keep = pend_cycle > discard_flush_cycle && pend_new_stream;
+      if (keep) discard = 0;
+    end else keep = 1;
+    if (keep) begin
+      foreach (pend_uops[i]) begin
+        model.enter(pend_uops[i], pend_cycle, measure);
+        if (pend_uops[i].mark != 0) marked.push_back(pend_uops[i]);
+      end
+      if (measure) m_renamed += longint'(pend_uops.size());
+    end else begin
+      discarded += longint'(pend_uops.size());
+    end
+    pend_valid = 0;
+    pend_uops.delete();
+  endfunction
+
+  function void match_traps();
+    for (int i = 0; i < trap_seen.size(); i++) begin
+      int hit;
+      hit = -1;
+      foreach (trap_expect[j])
+      if (hit < 0 && trap_expect[j].cycle >= trap_seen[i].cycle - 1 &&
+            trap_expect[j].cycle <= trap_seen[i].cycle + 1)
+        hit = j;
+      if (hit < 0) continue;
+      if (trap_seen[i].interrupt != trap_expect[hit].interrupt)
+        log.fail("trap output interrupt flag does not match its flush");
+      if (trap_expect[hit].has_ftag && trap_seen[i].ftag != trap_expect[hit].ftag)
+        log.fail($sformatf(
+                 "trap names ftag %0d, expected %0d", trap_seen[i].ftag, trap_expect[hit].ftag));
+      if (!trap_expect[hit].interrupt && trap_seen[i].cause != trap_expect[hit].cause)
+        log.fail($sformatf(
+                 "trap cause %0d, expected %0d", trap_seen[i].cause, trap_expect[hit].cause));
+      trap_expect.delete(hit);
+      trap_seen.delete(i);
+      i--;
+    end
+    if (trap_seen.size() > 0 && trap_seen[0].cycle < cycle - 1) begin
+      log.fail("trap output without a trap or interrupt flush");
+      void'(trap_seen.pop_front());
+    end
+    if (trap_expect.size() > 0 && trap_expect[0].cycle < cycle - 1) begin
+      log.fail("trap or interrupt flush without a trap output");
+      void'(trap_expect.pop_front());
+    end
+  endfunction
+
+  //--------------------------------------------------------------------------
+  // Phases
+  //--------------------------------------------------------------------------
+
+  task run_cycles(int n);
+    for (int i = 0; i < n && !aborted; i++) tick();
+  endtask
+
+  // Stop decode and wait until every kept micro-op has retired
+  task drain(int limit);
+    int waited;
+    stream.enabled = 0;
+    stream.offer_valid = 0;
+    exec.irq_next = -1;
+    waited = 0;
+    while (!aborted && waited < limit &&
+           (model.kept.size() > 0 || pend_valid || !exec.idle() || exec.lq_credit_owed > 0 ||
+            exec.sq_credit_owed > 0)) begin
+      tick();
+      waited++;
+    end
+    if (waited >= limit)
+      log.fail($sformatf(
+               "drain did not finish in %0d cycles, %0d micro-ops in flight, oldest %s",
+               limit,
+               model.kept.size(),
+               model.kept.size() > 0 ? model.kept[0].name() : string'("none")
+               ));
+    log.note($sformatf("drained after %0d cycles", waited));
+  endtask
+
+  task reset_block(int n);
+    @(negedge vif.clk);
+    cycle++;
+    log.cycle = cycle;
+    vif.rst_n = 1'b0;
+    drive_idle();
+    for (int i = 0; i < n; i++) tick();
+    @(negedge vif.clk);
+    cycle++;
+    log.cycle = cycle;
+    vif.rst_n = 1'b1;
+    ftag_base = stream == null ? 1 : stream.next_ftag;
+    fresh_state();
+    drive_idle();
+    log.note($sformatf("reset released after %0d cycles", n));
+  endtask
+
+  //--------------------------------------------------------------------------
+  // Directed scripts
+  //--------------------------------------------------------------------------
+
+  function spk_tb_item item(uclass_e uc, areg_t s0, areg_t s1, areg_t dst, int mark);
+    spk_tb_item it;
+    it = new();
+    it.uop = '0;
+    it.uop.valid = 1'b1;
+    it.uop.uclass = uc;
+    it.uop.func = FUNC_W'($urandom);
+    it.uop.imm = IMM_W'($urandom);
+    it.uop.src[0] = s0;
+    it.uop.src[1] = s1;
+    it.uop.dst = dst;
+    it.mark = mark;
+    return it;
+  endfunction
+
+  function areg_t xr(int idx);
+    return '{rclass: RC_INT, idx: LREG_W'(idx)};
+  endfunction
+
+  function areg_t fr(int idx);
+    return '{rclass: RC_FP, idx: LREG_W'(idx)};
+  endfunction
+
+  function areg_t none();
+    return '{rclass: RC_NONE, idx: '0};
+  endfunction
+
+  //--------------------------------------------------------------------------
+  // Tests
+  //--------------------------------------------------------------------------
+
+  task test_rand_stream();
+    real rename_rate;
+    real retire_rate;
+    real stall_rate;
+    real filtered;
+    real ready_share;
+    int near_at_end;
+    longint uniform_conflict;
+    longint uniform_cycles;
+
+    log.note(
+        "rand_stream: 50000 cycles at full width, stack pointer in one integer source in five");
+    run_cycles(1000);
+    measure = 1;
+    for (int i = 1000; i < k.cycles && !aborted; i += 5000) begin
+      run_cycles(5000);
+      log.note($sformatf(
+               "progress: %0d micro-ops renamed, %0d retired, %0d operands checked",
+               model.kept_count,
+               model.retired_count,
+               model.checked_operands
+               ));
+    end
+    measure = 0;
+    rename_rate = real'(m_entered_rn2) / real'(m_cycles);
+    retire_rate = real'(m_retired) / real'(m_cycles);
+    stall_rate = 100.0 * real'(m_conflict) / real'(m_cycles);
+    filtered = m_writes > 0 ? 100.0 * real'(m_filtered) / real'(m_writes) : 0.0;
+    ready_share = m_src_total > 0 ? 100.0 * real'(m_src_ready) / real'(m_src_total) : 0.0;
+    near_at_end = k.near_pct;
+
+    // Uniform register choice, for information
+    log.note("rand_stream: 10000 cycles with uniform registers and no stack-pointer share");
+    stream.sp_pct = 0;
+    uniform_conflict = all_conflict;
+    uniform_cycles = cycle;
+    run_cycles(10000);
+    uniform_conflict = all_conflict - uniform_conflict;
+    uniform_cycles   = cycle - uniform_cycles;
+    drain(5000);
+
+    $display("RESULT window                     %0d cycles", m_cycles);
+    $display("RESULT micro-ops per cycle rename %0.3f (entering RN2) %s", rename_rate, verdict(
+             rename_rate >= 5.4, "target 5.4"));
+    $display("RESULT micro-ops per cycle retire %0.3f %s", retire_rate, verdict(retire_rate >= 5.4,
+                                                                                "target 5.4"));
+    $display("RESULT bank-conflict stall rate   %0.3f%% of rename cycles %s", stall_rate, verdict(
+             stall_rate < 1.0, "target under 1%"));
+    $display("RESULT uniform-register stall rate %0.3f%% of %0d cycles (for information)",
+             uniform_cycles > 0 ? 100.0 * real'(uniform_conflict) / real'(uniform_cycles) : 0.0,
+             uniform_cycles);
+    $display("RESULT short-dependence share     %0d%% of sources at the end of the window",
+             near_at_end);
+    $display("RESULT filtered writes            %0.2f%% of %0d writes with a destination",
+             filtered, m_writes);
+    $display("RESULT sources ready at rename    %0.1f%% by the model, %0.1f%% marked ready by RN1",
+             ready_share,
+             m_src_total > 0 ? 100.0 * real'(m_src_ready_rtl) / real'(m_src_total) : 0.0);
+    $display(
+        "RESULT decode port                %0.3f micro-ops taken per cycle, ready low in %0.2f%% of cycles",
+        real'(m_renamed) / real'(m_cycles), 100.0 * real'(m_dec_ready_low) / real'(m_cycles));
+    $display("RESULT micro-ops in flight         %0.1f on average, decode queue included",
+             real'(m_inflight) / real'(m_cycles));
+  endtask
+
+  task test_same_reg();
+    log.note("same_reg: every source names x2");
+    for (int i = 0; i < k.cycles && !aborted; i += 5000) begin
+      run_cycles(5000);
+      log.note(
+          $sformatf(
+          "progress: %0d micro-ops retired, %0d conflict cycles", model.retired_count, all_conflict
+          ));
+    end
+    drain(5000);
+    $display("RESULT bank-conflict stall cycles %0d over %0d cycles", all_conflict, cycle);
+    if (all_conflict != 0)
+      log.fail($sformatf("%0d bank-conflict stall cycles with every slot reading x2", all_conflict
+               ));
+  endtask
+
+  task test_redirect();
+    log.note($sformatf(
+             "%s: mispredicts under backpressure%s%s%s",
+             k.test,
+             replay_on ? string'(", replays") : "",
+             exc_on ? string'(", exceptions") : "",
+             irq_on ? string'(", interrupts") : ""
+             ));
+    for (int i = 0; i < k.cycles && !aborted; i += 5000) begin
+      run_cycles(5000);
+      log.note($sformatf(
+               "progress: %0d retired, %0d squashed, %0d flushes, %0d operands checked",
+               model.retired_count,
+               model.squashed_count,
+               flush_count(),
+               model.checked_operands
+               ));
+    end
+    drain(8000);
+    print_recovery();
+    need(cov_two_mp, "two mispredicts presented in one cycle");
+    need(cov_mp_ckpt_stall, "mispredict meeting a checkpoint in RN2 and a bank stall");
+    need(cov_flushed_mp_resolution, "mispredicting resolution for a branch already flushed");
+    need(flush_kind_count[RK_MISPREDICT], "mispredict flush");
+    need(flush_kind_count[RK_SERIAL], "serializing flush");
+    if (replay_on) begin
+      need(flush_kind_count[RK_REPLAY], "replay flush");
+      need(exec.precise_violations, "precise replay request");
+      need(cov_replay_committed, "replay bound to the committed checkpoint");
+    end
+    if (exc_on) begin
+      need(flush_kind_count[RK_EXCEPTION], "exception flush");
+      need(flush_kind_count[RK_TRAP], "trap flush");
+    end
+    if (irq_on) need(flush_kind_count[RK_INTERRUPT], "interrupt flush");
+  endtask
+
+  task test_b2b_alu();
+    int links;
+    int bad;
+    int hist  [5];
+    log.note("b2b_alu: a chain of dependent ALU micro-ops on x5");
+    stream.script_only = 1;
+    stream.simple_wrong_path = 1;
+    for (int g = 0; g < 60; g++)
+      for (int s = 0; s < DEC_WIDTH; s++) begin
+        spk_tb_item it;
+        it = item(UC_ALU, xr(5), none(), xr(5), 1);
+        it.end_group = s == DEC_WIDTH - 1;
+        stream.script.push_back(it);
+      end
+    run_cycles(400);
+    drain(3000);
+    links = 0;
+    bad   = 0;
+    foreach (hist[i]) hist[i] = 0;
+    for (int i = 1; i < marked.size(); i++) begin
+      spk_tb_uop p;
+      spk_tb_uop c;
+      longint gap;
+      p = marked[i-1];
+      c = marked[i];
+      if (c.prod[0] != p || !p.issued || !c.issued) continue;
+      if (c.accept_cycle + 12 > p.issue_cycle) continue;
+      gap = c.issue_cycle - p.issue_cycle;
+      links++;
+      hist[gap>=4?4 : int'(gap)]++;
+      if (gap != 1) begin
+        bad++;
+        if (bad <= 5)
+          log.fail($sformatf("%s issued %0d cycles after its producer %s", c.name(), gap, p.name()
+                   ));
+      end
+    end
+    $display(
+        "RESULT dependent ALU pairs measured %0d, gap 1: %0d, gap 2: %0d, gap 3: %0d, more: %0d",
+        links, hist[1], hist[2], hist[3], hist[4]);
+    if (links < 100) log.fail($sformatf("only %0d dependent pairs could be measured", links));
+  endtask
+
+  task test_late_consumer();
+    int hist[4];
+    log.note(
+        "late_consumer: UC_MUL consumers of a JAL delayed by older MULs and port backpressure");
+    stream.script_only = 1;
+    stream.simple_wrong_path = 1;
+    k.port_bp_pct = 25;
+    k.bp_mask = 9'b0_0000_1000;
+    for (int n = 0; n < 120; n++) begin
+      int older;
+      bit split;
+      older = int'($urandom % 5);
+      split = $urandom % 2 != 0;
+      for (int m = 0; m < older; m++) begin
+        spk_tb_item it;
+        it = item(UC_MUL, xr(2), xr(2), xr(10 + m), 0);
+        it.end_group = split && m == older - 1;
+        stream.script.push_back(it);
+      end
+      begin
+        spk_tb_item it;
+        stream.script.push_back(item(UC_JAL, none(), none(), xr(6), 2));
+        it = item(UC_MUL, xr(6), xr(2), xr(7), 3);
+        it.end_group = 1;
+        it.gap_after = 12;
+        stream.script.push_back(it);
+      end
+    end
+    run_cycles(2500);
+    drain(3000);
+    foreach (hist[i]) hist[i] = 0;
+    foreach (marked[i])
+      if (marked[i].mark == 3 && marked[i].issued && marked[i].prod[0] != null &&
+        marked[i].prod[0].issued) begin
+        longint delay;
+        delay = marked[i].issue_cycle - marked[i].prod[0].issue_cycle - 1;
+        hist[delay>=3?3 : int'(delay)]++;
+      end
+    $display(
+        "RESULT consumer delay after the earliest cycle: 0: %0d, 1: %0d, 2: %0d, 3 or more: %0d",
+        hist[0], hist[1], hist[2], hist[3]);
+    need(longint'(hist[1]), "consumer selected one cycle after the earliest");
+    need(longint'(hist[2]), "consumer selected two cycles after the earliest");
+  endtask
+
+  task test_steer_uneven();
+    log.note("steer_uneven: groups of four ALU micro-ops beside queues filled with blocked work");
+    stream.script_only = 1;
+    stream.simple_wrong_path = 1;
+    for (int r = 0; r < 10 && !aborted; r++) begin
+      logic [NUM_PORTS-1:0] blocked;
+      int mark;
+      int total;
+      int issued;
+      int waited;
+      int least;
+      bit by_div;
+      by_div = r % 2 != 0;
+      blocked = '0;
+      mark = 100 + r;
+      if (by_div) begin
+        spk_tb_item it;
+        it = item(UC_DIV, xr(2), xr(2), xr(21), 50);
+        it.end_group = 1;
+        stream.script.push_back(it);
+        exec.hold_mark[50] = 1;
+      end else begin
+        blocked[$urandom%4] = 1'b1;
+        if ($urandom % 2 != 0) blocked[$urandom%4] = 1'b1;
+        exec.block_ports = blocked;
+      end
+
+      // Fill queues with micro-ops that cannot issue
+      for (int n = 0; n < 60; n++) begin
+        spk_tb_item it;
+        it = item(UC_ALU, by_div ? xr(21) : xr(2), none(), xr(11 + n % 8), 0);
+        it.end_group = n % 4 == 3;
+        stream.script.push_back(it);
+      end
+
+      // Follow with groups of four independent ALU micro-ops
+      for (int n = 0; n < 60; n++) begin
+        spk_tb_item it;
+        it = item(UC_ALU, xr(2), none(), xr(22 + n % 8), mark);
+        it.end_group = n % 4 == 3;
+        stream.script.push_back(it);
+      end
+      waited = 0;
+      do begin
+        tick();
+        waited++;
+        total  = 0;
+        issued = 0;
+        foreach (marked[i])
+        if (marked[i].mark == mark) begin
+          total++;
+          if (marked[i].issued) issued++;
+        end
+      end while (!aborted && waited < 400 && !(total == 60 && issued == 60) &&
+                 !(blocked != '0 && waited >= 150));
+      log.note($sformatf(
+               "round %0d (%s): %0d of 60 renamed, %0d issued after %0d cycles",
+               r,
+               by_div ? string'("queues blocked behind a divide") : $sformatf(
+                   "ports %b blocked", blocked[3:0]
+               ),
+               total,
+               issued,
+               waited
+               ));
+
+      // Micro-ops steered to a blocked port's queue before it filled wait for the port
+      least = 60 - 16 * $countones(blocked);
+      if (total != 60 || issued < least)
+        log.fail($sformatf(
+                 "round %0d: %0d of 60 four-ALU micro-ops renamed and %0d issued, expected all renamed and %0d issued",
+                 r,
+                 total,
+                 issued,
+                 least
+                 ));
+
+      // Release the ports and the divide
+      exec.block_ports = '0;
+      exec.hold_mark.delete(50);
+      waited = 0;
+      do begin
+        tick();
+        waited++;
+        issued = 0;
+        foreach (marked[i]) if (marked[i].mark == mark && marked[i].issued) issued++;
+      end while (!aborted && waited < 200 && issued != 60);
+      if (issued != 60)
+        log.fail(
+            $sformatf(
+            "round %0d: %0d of 60 four-ALU micro-ops issued 200 cycles after release", r, issued));
+      run_cycles(50);
+    end
+    drain(3000);
+  endtask
+
+  task test_mispredict_latency();
+    int fill;
+    log.note("mispredict_latency: full decode queue and a full ROB, then a mispredict");
+    if (!$value$plusargs("FILL=%d", fill)) fill = 170;
+    stream.script_only = 1;
+    stream.simple_wrong_path = 1;
+    for (int r = 0; r < 5 && !aborted; r++) begin
+      spk_tb_uop branch;
+      longint inflight;
+      longint resolve;
+      int waited;
+      bit released;
+      exec.hold_mark[60] = 1;
+      exec.hold_mark[61] = 1;
+
+      // Block retire with an FP divide, so the branch's integer divide is the only one in flight
+      stream.script.push_back(item(UC_FDIV, fr(9), fr(9), fr(9), 60));
+      for (int n = 0; n < fill; n++) begin
+        case (n % 3)
+          0: stream.script.push_back(item(UC_ALU, xr(2), none(), xr(11 + n % 8), 0));
+          1: stream.script.push_back(item(UC_FPU, none(), none(), fr(1 + n % 8), 0));
+          default: stream.script.push_back(item(UC_NOP, none(), none(), none(), 0));
+        endcase
+      end
+      stream.script.push_back(item(UC_DIV, xr(2), xr(2), xr(8), 61));
+      begin
+        spk_tb_item it;
+        it = item(UC_BRANCH, xr(8), xr(2), none(), 62);
+        it.force_mp = 1;
+        stream.script.push_back(it);
+      end
+      for (int n = 0; n < 30; n++)
+      stream.script.push_back(item(UC_ALU, xr(2), none(), xr(11 + n % 8), 63));
+      stream.enabled = 1;
+
+      // Hold the branch until decode is full behind a full window
+      branch = null;
+      released = 0;
+      resolve = -1;
+      inflight = 0;
+      watch_accept = -1;
+      waited = 0;
+      while (!aborted && waited < 1500 && (resolve < 0 || watch_accept < 0)) begin
+        tick();
+        waited++;
+        if (branch == null)
+          foreach (marked[i]) if (marked[i].mark == 62 && !marked[i].squashed) branch = marked[i];
+        if (branch != null && !released && dec_ready_low_run >= 4 && model.kept.size() >= 218) begin
+          exec.hold_mark.delete(61);
+          released = 1;
+          watch_pos = branch.pos + 1;
+          watch_accept = -1;
+        end
+        if (branch != null && branch.resolved && resolve < 0) begin
+          resolve  = branch.resolve_cycle;
+          inflight = longint'(model.kept.size());
+        end
+      end
+      if (resolve < 0 || watch_accept < 0) begin
+        log.fail($sformatf(
+                 {
+                   "round %0d: the mispredict or its restart never happened (branch %s, ",
+                   "divide released %0d, %0d in flight, decode ready low %0d cycles%s)"
+                 },
+                 r,
+                 branch == null ? string'("not renamed") : branch.name(),
+                 released,
+                 model.kept.size(),
+                 dec_ready_low_run,
+                 marked_state()
+                 ));
+      end else begin
+        $display(
+            "RESULT round %0d: %0d micro-ops in flight, first correct-path micro-op enters RN1 %0d cycles after the resolution (target 2)",
+            r, inflight, watch_accept + 1 - resolve);
+        if (watch_accept + 1 - resolve != 2)
+          log.fail($sformatf(
+                   "round %0d: restart took %0d cycles, the interface states 2",
+                   r,
+                   watch_accept + 1 - resolve
+                   ));
+        if (inflight < 200)
+          log.fail($sformatf(
+                   "round %0d: only %0d micro-ops in flight at the mispredict", r, inflight));
+      end
+      exec.hold_mark.delete(60);
+      exec.hold_mark.delete(61);
+      watch_pos = '1;
+      drain(3000);
+      marked.delete();
+    end
+  endtask
+
+  task test_reset(bit first);
+    for (int phase = 0; phase < 3 && !aborted; phase++) begin
+      if (phase > 0) begin
+        int hold;
+        hold = 2 + int'($urandom % 6);
+        log.note($sformatf(
+                 "reset asserted in mid-traffic, %0d micro-ops in flight", model.kept.size()));
+        reset_block(hold);
+      end
+      if (first) begin
+        // Offer a group in the first cycle after reset
+        tick();
+        if (!(pend_valid && pend_cycle == cycle))
+          log.fail("decode group offered in the first cycle after reset was not taken");
+        else log.note("decode group taken in the first cycle after reset");
+      end
+      run_cycles(k.cycles + int'($urandom % 2000));
+      log.note(
+          $sformatf(
+          "progress: %0d retired, %0d operands checked", model.retired_count, model.checked_operands
+          ));
+    end
+    drain(5000);
+  endtask
+
+  //--------------------------------------------------------------------------
+  // Reporting
+  //--------------------------------------------------------------------------
+
+  // Describe the marked micro-ops of a directed test
+  function string marked_state();
+    string text;
+    text = "";
+    foreach (marked[i])
+    if (marked[i].mark >= 60 && marked[i].mark <= 62)
+      text = {
+        text,
+        $sformatf(
+            "; %s mark %0d in RN2 at %0d, issued %0d at %0d result %0d at %0d squashed %0d",
+            marked[i].name(),
+            marked[i].mark,
+            marked[i].rn2_cycle,
+            marked[i].issued,
+            marked[i].issue_cycle,
+            marked[i].has_result,
+            marked[i].result_cycle,
+            marked[i].squashed
+        )
+      };
+    return text;
+  endfunction
+
+  function longint flush_count();
+    longint n;
+    n = 0;
+    foreach (flush_kind_count[i]) n += flush_kind_count[i];
+    return n;
+  endfunction
+
+  function string verdict(bit met, string target);
+    if (met) return {"(", target, " met)"};
+    return {"MISSED (", target, ", reported, not a failure)"};
+  endfunction
+
+  function void need(longint count, string what);
+    if (count == 0) log.fail($sformatf("coverage: no %s in this run", what));
+  endfunction
+
+  function void print_recovery();
+    $display(
+        "RESULT flushes: mispredict %0d, replay %0d, exception %0d, interrupt %0d, serial %0d, trap %0d",
+        flush_kind_count[RK_MISPREDICT], flush_kind_count[RK_REPLAY],
+        flush_kind_count[RK_EXCEPTION], flush_kind_count[RK_INTERRUPT],
+        flush_kind_count[RK_SERIAL], flush_kind_count[RK_TRAP]);
+    $display(
+        "RESULT two mispredicts in a cycle %0d, mispredict with RN2 checkpoint and bank stall %0d",
+        cov_two_mp, cov_mp_ckpt_stall);
+    $display(
+        "RESULT resolutions for flushed branches %0d (mispredicting %0d), replays to the committed checkpoint %0d",
+        cov_flushed_resolution, cov_flushed_mp_resolution, cov_replay_committed);
+    $display(
+        "RESULT violations %0d (precise %0d, %0d of them restored at once), exceptions reported %0d, cycles in precise mode %0d",
+        exec.violations, exec.precise_violations, precise_at_once, exec.exec_faults,
+        precise_cycles);
+  endfunction
+
+  task run();
+    string test;
+    bit known;
+    if (!$value$plusargs("TEST=%s", test)) test = "rand_stream";
+    if (!$value$plusargs("SEED=%d", k.seed)) k.seed = 1;
+    if (!$value$plusargs("MAXERR=%d", log.max_errors)) log.max_errors = 20;
+    replay_on = $test$plusargs("REPLAY");
+    exc_on = $test$plusargs("EXC");
+    irq_on = $test$plusargs("IRQ");
+    process::self().srandom(k.seed);
+    known = configure(test);
+    if ($value$plusargs("CYCLES=%d", k.cycles))
+      log.note($sformatf("stream length %0d cycles", k.cycles));
+    $display("tb_top: test %s, seed %0d", test, k.seed);
+
+    // Hold reset for a few cycles from the start
+    vif.rst_n = 1'b0;
+    drive_idle();
+    cycle = 0;
+    fresh_state();
+    repeat (4) @(negedge vif.clk);
+    vif.rst_n = 1'b1;
+    fresh_state();
+
+    if (!known) log.fail($sformatf("unknown test %s", test));
+    else
+      case (test)
+        "rand_stream": test_rand_stream();
+        "same_reg": test_same_reg();
+        "redirect_storm", "redirect_replay", "redirect_exc", "redirect_irq": test_redirect();
+        "b2b_alu": test_b2b_alu();
+        "late_consumer": test_late_consumer();
+        "steer_uneven": test_steer_uneven();
+        "mispredict_latency": test_mispredict_latency();
+        "reset_mid": test_reset(0);
+        "reset_first": test_reset(1);
+        default: ;
+      endcase
+
+    // Final accounting
+    if (!aborted && model.kept.size() != 0)
+      log.fail($sformatf("%0d micro-ops never retired", model.kept.size()));
+    $display(
+        "RESULT micro-ops kept %0d, retired %0d, squashed %0d, discarded %0d, operands checked %0d, unchecked %0d",
+        model.kept_count, model.retired_count, model.squashed_count, discarded,
+        model.checked_operands, model.src_unchecked);
+    $display("RESULT %0d cycles, %0d results, %0d resolutions, %0d mispredicts", cycle,
+             exec.results, exec.resolutions, exec.mispredicts);
+    if (log.errors == 0) begin
+      $display("TEST PASSED");
+      $finish;
+    end else begin
+      $display("TEST FAILED: %s", log.first);
+      $fatal(1, "%0d errors", log.errors);
+    end
+  endtask
+endclass

@@ -1,0 +1,51 @@
+// Top-level testbench interface
+
+interface spk_tb_if (
+    input logic clk
+);
+  import spk_pkg::*;
+
+  logic                                          rst_n;
+
+  // Decode
+  logic                                          dec_spk_valid_dq;
+  dec_group_t                                    dec_spk_group_dq;
+  logic                                          spk_dec_ready_dq;
+
+  // Issue
+  logic       [       NUM_PORTS-1:0]             spk_exe_valid_ex;
+  iss_uop_t   [       NUM_PORTS-1:0]             spk_exe_uop_ex;
+  logic       [       NUM_PORTS-1:0]             exe_spk_ready_is;
+
+  // Results and bank room
+  result_t    [   NUM_INT_BUSES-1:0]             exe_spk_int_result_ex;
+  result_t    [    NUM_FP_BUSES-1:0]             exe_spk_fp_result_ex;
+  logic       [       NUM_BANKS-1:0][ROOM_W-1:0] spk_exe_int_room_wb;
+  logic       [       NUM_BANKS-1:0][ROOM_W-1:0] spk_exe_fp_room_wb;
+
+  // Events
+  resolve_t   [NUM_BRANCH_PORTS-1:0]             bru_spk_resolve_ex;
+  violation_t                                    lsu_spk_violation_ex;
+  report_t    [     NUM_REPORTS-1:0]             exe_spk_report_ex;
+  credit_t                                       lsu_spk_credit_rt;
+
+  // Commit and redirect
+  logic                                          spk_lsu_commit_valid_rt;
+  commit_t                                       spk_lsu_commit_rt;
+  logic                                          lsu_spk_commit_ready_rt;
+  flush_t                                        spk_fe_flush_rs;
+  trap_t                                         spk_fe_trap_rs;
+  logic                                          spk_lsu_precise_rt;
+  logic                                          irq_spk_pending;
+  logic                                          lsu_spk_nonrep_rt;
+
+  // Probe points inside spk_top, read only
+  logic                                          probe_conflict_ar;
+  result_t    [   NUM_INT_BUSES-1:0]             probe_int_wb;
+  result_t    [    NUM_FP_BUSES-1:0]             probe_fp_wb;
+  logic       [   NUM_INT_BUSES-1:0]             probe_int_keep_wb;
+  logic       [    NUM_FP_BUSES-1:0]             probe_fp_keep_wb;
+  ren_uop_t   [       DEC_WIDTH-1:0]             probe_group_rn2;
+  logic                                          probe_stall_rn2;
+
+endinterface

@@ -1,0 +1,62 @@
+// Top-level testbench
+
+module tb_top;
+  import spk_pkg::*;
+  import spk_tb_pkg::*;
+
+  logic clk;
+
+  spk_tb_if tb_if (.clk(clk));
+
+  spk_top #(
+      .CFG(CFG_SERVER)
+  ) u_dut (
+      .clk                    (clk),
+      .rst_n                  (tb_if.rst_n),
+      .dec_spk_valid_dq       (tb_if.dec_spk_valid_dq),
+      .dec_spk_group_dq       (tb_if.dec_spk_group_dq),
+      .spk_dec_ready_dq       (tb_if.spk_dec_ready_dq),
+      .spk_exe_valid_ex       (tb_if.spk_exe_valid_ex),
+      .spk_exe_uop_ex         (tb_if.spk_exe_uop_ex),
+      .exe_spk_ready_is       (tb_if.exe_spk_ready_is),
+      .exe_spk_int_result_ex  (tb_if.exe_spk_int_result_ex),
+      .exe_spk_fp_result_ex   (tb_if.exe_spk_fp_result_ex),
+      .spk_exe_int_room_wb    (tb_if.spk_exe_int_room_wb),
+      .spk_exe_fp_room_wb     (tb_if.spk_exe_fp_room_wb),
+      .bru_spk_resolve_ex     (tb_if.bru_spk_resolve_ex),
+      .lsu_spk_violation_ex   (tb_if.lsu_spk_violation_ex),
+      .exe_spk_report_ex      (tb_if.exe_spk_report_ex),
+      .lsu_spk_credit_rt      (tb_if.lsu_spk_credit_rt),
+      .spk_lsu_commit_valid_rt(tb_if.spk_lsu_commit_valid_rt),
+      .spk_lsu_commit_rt      (tb_if.spk_lsu_commit_rt),
+      .lsu_spk_commit_ready_rt(tb_if.lsu_spk_commit_ready_rt),
+      .spk_fe_flush_rs        (tb_if.spk_fe_flush_rs),
+      .spk_fe_trap_rs         (tb_if.spk_fe_trap_rs),
+      .spk_lsu_precise_rt     (tb_if.spk_lsu_precise_rt),
+      .irq_spk_pending        (tb_if.irq_spk_pending),
+      .lsu_spk_nonrep_rt      (tb_if.lsu_spk_nonrep_rt)
+  );
+
+  // Probe points named in the microarchitecture guide (Internal signals)
+  assign tb_if.probe_conflict_ar = u_dut.arb_perf_conflict_ar;
+  assign tb_if.probe_int_wb      = u_dut.byp_all_int_wb;
+  assign tb_if.probe_fp_wb       = u_dut.byp_all_fp_wb;
+  assign tb_if.probe_int_keep_wb = u_dut.live_prf_int_keep_wb;
+  assign tb_if.probe_fp_keep_wb  = u_dut.live_prf_fp_keep_wb;
+  assign tb_if.probe_group_rn2   = u_dut.rat_all_group_rn2;
+  assign tb_if.probe_stall_rn2   = u_dut.arb_rat_stall_rn2;
+
+  // Generate the clock
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  // Run the test named by +TEST
+  initial begin
+    spk_tb_env env;
+    env = new(tb_if);
+    env.run();
+  end
+
+endmodule
