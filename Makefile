@@ -1,17 +1,24 @@
 # Spantik-PRF build and test
 
 SHELL := /bin/bash
-TEST ?= rand_stream
+export TMPDIR := /tmp
+TEST ?=
 SEED ?= 11
 UNIT ?=
+PROG ?=
 BUILD := build
 VERILATOR ?= verilator
-VFLAGS := --binary --timing -j 0 --assert -Wno-fatal -Wno-lint -Wno-style -Wno-UNOPTFLAT \
+VFLAGS := --binary --timing -j 4 --assert -Wno-fatal -Wno-lint -Wno-style -Wno-UNOPTFLAT \
           --x-assign unique --x-initial unique -O2 -CFLAGS -O1
+LINT_FLAGS := --lint-only -Wall rtl/lint/verilator.vlt -f rtl/spk.f --top-module spk_top
+CHECKERS := $(sort $(wildcard rtl/check/*.sv))
+export VERILATOR VFLAGS
 
-UNITS := $(notdir $(wildcard dv/unit/spk_*))
+.PHONY: test unit lint elab mutants synth pnr clean
 
-.PHONY: test unit top lint elab clean
+# Run every unit test and every top-level test, or one top-level test
+test:
+	@python3 scripts/run_tests.py --test "$(TEST)" --seed "$(SEED)" --prog "$(PROG)"
 
 # Build one unit testbench from its file list and run it
 unit:
@@ -21,6 +28,36 @@ unit:
 	  --Mdir $(BUILD)/unit_$(UNIT) -o sim > $(BUILD)/unit_$(UNIT)/build.log 2>&1 || \
 	  { tail -40 $(BUILD)/unit_$(UNIT)/build.log; exit 1; }
 	$(BUILD)/unit_$(UNIT)/sim +SEED=$(SEED) +verilator+rand+reset+2 +verilator+seed+$(SEED)
+
+# Lint the design alone, then with its checkers bound
+lint:
+	@mkdir -p $(BUILD)/lint
+	@echo "lint: verilator -Wall, design"
+	$(VERILATOR) $(LINT_FLAGS) --Mdir $(BUILD)/lint
+	@echo "lint: slang, design"
+	slang -q -Werror -f rtl/spk.f --top spk_top
+	@echo "lint: verilator -Wall, design with checkers"
+	$(VERILATOR) $(LINT_FLAGS) --Mdir $(BUILD)/lint $(CHECKERS)
+	@echo "lint: slang, design with checkers"
+	slang -q -Werror -f rtl/spk.f $(CHECKERS) --top spk_top
+	@echo "lint: clean"
+
+# Elaborate in Yosys and check for latches, loops and bad drivers
+elab:
+	@bash scripts/elab.sh
+
+# Apply each drawn mutant to a copy of rtl/ and run its test
+mutants:
+	@python3 scripts/mutants.py
+
+# Synthesize the whole block and time it (outside CI)
+synth:
+	@bash scripts/synth.sh spk_top
+
+# Place and route one unit with the stock flow (outside CI)
+pnr:
+	@test -n "$(UNIT)" || { echo "set UNIT=<unit>"; exit 2; }
+	@bash scripts/pnr.sh $(UNIT)
 
 clean:
 	rm -rf $(BUILD)

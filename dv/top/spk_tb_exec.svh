@@ -1,0 +1,309 @@
+// Execution, load-store and event models
+
+class spk_tb_exec;
+  virtual spk_tb_if vif;
+  spk_tb_knobs k;
+  spk_tb_log log;
+  spk_tb_model model;
+
+  // Fixed-latency results by bus and cycle
+  spk_tb_uop fixed_int[NUM_INT_BUSES][longint];
+  spk_tb_uop fixed_fp[NUM_FP_BUSES][longint];
+  spk_tb_uop var_q[$];
+  spk_tb_uop store_q[$];
+  spk_tb_uop loads_live[$];
+  spk_tb_uop resolve_now[NUM_BRANCH_PORTS];
+  bit hold_mark[int];
+
+  // Port readiness of the last cycles, newest first
+  logic [NUM_PORTS-1:0] ready_hist[4];
+  logic [NUM_PORTS-1:0] block_ports;
+  bit commit_ready;
+  int lq_credit_owed;
+  int sq_credit_owed;
+  int lq_returned;
+  int sq_returned;
+
+  // Requests presented this cycle
+  spk_tb_uop mp_now[$];
+  spk_tb_uop violation_now;
+  bit violation_precise;
+  bit irq;
+  longint irq_next;
+
+  // Figures
+  longint results;
+  longint var_results;
+  longint violations;
+  longint precise_violations;
+  longint mispredicts;
+  longint resolutions;
+  longint exec_faults;
+
+  function new(virtual spk_tb_if vif_h, spk_tb_knobs knobs, spk_tb_log log_h, spk_tb_model model_h);
+    vif = vif_h;
+    k = knobs;
+    log = log_h;
+    model = model_h;
+    foreach (ready_hist[i]) ready_hist[i] = '1;
+    block_ports = '0;
+    irq_next = k.irq_gap > 0 ? longint'(k.irq_gap) : -1;
+  endfunction
+
+  function int rand_range(int lo, int hi);
+    return lo + int'($urandom % (hi - lo + 1));
+  endfunction
+
+  // Accept a micro-op presented on a port and schedule its outcome
+  function void issue(spk_tb_uop u, int port, iss_uop_t iss, longint cycle);
+    int lat;
+    u.value  = {$urandom, $urandom};
+    u.fflags = u.dec.uclass inside {UC_FPU, UC_FDIV, UC_F2I} ? FFLAGS_W'($urandom) : '0;
+    u.ptag   = iss.dst;
+    if (port <= int'(PORT_I3)) begin
+      u.bus_fp = 1'b0;
+      u.bus = port;
+    end else if (port == int'(PORT_L0) || port == int'(PORT_L1)) begin
+      u.bus_fp = iss.dst.rclass == RC_FP;
+      u.bus = u.bus_fp ? port - int'(PORT_L0) + 2 : port;
+    end else begin
+      u.bus_fp = 1'b1;
+      u.bus = port - int'(PORT_F0);
+    end
+
+    if (u.dec.uclass inside {UC_BRANCH, UC_JALR}) begin
+      if (port >= NUM_BRANCH_PORTS) log.fail($sformatf("%s issued on port %0d", u.name(), port));
+      else resolve_now[port] = u;
+    end
+
+    lat = int'(class_latency(CFG_SERVER, u.dec.uclass));
+    if (u.is_store()) begin
+      u.due = cycle + longint'(rand_range(0, 4));
+      store_q.push_back(u);
+    end else if (lat != 0) begin
+      u.due = cycle + longint'(lat) - 1;
+      if (u.bus_fp ? fixed_fp[u.bus].exists(u.due) : fixed_int[u.bus].exists(u.due))
+        log.fail($sformatf(
+                 "%s and another fixed-latency result meet on %s bus %0d in cycle %0d",
+                 u.name(),
+                 u.bus_fp ? string'("FP") : string'("int"),
+                 u.bus,
+                 u.due
+                 ));
+      if (u.bus_fp) fixed_fp[u.bus][u.due] = u;
+      else fixed_int[u.bus][u.due] = u;
+    end else begin
+      case (u.dec.uclass)
+        UC_LOAD:
+        if (int'($urandom % 100) < k.load_miss_pct) lat = rand_range(12, 40);
+        else lat = rand_range(3, 5);
+        UC_DIV: lat = rand_range(8, 30);
+        default: lat = rand_range(10, 30);
+      endcase
+      u.due = cycle + longint'(lat) - 1;
+      var_q.push_back(u);
+      if (u.is_load()) loads_live.push_back(u);
+    end
+  endfunction
+
+  // Drop work of squashed micro-ops
+  function void drop_squashed();
+    foreach (fixed_int[b]) begin
+      longint keys[$];
+      foreach (fixed_int[b][c]) if (fixed_int[b][c].squashed) keys.push_back(c);
+      foreach (keys[i]) fixed_int[b].delete(keys[i]);
+    end
+    foreach (fixed_fp[b]) begin
+      longint keys[$];
+      foreach (fixed_fp[b][c]) if (fixed_fp[b][c].squashed) keys.push_back(c);
+      foreach (keys[i]) fixed_fp[b].delete(keys[i]);
+    end
+    var_q = var_q.find(x) with (!x.squashed);
+    store_q = store_q.find(x) with (!x.squashed);
+    loads_live = loads_live.find(x) with (!x.squashed && !x.retired);
+    foreach (resolve_now[p])
+    if (resolve_now[p] != null && resolve_now[p].squashed) resolve_now[p] = null;
+  endfunction
+
+  function result_t make_result(spk_tb_uop u, longint cycle);
+    result_t r;
+    r = '0;
+    r.valid = 1'b1;
+    r.rob = u.rob;
+    r.dst = u.ptag;
+    r.value = u.value;
+    r.fflags = u.fflags;
+    u.has_result = 1'b1;
+    u.completed = 1'b1;
+    u.result_cycle = cycle;
+    results++;
+    return r;
+  endfunction
+
+  // Drive every event input for this cycle
+  function void drive(longint cycle);
+    result_t [NUM_INT_BUSES-1:0] int_res;
+    result_t [NUM_FP_BUSES-1:0] fp_res;
+    report_t [NUM_REPORTS-1:0] rep;
+    resolve_t [NUM_BRANCH_PORTS-1:0] res;
+    violation_t vio;
+    credit_t credit;
+    logic [NUM_PORTS-1:0] ready;
+    spk_tb_uop keep_q[$];
+
+    int_res = '0;
+    fp_res = '0;
+    rep = '0;
+    res = '0;
+    vio = '0;
+    mp_now.delete();
+    violation_now = null;
+
+    // Present fixed-latency results
+    for (int b = 0; b < NUM_INT_BUSES; b++)
+    if (fixed_int[b].exists(cycle)) begin
+      int_res[b] = make_result(fixed_int[b][cycle], cycle);
+      fixed_int[b].delete(cycle);
+    end
+    for (int b = 0; b < NUM_FP_BUSES; b++)
+    if (fixed_fp[b].exists(cycle)) begin
+      fp_res[b] = make_result(fixed_fp[b][cycle], cycle);
+      fixed_fp[b].delete(cycle);
+    end
+
+    // Present variable-latency results where the bus is free and the bank has room
+    foreach (var_q[i]) begin
+      spk_tb_uop u;
+      bit free;
+      int rank;
+      int room;
+      int report_port;
+      u = var_q[i];
+      free = u.bus_fp ? !fp_res[u.bus].valid : !int_res[u.bus].valid;
+      rank = u.bus + 1;
+      room = 8;
+      if (u.ptag.rclass == RC_INT) room = int'(vif.spk_exe_int_room_wb[u.ptag.idx[BANK_W-1:0]]);
+      if (u.ptag.rclass == RC_FP) room = int'(vif.spk_exe_fp_room_wb[u.ptag.idx[BANK_W-1:0]]);
+      report_port = u.port - int'(PORT_L0);
+      if (u.due > cycle || !free || room < rank || hold_mark.exists(
+              u.mark
+          ) || (u.exec_fault && rep[report_port].valid)) begin
+        keep_q.push_back(u);
+        continue;
+      end
+      if (u.bus_fp) fp_res[u.bus] = make_result(u, cycle);
+      else int_res[u.bus] = make_result(u, cycle);
+      var_results++;
+      if (u.exec_fault) begin
+        rep[report_port] = '{
+            valid: 1'b1,
+            rob: u.rob,
+            complete: 1'b0,
+            exc_valid: 1'b1,
+            exc_cause: u.exec_cause
+        };
+        u.fault_reported = 1'b1;
+        exec_faults++;
+      end
+    end
+    var_q = keep_q;
+
+    // Complete one store a cycle, and maybe report a younger load that must replay
+    foreach (store_q[i]) begin
+      spk_tb_uop s;
+      s = store_q[i];
+      if (s.due > cycle) continue;
+      rep[2] = '{
+          valid: 1'b1,
+          rob: s.rob,
+          complete: 1'b1,
+          exc_valid: s.exec_fault,
+          exc_cause: s.exec_cause
+      };
+      s.completed = 1'b1;
+      s.result_cycle = cycle;
+      if (s.exec_fault) begin
+        s.fault_reported = 1'b1;
+        exec_faults++;
+      end
+      store_q.delete(i);
+      if (k.replay_pm > 0 && int'($urandom % 1000) < k.replay_pm) begin
+        spk_tb_uop younger[$];
+        loads_live = loads_live.find(x) with (!x.squashed && !x.retired);
+        younger = loads_live.find(x) with (x.kseq > s.kseq);
+        if (younger.size() > 0) begin
+          violation_now = younger[$urandom%younger.size()];
+          violation_precise = int'($urandom % 100) < k.precise_pct;
+          vio = '{valid: 1'b1, rob: violation_now.rob, precise: violation_precise};
+          violations++;
+          if (violation_precise) precise_violations++;
+        end
+      end
+      break;
+    end
+
+    // Resolve branches issued this cycle
+    for (int p = 0; p < NUM_BRANCH_PORTS; p++)
+    if (resolve_now[p] != null) begin
+      spk_tb_uop b;
+      b = resolve_now[p];
+      res[p] = '{valid: 1'b1, rob: b.rob, mispredict: b.mispredict};
+      b.resolved = 1'b1;
+      b.resolve_cycle = cycle;
+      resolutions++;
+      if (b.mispredict) begin
+        mp_now.push_back(b);
+        mispredicts++;
+      end
+      resolve_now[p] = null;
+    end
+
+    // Return LSQ entries named by commit records
+    credit = '0;
+    if (!(k.credit_hold_pct > 0 && int'($urandom % 100) < k.credit_hold_pct)) begin
+      int n;
+      n = lq_credit_owed < DEC_WIDTH ? lq_credit_owed : DEC_WIDTH;
+      credit.lq = COUNT_W'(n);
+      lq_credit_owed -= n;
+      lq_returned += n;
+      n = sq_credit_owed < DEC_WIDTH ? sq_credit_owed : DEC_WIDTH;
+      credit.sq = COUNT_W'(n);
+      sq_credit_owed -= n;
+      sq_returned += n;
+    end
+
+    // Port backpressure
+    for (int p = 0; p < NUM_PORTS; p++)
+    ready[p] = !block_ports[p] &&
+                 !(k.bp_mask[p] && k.port_bp_pct > 0 && int'($urandom % 100) < k.port_bp_pct);
+    for (int i = 3; i > 0; i--) ready_hist[i] = ready_hist[i-1];
+    ready_hist[0] = ready;
+
+    // Interrupt request, held until taken
+    if (!irq && irq_next >= 0 && cycle >= irq_next) irq = 1'b1;
+
+    vif.exe_spk_int_result_ex = int_res;
+    vif.exe_spk_fp_result_ex = fp_res;
+    vif.exe_spk_report_ex = rep;
+    vif.bru_spk_resolve_ex = res;
+    vif.lsu_spk_violation_ex = vio;
+    vif.lsu_spk_credit_rt = credit;
+    vif.exe_spk_ready_is = ready;
+    vif.irq_spk_pending = irq;
+  endfunction
+
+  function void interrupt_taken(longint cycle);
+    int wait_cycles;
+    irq = 1'b0;
+    wait_cycles = k.irq_gap / 2 + int'($urandom % 1000) * k.irq_gap / 1000;
+    irq_next = k.irq_gap > 0 ? cycle + longint'(wait_cycles) : -1;
+  endfunction
+
+  function bit idle();
+    int fixed;
+    fixed = 0;
+    foreach (fixed_int[b]) fixed += fixed_int[b].size();
+    foreach (fixed_fp[b]) fixed += fixed_fp[b].size();
+    return fixed == 0 && var_q.size() == 0 && store_q.size() == 0;
+  endfunction
+endclass

@@ -1,0 +1,329 @@
+// Reference model of rename, dataflow and retire
+
+class spk_tb_model;
+  spk_tb_log log;
+
+  // Kept stream in program order, oldest not yet named by a commit record first
+  spk_tb_uop kept[$];
+  spk_tb_uop writers[64][$];
+  spk_tb_uop arch[64];
+  spk_tb_uop holder_int[MAX_PREGS];
+  spk_tb_uop holder_fp[MAX_PREGS];
+  spk_tb_uop by_ftag[longint unsigned];
+  spk_tb_uop last_popped;
+  spk_tb_uop retire_log[$];
+  longint unsigned graveyard[$];
+  longint graveyard_cycle[$];
+
+  rob_id_t next_rob;
+  int next_lq;
+  int next_sq;
+  longint unsigned next_kseq;
+  int pending_retire;
+  int loads_held;
+  int stores_held;
+
+  // Figures
+  longint src_total;
+  longint src_ready;
+  longint src_unchecked;
+  longint checked_operands;
+  longint issued_count;
+  longint retired_count;
+  longint squashed_count;
+  longint kept_count;
+  longint dropped_at_flush;
+
+  function new(spk_tb_log log_h);
+    log = log_h;
+    for (int key = 0; key < 64; key++) begin
+      spk_tb_uop r;
+      r = new();
+      r.reset_state = 1'b1;
+      r.kept = 1'b1;
+      r.retired = 1'b1;
+      r.completed = 1'b1;
+      r.dec.dst.rclass = key < 32 ? RC_INT : RC_FP;
+      r.dec.dst.idx = LREG_W'(key % 32);
+      arch[key] = r;
+    end
+    for (int p = 0; p < 32; p++) begin
+      holder_int[p] = arch[p];
+      holder_fp[p]  = arch[32+p];
+    end
+    next_rob  = '0;
+    next_lq   = 0;
+    next_sq   = 0;
+    next_kseq = 1;
+  endfunction
+
+  // Distance from the oldest kept micro-op to a ROB id
+  function int cut_of(rob_id_t r);
+    rob_id_t base;
+    base = kept.size() > 0 ? kept[0].rob : next_rob;
+    return (rob_linear(r) - rob_linear(base) + 2 * ROB_ENTRIES) % (2 * ROB_ENTRIES);
+  endfunction
+
+  function int index_of(spk_tb_uop u);
+    if (kept.size() == 0) return -1;
+    return int'(u.kseq - kept[0].kseq);
+  endfunction
+
+  // Enter one kept micro-op as rename sees it
+  function void enter(spk_tb_uop u, longint accept_cycle, bit measure);
+    u.kept = 1'b1;
+    u.kseq = next_kseq++;
+    u.accept_cycle = accept_cycle;
+    u.rob = next_rob;
+    next_rob = rob_add(next_rob, 1, ROB_ENTRIES);
+    if (u.is_load()) begin
+      u.lq = LQ_W'(next_lq);
+      next_lq = (next_lq + 1) % LQ_ENTRIES;
+    end
+    if (u.is_store()) begin
+      u.sq = SQ_W'(next_sq);
+      next_sq = (next_sq + 1) % SQ_ENTRIES;
+    end
+
+    // Resolve sources to their youngest older producers
+    for (int i = 0; i < NUM_SRC; i++) begin
+      areg_t s;
+      s = u.dec.src[i];
+      u.prod[i] = null;
+      if (s.rclass == RC_NONE || (s.rclass == RC_INT && s.idx == '0)) continue;
+      if (writers[reg_key(s)].size() > 0) u.prod[i] = writers[reg_key(s)][$];
+      else u.prod[i] = arch[reg_key(s)];
+      if (measure && !u.prod[i].reset_state) begin
+        src_total++;
+        if (u.prod[i].retired || (u.prod[i].has_result && u.prod[i].result_cycle <= accept_cycle))
+          src_ready++;
+      end
+    end
+
+    // Record the new writer
+    if (u.writes_reg()) begin
+      spk_tb_uop prev;
+      int key;
+      key = reg_key(u.dec.dst);
+      prev = writers[key].size() > 0 ? writers[key][$] : arch[key];
+      prev.next_writer = u;
+      writers[key].push_back(u);
+    end
+
+    if (u.no_exec()) begin
+      u.completed = 1'b1;
+      u.result_cycle = accept_cycle;
+    end
+    by_ftag[u.ftag] = u;
+    kept.push_back(u);
+    kept_count++;
+  endfunction
+
+  // Remove the youngest kept micro-op
+  function void squash_youngest(longint cycle);
+    spk_tb_uop u;
+    u = kept.pop_back();
+    u.squashed = 1'b1;
+    u.squash_cycle = cycle;
+    squashed_count++;
+    if (u.writes_reg()) begin
+      int key;
+      spk_tb_uop w;
+      key = reg_key(u.dec.dst);
+      w   = writers[key].pop_back();
+      if (w != u) log.fail($sformatf("model writer list out of order at %s", u.name()));
+      if (writers[key].size() > 0) writers[key][$].next_writer = null;
+      else arch[key].next_writer = null;
+    end
+    if (u.is_load()) next_lq = int'(u.lq);
+    if (u.is_store()) next_sq = int'(u.sq);
+    next_rob  = u.rob;
+    next_kseq = u.kseq;
+    graveyard.push_back(u.ftag);
+    graveyard_cycle.push_back(cycle);
+  endfunction
+
+  // Forget squashed records once no port can present them
+  function void bury(longint cycle);
+    while (graveyard.size() > 0 && graveyard_cycle[0] + 4 < cycle) begin
+      by_ftag.delete(graveyard[0]);
+      void'(graveyard.pop_front());
+      void'(graveyard_cycle.pop_front());
+    end
+  endfunction
+
+  // Check whether an older owner has given up its physical register
+  function bit released(spk_tb_uop h);
+    spk_tb_uop nw;
+    if (h == null || h.squashed) return 1'b1;
+    nw = h.next_writer;
+    if (nw == null) return 1'b0;
+    if (nw.retired) return 1'b1;
+    if (kept.size() > 0 && !nw.squashed && nw.kseq < kept[0].kseq + longint'(pending_retire))
+      return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // Check an issued micro-op against the model
+  function spk_tb_uop check_issue(int port, iss_uop_t iss, longint cycle);
+    spk_tb_uop u;
+    if (!by_ftag.exists(tag_t'(iss.ftag))) begin
+      log.fail($sformatf("port %0d issued unknown ftag %0d", port, iss.ftag));
+      return null;
+    end
+    u = by_ftag[tag_t'(iss.ftag)];
+    if (u.squashed) begin
+      if (u.squash_cycle != cycle)
+        log.fail($sformatf(
+                 "port %0d issued %s, squashed at cycle %0d", port, u.name(), u.squash_cycle));
+      dropped_at_flush++;
+      return null;
+    end
+    if (u.issued) begin
+      log.fail($sformatf(
+               "port %0d issued %s a second time (first at %0d)", port, u.name(), u.issue_cycle));
+      return null;
+    end
+    if (!port_accepts(port_e'(port), u.dec.uclass))
+      log.fail($sformatf("port %0d cannot execute %s", port, u.name()));
+    if (iss.uclass != u.dec.uclass || iss.func != u.dec.func || iss.imm != u.dec.imm)
+      log.fail($sformatf("port %0d: class, function or immediate of %s changed", port, u.name()));
+    if (iss.rob != u.rob)
+      log.fail($sformatf(
+               "port %0d: %s carries rob %0d.%0d", port, u.name(), iss.rob.wrap, iss.rob.idx));
+    if (u.is_load() && iss.lq != u.lq)
+      log.fail($sformatf("%s carries LQ %0d, expected %0d", u.name(), iss.lq, u.lq));
+    if (u.is_store() && iss.sq != u.sq)
+      log.fail($sformatf("%s carries SQ %0d, expected %0d", u.name(), iss.sq, u.sq));
+
+    // Compare operands with their producers
+    for (int i = 0; i < NUM_SRC; i++) begin
+      spk_tb_uop p;
+      logic [XLEN-1:0] expected;
+      p = u.prod[i];
+      if (p == null) expected = '0;
+      else if (p.reset_state) begin
+        src_unchecked++;
+        continue;
+      end else if (!p.has_result || p.result_cycle >= cycle) begin
+        log.fail(
+            $sformatf(
+            "%s source %0d issued before its producer %s presented a result", u.name(), i, p.name()
+            ));
+        continue;
+      end else expected = p.value;
+      checked_operands++;
+      if (iss.opnd[i] !== expected)
+        log.fail($sformatf(
+                 "%s source %0d (%s %0d): operand %h, expected %h from %s",
+                 u.name(),
+                 i,
+                 u.dec.src[i].rclass.name(),
+                 u.dec.src[i].idx,
+                 iss.opnd[i],
+                 expected,
+                 p == null ? string'("zero") : p.name()
+                 ));
+    end
+
+    // Check the destination and register ownership
+    if (!u.writes_reg()) begin
+      if (iss.dst.rclass != RC_NONE)
+        log.fail($sformatf("%s without a destination carries a destination tag", u.name()));
+    end else if (iss.dst.rclass != u.dec.dst.rclass) begin
+      log.fail($sformatf("%s destination class %s", u.name(), iss.dst.rclass.name()));
+    end else if (iss.dst.rclass == RC_INT && int'(iss.dst.idx) >= INT_PREGS ||
+                 iss.dst.rclass == RC_FP && int'(iss.dst.idx) >= FP_PREGS) begin
+      log.fail($sformatf("%s destination p%0d is out of range", u.name(), iss.dst.idx));
+    end else begin
+      spk_tb_uop h;
+      h = iss.dst.rclass == RC_INT ? holder_int[iss.dst.idx] : holder_fp[iss.dst.idx];
+      if (h != null && h != u && !released(h))
+        log.fail($sformatf(
+                 "%s got %s p%0d, still held by %s",
+                 u.name(),
+                 iss.dst.rclass.name(),
+                 iss.dst.idx,
+                 h.reset_state ? string'("the reset map") : h.name()
+                 ));
+      if (iss.dst.rclass == RC_INT) holder_int[iss.dst.idx] = u;
+      else holder_fp[iss.dst.idx] = u;
+    end
+    u.ptag = iss.dst;
+
+    // Serializing micro-ops issue only as the oldest
+    if (u.dec.uclass == UC_SYS && index_of(u) > pending_retire)
+      log.fail($sformatf("%s issued with %0d older micro-ops not retired", u.name(), index_of(u)));
+
+    u.issued = 1'b1;
+    u.issue_cycle = cycle;
+    u.port = port;
+    issued_count++;
+    return u;
+  endfunction
+
+  // Retire the micro-ops named by one commit record
+  function void retire(commit_t c, longint cycle);
+    int loads;
+    int stores;
+    logic [FFLAGS_W-1:0] fflags;
+    loads  = 0;
+    stores = 0;
+    fflags = '0;
+    if (c.retired == 0 || int'(c.retired) > RET_WIDTH)
+      log.fail($sformatf("commit record retires %0d micro-ops", c.retired));
+    for (int k = 0; k < int'(c.retired); k++) begin
+      spk_tb_uop u;
+      if (kept.size() == 0) begin
+        log.fail("commit record names more micro-ops than are in flight");
+        break;
+      end
+      u = kept.pop_front();
+      if (!u.completed || u.result_cycle >= cycle)
+        log.fail($sformatf("%s retired before it completed", u.name()));
+      if (u.dec.exc_valid || u.fault_reported)
+        log.fail($sformatf("%s retired although it has an exception", u.name()));
+      if (u.is_load()) loads++;
+      if (u.is_store()) stores++;
+      fflags |= u.fflags;
+      if (u.writes_reg()) begin
+        int key;
+        spk_tb_uop w;
+        key = reg_key(u.dec.dst);
+        w   = writers[key].pop_front();
+        if (w != u) log.fail($sformatf("model writer list out of order at %s", u.name()));
+        arch[key] = u;
+      end
+      u.retired = 1'b1;
+      retired_count++;
+      by_ftag.delete(u.ftag);
+      last_popped = u;
+      retire_log.push_front(u);
+      if (retire_log.size() > RET_WIDTH) void'(retire_log.pop_back());
+    end
+    if (int'(c.loads) != loads || int'(c.stores) != stores)
+      log.fail($sformatf(
+               "commit record counts %0d loads and %0d stores, expected %0d and %0d",
+               c.loads,
+               c.stores,
+               loads,
+               stores
+               ));
+    if (c.fflags != fflags) begin
+      string ops;
+      ops = "";
+      for (int k = int'(c.retired) - 1; k >= 0; k--)
+      if (retire_log.size() > k)
+        ops = {
+          ops,
+          $sformatf(
+              " %s fflags %b result at %0d;",
+              retire_log[k].name(),
+              retire_log[k].fflags,
+              retire_log[k].result_cycle
+          )
+        };
+      log.fail($sformatf("commit record fflags %b, expected %b from%s", c.fflags, fflags, ops));
+    end
+  endfunction
+endclass

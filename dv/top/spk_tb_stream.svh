@@ -1,0 +1,325 @@
+// Micro-op stream and decode driver
+
+class spk_tb_stream;
+  spk_tb_knobs k;
+  spk_tb_log log;
+
+  spk_tb_item content[longint unsigned];
+  spk_tb_item script[$];
+  bit script_only;
+  bit enabled;
+  bit simple_wrong_path;
+  longint unsigned cursor;
+  longint unsigned next_path;
+  longint unsigned next_ftag;
+  int sp_pct;
+
+  // Offered group
+  bit offer_valid;
+  bit offer_throwaway;
+  dec_group_t offer;
+  spk_tb_uop offer_uops[$];
+  bit need_new_stream;
+  int gap_count;
+  longint unsigned throwaway_cursor;
+
+  // Recent destinations for short dependences
+  areg_t recent_int[$];
+  areg_t recent_fp[$];
+
+  function new(spk_tb_knobs knobs, spk_tb_log log_h, longint unsigned first_ftag);
+    k = knobs;
+    log = log_h;
+    next_path = 1;
+    next_ftag = first_ftag;
+    cursor = 0;
+    sp_pct = k.sp_pct;
+    enabled = 1'b1;
+  endfunction
+
+  function int rand_range(int lo, int hi);
+    return lo + int'($urandom % (hi - lo + 1));
+  endfunction
+
+  function bit chance_pm(int pm);
+    return int'($urandom % 1000) < pm;
+  endfunction
+
+  // Pick a source register of one class
+  function areg_t pick_src(rclass_e rc);
+    areg_t r;
+    r.rclass = rc;
+    if (rc == RC_INT && k.all_sp) begin
+      r.idx = 5'd2;
+      return r;
+    end
+    if (rc == RC_INT && int'($urandom % 100) < sp_pct) begin
+      r.idx = 5'd2;
+      return r;
+    end
+    if (int'($urandom % 100) < k.near_pct) begin
+      if (rc == RC_INT && recent_int.size() > 0) return recent_int[$urandom%recent_int.size()];
+      if (rc == RC_FP && recent_fp.size() > 0) return recent_fp[$urandom%recent_fp.size()];
+    end
+    r.idx = LREG_W'($urandom);
+    return r;
+  endfunction
+
+  // Pick a destination; the stack pointer is written only by the prologue
+  function areg_t pick_dst(rclass_e rc);
+    areg_t r;
+    r.rclass = rc;
+    r.idx = LREG_W'($urandom);
+    while (rc == RC_INT && r.idx == 5'd2 && (sp_pct > 0 || k.all_sp)) r.idx = LREG_W'($urandom);
+    if (rc == RC_INT) begin
+      recent_int.push_back(r);
+      if (recent_int.size() > 8) void'(recent_int.pop_front());
+    end else begin
+      recent_fp.push_back(r);
+      if (recent_fp.size() > 8) void'(recent_fp.pop_front());
+    end
+    return r;
+  endfunction
+
+  function uclass_e pick_class();
+    int total;
+    int roll;
+    int w[13];
+    uclass_e c[13];
+    w = '{
+        k.w_alu,
+        k.w_branch,
+        k.w_jal,
+        k.w_jalr,
+        k.w_mul,
+        k.w_div,
+        k.w_load,
+        k.w_store,
+        k.int_only ? 0 : k.w_fpu,
+        k.int_only ? 0 : k.w_fdiv,
+        k.int_only ? 0 : k.w_f2i,
+        k.w_sys,
+        k.w_nop
+    };
+    c = '{
+        UC_ALU,
+        UC_BRANCH,
+        UC_JAL,
+        UC_JALR,
+        UC_MUL,
+        UC_DIV,
+        UC_LOAD,
+        UC_STORE,
+        UC_FPU,
+        UC_FDIV,
+        UC_F2I,
+        UC_SYS,
+        UC_NOP
+    };
+    total = 0;
+    foreach (w[i]) total += w[i];
+    roll = int'($urandom % total);
+    foreach (w[i]) begin
+      if (roll < w[i]) return c[i];
+      roll -= w[i];
+    end
+    return UC_ALU;
+  endfunction
+
+  // Build a micro-op of a given class with registers from the register model
+  function dec_uop_t make_uop(uclass_e uc);
+    dec_uop_t u;
+    u = '0;
+    u.valid = 1'b1;
+    u.uclass = uc;
+    u.func = FUNC_W'($urandom);
+    u.imm = IMM_W'($urandom);
+    case (uc)
+      UC_ALU: begin
+        u.src[0] = pick_src(RC_INT);
+        if ($urandom % 2 != 0) u.src[1] = pick_src(RC_INT);
+        u.dst = pick_dst(RC_INT);
+      end
+      UC_BRANCH: begin
+        u.src[0] = pick_src(RC_INT);
+        u.src[1] = pick_src(RC_INT);
+      end
+      UC_JAL:  u.dst = pick_dst(RC_INT);
+      UC_JALR, UC_SYS: begin
+        u.src[0] = pick_src(RC_INT);
+        u.dst = pick_dst(RC_INT);
+      end
+      UC_MUL, UC_DIV: begin
+        u.src[0] = pick_src(RC_INT);
+        u.src[1] = pick_src(RC_INT);
+        u.dst = pick_dst(RC_INT);
+      end
+      UC_LOAD: begin
+        u.src[0] = pick_src(RC_INT);
+        u.dst = (!k.int_only && $urandom % 100 < 30) ? pick_dst(RC_FP) : pick_dst(RC_INT);
+      end
+      UC_STORE: begin
+        u.src[0] = pick_src(RC_INT);
+        u.src[1] = (!k.int_only && $urandom % 100 < 40) ? pick_src(RC_FP) : pick_src(RC_INT);
+      end
+      UC_FPU: begin
+        if ($urandom % 100 < 10) u.src[0] = pick_src(RC_INT);
+        else begin
+          u.src[0] = pick_src(RC_FP);
+          u.src[1] = pick_src(RC_FP);
+          if ($urandom % 100 < 30) u.src[2] = pick_src(RC_FP);
+        end
+        u.dst = pick_dst(RC_FP);
+      end
+      UC_FDIV: begin
+        u.src[0] = pick_src(RC_FP);
+        u.src[1] = pick_src(RC_FP);
+        u.dst = pick_dst(RC_FP);
+      end
+      UC_F2I: begin
+        u.src[0] = pick_src(RC_FP);
+        if ($urandom % 2 != 0) u.src[1] = pick_src(RC_FP);
+        u.dst = pick_dst(RC_INT);
+      end
+      default: ;
+    endcase
+    return u;
+  endfunction
+
+  // Simple independent filler for wrong paths of directed tests
+  function dec_uop_t make_filler();
+    dec_uop_t u;
+    u = '0;
+    u.valid = 1'b1;
+    u.uclass = ($urandom % 2 != 0) ? UC_ALU : UC_NOP;
+    if (u.uclass == UC_ALU) begin
+      u.src[0] = '{rclass: RC_INT, idx: 5'd2};
+      u.dst = '{rclass: RC_INT, idx: 5'd9 + LREG_W'($urandom % 8)};
+    end
+    return u;
+  endfunction
+
+  // Static content of a fetch position, made on first use
+  function spk_tb_item item_at(longint unsigned pos);
+    spk_tb_item it;
+    longint unsigned path;
+    longint unsigned offset;
+    if (content.exists(pos)) return content[pos];
+    path = pos >> 32;
+    offset = pos & 64'hffff_ffff;
+    it = new();
+    if (path == 0 && offset < tag_t'(PROLOGUE_LEN)) begin
+      it.uop = '0;
+      it.uop.valid = 1'b1;
+      if (offset < 31) begin
+        it.uop.uclass = UC_ALU;
+        it.uop.dst = '{rclass: RC_INT, idx: LREG_W'(offset + 1)};
+      end else begin
+        it.uop.uclass = UC_FPU;
+        it.uop.dst = '{rclass: RC_FP, idx: LREG_W'(offset - 31)};
+      end
+    end else if (path == 0 && script.size() > 0) begin
+      it = script.pop_front();
+    end else if (path == 0 && script_only) begin
+      return null;
+    end else if (path != 0 && simple_wrong_path) begin
+      it.uop = make_filler();
+    end else begin
+      it.uop = make_uop(pick_class());
+      if (!(it.uop.uclass inside {UC_BRANCH, UC_JALR, UC_SYS, UC_NOP}) && chance_pm(
+              k.dec_fault_pm
+          )) begin
+        it.uop.exc_valid = 1'b1;
+        it.uop.exc_cause = CAUSE_W'($urandom);
+      end else if (it.uop.uclass inside {UC_LOAD, UC_STORE} && chance_pm(k.exec_fault_pm)) begin
+        it.exec_fault = 1'b1;
+        it.cause = CAUSE_W'($urandom);
+      end
+    end
+    content[pos] = it;
+    return it;
+  endfunction
+
+  // Build the next group from the cursor
+  function void build(bit new_stream);
+    int width;
+    offer = '0;
+    offer.new_stream = new_stream;
+    offer_uops.delete();
+    width = k.full_width ? DEC_WIDTH : rand_range(1, DEC_WIDTH);
+    for (int s = 0; s < width; s++) begin
+      spk_tb_item it;
+      spk_tb_uop u;
+      longint unsigned path;
+      it = item_at(cursor);
+      if (it == null) break;
+      u = new();
+      u.ftag = next_ftag++;
+      u.pos = cursor;
+      u.dec = it.uop;
+      u.dec.valid = 1'b1;
+      u.dec.ftag = FTAG_W'(u.ftag);
+      u.mark = it.mark;
+      u.exec_fault = it.exec_fault;
+      u.exec_cause = it.cause;
+      path = cursor >> 32;
+      if (u.dec.uclass inside {UC_BRANCH, UC_JALR} && !u.dec.exc_valid)
+        u.mispredict = it.force_mp || chance_pm(path == 0 ? k.mp_pm : k.wp_mp_pm);
+      if (u.mispredict) u.next_pos = (next_path++) << 32;
+      else u.next_pos = cursor + 1;
+      cursor = u.next_pos;
+      offer.uop[s] = u.dec;
+      offer_uops.push_back(u);
+      if (it.end_group) begin
+        gap_count = it.gap_after;
+        break;
+      end
+    end
+    offer_valid = offer_uops.size() > 0;
+  endfunction
+
+  // Move fetch to a new position; the next group starts a new stream
+  function void redirect(longint unsigned pos);
+    cursor = pos;
+    offer_valid = 1'b0;
+    offer_throwaway = 1'b0;
+    need_new_stream = 1'b1;
+    gap_count = 0;
+  endfunction
+
+  // Offer in the flush cycle a group that the block must discard
+  function void offer_throwaway_group();
+    longint unsigned keep;
+    keep = cursor;
+    build(1'b1);
+    cursor = keep;
+    offer_throwaway = offer_valid;
+  endfunction
+
+  // Decide the offer of this cycle
+  function void step();
+    if (offer_valid) return;
+    if (!enabled) return;
+    if (gap_count > 0) begin
+      gap_count--;
+      return;
+    end
+    if (k.gap_pct > 0 && int'($urandom % 100) < k.gap_pct) return;
+    build(need_new_stream);
+  endfunction
+
+  // The group was taken at the end of this cycle
+  function void taken();
+    offer_valid = 1'b0;
+    if (!offer_throwaway) need_new_stream = 1'b0;
+    offer_throwaway = 1'b0;
+  endfunction
+
+  // A throwaway offer is not held past its cycle
+  function void end_cycle();
+    if (offer_throwaway) begin
+      offer_valid = 1'b0;
+      offer_throwaway = 1'b0;
+    end
+  endfunction
+endclass

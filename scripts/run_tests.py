@@ -1,0 +1,273 @@
+#!/usr/bin/env python3
+# Unit and top-level test runner
+
+import argparse
+import concurrent.futures
+import os
+import re
+import selectors
+import shlex
+import subprocess
+import sys
+import time
+
+# Units that the architecture gives a testbench of their own
+EXPECTED_UNITS = ["spk_rat", "spk_freelist", "spk_arb", "spk_prf_bank", "spk_iq", "spk_rob"]
+
+BUILD_TIMEOUT = int(os.environ.get("BUILD_TIMEOUT", "1800"))
+TEST_TIMEOUT = int(os.environ.get("TEST_TIMEOUT", "600"))
+JOBS = int(os.environ.get("JOBS", "3"))
+VERILATOR = os.environ.get("VERILATOR", "verilator")
+VFLAGS = shlex.split(os.environ.get(
+    "VFLAGS", "--binary --timing -j 4 --assert -Wno-fatal -Wno-lint -Wno-style "
+    "-Wno-UNOPTFLAT --x-assign unique --x-initial unique -O2 -CFLAGS -O1"))
+
+
+def log(text):
+    print(text, flush=True)
+
+
+def read_filelist(path, root="."):
+    """Expand a .f file (and nested -f lines) into a list of arguments."""
+    items = []
+    with open(path) as handle:
+        for raw in handle:
+            line = raw.split("//")[0].split("#")[0].strip()
+            if not line:
+                continue
+            if line.startswith("-f ") or line.startswith("-F "):
+                items += read_filelist(os.path.join(root, line[3:].strip()), root)
+            else:
+                items += shlex.split(line)
+    return items
+
+
+def unique(items):
+    seen = set()
+    kept = []
+    for item in items:
+        # keep repeated options, drop repeated source files
+        if item in seen and not item.startswith(("-", "+")):
+            continue
+        seen.add(item)
+        kept.append(item)
+    return kept
+
+
+def build(sources, top, mdir, rtl_dir="rtl"):
+    """Build one Verilator binary. Returns (ok, message)."""
+    os.makedirs(mdir, exist_ok=True)
+    if rtl_dir != "rtl":
+        sources = [re.sub(r"^rtl/", rtl_dir + "/", item) for item in sources]
+    missing = [item for item in sources if item.endswith((".sv", ".v", ".svh", ".vlt"))
+               and not item.startswith(("-", "+")) and not os.path.exists(item)]
+    if missing:
+        return False, "missing file " + missing[0]
+    with open(os.path.join(mdir, "files.f"), "w") as handle:
+        handle.write("\n".join(sources) + "\n")
+    command = [VERILATOR] + VFLAGS + ["-f", os.path.join(mdir, "files.f"),
+                                      "--top-module", top, "--Mdir", mdir, "-o", "sim"]
+    build_log = os.path.join(mdir, "build.log")
+    with open(build_log, "w") as handle:
+        try:
+            result = subprocess.run(command, stdout=handle, stderr=subprocess.STDOUT,
+                                    timeout=BUILD_TIMEOUT)
+        except subprocess.TimeoutExpired:
+            return False, f"build timed out after {BUILD_TIMEOUT} s ({build_log})"
+    if result.returncode != 0:
+        return False, f"build failed ({build_log})"
+    return True, "built"
+
+
+def run(binary, plusargs, log_path, stream=False):
+    """Run one test. Returns (verdict, message) with verdict PASS, FAIL or TIMEOUT."""
+    command = [binary] + plusargs
+    start = time.time()
+    with open(log_path, "w") as handle:
+        process = subprocess.Popen(command, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                                   text=True, errors="replace")
+        lines = []
+        deadline = start + TEST_TIMEOUT
+        try:
+            selector = selectors.DefaultSelector()
+            selector.register(process.stdout, selectors.EVENT_READ)
+            while True:
+                left = deadline - time.time()
+                if left <= 0:
+                    raise subprocess.TimeoutExpired(command, TEST_TIMEOUT)
+                if not selector.select(timeout=min(left, 1.0)):
+                    continue
+                line = process.stdout.readline()
+                if not line:
+                    break
+                handle.write(line)
+                lines.append(line.rstrip("\n"))
+                if stream:
+                    print(line, end="", flush=True)
+            process.wait(timeout=max(1, deadline - time.time()))
+        except subprocess.TimeoutExpired:
+            process.kill()
+            process.wait()
+            return "TIMEOUT", f"timed out after {TEST_TIMEOUT} s ({log_path})"
+    seconds = time.time() - start
+    if not stream:
+        # repeat the measured figures that a test prints
+        name = os.path.splitext(os.path.basename(log_path))[0]
+        for line in lines:
+            if line.startswith("RESULT"):
+                log(f"{name}: {line}")
+    failed = [line for line in lines if "TEST FAILED" in line]
+    passed = any(line.strip() == "TEST PASSED" or line.startswith("TEST PASSED") for line in lines)
+    if failed:
+        return "FAIL", failed[0].strip()
+    if process.returncode != 0:
+        return "FAIL", f"exit code {process.returncode} ({log_path})"
+    if not passed:
+        return "FAIL", f"no TEST PASSED line ({log_path})"
+    return "PASS", f"{seconds:.1f} s"
+
+
+def read_known_failures():
+    known = {}
+    if os.path.exists("dv/known_failures.txt"):
+        with open("dv/known_failures.txt") as handle:
+            for raw in handle:
+                line = raw.split("#")[0].strip()
+                if line:
+                    name, _, reason = line.partition(" ")
+                    known[name] = reason.strip()
+    return known
+
+
+def read_top_tests():
+    tests = []
+    with open("dv/top/tests.txt") as handle:
+        for raw in handle:
+            fields = raw.split("#")[0].split()
+            if len(fields) >= 2:
+                tests.append((fields[0], fields[1]))
+    return tests
+
+
+def top_sources(rtl_dir="rtl"):
+    checkers = sorted(f"rtl/check/{name}" for name in os.listdir(f"{rtl_dir}/check")
+                      if name.endswith(".sv")) if os.path.isdir(f"{rtl_dir}/check") else []
+    return unique(read_filelist("rtl/spk.f") + checkers + read_filelist("dv/top/tb.f"))
+
+
+def unit_sources(unit):
+    return unique(read_filelist(f"dv/unit/{unit}/tb.f"))
+
+
+def unit_plusargs(seed):
+    return [f"+SEED={seed}", "+verilator+rand+reset+2", f"+verilator+seed+{seed}"]
+
+
+def top_plusargs(test, seed, prog=""):
+    args = [f"+TEST={test}"] + unit_plusargs(seed)
+    if prog:
+        args.append(f"+PROG={prog}")
+    return args
+
+
+def known_name(label):
+    return label.split(":")[0]
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--test", default="")
+    parser.add_argument("--seed", default="11")
+    parser.add_argument("--prog", default="")
+    args = parser.parse_args()
+
+    known = read_known_failures()
+    results = []  # (label, verdict, message)
+
+    def fail(label, message):
+        results.append((label, "FAIL", message))
+        log(f"FAIL  {label}: {message}")
+
+    # Select the tests
+    want_top = True
+    top_tests = []
+    if args.test and os.path.isdir(f"dv/unit/{args.test}"):
+        units = [args.test]
+        want_top = False
+    elif args.test:
+        units = []
+        top_tests = [(args.test, args.seed)]
+    else:
+        present = [name for name in os.listdir("dv/unit") if name.startswith("spk_")]
+        units = sorted(set(EXPECTED_UNITS) | set(present))
+    if want_top:
+        needed = ["dv/top/tb.f"] if args.test else ["dv/top/tb.f", "dv/top/tests.txt"]
+        missing = [name for name in needed if not os.path.exists(name)]
+        if missing:
+            fail("top", " and ".join(missing) + " missing")
+            want_top = False
+    if want_top and not args.test:
+        top_tests = read_top_tests()
+        if not top_tests:
+            fail("top", "dv/top/tests.txt lists no test")
+            want_top = False
+
+    # Build the top-level testbench first because it takes longest, then each
+    # unit testbench, and start the runs of each binary as soon as it is built
+    stream = bool(args.test)
+    build_pool = concurrent.futures.ThreadPoolExecutor(max_workers=JOBS)
+    run_pool = concurrent.futures.ThreadPoolExecutor(max_workers=1 if stream else JOBS)
+    builds = {}
+    if want_top:
+        log("build top")
+        builds[build_pool.submit(build, top_sources(), "tb_top", "build/top")] = "top"
+    for unit in units:
+        if not os.path.exists(f"dv/unit/{unit}/tb.f"):
+            fail(unit, f"dv/unit/{unit}/tb.f missing")
+            continue
+        log(f"build {unit}")
+        builds[build_pool.submit(build, unit_sources(unit), f"tb_{unit}",
+                                 f"build/unit_{unit}")] = unit
+
+    runs = {}
+    for future in concurrent.futures.as_completed(builds):
+        name = builds[future]
+        ok, message = future.result()
+        log(f"{'built' if ok else 'FAIL '} {name}: {message}")
+        if name == "top":
+            jobs = [(f"{test}:{seed}", "build/top/sim", top_plusargs(test, seed, args.prog),
+                     f"build/top/{test}_{seed}.log") for test, seed in top_tests]
+        else:
+            jobs = [(name, f"build/unit_{name}/sim", unit_plusargs(args.seed),
+                     f"build/unit_{name}/run_{args.seed}.log")]
+        for label, binary, plusargs, log_path in jobs:
+            if ok:
+                future = run_pool.submit(run, binary, plusargs, log_path, stream)
+                future.add_done_callback(
+                    lambda done, label=label: log(f"{done.result()[0]:<7} {label}: {done.result()[1]}"))
+                runs[future] = label
+            else:
+                results.append((label, "FAIL", "testbench did not build"))
+    build_pool.shutdown()
+
+    for future in concurrent.futures.as_completed(runs):
+        results.append((runs[future],) + future.result())
+    run_pool.shutdown()
+
+    # Summarize, keeping known failures out of both counts
+    passed = 0
+    failed = 0
+    for label, verdict, message in sorted(results):
+        if known_name(label) in known:
+            log(f"known failure: {label} ({verdict.lower()} this run): {known[known_name(label)]}")
+        elif verdict == "PASS":
+            passed += 1
+        else:
+            failed += 1
+            log(f"failed: {label}: {message}")
+    log(f"{passed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
