@@ -71,6 +71,7 @@ module tb_spk_recover;
   logic [SQ_W-1:0] dsp_rcv_sq_tail_rs;
   restore_t rcv_all_restore_rs;
   logic rcv_all_precise_rt;
+  logic rcv_iq_order_rt;
   flush_t rcv_fe_flush_rs;
   trap_t rcv_fe_trap_rs;
   logic rcv_lsu_precise_rt;
@@ -102,6 +103,7 @@ module tb_spk_recover;
       .dsp_rcv_sq_tail_rs     (dsp_rcv_sq_tail_rs),
       .rcv_all_restore_rs     (rcv_all_restore_rs),
       .rcv_all_precise_rt     (rcv_all_precise_rt),
+      .rcv_iq_order_rt        (rcv_iq_order_rt),
       .rcv_fe_flush_rs        (rcv_fe_flush_rs),
       .rcv_fe_trap_rs         (rcv_fe_trap_rs),
       .rcv_lsu_precise_rt     (rcv_lsu_precise_rt)
@@ -118,6 +120,8 @@ module tb_spk_recover;
   longint slot_seq[SLOTS];
   int cycle_count;
   int error_count;
+  int count_order;
+  int count_order_end;
   int restore_count;
   int kind_count[6];
 
@@ -150,6 +154,8 @@ module tb_spk_recover;
   bit m_inflight;
   bit m_precise;
   int m_precise_slot;
+  bit m_order;
+  int m_order_slot;
   bit m_prev_valid;
   longint m_prev_flush;
   cand_t m_expect_flush;
@@ -439,6 +445,9 @@ module tb_spk_recover;
     if (rcv_all_precise_rt !== m_precise || rcv_lsu_precise_rt !== m_precise) begin
       fail($sformatf("precise %0b, expected %0b", rcv_all_precise_rt, m_precise));
     end
+    if (rcv_iq_order_rt !== m_order) begin
+      fail($sformatf("load order mode %0b, expected %0b", rcv_iq_order_rt, m_order));
+    end
   endtask
 
   // Retire micro-ops from the head, stopping at pinned entries and at a checkpoint limit
@@ -473,6 +482,25 @@ module tb_spk_recover;
     for (int k = 0; k < MAX_CKPT_PER_GROUP; k++) begin
       if (rob_all_commit_rt.valid[k] && int'(rob_all_commit_rt.slot[k]) == m_precise_slot) begin
         commit_hit = 1;
+      end
+    end
+
+    // Order loads from a replay until the region after its restore point retires
+    begin
+      bit order_hit;
+      order_hit = 0;
+      for (int k = 0; k < MAX_CKPT_PER_GROUP; k++) begin
+        if (rob_all_commit_rt.valid[k] && int'(rob_all_commit_rt.slot[k]) == m_order_slot) begin
+          order_hit = 1;
+        end
+      end
+      if (win.valid && win.kind == RK_REPLAY) begin
+        m_order = 1;
+        m_order_slot = (win.slot + 1) % SLOTS;
+        count_order++;
+      end else if (m_order && order_hit) begin
+        m_order = 0;
+        count_order_end++;
       end
     end
 
@@ -848,6 +876,8 @@ module tb_spk_recover;
     m_serial = 0;
     m_inflight = 0;
     m_precise = 0;
+    m_order = 0;
+    m_order_slot = 0;
     m_prev_valid = 0;
     since_restore = 2;
     m_expect_flush = '{kind: RK_MISPREDICT, default: 0};
@@ -874,6 +904,9 @@ module tb_spk_recover;
     foreach (kind_count[k]) begin
       if (kind_count[k] == 0) fail($sformatf("no restore of kind %0d in the run", k));
     end
+    $display("load order mode: %0d replays set it, %0d region commits ended it", count_order,
+             count_order_end);
+    if (count_order == 0 || count_order_end == 0) fail("load order mode never set or never ended");
     if (error_count != 0) begin
       $display("TEST FAILED: %0d mismatches", error_count);
       $fatal(1, "tb_spk_recover failed");
