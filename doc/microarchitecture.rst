@@ -201,18 +201,40 @@ region once every older micro-op of the region has completed, and in precise
 mode only when the faulting micro-op is at the head. Micro-ops without execution (``UC_NOP`` and those with a
 decode-time exception) are marked complete when the ROB allocates them.
 
+Steering
+--------
+
+DS ranks the capable queues of each steering class once a cycle by
+registered occupancy, lower port first on a tie. A queue takes at most two
+writes a cycle, one while it holds 15 entries and none when it is full.
+Branch, serializing, multiply, divide, FP-to-integer, load, store and FP
+divide micro-ops send the k-th micro-op of their class in the DS group to the
+queue of rank k/2 (the last rank once k/2 passes it). ALU and FP arithmetic
+micro-ops then fill the write slots that are left. The queues of the class
+are taken in rank order, each offering its free write slots less those given
+to the other classes, and the k-th micro-op goes to the queue holding the
+k-th offered slot. One that finds no offered slot takes the slot it would get
+if its class were alone in the group. Each queue takes its arrivals in slot
+order, and the first micro-op that does not fit waits in DS with every
+younger one.
+
 Write queue room
 ----------------
 
 Each bank keeps a room count, registered each cycle:
 
-  room = 8 - queued - pending - variable
+  room = 8 - queued - excess - selected
 
-``queued`` is the number of write-queue entries in use, ``pending`` the
-number of fixed-latency writers selected for the bank that have not reached
-the result registers, and ``variable`` the number of variable-latency ranks
-that the previous room count allowed (each could have sent a result that has
-not yet been counted). The count is floored at zero. A select on a port of
-rank r takes a fixed-latency candidate for bank b only while room(b) is at
-least r. A select flushed after it was counted stays in ``pending`` until its
-result would have arrived, so the count never leaks.
+``queued`` is the number of write-queue entries in use after this cycle's
+writes. ``excess`` adds up, over every later cycle, the results due at the
+bank in that cycle beyond its two write ports: the fixed-latency results
+selected in earlier cycles, plus, in the next cycle, one result for every
+variable-latency rank that this cycle's room allowed. ``selected`` is the
+number of fixed-latency selects for the bank in this cycle. The count is
+floored at zero, is 7 after reset, and is reduced by one once it reaches the
+lowest variable rank (integer 4, FP 2). That rank belongs to the divide port,
+which also selects fixed-latency work, so without the reduction a room of r
+could commit r + 1 writers. A select on a port of rank r takes a
+fixed-latency candidate for bank b only while room(b) is at least r. A
+select flushed after it was counted stays scheduled until its result would
+have arrived, so the count never leaks.

@@ -39,6 +39,8 @@ module spk_dispatch
   localparam int PTR_W = (LQ_W > SQ_W) ? LQ_W : SQ_W;
   localparam int CNT_W = $clog2(DEC_WIDTH + 1);
   localparam int RANK_W = 2;
+  localparam int NUM_RANKS = 1 << RANK_W;
+  localparam int FILL_W = $clog2(NUM_RANKS * IQ_WRITES + 1);
   localparam int COUNT_W_IQ = 5;
   localparam int NUM_LSQ = 2;
   localparam int LSQ_LOAD = 0;
@@ -118,6 +120,9 @@ module spk_dispatch
   localparam logic [NUM_STEER-1:0][NUM_PORTS-1:0] STEER_PORTS = steer_port_table();
   localparam logic [NUM_STEER-1:0][RANK_W-1:0] STEER_LAST_RANK = steer_last_rank_table();
 
+  // Classes that take the write slots left over by the others
+  localparam logic [NUM_STEER-1:0] STEER_FILL = NUM_STEER'((1 << STEER_ALU) | (1 << STEER_FPU));
+
   function automatic logic has_queue(uclass_e uclass, logic exc_valid);
     return !exc_valid && uclass inside {UC_ALU, UC_BRANCH, UC_JAL, UC_JALR, UC_MUL, UC_DIV,
                                         UC_LOAD, UC_STORE, UC_FPU, UC_FDIV, UC_F2I, UC_SYS};
@@ -159,6 +164,10 @@ module spk_dispatch
   logic       [DEC_WIDTH-1:0][   RANK_W-1:0]             want_rank_ds;
   logic       [NUM_PORTS-1:0][NUM_PORTS-1:0]             ahead_ds;
   logic       [NUM_STEER-1:0][NUM_PORTS-1:0][RANK_W-1:0] rank_ds;
+  logic       [DEC_WIDTH-1:0][NUM_PORTS-1:0]             fixed_target_ds;
+  logic       [NUM_PORTS-1:0][          1:0]             spare_ds;
+  logic       [NUM_STEER-1:0][NUM_RANKS-1:0][FILL_W-1:0] spare_end_ds;
+  logic       [NUM_STEER-1:0][NUM_RANKS-1:0][FILL_W-1:0] room_end_ds;
   logic       [DEC_WIDTH-1:0][NUM_PORTS-1:0]             target_ds;
   logic       [DEC_WIDTH-1:0][NUM_PORTS-1:0][ CNT_W-1:0] arrival_ds;
   logic       [NUM_PORTS-1:0][          1:0]             room_ds;
@@ -250,33 +259,92 @@ module spk_dispatch
     end
   end
 
-  // Send the k-th micro-op of a class to the queue of rank k/2
-  always_comb begin
-    for (int s = 0; s < DEC_WIDTH; s++) begin
-      want_rank_ds[s] = '0;
-      target_ds[s] = '0;
-      for (int g = 0; g < NUM_STEER; g++) begin
-        if (steer_ds[s] == steer_e'(g)) begin
-          if ((class_order_ds[s] >> 1) > CNT_W'(STEER_LAST_RANK[g])) begin
-            want_rank_ds[s] = STEER_LAST_RANK[g];
-          end else begin
-            want_rank_ds[s] = RANK_W'(class_order_ds[s] >> 1);
-          end
-          for (int p = 0; p < NUM_PORTS; p++) begin
-            target_ds[s][p] = queued_ds[s] && STEER_PORTS[g][p] && rank_ds[g][p] == want_rank_ds[s];
-          end
-        end
-      end
-    end
-  end
-
-  // Limit each queue to two writes and to its free entries
+  // Count the free write slots of every queue
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
       if (iq_dsp_count_ds[p] >= COUNT_W_IQ'(IQ_ENTRIES)) room_ds[p] = 2'd0;
       else if (iq_dsp_count_ds[p] == COUNT_W_IQ'(IQ_ENTRIES - 1)) room_ds[p] = 2'd1;
       else room_ds[p] = 2'd2;
     end
+  end
+
+  // Send the k-th micro-op of a class with few queues to its queue of rank k/2
+  always_comb begin
+    for (int s = 0; s < DEC_WIDTH; s++) begin
+      want_rank_ds[s] = '0;
+      fixed_target_ds[s] = '0;
+      for (int g = 0; g < NUM_STEER; g++) begin
+        if (steer_ds[s] == steer_e'(g) && !STEER_FILL[g]) begin
+          if ((class_order_ds[s] >> 1) > CNT_W'(STEER_LAST_RANK[g])) begin
+            want_rank_ds[s] = STEER_LAST_RANK[g];
+          end else begin
+            want_rank_ds[s] = RANK_W'(class_order_ds[s] >> 1);
+          end
+          for (int p = 0; p < NUM_PORTS; p++) begin
+            fixed_target_ds[s][p] = queued_ds[s] && STEER_PORTS[g][p] &&
+                rank_ds[g][p] == want_rank_ds[s];
+          end
+        end
+      end
+    end
+  end
+
+  // Leave the write slots those micro-ops do not use to the filling classes
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      logic [CNT_W-1:0] used;
+      used = '0;
+      for (int s = 0; s < DEC_WIDTH; s++) used = used + CNT_W'(fixed_target_ds[s][p]);
+      spare_ds[p] = (used >= CNT_W'(room_ds[p])) ? 2'd0 : 2'(CNT_W'(room_ds[p]) - used);
+    end
+  end
+
+  // Add up the spare and the free slots of each filling class in rank order
+  always_comb begin
+    for (int g = 0; g < NUM_STEER; g++) begin
+      logic [FILL_W-1:0] spare_total;
+      logic [FILL_W-1:0] room_total;
+      spare_total = '0;
+      room_total  = '0;
+      for (int r = 0; r < NUM_RANKS; r++) begin
+        for (int p = 0; p < NUM_PORTS; p++) begin
+          if (STEER_PORTS[g][p] && rank_ds[g][p] == RANK_W'(r)) begin
+            spare_total = spare_total + FILL_W'(spare_ds[p]);
+            room_total  = room_total + FILL_W'(room_ds[p]);
+          end
+        end
+        spare_end_ds[g][r] = spare_total;
+        room_end_ds[g][r]  = room_total;
+      end
+    end
+  end
+
+  // Send the k-th micro-op of a filling class to the queue that holds the k-th spare slot.
+  // One that finds no spare slot takes the free slot it would get alone, so the oldest
+  // micro-op in DS never waits behind slots that younger ones hold.
+  always_comb begin
+    for (int s = 0; s < DEC_WIDTH; s++) begin
+      logic              fill;
+      logic [FILL_W-1:0] order;
+      logic              use_spare;
+      fill = queued_ds[s] && STEER_FILL[steer_ds[s]];
+      order = FILL_W'(class_order_ds[s]);
+      use_spare = order < spare_end_ds[steer_ds[s]][NUM_RANKS-1];
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        logic [RANK_W-1:0] rank;
+        logic [FILL_W-1:0] stop;
+        logic [FILL_W-1:0] start;
+        rank = rank_ds[steer_ds[s]][p];
+        stop = use_spare ? spare_end_ds[steer_ds[s]][rank] : room_end_ds[steer_ds[s]][rank];
+        start = stop - FILL_W'(use_spare ? spare_ds[p] : room_ds[p]);
+        target_ds[s][p] = fill ? (STEER_PORTS[steer_ds[s]][p] && order >= start && order < stop) :
+            fixed_target_ds[s][p];
+      end
+    end
+  end
+
+  // Order the writes of each queue and keep them within its free slots
+  always_comb begin
     for (int s = 0; s < DEC_WIDTH; s++) begin
       for (int p = 0; p < NUM_PORTS; p++) begin
         arrival_ds[s][p] = '0;

@@ -38,6 +38,18 @@ module spk_prf_bank
   localparam int PENDING_W = ARRIVE_W + $clog2(SCHEDULE + 1);
   localparam int ROOM_SUM_W = PENDING_W + 2;
 
+  // Lowest rank that returns variable-latency results
+  function automatic int first_variable_rank();
+    for (int r = 1; r <= WRITERS; r++) begin
+      if (VARIABLE_RANKS[r-1]) return r;
+    end
+    return WRITERS + 1;
+  endfunction
+
+  localparam int FIRST_VARIABLE = first_variable_rank();
+  localparam logic [ROOM_W-1:0] ROOM_EMPTY = (WQ_ENTRIES >= FIRST_VARIABLE) ?
+      ROOM_W'(WQ_ENTRIES - 1) : ROOM_W'(WQ_ENTRIES);
+
   typedef struct packed {
     logic [ROW_W-1:0] row;
     logic [XLEN-1:0]  value;
@@ -71,11 +83,12 @@ module spk_prf_bank
   logic      [        SCHEDULE-1:0][ARRIVE_W-1:0] arrive_q;
   logic      [        SCHEDULE-1:0][ARRIVE_W-1:0] arrive_d;
   logic      [        ARRIVE_W-1:0]               select_count;
-  logic      [       PENDING_W-1:0]               scheduled;
+  logic      [       PENDING_W-1:0]               excess;
   logic      [          RANK_W-1:0]               variable_count;
   logic      [      ROOM_SUM_W-1:0]               room_used;
   logic      [      ROOM_SUM_W-1:0]               room_total;
   logic      [          ROOM_W-1:0]               room_q;
+  logic      [          ROOM_W-1:0]               room_free;
   logic      [          ROOM_W-1:0]               room_d;
 
   // Rank new results in input order
@@ -257,14 +270,6 @@ module spk_prf_bank
     end
   end
 
-  // Sum what is due from the next cycle on
-  always_comb begin
-    scheduled = '0;
-    for (int j = 0; j < SCHEDULE; j++) begin
-      scheduled = scheduled + PENDING_W'(arrive_q[j]);
-    end
-  end
-
   // Count variable-latency ranks that the current room lets through
   always_comb begin
     variable_count = '0;
@@ -275,17 +280,34 @@ module spk_prf_bank
     end
   end
 
+  // Count the arrivals that the two write ports cannot take in their own cycle
+  // Variable-latency results let through now arrive with the first scheduled cycle.
+  always_comb begin
+    excess = '0;
+    for (int j = 0; j < SCHEDULE; j++) begin
+      logic [PENDING_W-1:0] due;
+      due = PENDING_W'(arrive_q[j]);
+      if (j == 0) due = due + PENDING_W'(variable_count);
+      if (due > PENDING_W'(BANK_WRITE_PORTS)) begin
+        excess = excess + (due - PENDING_W'(BANK_WRITE_PORTS));
+      end
+    end
+  end
+
   // Register the room left after every commitment
   // This cycle's selects arrive late from the issue queues, so they are
-  // subtracted last from a sum of the earlier terms.
-  assign room_used = ROOM_SUM_W'(wq_count_d) + ROOM_SUM_W'(scheduled) + ROOM_SUM_W'(variable_count);
+  // subtracted last from a sum of the earlier terms. The lowest variable rank
+  // belongs to the divide port, which also selects fixed-latency work, so a
+  // room that reaches it is cut by one to cover both commitments.
+  assign room_used = ROOM_SUM_W'(wq_count_d) + ROOM_SUM_W'(excess);
   assign room_total = room_used + ROOM_SUM_W'(select_count);
-  assign room_d = (room_total >= ROOM_SUM_W'(WQ_ENTRIES)) ? '0 :
+  assign room_free = (room_total >= ROOM_SUM_W'(WQ_ENTRIES)) ? '0 :
       ROOM_W'(ROOM_SUM_W'(WQ_ENTRIES) - room_total);
+  assign room_d = (room_free >= ROOM_W'(FIRST_VARIABLE)) ? room_free - 1'b1 : room_free;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      room_q <= ROOM_W'(WQ_ENTRIES);
+      room_q <= ROOM_EMPTY;
     end else begin
       room_q <= room_d;
     end

@@ -170,19 +170,32 @@ module tb_spk_dispatch;
     return entry;
   endfunction
 
-  // Steer the DS group: queues sorted by occupancy, k-th of a class to rank k/2
+  // Steer the DS group. Queues are sorted by occupancy. A class with few queues sends its k-th
+  // micro-op to rank k/2, and ALU and FP micro-ops fill the write slots left over in rank order.
+  // A filling micro-op with no spare slot left takes the free slot it would get alone.
+  function automatic bit fills(uclass_e uclass);
+    return uclass inside {UC_ALU, UC_FPU};
+  endfunction
+
   task automatic expect_dispatch(output bit adv[DEC_WIDTH], output int target[DEC_WIDTH]);
     int order[int];
+    int room[NUM_PORTS];
+    int used[NUM_PORTS];
     int arrivals[NUM_PORTS];
+    bit queued[DEC_WIDTH];
     bit older_ok;
-    foreach (arrivals[p]) arrivals[p] = 0;
-    older_ok = 1;
+    foreach (room[p]) begin
+      room[p] = IQ_SIZE - occupancy[p] < 2 ? IQ_SIZE - occupancy[p] : 2;
+      used[p] = 0;
+      arrivals[p] = 0;
+    end
+
+    // Classes with few queues first
     for (int s = 0; s < DEC_WIDTH; s++) begin
-      bit fits;
-      int ports[$];
       target[s] = -1;
-      fits = 1;
-      if (ds_valid[s] && !ds_uop[s].exc_valid && ds_uop[s].uclass != UC_NOP) begin
+      queued[s] = ds_valid[s] && !ds_uop[s].exc_valid && ds_uop[s].uclass != UC_NOP;
+      if (queued[s] && !fills(ds_uop[s].uclass)) begin
+        int ports [$];
         int group;
         int k;
         int rank;
@@ -194,10 +207,50 @@ module tb_spk_dispatch;
         rank = k / 2;
         if (rank > ports.size() - 1) rank = ports.size() - 1;
         target[s] = ports[rank];
-        fits = arrivals[target[s]] < 2 && arrivals[target[s]] < IQ_SIZE - occupancy[target[s]];
+        used[target[s]]++;
+      end
+    end
+
+    // Filling classes take the k-th spare write slot in rank order
+    for (int s = 0; s < DEC_WIDTH; s++) begin
+      if (queued[s] && fills(ds_uop[s].uclass)) begin
+        int ports [$];
+        int group;
+        int k;
+        int seen;
+        capable(ds_uop[s].uclass, ports);
+        ports.sort() with (occupancy[item] * 16 + item);
+        group = steer_group(ds_uop[s].uclass);
+        k = order.exists(group) ? order[group] : 0;
+        order[group] = k + 1;
+        seen = 0;
+        foreach (ports[r]) begin
+          int spare;
+          spare = room[ports[r]] - used[ports[r]];
+          if (spare < 0) spare = 0;
+          if (target[s] < 0 && k < seen + spare) target[s] = ports[r];
+          seen += spare;
+        end
+
+        // Without a spare slot, take the free slot it would get with no other class
+        seen = 0;
+        foreach (ports[r]) begin
+          if (target[s] < 0 && k < seen + room[ports[r]]) target[s] = ports[r];
+          seen += room[ports[r]];
+        end
+      end
+    end
+
+    // Advance the prefix that fits
+    older_ok = 1;
+    for (int s = 0; s < DEC_WIDTH; s++) begin
+      bit fit;
+      fit = !queued[s];
+      if (queued[s] && target[s] >= 0) begin
+        fit = arrivals[target[s]] < room[target[s]];
         arrivals[target[s]]++;
       end
-      older_ok = older_ok && fits;
+      older_ok = older_ok && fit;
       adv[s]   = ds_valid[s] && older_ok;
     end
   endtask

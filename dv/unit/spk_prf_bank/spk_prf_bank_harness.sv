@@ -96,12 +96,6 @@ module spk_prf_bank_harness
     return !plan_valid[slot_of(at)][writer];
   endfunction
 
-  function automatic int fixed_due_from(int at);
-    int total = 0;
-    for (int c = at; c < at + RING; c++) total += plan_fixed_due[slot_of(c)];
-    return total;
-  endfunction
-
   // Highest queue occupancy the planned arrivals lead to, with extra ones at a cycle
   function automatic int future_peak(int extra_at, int extra);
     int queued = queue_rows.size();
@@ -284,6 +278,9 @@ module spk_prf_bank_harness
   function automatic void model_update(int room_seen);
     int ports_left;
     int variable_allowed = 0;
+    int selected_now;
+    int excess;
+    int due_now[RING];
     int arrivals[$];
     int drained[$];
 
@@ -326,12 +323,29 @@ module spk_prf_bank_harness
     end
     plan_fixed_due[slot_of(cycle)] = 0;
 
-    // Room for the next cycle
+    // Room for the next cycle: arrivals past the two write ports of their own cycle, with the
+    // variable ranks the room let through in the first one, and this cycle's selects in full.
+    // A room that reaches the first variable rank is one less, because that rank also selects.
     for (int rank = 1; rank <= WRITERS; rank++) begin
       if (VARIABLE_RANKS[rank-1] && room_seen >= rank) variable_allowed++;
     end
-    expected_room = WQ - queue_rows.size() - fixed_due_from(cycle + 1) - variable_allowed;
+    selected_now = 0;
+    for (int c = 0; c < RING; c++) due_now[c] = 0;
+    for (int p = 0; p < SELECTS; p++) begin
+      if (select_valid[p]) begin
+        selected_now++;
+        due_now[slot_of(cycle+int'(select_latency[p])+2)]++;
+      end
+    end
+    excess = 0;
+    for (int c = cycle + 1; c < cycle + RING; c++) begin
+      int due = plan_fixed_due[slot_of(c)] - due_now[slot_of(c)];
+      if (c == cycle + 1) due += variable_allowed;
+      if (due > BANK_WRITE_PORTS) excess += due - BANK_WRITE_PORTS;
+    end
+    expected_room = WQ - queue_rows.size() - excess - selected_now;
     if (expected_room < 0) expected_room = 0;
+    if (expected_room >= FIRST_VARIABLE) expected_room--;
   endfunction
 
   task automatic run_cycle(mode_e mode, int percent, bit hot);
@@ -351,7 +365,7 @@ module spk_prf_bank_harness
   task automatic reset_model();
     queue_rows.delete();
     clear_plans();
-    expected_room = WQ;
+    expected_room = (WQ >= FIRST_VARIABLE) ? WQ - 1 : WQ;
     for (int r = 0; r < DEPTH; r++) known[r] = 0;
   endtask
 
