@@ -162,6 +162,19 @@ module tb_spk_live;
     expect_keep(6'b000011, 4'b0000, "new x5 kept, old x5 still named by the committed slot");
     next_cycle();
 
+    // Rename and retire x13, so the committed slot alone names p13, then fire a group
+    // without a checkpoint, which must leave the committed column alone
+    group_op(0, RC_INT, 46, 13, 0, 1'b0, 0);
+    next_cycle();
+    retire_op(0, 46, 13, 13);
+    next_cycle();
+    group_op(0, RC_INT, 47, 14, 0, 1'b0, 0);
+    next_cycle();
+    write_int(0, 13);
+    write_int(1, 46);
+    expect_keep(6'b000011, 4'b0000, "register named only by the committed slot stays kept");
+    next_cycle();
+
     // Branch with a checkpoint in slot 0 and a rewrite of x5 in slot 1 of one group
     group_op(0, RC_NONE, 0, 0, 0, 1'b1, 1);
     group_op(1, RC_INT, 41, 40, 1, 1'b0, 0);
