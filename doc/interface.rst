@@ -413,8 +413,11 @@ controller supplies the cause.
 A load that must happen exactly once (a device read) asks for precise mode
 with a violation report that has ``precise`` set, and is performed only when
 it is the oldest micro-op. From the cycle the load-store unit starts such an
-access until the access completes, it holds ``lsu_spk_nonrep_rt`` high, and
-the block takes no interrupt. While the input is high, the load-store unit
+access until the commit port names the load, it holds ``lsu_spk_nonrep_rt``
+high, and the block takes no interrupt. A restore that flushes every
+micro-op (a trap, an interrupt, or a restore of the committed checkpoint)
+leaves no region part-way through retire, and after a trap in precise mode
+the committed checkpoint equals the retirement map. While the input is high, the load-store unit
 must also hold back the completion report of any younger store that finds a
 violation on a load bound to the committed checkpoint, and report the
 violation with it once the input is low, because that replay restores the

@@ -661,7 +661,10 @@ module spk_rob
       end else if (serial_ret) begin
         serial_hold_q <= 1'b1;
       end
-      if (ret_any) begin
+      // A restore that flushes the head empties the ROB, so no region is left part-way
+      if (restore && flush_dist == '0) begin
+        busy_q <= 1'b0;
+      end else if (ret_any) begin
         busy_q <= !ret_last_end;
       end
     end

@@ -54,6 +54,14 @@ class spk_tb_knobs;
   int irq_gap = 0;
   int load_miss_pct = 10;
   bit throwaway = 0;
+  bit allow_mp = 0;
+  bit allow_replay = 0;
+  bit allow_exc = 0;
+  bit allow_irq = 0;
+  bit addr_model = 0;
+  bit drain_wait = 0;
+  bit irq_on_access = 0;
+  int device_cycles = 12;
 endclass
 
 // Static micro-op at one fetch position
@@ -65,6 +73,9 @@ class spk_tb_item;
   bit exec_fault;
   logic [CAUSE_W-1:0] cause;
   bit force_mp;
+  longint unsigned addr;
+  bit device;
+  spk_tb_item wrong_path[$];
 
   function new();
     uop   = '0;
@@ -83,6 +94,8 @@ class spk_tb_uop;
   bit exec_fault;
   logic [CAUSE_W-1:0] exec_cause;
   bit reset_state;
+  longint unsigned addr;
+  bit device;
 
   longint unsigned kseq;
   bit kept;
@@ -93,6 +106,10 @@ class spk_tb_uop;
   bit has_result;
   bit fault_reported;
   bit resolved;
+  bit region_end;
+  bit rtl_retired;
+  bit ran;
+  longint ask_cycle;
   longint accept_cycle;
   longint issue_cycle;
   longint result_cycle;
@@ -128,6 +145,7 @@ class spk_tb_uop;
     squash_cycle  = -1;
     resolve_cycle = -1;
     rn2_cycle     = -1;
+    ask_cycle     = -1;
   endfunction
 
   // Check whether the micro-op allocates a destination register

@@ -21,6 +21,7 @@ class spk_tb_env;
   bit exc_on;
   bit irq_on;
   bit aborted;
+  bit trace;
 
   // Group taken last cycle, classified once the flush of this cycle is known
   bit pend_valid;
@@ -40,6 +41,9 @@ class spk_tb_env;
   spk_tb_uop mp_winner;
   longint mp_expect_cycle;
   spk_tb_uop viol_live;
+  bit viol_at_once;
+  bit viol_live_precise;
+  longint unsigned viol_start;
   spk_tb_uop last_viol;
   longint last_viol_cycle;
   bit last_viol_precise;
@@ -48,6 +52,18 @@ class spk_tb_env;
   spk_tb_trap_t trap_seen[$];
   longint last_retire;
   int dec_ready_low_run;
+
+  // Inputs and precise mode of the last cycles, index 0 for the previous cycle
+  bit nonrep_hist[3];
+  bit precise_hist[3];
+
+  // Flushes of the directed tests
+  longint flush_cycle_log[$];
+  rkind_e flush_kind_log[$];
+  longint unsigned flush_kseq_log[$];
+  longint interrupt_cycles[$];
+  longint irq_trap_cycles[$];
+  longint nonrep_blocked_irq;
 
   // Marked micro-ops of directed tests
   spk_tb_uop marked[$];
@@ -81,6 +97,7 @@ class spk_tb_env;
   longint cov_flushed_mp_resolution;
   longint cov_replay_committed;
   longint precise_at_once;
+  longint precise_as_replay;
   longint precise_cycles;
 
   function new(virtual spk_tb_if vif_h);
@@ -94,6 +111,7 @@ class spk_tb_env;
   // Start a fresh model of an empty block
   function void fresh_state();
     model = new(log);
+    model.trace = trace;
     stream = new(k, log, ftag_base);
     exec = new(vif, k, log, model);
     pend_valid = 0;
@@ -105,6 +123,8 @@ class spk_tb_env;
     viol_live = null;
     trap_expect.delete();
     trap_seen.delete();
+    foreach (nonrep_hist[i]) nonrep_hist[i] = 0;
+    foreach (precise_hist[i]) precise_hist[i] = 0;
     last_retire = cycle;
     dec_ready_low_run = 0;
   endfunction
@@ -163,6 +183,33 @@ class spk_tb_env;
         if (irq_on) k.irq_gap = 600;
       end
       "b2b_alu", "late_consumer", "steer_uneven", "mispredict_latency": ;
+      "replay_repeat": begin
+        k.addr_model   = 1;
+        k.allow_replay = 1;
+      end
+      "same_ckpt_tie": begin
+        k.addr_model   = 1;
+        k.allow_replay = 1;
+        k.allow_mp     = 1;
+      end
+      "precise_drain": begin
+        k.addr_model   = 1;
+        k.drain_wait   = 1;
+        k.allow_replay = 1;
+        k.allow_exc    = 1;
+      end
+      "nonrep_irq": begin
+        k.allow_replay  = 1;
+        k.allow_exc     = 1;
+        k.allow_irq     = 1;
+        k.irq_on_access = 1;
+      end
+      "precise_trap_state": begin
+        k.addr_model   = 1;
+        k.allow_replay = 1;
+        k.allow_exc    = 1;
+        k.allow_irq    = 1;
+      end
       "reset_mid", "reset_first": begin
         k.cycles = 3000;
         k.full_width = 0;
@@ -170,7 +217,7 @@ class spk_tb_env;
         k.port_bp_pct = 5;
         k.commit_bp_pct = 5;
       end
-      default: return 0;
+      default:                                                          return 0;
     endcase
     return 1;
   endfunction
@@ -207,7 +254,11 @@ class spk_tb_env;
       return;
     end
     model.bury(cycle);
-    model.pending_retire = cm_valid ? int'(cm.retired) : 0;
+    model.taken_now = 0;
+
+    // Follow retire, checkpoints and region closes at the probe points
+    model.note_retire(vif.probe_retire_rt, vif.probe_precise_rt);
+    note_rename();
 
     // Check the range of the bank room counts
     for (int b = 0; b < NUM_BANKS; b++)
@@ -221,7 +272,7 @@ class spk_tb_env;
     if (viol_live != null && viol_expect_cycle == cycle && !fl.valid)
       log.fail($sformatf(
                "violation for %s presented at %0d caused no flush", viol_live.name(), cycle - 2));
-    if (fl.valid) handle_flush(fl, cm_valid ? int'(cm.retired) : 0);
+    if (fl.valid) handle_flush(fl);
     if (mp_expect_cycle <= cycle) mp_winner = null;
     if (viol_expect_cycle <= cycle) viol_live = null;
 
@@ -232,6 +283,7 @@ class spk_tb_env;
     classify(fl);
 
     // Match traps with their flushes
+    if (tr.valid && tr.interrupt) irq_trap_cycles.push_back(cycle);
     if (tr.valid)
       trap_seen.push_back('{cycle: cycle, interrupt: tr.interrupt, has_ftag: 1'b1,
                           ftag: longint'(tr.ftag), cause: tr.cause});
@@ -242,7 +294,6 @@ class spk_tb_env;
     vif.lsu_spk_commit_ready_rt = exec.commit_ready;
     if (cm_valid && exec.commit_ready) begin
       model.retire(cm, cycle);
-      model.pending_retire = 0;
       exec.lq_credit_owed += int'(cm.loads);
       exec.sq_credit_owed += int'(cm.stores);
       last_retire = cycle;
@@ -293,22 +344,17 @@ class spk_tb_env;
     end
     dec_ready_low_run = dec_ready ? 0 : dec_ready_low_run + 1;
 
-    // Time rename by the first cycle of each micro-op in RN2
-    for (int s = 0; s < DEC_WIDTH; s++)
-    if (vif.probe_group_rn2[s].valid && model.by_ftag.exists(
-            tag_t'(vif.probe_group_rn2[s].ftag)
-        )) begin
-      spk_tb_uop u;
-      u = model.by_ftag[tag_t'(vif.probe_group_rn2[s].ftag)];
-      if (u.rn2_cycle < 0) begin
-        u.rn2_cycle = cycle;
-        if (measure) m_entered_rn2++;
-        count_ready(u, vif.probe_group_rn2[s], measure);
-      end
-    end
     if (measure && !dec_ready) m_dec_ready_low++;
     if (measure) m_inflight += longint'(model.kept.size());
     adapt_dependences();
+
+    // Keep the inputs and precise mode of this cycle for the next requests
+    for (int i = 2; i > 0; i--) begin
+      nonrep_hist[i]  = nonrep_hist[i-1];
+      precise_hist[i] = precise_hist[i-1];
+    end
+    nonrep_hist[0]  = vif.lsu_spk_nonrep_rt;
+    precise_hist[0] = vif.probe_precise_rt;
 
     // Count the measured figures at the probe points
     if (vif.spk_lsu_precise_rt) precise_cycles++;
@@ -340,6 +386,33 @@ class spk_tb_env;
       aborted = 1;
     end
     if (log.errors >= log.max_errors) aborted = 1;
+  endfunction
+
+  // Time rename by the first cycle of each micro-op in RN2, and mark region ends
+  function void note_rename();
+    for (int s = 0; s < DEC_WIDTH; s++)
+    if (vif.probe_group_rn2[s].valid && model.by_ftag.exists(
+            tag_t'(vif.probe_group_rn2[s].ftag)
+        )) begin
+      spk_tb_uop u;
+      u = model.by_ftag[tag_t'(vif.probe_group_rn2[s].ftag)];
+      if (u.rn2_cycle < 0) begin
+        u.rn2_cycle  = cycle;
+        u.region_end = vif.probe_group_rn2[s].ckpt_valid;
+        if (u.takes_ckpt() && !u.region_end && !u.squashed)
+          log.fail($sformatf("%s entered RN2 without a checkpoint", u.name()));
+        if (measure) m_entered_rn2++;
+        count_ready(u, vif.probe_group_rn2[s], measure);
+      end
+    end
+
+    // A close ends the region at the youngest micro-op in the ROB
+    if (vif.probe_close_rn2.valid)
+      for (int i = model.kept.size() - 1; i >= 0; i--)
+      if (model.kept[i].rn2_cycle >= 0 && model.kept[i].rn2_cycle < cycle) begin
+        model.kept[i].region_end = 1'b1;
+        break;
+      end
   endfunction
 
   // A source is ready at rename when its producer's result reached the WB registers by RN1
@@ -378,7 +451,7 @@ class spk_tb_env;
   endfunction
 
   // Squash what a flush names and restart decode
-  function void handle_flush(flush_t fl, int pend_ret);
+  function void handle_flush(flush_t fl);
     int size;
     int cut;
     spk_tb_uop target;
@@ -389,6 +462,19 @@ class spk_tb_env;
     size = model.kept.size();
     cut  = model.cut_of(fl.rob);
     flush_kind_count[fl.kind]++;
+    flush_cycle_log.push_back(cycle);
+    flush_kind_log.push_back(fl.kind);
+    flush_kseq_log.push_back(model.base_kseq() + longint'(cut));
+    if (trace)
+      log.note($sformatf(
+               "flush %s at rob %0d.%0d, %0d of %0d flushed, %0d retired ahead",
+               fl.kind.name(),
+               fl.rob.wrap,
+               fl.rob.idx,
+               size - cut,
+               size,
+               model.rtl_retired
+               ));
     if (cut > size) begin
       log.fail($sformatf(
                "flush names rob %0d.%0d, younger than all %0d micro-ops in flight",
@@ -402,15 +488,28 @@ class spk_tb_env;
     prev   = cut > 0 ? model.kept[cut-1] : model.last_popped;
 
     case (fl.kind)
-      RK_MISPREDICT: allowed = k.mp_pm > 0 || k.wp_mp_pm > 0 || k.test == "mispredict_latency";
-      RK_REPLAY: allowed = k.replay_pm > 0;
-      RK_EXCEPTION: allowed = k.dec_fault_pm > 0 || k.exec_fault_pm > 0 || k.precise_pct > 0;
-      RK_TRAP: allowed = k.dec_fault_pm > 0 || k.exec_fault_pm > 0;
-      RK_INTERRUPT: allowed = k.irq_gap > 0;
+      RK_MISPREDICT:
+      allowed = k.mp_pm > 0 || k.wp_mp_pm > 0 || k.allow_mp || k.test == "mispredict_latency";
+      RK_REPLAY: allowed = k.replay_pm > 0 || k.allow_replay;
+      RK_EXCEPTION:
+      allowed = k.dec_fault_pm > 0 || k.exec_fault_pm > 0 || k.precise_pct > 0 || k.allow_exc;
+      RK_TRAP: allowed = k.dec_fault_pm > 0 || k.exec_fault_pm > 0 || k.allow_exc;
+      RK_INTERRUPT: allowed = k.irq_gap > 0 || k.allow_irq;
       RK_SERIAL: allowed = k.w_sys > 0;
       default: allowed = 0;
     endcase
     if (!allowed) log.fail($sformatf("unexpected flush of kind %s", fl.kind.name()));
+    if (cut < model.rtl_retired)
+      log.fail($sformatf(
+               "%s flush at rob %0d.%0d undoes %0d retired micro-ops",
+               fl.kind.name(),
+               fl.rob.wrap,
+               fl.rob.idx,
+               model.rtl_retired - cut
+               ));
+
+    // Check the outcome of the violation presented two cycles earlier
+    if (viol_live != null && viol_expect_cycle == cycle) check_violation(fl, cut);
 
     // Check the restore point of each kind
     case (fl.kind)
@@ -430,59 +529,31 @@ class spk_tb_env;
                    ));
       end
       RK_REPLAY: begin
-        if ((viol_live == null || viol_expect_cycle != cycle) && last_viol != null &&
-            last_viol_cycle == cycle - 2 && last_viol_precise && cut <= pend_ret) begin
-          // A precise replay whose region is already the oldest restores the committed checkpoint at once
-          precise_at_once++;
-        end else if (viol_live == null || viol_expect_cycle != cycle) begin
+        if (viol_live == null || viol_expect_cycle != cycle)
           log.fail($sformatf(
                    {
                      "replay flush at rob %0d.%0d without a live violation report two ",
-                     "cycles earlier (last report at %0d for %s, precise %0d, squashed ",
-                     "at %0d, %0d older micro-ops not retired, %0d in the waiting commit record)"
+                     "cycles earlier (last report at %0d for %s, precise %0d)"
                    },
                    fl.rob.wrap,
                    fl.rob.idx,
                    last_viol_cycle,
                    last_viol == null ? string'("none") : last_viol.name(),
-                   last_viol_precise,
-                   last_viol == null ? -1 : last_viol.squash_cycle,
-                   cut,
-                   pend_ret
+                   last_viol_precise
                    ));
-        end else begin
-          int li;
-          li = model.index_of(viol_live);
-          if (li < cut)
-            log.fail($sformatf(
-                     "replay of %s flushed from rob %0d.%0d, after the load",
-                     viol_live.name(),
-                     fl.rob.wrap,
-                     fl.rob.idx
-                     ));
-          for (int i = cut; i < li && i < size; i++)
-          if (model.kept[i].takes_ckpt()) begin
-            log.fail($sformatf(
-                     "replay of %s restored before the nearer checkpoint of %s",
-                     viol_live.name(),
-                     model.kept[i].name()
-                     ));
-            break;
-          end
-          if (cut <= pend_ret) cov_replay_committed++;
-        end
+        else if (cut <= model.rtl_retired) cov_replay_committed++;
         if (mp_winner != null && mp_expect_cycle == cycle && cut > model.index_of(mp_winner))
           log.fail($sformatf("replay won over the older or equal mispredict of %s", mp_winner.name()
                    ));
       end
       RK_EXCEPTION, RK_INTERRUPT, RK_TRAP: begin
-        if (cut > pend_ret)
+        if (cut > model.rtl_retired)
           log.fail($sformatf(
                    "%s flush at rob %0d.%0d leaves %0d older micro-ops unretired",
                    fl.kind.name(),
                    fl.rob.wrap,
                    fl.rob.idx,
-                   cut - pend_ret
+                   cut - model.rtl_retired
                    ));
         if (fl.kind == RK_TRAP) begin
           if (target == null || !(target.dec.exc_valid || target.fault_reported))
@@ -498,12 +569,20 @@ class spk_tb_env;
           for (int i = cut; i < size; i++)
           if (model.kept[i].dec.uclass == UC_SYS && model.kept[i].issued)
             log.fail($sformatf("interrupt taken after %s issued", model.kept[i].name()));
+          check_interrupt(target);
           trap_expect.push_back('{cycle: cycle, interrupt: 1'b1, has_ftag: target != null,
                                 ftag: target != null ? target.ftag : 0, cause: '0});
           exec.interrupt_taken(cycle);
         end
       end
       RK_SERIAL: begin
+        if (cut != model.rtl_retired)
+          log.fail($sformatf(
+                   "serial flush at rob %0d.%0d with %0d micro-ops retired ahead of it",
+                   fl.rob.wrap,
+                   fl.rob.idx,
+                   model.rtl_retired
+                   ));
         if (prev == null || prev.dec.uclass != UC_SYS || !prev.completed)
           log.fail(
               $sformatf(
@@ -526,8 +605,9 @@ class spk_tb_env;
       if (model.kept[i].mispredict) cov_flushed_mp_resolution++;
     end
 
-    // Squash and check the LSQ tails
+    // Squash and check the LSQ tails. A flush of everything unretired starts a new region
     while (model.kept.size() > cut) model.squash_youngest(cycle);
+    if (cut == model.rtl_retired) model.partway = 0;
     if (int'(fl.lq_tail) != model.next_lq || int'(fl.sq_tail) != model.next_sq)
       log.fail($sformatf(
                "flush LQ and SQ tails %0d and %0d, expected %0d and %0d",
@@ -544,24 +624,87 @@ class spk_tb_env;
       discard = 1;
       discard_flush_cycle = cycle;
       stream.redirect(restart);
+
+      // Offer nothing real in the flush cycle, because the block discards it
       if (k.throwaway && stream.enabled) stream.offer_throwaway_group();
+      else stream.gap_count = 1;
+    end
+  endfunction
+
+  // Check the restore of a violation. A precise request at a region boundary outside precise mode
+  // restores the committed checkpoint (kind RK_EXCEPTION), and any other restores the bound one
+  function void check_violation(flush_t fl, int cut);
+    longint unsigned first;
+    first = model.base_kseq() + longint'(cut);
+    if (viol_at_once) begin
+      if (fl.kind inside {RK_MISPREDICT, RK_REPLAY} || cut != model.rtl_retired)
+        log.fail($sformatf(
+                 {
+                   "precise request for %s outside precise mode and at a region boundary: ",
+                   "flush %s at rob %0d.%0d, expected the committed checkpoint (%0d retired ahead)"
+                 },
+                 viol_live.name(),
+                 fl.kind.name(),
+                 fl.rob.wrap,
+                 fl.rob.idx,
+                 model.rtl_retired
+                 ));
+      else if (fl.kind == RK_EXCEPTION) precise_at_once++;
+      return;
+    end
+    if (fl.kind == RK_REPLAY && viol_live_precise) precise_as_replay++;
+    if (fl.kind == RK_REPLAY && first != viol_start || fl.kind != RK_REPLAY && first > viol_start)
+      log.fail($sformatf(
+               "replay of %s: flush %s from sequence %0d, expected the bound checkpoint at %0d",
+               viol_live.name(),
+               fl.kind.name(),
+               first,
+               viol_start
+               ));
+  endfunction
+
+  // Check the conditions of an interrupt. The block decided it in the restore cycle, from the
+  // inputs of the cycle before
+  function void check_interrupt(spk_tb_uop target);
+    interrupt_cycles.push_back(cycle);
+    if (target == null || target.rn2_cycle < 0 || target.rn2_cycle > cycle - 2)
+      log.fail("interrupt taken while the ROB was empty");
+    if (model.partway && !precise_hist[0])
+      log.fail("interrupt taken while a region was part-way through retire");
+    if (nonrep_hist[1]) begin
+      nonrep_blocked_irq++;
+      log.fail($sformatf("interrupt taken with lsu_spk_nonrep_rt high since cycle %0d", cycle - 2));
     end
   endfunction
 
   // Offer the correct successor of the winning mispredict in its restore cycle
   function void switch_decode();
     spk_tb_uop win;
-    if (viol_prev != null && viol_prev_cycle == cycle - 1 && !viol_prev.squashed &&
-        !viol_prev_precise) begin
+    if (viol_prev != null && viol_prev_cycle == cycle - 1 && !viol_prev.squashed) begin
       viol_live = viol_prev;
       viol_expect_cycle = cycle + 1;
+      viol_start = model.replay_start(viol_prev);
+      viol_live_precise = viol_prev_precise;
+      viol_at_once = viol_prev_precise && !vif.probe_precise_rt && !model.partway;
+      if (trace)
+        log.note($sformatf(
+                 "violation for %s (precise %0d): precise mode %0d, region part-way %0d, %0d retired ahead, restore expected from %0d",
+                 viol_prev.name(),
+                 viol_prev_precise,
+                 vif.probe_precise_rt,
+                 model.partway,
+                 model.rtl_retired,
+                 viol_start
+                 ));
     end
     win = null;
     if (mp_prev_cycle == cycle - 1)
       foreach (mp_prev[i])
       if (!mp_prev[i].squashed && (win == null || mp_prev[i].kseq < win.kseq)) win = mp_prev[i];
     if (win == null) return;
-    if (viol_live != null && viol_expect_cycle == cycle + 1 && viol_live.kseq < win.kseq) return;
+    if (viol_live != null && viol_expect_cycle == cycle + 1 &&
+        (viol_at_once || viol_start <= win.kseq))
+      return;
     mp_winner = win;
     mp_expect_cycle = cycle + 1;
     stream.redirect(win.pos + 1);
@@ -1124,6 +1267,376 @@ class spk_tb_env;
     drain(5000);
   endtask
 
+  // Check whether some instance of a marked micro-op has retired
+  function bit mark_retired(int mark);
+    foreach (marked[i]) if (marked[i].mark == mark && marked[i].retired) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // Run until a marked micro-op retires, reporting progress
+  task wait_retired(int mark, int limit);
+    int waited;
+    waited = 0;
+    while (!aborted && waited < limit && !mark_retired(
+        mark
+    )) begin
+      tick();
+      waited++;
+      if (waited % 1000 == 0)
+        log.note($sformatf(
+                 "waiting for mark %0d: %0d retired, %0d flushes",
+                 mark,
+                 model.retired_count,
+                 flush_count()
+                 ));
+    end
+    if (!aborted && !mark_retired(mark))
+      log.fail($sformatf("marked micro-op %0d did not retire in %0d cycles", mark, limit));
+  endtask
+
+  function spk_tb_item mem(uclass_e uc, areg_t base, areg_t data, areg_t dst, longint unsigned addr,
+                           int mark);
+    spk_tb_item it;
+    it = item(uc, base, data, dst, mark);
+    it.addr = addr;
+    return it;
+  endfunction
+
+  task test_replay_repeat();
+    int rounds;
+    int reached;
+    int worst;
+    rounds  = 12;
+    reached = 0;
+    worst   = 0;
+    log.note("replay_repeat: a load that runs ahead of a store behind a divide, after a branch");
+    stream.script_only = 1;
+    stream.simple_wrong_path = 1;
+    for (int r = 0; r < rounds && !aborted; r++) begin
+      longint unsigned addr;
+      spk_tb_item it;
+      int count;
+      addr = 64'h1000 + 64'(r) * 64;
+      stream.script.push_back(item(UC_BRANCH, xr(2), xr(2), none(), 0));
+      stream.script.push_back(item(UC_DIV, xr(2), xr(2), xr(5), 0));
+      stream.script.push_back(item(UC_ALU, xr(10), xr(5), xr(6), 0));
+      stream.script.push_back(mem(UC_STORE, xr(6), xr(7), none(), addr, 200 + r));
+      stream.script.push_back(mem(UC_LOAD, xr(11), none(), xr(8), addr, 300 + r));
+      it = item(UC_ALU, xr(8), xr(2), xr(12), 400 + r);
+      it.end_group = 1;
+      stream.script.push_back(it);
+      wait_retired(400 + r, 3000);
+      count = exec.violations_at.exists(300 + r) ? exec.violations_at[300+r] : 0;
+      if (count > 0) reached++;
+      if (count > worst) worst = count;
+      log.note($sformatf("round %0d: %0d violations on the load before it retired", r, count));
+      if (count > 2)
+        log.fail($sformatf(
+                 "round %0d: the same violation repeated %0d times (at most 2 expected)", r, count
+                 ));
+    end
+    drain(3000);
+    $display("RESULT replay_repeat: %0d of %0d rounds replayed, at most %0d violations per load",
+             reached, rounds, worst);
+    if (reached == 0) log.fail("the load never ran ahead of its store, so nothing was replayed");
+  endtask
+
+  task test_precise_drain();
+    int rounds;
+    rounds = 8;
+    log.note("precise_drain: a load that needs its region's store to drain asks for precise mode");
+    stream.script_only = 1;
+    stream.simple_wrong_path = 1;
+    for (int r = 0; r < rounds && !aborted; r++) begin
+      longint unsigned addr;
+      spk_tb_item it;
+      longint asks;
+      asks = exec.drain_holds;
+      addr = 64'h2000 + 64'(r) * 64;
+      stream.script.push_back(item(UC_BRANCH, xr(2), xr(2), none(), 0));
+      stream.script.push_back(item(UC_ALU, xr(3), none(), xr(1), 0));
+      stream.script.push_back(mem(UC_STORE, xr(10), xr(1), none(), addr, 500 + r));
+      stream.script.push_back(mem(UC_LOAD, xr(10), none(), xr(2), addr, 600 + r));
+      it = item(UC_ALU, xr(2), xr(3), xr(14), 700 + r);
+      it.end_group = 1;
+      stream.script.push_back(it);
+      wait_retired(700 + r, 3000);
+      log.note($sformatf(
+               "round %0d: %0d precise requests, %0d cycles in precise mode so far",
+               r,
+               exec.drain_holds - asks,
+               precise_cycles
+               ));
+    end
+    drain(3000);
+    $display(
+        "RESULT precise_drain: %0d precise requests, %0d restored the committed checkpoint at once, %0d replayed, %0d cycles in precise mode",
+        exec.drain_holds, precise_at_once, precise_as_replay, precise_cycles);
+    if (exec.drain_holds == 0) log.fail("no load had to wait for its store");
+    if (precise_at_once == 0) log.fail("precise mode was never entered from a load request");
+  endtask
+
+  task test_nonrep_irq();
+    int rounds;
+    int taken;
+    rounds = 6;
+    taken  = 0;
+    log.note(
+        "nonrep_irq: device loads in precise mode with an interrupt pending during the access");
+    stream.script_only = 1;
+    stream.simple_wrong_path = 1;
+    for (int r = 0; r < rounds && !aborted; r++) begin
+      spk_tb_item it;
+      stream.script.push_back(item(UC_BRANCH, xr(2), xr(2), none(), 0));
+      stream.script.push_back(item(UC_ALU, xr(2), none(), xr(12), 0));
+      it = item(UC_LOAD, xr(11), none(), xr(15), 800 + r);
+      it.device = 1;
+      stream.script.push_back(it);
+      stream.script.push_back(item(UC_ALU, xr(15), xr(2), xr(16), 0));
+      it = item(UC_BRANCH, xr(2), xr(16), none(), 900 + r);
+      it.end_group = 1;
+      it.gap_after = 20;
+      stream.script.push_back(it);
+      wait_retired(900 + r, 3000);
+      run_cycles(40);
+    end
+    drain(3000);
+
+    // Compare every access with the interrupt traps and flushes around it
+    foreach (exec.nonrep_rise[i]) begin
+      longint rise;
+      longint fall;
+      longint first;
+      rise  = exec.nonrep_rise[i];
+      fall  = i < exec.nonrep_fall.size() ? exec.nonrep_fall[i] : cycle;
+      first = -1;
+      foreach (irq_trap_cycles[j])
+      if (irq_trap_cycles[j] >= rise + 2 && irq_trap_cycles[j] < fall)
+        log.fail($sformatf(
+                 "interrupt trap at %0d while lsu_spk_nonrep_rt was high from %0d to %0d",
+                 irq_trap_cycles[j],
+                 rise,
+                 fall - 1
+                 ));
+      foreach (interrupt_cycles[j])
+      if (first < 0 && interrupt_cycles[j] > rise) first = interrupt_cycles[j];
+      if (first >= fall && first <= fall + 300) taken++;
+      $display("RESULT access %0d: non-repeatable from %0d to %0d, interrupt flush at %0d", i,
+               rise, fall - 1, first);
+      if (first < 0 || first > fall + 300)
+        log.fail($sformatf("access %0d: interrupt not taken within 300 cycles after it", i));
+    end
+    for (int r = 0; r < rounds; r++) begin
+      int count;
+      count = exec.device_access.exists(800 + r) ? exec.device_access[800+r] : 0;
+      if (count != 1)
+        log.fail($sformatf("round %0d: device load performed %0d times, expected once", r, count));
+    end
+    $display("RESULT nonrep_irq: %0d accesses, %0d interrupts taken after the access, %0d blocked",
+             exec.nonrep_rise.size(), taken, nonrep_blocked_irq);
+    if (exec.nonrep_rise.size() < rounds) log.fail("not every device load started its access");
+  endtask
+
+  task test_same_ckpt_tie();
+    int rounds;
+    int ties;
+    rounds = 10;
+    ties   = 0;
+    log.note("same_ckpt_tie: a mispredict and a violation on a load bound to its checkpoint");
+    stream.script_only = 1;
+    stream.simple_wrong_path = 1;
+    exec.tie_mark = 1100;
+    for (int r = 0; r < rounds && !aborted; r++) begin
+      longint unsigned addr;
+      spk_tb_item it;
+      spk_tb_item branch;
+      int ties_before;
+      ties_before = exec.tie_cycles.size();
+      addr = 64'h3000 + 64'(r) * 64;
+      stream.script.push_back(item(UC_DIV, xr(2), xr(2), xr(5), 0));
+      stream.script.push_back(mem(UC_STORE, xr(5), xr(7), none(), addr, 1000 + r));
+      exec.hold_mark[1000+r] = 1;
+      branch = item(UC_BRANCH, xr(5), xr(2), none(), 1100 + r);
+      branch.force_mp = 1;
+      branch.wrong_path.push_back(mem(UC_LOAD, xr(11), none(), xr(8), addr, 1200 + r));
+      branch.wrong_path.push_back(item(UC_ALU, xr(8), xr(2), xr(9), 0));
+      stream.script.push_back(branch);
+      it = item(UC_ALU, xr(2), none(), xr(9), 1300 + r);
+      it.end_group = 1;
+      it.gap_after = 10;
+      stream.script.push_back(it);
+      wait_retired(1300 + r, 3000);
+
+      // The flush two cycles after the tie must be the mispredict of the branch
+      if (exec.tie_cycles.size() > ties_before) begin
+        longint tie;
+        spk_tb_uop b;
+        int hit;
+        tie = exec.tie_cycles[$];
+        b   = null;
+        foreach (marked[i])
+        if (marked[i].mark == 1100 + r && marked[i].resolve_cycle == tie) b = marked[i];
+        hit = -1;
+        foreach (flush_cycle_log[i]) if (flush_cycle_log[i] == tie + 2) hit = i;
+        ties++;
+        if (b == null || hit < 0)
+          log.fail($sformatf("round %0d: no flush two cycles after the tie at %0d", r, tie));
+        else begin
+          log.note($sformatf(
+                   "round %0d: tie at %0d, flush %s from sequence %0d (branch at %0d)",
+                   r,
+                   tie,
+                   flush_kind_log[hit].name(),
+                   flush_kseq_log[hit],
+                   b.kseq
+                   ));
+          if (flush_kind_log[hit] != RK_MISPREDICT || flush_kseq_log[hit] != b.kseq + 1)
+            log.fail($sformatf(
+                     "round %0d: flush %s from sequence %0d, expected RK_MISPREDICT after %s",
+                     r,
+                     flush_kind_log[hit].name(),
+                     flush_kseq_log[hit],
+                     b.name()
+                     ));
+        end
+      end else log.note($sformatf("round %0d: the load had not run when the branch resolved", r));
+      if (mark_retired(1200 + r)) log.fail($sformatf("round %0d: the wrong-path load retired", r));
+    end
+    drain(3000);
+    $display("RESULT same_ckpt_tie: %0d of %0d rounds met the mispredict with the violation", ties,
+             rounds);
+    if (ties == 0) log.fail("the violation never met the mispredict in one cycle");
+  endtask
+
+  task test_precise_trap_state();
+    int rounds;
+    int restores;
+    int reads_after_trap;
+    int reads_after_restore;
+    rounds = 8;
+    restores = 0;
+    reads_after_trap = 0;
+    reads_after_restore = 0;
+    log.note("precise_trap_state: a trap behind a write of x5, then a restore in the handler");
+    stream.script_only = 1;
+    stream.simple_wrong_path = 1;
+    for (int r = 0; r < rounds && !aborted; r++) begin
+      bit by_replay;
+      spk_tb_item it;
+      longint trap_cycle;
+      longint restore_cycle;
+      int flushes;
+      by_replay = r % 2 == 0;
+
+      // Map x5 in the committed checkpoint
+      stream.script.push_back(item(UC_ALU, xr(2), none(), xr(5), 0));
+      it = item(UC_BRANCH, xr(2), xr(5), none(), 0);
+      it.end_group = 1;
+      it.gap_after = 20;
+      stream.script.push_back(it);
+
+      // Write x5 and fault in the next region
+      stream.script.push_back(item(UC_ALU, xr(10), xr(2), xr(5), 1400 + r));
+      it = item(UC_LOAD, xr(11), none(), xr(9), 0);
+      it.exec_fault = 1;
+      it.cause = CAUSE_W'(13);
+      it.end_group = 1;
+      stream.script.push_back(it);
+
+      // Handler: read x5, then a replay or an interrupt in its first region
+      stream.script.push_back(item(UC_ALU, xr(5), xr(2), xr(12), 1500 + r));
+      stream.script.push_back(item(UC_DIV, xr(2), xr(2), xr(6), 0));
+      if (by_replay) begin
+        // Hold the store until the handler's load has run, so that only the handler replays
+        stream.script.push_back(mem(UC_STORE, xr(6), xr(7), none(), 64'h4000, 1650 + r));
+        exec.hold_mark[1650+r] = 1;
+        stream.script.push_back(mem(UC_LOAD, xr(11), none(), xr(13), 64'h4000, 1600 + r));
+      end else stream.script.push_back(item(UC_ALU, xr(6), none(), xr(13), 1600 + r));
+      it = item(UC_ALU, xr(5), xr(2), xr(14), 1700 + r);
+      it.end_group = 1;
+      stream.script.push_back(it);
+      it = item(UC_BRANCH, xr(2), xr(14), none(), 1800 + r);
+      it.end_group = 1;
+      it.gap_after = 20;
+      stream.script.push_back(it);
+
+      // Raise the interrupt or release the store once the handler runs after the trap
+      trap_cycle = -1;
+      restore_cycle = -1;
+      flushes = flush_cycle_log.size();
+      for (int waited = 0; waited < 3000 && !aborted && !mark_retired(1800 + r); waited++) begin
+        tick();
+        for (; flushes < flush_cycle_log.size(); flushes++) begin
+          if (flush_kind_log[flushes] == RK_TRAP && trap_cycle < 0)
+            trap_cycle = flush_cycle_log[flushes];
+          else if (trap_cycle >= 0 && restore_cycle < 0 &&
+                   flush_kind_log[flushes] == (by_replay ? RK_REPLAY : RK_INTERRUPT))
+            restore_cycle = flush_cycle_log[flushes];
+        end
+        if (trap_cycle >= 0 && restore_cycle < 0)
+          foreach (marked[i]) begin
+            if (!by_replay && marked[i].mark == 1500 + r && marked[i].accept_cycle > trap_cycle &&
+                !marked[i].squashed)
+              exec.irq = 1'b1;
+            if (by_replay && marked[i].mark == 1600 + r && marked[i].accept_cycle > trap_cycle &&
+                marked[i].ran)
+              exec.hold_mark.delete(1650 + r);
+          end
+      end
+      exec.irq = 1'b0;
+      exec.hold_mark.delete(1650 + r);
+      if (!mark_retired(1800 + r)) log.fail($sformatf("round %0d did not retire", r));
+      if (trap_cycle < 0) log.fail($sformatf("round %0d: the faulting load took no trap", r));
+      else if (restore_cycle < 0)
+        log.fail($sformatf(
+                 "round %0d: no %s restore in the handler's first region after the trap at %0d",
+                 r,
+                 by_replay ? string'("replay") : string'("interrupt"),
+                 trap_cycle
+                 ));
+      else begin
+        restores++;
+
+        // The restore must return to the handler's first micro-op, the committed checkpoint
+        foreach (flush_cycle_log[i])
+        if (flush_cycle_log[i] == restore_cycle)
+          foreach (marked[j])
+          if (marked[j].mark == 1500 + r && marked[j].accept_cycle > trap_cycle &&
+              marked[j].accept_cycle < restore_cycle && flush_kseq_log[i] != marked[j].kseq)
+            log.fail($sformatf(
+                     "round %0d: restore at %0d flushed from sequence %0d, the handler starts at %0d",
+                     r,
+                     restore_cycle,
+                     flush_kseq_log[i],
+                     marked[j].kseq
+                     ));
+      end
+
+      // Count the reads of x5 after the trap and after the restore, each checked against the add
+      foreach (marked[i])
+      if ((marked[i].mark == 1500 + r || marked[i].mark == 1700 + r) && marked[i].issued &&
+          trap_cycle >= 0 && marked[i].issue_cycle > trap_cycle) begin
+        if (marked[i].prod[0] == null || marked[i].prod[0].mark != 1400 + r)
+          log.fail($sformatf("round %0d: %s does not read x5 from the add", r, marked[i].name()));
+        if (restore_cycle >= 0 && marked[i].issue_cycle > restore_cycle) reads_after_restore++;
+        else reads_after_trap++;
+      end
+      log.note($sformatf(
+               "round %0d (%s): trap flush at %0d, restore at %0d",
+               r,
+               by_replay ? string'("replay") : string'("interrupt"),
+               trap_cycle,
+               restore_cycle
+               ));
+    end
+    drain(3000);
+    $display(
+        "RESULT precise_trap_state: %0d rounds, %0d restores in the handler, x5 read %0d times after the trap and %0d after the restore",
+        rounds, restores, reads_after_trap, reads_after_restore);
+    if (reads_after_trap == 0) log.fail("x5 was never read after a trap");
+    if (reads_after_restore == 0) log.fail("x5 was never read after a restore in the handler");
+  endtask
+
   //--------------------------------------------------------------------------
   // Reporting
   //--------------------------------------------------------------------------
@@ -1180,9 +1693,9 @@ class spk_tb_env;
         "RESULT resolutions for flushed branches %0d (mispredicting %0d), replays to the committed checkpoint %0d",
         cov_flushed_resolution, cov_flushed_mp_resolution, cov_replay_committed);
     $display(
-        "RESULT violations %0d (precise %0d, %0d of them restored at once), exceptions reported %0d, cycles in precise mode %0d",
-        exec.violations, exec.precise_violations, precise_at_once, exec.exec_faults,
-        precise_cycles);
+        "RESULT violations %0d (precise %0d, %0d restored the committed checkpoint at once, %0d replayed), exceptions reported %0d, cycles in precise mode %0d",
+        exec.violations, exec.precise_violations, precise_at_once, precise_as_replay,
+        exec.exec_faults, precise_cycles);
   endfunction
 
   task run();
@@ -1194,6 +1707,7 @@ class spk_tb_env;
     replay_on = $test$plusargs("REPLAY");
     exc_on = $test$plusargs("EXC");
     irq_on = $test$plusargs("IRQ");
+    trace = $test$plusargs("TRACE");
     process::self().srandom(k.seed);
     known = configure(test);
     if ($value$plusargs("CYCLES=%d", k.cycles))
@@ -1221,6 +1735,11 @@ class spk_tb_env;
         "mispredict_latency": test_mispredict_latency();
         "reset_mid": test_reset(0);
         "reset_first": test_reset(1);
+        "replay_repeat": test_replay_repeat();
+        "precise_drain": test_precise_drain();
+        "nonrep_irq": test_nonrep_irq();
+        "same_ckpt_tie": test_same_ckpt_tie();
+        "precise_trap_state": test_precise_trap_state();
         default: ;
       endcase
 

@@ -31,6 +31,20 @@ class spk_tb_exec;
   bit irq;
   longint irq_next;
 
+  // Load-store model of the directed tests
+  spk_tb_uop held_q[$];
+  spk_tb_uop device_uop;
+  longint device_end;
+  bit nonrep;
+  int device_access[int];
+  int violations_at[int];
+  longint nonrep_rise[$];
+  longint nonrep_fall[$];
+  int tie_mark;
+  longint tie_cycles[$];
+  longint precise_asks;
+  longint drain_holds;
+
   // Figures
   longint results;
   longint var_results;
@@ -48,6 +62,7 @@ class spk_tb_exec;
     foreach (ready_hist[i]) ready_hist[i] = '1;
     block_ports = '0;
     irq_next = k.irq_gap > 0 ? longint'(k.irq_gap) : -1;
+    tie_mark = -1;
   endfunction
 
   function int rand_range(int lo, int hi);
@@ -77,6 +92,11 @@ class spk_tb_exec;
     end
 
     lat = int'(class_latency(CFG_SERVER, u.dec.uclass));
+    if (u.is_load() && (u.device || k.drain_wait && u.addr != 0)) begin
+      held_q.push_back(u);
+      return;
+    end
+    if (u.is_load()) u.ran = 1'b1;
     if (u.is_store()) begin
       u.due = cycle + longint'(rand_range(0, 4));
       store_q.push_back(u);
@@ -121,6 +141,7 @@ class spk_tb_exec;
     var_q = var_q.find(x) with (!x.squashed);
     store_q = store_q.find(x) with (!x.squashed);
     loads_live = loads_live.find(x) with (!x.squashed && !x.retired);
+    held_q = held_q.find(x) with (!x.squashed);
     foreach (resolve_now[p])
     if (resolve_now[p] != null && resolve_now[p].squashed) resolve_now[p] = null;
   endfunction
@@ -159,6 +180,30 @@ class spk_tb_exec;
     mp_now.delete();
     violation_now = null;
 
+    // Complete the device access and lower the non-repeatable flag with its result
+    if (device_uop != null && cycle >= device_end) begin
+      spk_tb_uop u;
+      u = device_uop;
+      if (u.squashed) begin
+        device_uop = null;
+        nonrep = 1'b0;
+        nonrep_fall.push_back(cycle);
+      end else if (room_for(
+              u
+          ) && !(u.bus_fp ? fixed_fp[u.bus].exists(
+              cycle
+          ) : fixed_int[u.bus].exists(
+              cycle
+          ))) begin
+        if (u.bus_fp) fp_res[u.bus] = make_result(u, cycle);
+        else int_res[u.bus] = make_result(u, cycle);
+        var_results++;
+        device_uop = null;
+        nonrep = 1'b0;
+        nonrep_fall.push_back(cycle);
+      end
+    end
+
     // Present fixed-latency results
     for (int b = 0; b < NUM_INT_BUSES; b++)
     if (fixed_int[b].exists(cycle)) begin
@@ -194,6 +239,7 @@ class spk_tb_exec;
       if (u.bus_fp) fp_res[u.bus] = make_result(u, cycle);
       else int_res[u.bus] = make_result(u, cycle);
       var_results++;
+      if (u.is_load()) u.ran = 1'b1;
       if (u.exec_fault) begin
         rep[report_port] = '{
             valid: 1'b1,
@@ -212,7 +258,7 @@ class spk_tb_exec;
     foreach (store_q[i]) begin
       spk_tb_uop s;
       s = store_q[i];
-      if (s.due > cycle) continue;
+      if (s.due > cycle || hold_mark.exists(s.mark)) continue;
       rep[2] = '{
           valid: 1'b1,
           rob: s.rob,
@@ -227,6 +273,22 @@ class spk_tb_exec;
         exec_faults++;
       end
       store_q.delete(i);
+      if (k.addr_model && s.addr != 0) begin
+        spk_tb_uop hit;
+        hit = null;
+        foreach (loads_live[j])
+        if (!loads_live[j].squashed && loads_live[j].ran && loads_live[j].addr == s.addr &&
+            loads_live[j].kseq > s.kseq && (hit == null || loads_live[j].kseq < hit.kseq))
+          hit = loads_live[j];
+        if (hit != null) begin
+          violation_now = hit;
+          violation_precise = 1'b0;
+          vio = '{valid: 1'b1, rob: hit.rob, precise: 1'b0};
+          violations++;
+          if (violations_at.exists(hit.mark)) violations_at[hit.mark]++;
+          else violations_at[hit.mark] = 1;
+        end
+      end
       if (k.replay_pm > 0 && int'($urandom % 1000) < k.replay_pm) begin
         spk_tb_uop younger[$];
         loads_live = loads_live.find(x) with (!x.squashed && !x.retired);
@@ -251,12 +313,30 @@ class spk_tb_exec;
       b.resolved = 1'b1;
       b.resolve_cycle = cycle;
       resolutions++;
+      // Meet the mispredict with a violation on a load of its wrong path, and let the store go
+      if (tie_mark > 0 && b.mark >= tie_mark && b.mark < tie_mark + 100 && b.mispredict) begin
+        spk_tb_uop hit;
+        hit = null;
+        foreach (loads_live[j])
+        if (!loads_live[j].squashed && loads_live[j].mark == b.mark + 100) hit = loads_live[j];
+        if (hit != null && !vio.valid) begin
+          violation_now = hit;
+          violation_precise = 1'b0;
+          vio = '{valid: 1'b1, rob: hit.rob, precise: 1'b0};
+          violations++;
+          tie_cycles.push_back(cycle);
+        end
+        hold_mark.delete(b.mark - 100);
+      end
       if (b.mispredict) begin
         mp_now.push_back(b);
         mispredicts++;
       end
       resolve_now[p] = null;
     end
+
+    // Start held loads when they may run, and ask for precise mode otherwise
+    serve_held(cycle, vio);
 
     // Return LSQ entries named by commit records
     credit = '0;
@@ -290,6 +370,75 @@ class spk_tb_exec;
     vif.lsu_spk_credit_rt = credit;
     vif.exe_spk_ready_is = ready;
     vif.irq_spk_pending = irq;
+    vif.lsu_spk_nonrep_rt = nonrep;
+  endfunction
+
+  function bit room_for(spk_tb_uop u);
+    int room;
+    room = 8;
+    if (u.ptag.rclass == RC_INT) room = int'(vif.spk_exe_int_room_wb[u.ptag.idx[BANK_W-1:0]]);
+    if (u.ptag.rclass == RC_FP) room = int'(vif.spk_exe_fp_room_wb[u.ptag.idx[BANK_W-1:0]]);
+    return room >= u.bus + 1;
+  endfunction
+
+  // Check whether an older store to the load's address has not been named on the commit port
+  function bit store_pending(spk_tb_uop u);
+    foreach (model.kept[i]) begin
+      if (model.kept[i].kseq >= u.kseq) break;
+      if (model.kept[i].is_store() && model.kept[i].addr == u.addr && !model.kept[i].retired)
+        return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Start or hold the waiting loads. A device load runs only as the oldest micro-op in precise
+  // mode, and a load behind a store of its address only after the store was named on the commit
+  // port. Either asks for precise mode while it is off
+  function void serve_held(longint cycle, inout violation_t vio);
+    spk_tb_uop keep_q[$];
+    foreach (held_q[i]) begin
+      spk_tb_uop u;
+      bit start;
+      u = held_q[i];
+      if (u.squashed) continue;
+      start = 0;
+      if (u.device)
+        start = device_uop == null && vif.spk_lsu_precise_rt && model.index_of(
+            u
+        ) == model.rtl_retired;
+      else start = !store_pending(u);
+      if (start && u.device) begin
+        u.ran = 1'b1;
+        device_uop = u;
+        device_end = cycle + longint'(k.device_cycles);
+        nonrep = 1'b1;
+        nonrep_rise.push_back(cycle);
+        if (k.irq_on_access) irq = 1'b1;
+        if (device_access.exists(u.mark)) device_access[u.mark]++;
+        else device_access[u.mark] = 1;
+        continue;
+      end
+      if (start) begin
+        u.ran = 1'b1;
+        u.due = cycle + 3;
+        var_q.push_back(u);
+        loads_live.push_back(u);
+        continue;
+      end
+      if (!vio.valid && !vif.spk_lsu_precise_rt && (u.ask_cycle < 0 || cycle - u.ask_cycle > 16))
+      begin
+        u.ask_cycle = cycle;
+        violation_now = u;
+        violation_precise = 1'b1;
+        vio = '{valid: 1'b1, rob: u.rob, precise: 1'b1};
+        violations++;
+        precise_violations++;
+        precise_asks++;
+        if (!u.device) drain_holds++;
+      end
+      keep_q.push_back(u);
+    end
+    held_q = keep_q;
   endfunction
 
   function void interrupt_taken(longint cycle);
@@ -304,6 +453,7 @@ class spk_tb_exec;
     fixed = 0;
     foreach (fixed_int[b]) fixed += fixed_int[b].size();
     foreach (fixed_fp[b]) fixed += fixed_fp[b].size();
-    return fixed == 0 && var_q.size() == 0 && store_q.size() == 0;
+    return fixed == 0 && var_q.size() == 0 && store_q.size() == 0 && held_q.size() == 0 &&
+        device_uop == null;
   endfunction
 endclass

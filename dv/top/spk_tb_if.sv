@@ -47,5 +47,8 @@ interface spk_tb_if (
   logic       [    NUM_FP_BUSES-1:0]             probe_fp_keep_wb;
   ren_uop_t   [       DEC_WIDTH-1:0]             probe_group_rn2;
   logic                                          probe_stall_rn2;
+  close_t                                        probe_close_rn2;
+  retire_t    [       RET_WIDTH-1:0]             probe_retire_rt;
+  logic                                          probe_precise_rt;
 
 endinterface

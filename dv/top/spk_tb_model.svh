@@ -19,9 +19,12 @@ class spk_tb_model;
   int next_lq;
   int next_sq;
   longint unsigned next_kseq;
-  int pending_retire;
-  int loads_held;
-  int stores_held;
+  int taken_now;
+
+  // Micro-ops the retire probe has shown that no taken commit record names yet
+  int rtl_retired;
+  bit partway;
+  bit trace;
 
   // Figures
   longint src_total;
@@ -67,6 +70,52 @@ class spk_tb_model;
   function int index_of(spk_tb_uop u);
     if (kept.size() == 0) return -1;
     return int'(u.kseq - kept[0].kseq);
+  endfunction
+
+  function longint unsigned base_kseq();
+    return kept.size() > 0 ? kept[0].kseq : next_kseq;
+  endfunction
+
+  // Follow the retire slots of this cycle
+  function void note_retire(retire_t [RET_WIDTH-1:0] slots, bit precise);
+    for (int k = 0; k < RET_WIDTH; k++) begin
+      spk_tb_uop u;
+      if (!slots[k].valid) break;
+      if (rtl_retired >= kept.size()) begin
+        log.fail("retire slots name more micro-ops than are in flight");
+        break;
+      end
+      u = kept[rtl_retired];
+      if (!u.completed) log.fail($sformatf("%s retired before it completed", u.name()));
+      if (u.writes_reg() && (slots[k].dst != u.ptag || slots[k].dst_lreg != u.dec.dst.idx))
+        log.fail($sformatf(
+                 "%s retired with destination %s p%0d (x%0d), expected p%0d",
+                 u.name(),
+                 slots[k].dst.rclass.name(),
+                 slots[k].dst.idx,
+                 slots[k].dst_lreg,
+                 u.ptag.idx
+                 ));
+      u.rtl_retired = 1'b1;
+      rtl_retired++;
+      if (trace)
+        log.note($sformatf("retire %s, region end %0d, precise %0d", u.name(), u.region_end, precise
+                 ));
+      partway = !u.region_end && !precise;
+    end
+  endfunction
+
+  // First micro-op that a replay of a load restores, as a sequence number
+  function longint unsigned replay_start(spk_tb_uop load);
+    int start;
+    start = 0;
+    for (int i = index_of(load) - 1; i >= 0; i--)
+    if (kept[i].region_end) begin
+      start = i + 1;
+      break;
+    end
+    if (start < rtl_retired) start = rtl_retired;
+    return base_kseq() + longint'(start);
   endfunction
 
   // Enter one kept micro-op as rename sees it
@@ -159,8 +208,7 @@ class spk_tb_model;
     nw = h.next_writer;
     if (nw == null) return 1'b0;
     if (nw.retired) return 1'b1;
-    if (kept.size() > 0 && !nw.squashed && nw.kseq < kept[0].kseq + longint'(pending_retire))
-      return 1'b1;
+    if (!nw.squashed && nw.rtl_retired) return 1'b1;
     return 1'b0;
   endfunction
 
@@ -251,9 +299,15 @@ class spk_tb_model;
     end
     u.ptag = iss.dst;
 
-    // Serializing micro-ops issue only as the oldest
-    if (u.dec.uclass == UC_SYS && index_of(u) > pending_retire)
-      log.fail($sformatf("%s issued with %0d older micro-ops not retired", u.name(), index_of(u)));
+    // Serializing micro-ops issue only as the oldest, after every older commit record was taken
+    if (u.dec.uclass == UC_SYS && index_of(u) + taken_now > 0)
+      log.fail($sformatf(
+               "%s issued with %0d older micro-ops not named by a taken commit record",
+               u.name(),
+               index_of(
+                   u
+               ) + taken_now
+               ));
 
     u.issued = 1'b1;
     u.issue_cycle = cycle;
@@ -272,6 +326,12 @@ class spk_tb_model;
     fflags = '0;
     if (c.retired == 0 || int'(c.retired) > RET_WIDTH)
       log.fail($sformatf("commit record retires %0d micro-ops", c.retired));
+    if (int'(c.retired) > rtl_retired)
+      log.fail(
+          $sformatf(
+          "commit record names %0d micro-ops, the retire slots showed %0d", c.retired, rtl_retired
+          ));
+    taken_now += int'(c.retired);
     for (int k = 0; k < int'(c.retired); k++) begin
       spk_tb_uop u;
       if (kept.size() == 0) begin
@@ -279,6 +339,7 @@ class spk_tb_model;
         break;
       end
       u = kept.pop_front();
+      if (rtl_retired > 0) rtl_retired--;
       if (!u.completed || u.result_cycle >= cycle)
         log.fail($sformatf("%s retired before it completed", u.name()));
       if (u.dec.exc_valid || u.fault_reported)

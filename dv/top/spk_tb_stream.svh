@@ -262,11 +262,15 @@ class spk_tb_stream;
       u.mark = it.mark;
       u.exec_fault = it.exec_fault;
       u.exec_cause = it.cause;
+      u.addr = it.addr;
+      u.device = it.device;
       path = cursor >> 32;
       if (u.dec.uclass inside {UC_BRANCH, UC_JALR} && !u.dec.exc_valid)
         u.mispredict = it.force_mp || chance_pm(path == 0 ? k.mp_pm : k.wp_mp_pm);
-      if (u.mispredict) u.next_pos = (next_path++) << 32;
-      else u.next_pos = cursor + 1;
+      if (u.mispredict) begin
+        u.next_pos = (next_path++) << 32;
+        foreach (it.wrong_path[i]) content[u.next_pos+longint'(i)] = it.wrong_path[i];
+      end else u.next_pos = cursor + 1;
       cursor = u.next_pos;
       offer.uop[s] = u.dec;
       offer_uops.push_back(u);

@@ -46,6 +46,11 @@ module tb_top;
   assign tb_if.probe_group_rn2   = u_dut.rat_all_group_rn2;
   assign tb_if.probe_stall_rn2   = u_dut.arb_rat_stall_rn2;
 
+  // Region closes, retire slots and precise mode, for the exact release and restore points
+  assign tb_if.probe_close_rn2   = u_dut.rat_rob_close_rn2;
+  assign tb_if.probe_retire_rt   = u_dut.rob_all_retire_rt;
+  assign tb_if.probe_precise_rt  = u_dut.rcv_all_precise_rt;
+
   // Generate the clock
   initial begin
     clk = 1'b0;

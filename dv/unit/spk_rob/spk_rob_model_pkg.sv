@@ -136,6 +136,8 @@ package spk_rob_model_pkg;
       while (rob.size() > keep) void'(rob.pop_back());
       tail_id = flush;
       serial_hold = 1'b0;
+      // A flush of the head empties the ROB, so no region is left part-way
+      if (keep == 0) busy = 1'b0;
     endfunction
   endclass
 
