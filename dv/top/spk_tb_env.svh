@@ -1400,6 +1400,16 @@ class spk_tb_env;
       wait_retired(900 + r, 3000);
       run_cycles(40);
     end
+
+    // Keep micro-ops in flight after the last access, because an interrupt is taken only
+    // while the ROB is not empty
+    for (int n = 0; n < 24; n++) begin
+      spk_tb_item it;
+      it = item(UC_ALU, xr(2), none(), xr(17), n == 23 ? 990 : 0);
+      it.gap_after = 4;
+      stream.script.push_back(it);
+    end
+    wait_retired(990, 3000);
     drain(3000);
 
     // Compare every access with the interrupt traps and flushes around it

@@ -34,6 +34,7 @@ class spk_tb_exec;
   // Load-store model of the directed tests
   spk_tb_uop held_q[$];
   spk_tb_uop device_uop;
+  spk_tb_uop device_done;
   longint device_end;
   bit nonrep;
   int device_access[int];
@@ -180,7 +181,14 @@ class spk_tb_exec;
     mp_now.delete();
     violation_now = null;
 
-    // Complete the device access and lower the non-repeatable flag with its result
+    // Lower the non-repeatable flag once the commit port has named the device load
+    if (device_done != null && (device_done.squashed || model.index_of(device_done) < 0)) begin
+      device_done = null;
+      nonrep = 1'b0;
+      nonrep_fall.push_back(cycle);
+    end
+
+    // Complete the device access, keeping the non-repeatable flag until its commit
     if (device_uop != null && cycle >= device_end) begin
       spk_tb_uop u;
       u = device_uop;
@@ -198,9 +206,8 @@ class spk_tb_exec;
         if (u.bus_fp) fp_res[u.bus] = make_result(u, cycle);
         else int_res[u.bus] = make_result(u, cycle);
         var_results++;
-        device_uop = null;
-        nonrep = 1'b0;
-        nonrep_fall.push_back(cycle);
+        device_done = device_uop;
+        device_uop  = null;
       end
     end
 
@@ -403,7 +410,7 @@ class spk_tb_exec;
       if (u.squashed) continue;
       start = 0;
       if (u.device)
-        start = device_uop == null && vif.spk_lsu_precise_rt && model.index_of(
+        start = device_uop == null && device_done == null && vif.spk_lsu_precise_rt && model.index_of(
             u
         ) == model.rtl_retired;
       else start = !store_pending(u);
