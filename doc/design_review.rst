@@ -1,0 +1,211 @@
+Spantik-PRF design review
+=========================
+
+The architecture plan was reviewed before design work by reviewers who had
+no part in it and worked from the requirements and the plan alone. Each
+finding below comes with the concrete case that fails, and the plan was
+changed to the fix shown. Findings 12 to 17 were found later by working
+recovery cases through the same plan.
+
+A finding is closed when the test or run in the last column passes. Where
+that column says "not built yet", no test covers the case so far, and the
+sentence after it says what is missing. The outcomes were read from
+``make test`` and the unit tests. Severity is critical
+for a case that corrupts architectural state or hangs, and major for a
+missed performance target or timing budget.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix, or the reason for none
+     - Test or run that covers it
+   * - 1
+     - Group G2 in RN1 reads x5 from the map while G1 in RN2 is still
+       writing x5. G2's source and previous mapping name the old register,
+       which is later freed twice while G1's register leaks. Two writers of
+       one register in a group leak in the same way.
+     - critical
+     - RN1 compares sources and destinations with the group in RN2 as well
+       as within its own group. A younger writer takes the older writer's
+       new register as its previous mapping.
+     - ``spk_rat`` unit test (back-to-back groups that read and rewrite one
+       register, two writers in a group) and the register-ownership check of
+       every top-level test. Passes
+   * - 2
+     - Producer P is selected at t and its consumer C at t+2, because an
+       older micro-op took the port at t+1 or C arrived through the snoop.
+       C's PL stage in t+3 sees neither P's bus nor a captured payload, so C
+       issues a stale operand.
+     - critical
+     - PL also forwards from the WB registers, so the capture timeline has
+       no uncovered cycle.
+     - ``late_consumer``. Passes
+   * - 3
+     - A 12-entry decode queue that frees entries only when RN2 takes them
+       holds each group for three cycles and passes 4.0 micro-ops a cycle.
+     - major
+     - RN1 decides the prefix it takes and dequeues it. The queue has 18
+       entries.
+     - ``rand_stream``. Measured 3.93 micro-ops a cycle, short of 5.4 and
+       listed as a known issue
+   * - 4
+     - About four ready reads per group spread at random over 8 banks put
+       three distinct reads in one bank in 2 to 5% of groups, against the 1%
+       limit.
+     - major
+     - The freelist spreads the speculative map evenly over the banks
+       (fewest mapped registers first). The register model of the random
+       stream is fixed before measurement (one integer source in five names
+       the stack pointer, the rest uniform), and the rate with uniform
+       choice is printed for information. A delayed read that lets a losing
+       source advance was rejected, because the requirements state that a
+       conflict stalls the younger slots.
+     - ``rand_stream`` stall rate 0.83% of rename cycles, and ``same_reg``
+       with no stall. Both pass
+   * - 5
+     - Load L broadcasts its speculative wakeup while consumer C is in RR
+       (in the snoop) or queued behind older micro-ops. L misses, C was not
+       selected in the shadow, so C keeps its source ready and later issues
+       garbage.
+     - critical
+     - Every speculatively woken source carries the load's tag in the
+       queues and in the snoop registers. A cancel clears every source with
+       the tag, selected or not.
+     - Not built yet. Loads wake their consumers by capture only, so no
+       speculative wakeup exists to cancel. The directed load-miss tests come
+       with the speculative wakeup
+   * - 6
+     - With more than six wrong-path entries in the decode queue, decode
+       ready is low in the restore cycle, so the first correct-path
+       micro-op enters rename three or four cycles after the mispredict.
+     - major
+     - In the restore cycle the queue drops its contents and takes the
+       offered group. A micro-op counts as renamed when it enters RN1.
+     - ``mispredict_latency``, 2 cycles with 238 to 240 micro-ops in flight.
+       Passes
+   * - 7
+     - Register pc is queued in bank 3's write queue and two direct writes a
+       cycle keep it from draining. pc is freed and reallocated, and the new
+       owner's direct write is later overwritten by the stale queued value.
+     - critical
+     - Each bank writes in arrival order, with queued entries taking the
+       write ports first. Forwarding takes the youngest match.
+     - ``spk_prf_bank`` unit test (bursts of three or more writes into a full
+       queue, rewrites of queued registers). Passes
+   * - 8
+     - An interrupt arrives after an AMO (or WFI) has acted but before it
+       retires. The committed checkpoint is restored and the AMO runs again
+       after the handler.
+     - critical
+     - No interrupt is accepted from the issue of a serializing micro-op
+       until its retire.
+     - ``spk_recover`` unit test (interrupt held while a serializing micro-op
+       is in flight) and ``redirect_irq``. Both pass
+   * - 9
+     - A replay bound to a live checkpoint requests precise mode. Older
+       micro-ops with filtered writes stay in flight and retire one by one
+       in precise mode, and a later trap restores a retirement map that
+       names a register that was never written.
+     - critical
+     - Precise mode always begins with a restore of the committed
+       checkpoint. A precise-mode replay request is handled like an
+       exception.
+     - ``redirect_replay`` and ``redirect_exc`` exercise precise replays and
+       traps at random with every operand checked. No directed test of this
+       exact sequence exists yet
+   * - 10
+     - A bank has room for one more write. Three variable-latency writers
+       see the same room in one cycle, or two ports select for the same bank
+       in one cycle, and the write queue overflows.
+     - critical
+     - Each bank keeps a registered room count and every writer has a fixed
+       rank. A writer of rank r commits to a bank only while its room is at
+       least r.
+     - write-queue overflow assertion in every test, and the ``spk_prf_bank``
+       stress that commits every rank whenever the room allows. The proof is
+       not built yet
+   * - 11
+     - Four ALU micro-ops all steer to the least occupied queue, which takes
+       two a cycle, and DS has no prefix advance, so DS waits for ever. A
+       serial per-slot steering chain does not fit in 3.0 ns.
+     - major
+     - Steering is parallel, by queue rank (the k-th micro-op of a class
+       goes to the queue of rank k/2, and ALU and FP arithmetic micro-ops
+       fill the write slots the other classes leave), and DS advances a
+       prefix.
+     - ``steer_uneven`` passes. ``spk_dispatch`` synthesized alone misses
+       3.0 ns by 168 ps with 600 ps port budgets, listed as a known issue
+   * - 12
+     - A load replayed for a memory-order violation is bound to a checkpoint
+       older than the store that detected it. The restore squashes the
+       store as well, both execute again, the load can again run ahead of
+       the store, and the replay can repeat for ever.
+     - critical
+     - After a memory-order replay, a load issues only once every older
+       micro-op has completed, until the region that follows the restored
+       checkpoint has retired. The store then completes before the load runs
+       again.
+     - ``replay_repeat``. Passes, and fails with the ordering removed
+   * - 13
+     - A trap taken in precise mode restores the retirement map. Returning
+       the allocation vectors of every slot after the committed checkpoint
+       frees registers that micro-ops retired in precise mode, so the
+       retirement map still names them. The committed checkpoint slot keeps
+       the map of the last region boundary, so a later restore of it brings
+       back stale mappings.
+     - critical
+     - A restore of the retirement map frees exactly the registers that the
+       retirement map does not name, and copies the retirement map into the
+       committed checkpoint slot.
+     - ``spk_freelist`` unit test (retirement-map restore) and
+       ``precise_trap_state``. Both pass
+   * - 14
+     - In the restore cycle of a replay, decode still offers a group of the
+       old path, and the decode queue takes it as if it were the first
+       group after the restore.
+     - critical
+     - After a restore, the decode queue keeps only a group marked as the
+       first group of the new stream. For a restore that a mispredict did
+       not win, that group must also be offered after the flush output was
+       valid.
+     - decode-queue bench of the ``spk_rat`` unit test, and the keep and
+       discard checks of every top-level redirect test. Both pass
+   * - 15
+     - A load waits in the load-store unit for an older store of its own
+       region to drain to memory. The store drains only after it retires,
+       and the region retires only when the load completes, so retire
+       deadlocks.
+     - critical
+     - The load-store unit never holds a load for a store to drain. It
+       reports such a load as a replay with precise set. Precise mode
+       retires one micro-op at a time, so the store retires and drains
+       before the load runs again.
+     - ``precise_drain``. Passes
+   * - 16
+     - A device read that must happen exactly once executes, and then an
+       interrupt or a replay restores a point before it, so the read is
+       performed again.
+     - critical
+     - The load-store unit performs such a read only as the oldest
+       micro-op in precise mode, after asking for precise mode with a
+       violation report. It holds ``lsu_spk_nonrep_rt`` high from the start
+       of the access until the commit port names the load, and the block
+       takes no interrupt meanwhile. The load-store unit also holds back a
+       younger store's completion and violation that would restore the
+       retirement map until the input falls.
+     - ``nonrep_irq`` (the device read is performed once and no interrupt is
+       taken while the input is high). Passes. The replay part binds the
+       load-store unit and no test drives it yet
+   * - 17
+     - A mispredict and a replay restore the same checkpoint in one cycle,
+       and the replay wins. The restart is the micro-op after the
+       checkpoint on the predicted path, so the branch's correct successor
+       is lost.
+     - critical
+     - On equal restore points the mispredict wins, and the restart is the
+       branch's correct successor.
+     - ``same_ckpt_tie`` and the ``spk_recover`` unit test. Both pass
