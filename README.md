@@ -1,0 +1,178 @@
+# Spantik-PRF
+
+Spantik-PRF is the rename, register-state and scheduling subsystem of a
+6-wide out-of-order RV64GC core. It renames six micro-ops a cycle, reads the
+operands that are already computed from a banked physical register file
+right after rename, and writes each micro-op with its operand values into the
+issue queue of one execution port. It holds 224 integer and 192 FP physical
+registers in 8 banks each, 32 branch checkpoints plus a committed checkpoint,
+and a 224-entry ROB, and it runs on one clock at 333 MHz in ASAP7. The
+register organization follows the paper "Decoupled State-Execute
+Architecture" (Sections 3, 3.1 and 3.2).
+
+```
+            decode (6 micro-ops)
+                   |
+            +--------------+
+            | decode queue |  DQ
+            +--------------+
+                   |
+   +---------+  +----------+  +--------+  +-------+
+   | freelist|--|   RAT    |--|  live  |  | ready |  RN1, RN2
+   +---------+  | 33 ckpts |  | masks  |  | table |
+                +----------+  +--------+  +-------+
+                   |
+            +--------------+     +------------------------+
+            | bank arbiter |---->| PRF int 8x28, FP 8x24  |  AR, RR
+            +--------------+     | 2R2W + write queue     |
+                   |             +------------------------+
+            +--------------+                ^
+            |   dispatch   |  DS            | results (6 int, 4 FP)
+            +--------------+                |
+                   |                 +-------------+
+       +-----------+-----------+     |   bypass    |  WB
+       | 9 issue queues        |<----| result regs |
+       | I0-I3 L0 L1 S0 F0 F1  |     +-------------+
+       +-----------+-----------+            ^
+                   | issue (9 ports)        |
+                   v                        |
+            execution units and LSU --------+
+
+   ROB (224, region retire) and recovery (restore in one cycle)
+```
+
+You instantiate the block as `spk_top #(.CFG(spk_pkg::CFG_SERVER))`. The
+ports are specified in `doc/interface.rst`, the units and their pipeline in
+`doc/microarchitecture.rst`, the review of the plan in
+`doc/design_review.rst` and the test plan in `doc/verification.rst`. The RTL
+is in `rtl/` (file list `rtl/spk.f`) and its bound assertion checkers in
+`rtl/check/`.
+
+## Features
+
+- Six-wide rename of x and f registers in two stages, with dependences inside
+  the group and against the group ahead, x0 never renamed, up to two
+  checkpoints per group at any slot, forced region closes, and one-cycle
+  restore of any of the 33 checkpoints or of the retirement map.
+- Per-bank free vectors with bank-balanced allocation (fewest mapped
+  registers first) and one allocation vector per checkpoint interval.
+- Reference masks per register and write filtering of registers that no
+  checkpoint or map names, with filtering off in precise mode.
+- Ready table and a snoop that carries every not-ready source from rename to
+  its queue write.
+- Bank arbitration right after rename, oldest first, with read sharing and
+  prefix advance, and 2-read, 2-write banks with an 8-entry write queue that
+  writes in arrival order and forwards the youngest match.
+- Nine 16-entry issue queues holding operand values, with one-cycle
+  wakeup-select, late forward from the result buses and result registers,
+  rank-based write-queue room withholding and steering by queue rank.
+- A 224-entry ROB with region retire, six a cycle, exception priority by age,
+  fflags accumulation and a two-record commit queue.
+- Recovery from mispredicts, memory-order replays, exceptions with precise
+  mode, interrupts and serializing micro-ops, with the oldest restore point
+  winning and mispredicts winning ties.
+
+## Running
+
+You need Verilator 5.052, slang and Yosys 0.69 with `read_slang` on your
+`PATH`, and make, g++ and python3. CI runs exactly this:
+
+```
+bash .ci/run
+```
+
+which installs missing system packages and then runs these targets in turn,
+failing if any of them fails:
+
+| Command | Checks |
+| --- | --- |
+| `make lint` | Verilator `-Wall` and slang on `rtl/spk.f`, with and without the checkers |
+| `make test` | every unit testbench and every top-level test, ending with `N passed, N failed` |
+| `make elab` | Yosys elaboration with no latch, loop, undriven or multiply driven net |
+| `make mutants` | the drawn one-line RTL faults of every passing unit, each caught by its test |
+
+One top-level test runs with `make test TEST=rand_stream SEED=11`, and one
+unit testbench with `make unit UNIT=spk_rat SEED=11`.
+
+Two targets run outside CI, because they take too long. They need
+OpenROAD-flow-scripts with the ASAP7 platform, with `FLOW_HOME` set to its
+`flow` folder:
+
+| Command | Result |
+| --- | --- |
+| `make synth` | synthesis of the whole block, cell count, and worst slack at 333 MHz from OpenSTA at the slow and fast corners, in `build/syn` |
+| `make pnr UNIT=spk_prf_bank` | the stock flow on one unit from `syn/config.mk` and `syn/constraints.sdc`, reporting unrouted nets, router DRC and slack at both corners |
+
+The whole block is past the size that the flow routes in reasonable time, so
+`make pnr` places and routes unit by unit, and `make synth` times the whole
+block.
+
+## Results
+
+Each figure below names the make target that measured it.
+
+| Figure | Target | Result | Measured by |
+| --- | --- | --- | --- |
+| micro-ops per cycle through rename | at least 5.4 | 3.93, missed | `make test TEST=rand_stream SEED=11` |
+| micro-ops per cycle through retire | at least 5.4 | 3.93, missed | `make test TEST=rand_stream SEED=11` |
+| bank-conflict stalls | under 1% of rename cycles | 0.83% | `make test TEST=rand_stream SEED=11` |
+| bank-conflict stalls with uniform register choice | for information | 0.84% | `make test TEST=rand_stream SEED=11` |
+| filtered writes | for information | 9.2% of writes with a destination | `make test TEST=rand_stream SEED=11` |
+| bank-conflict stalls, every slot reading one register | none | none in 20,045 cycles | `make test TEST=same_reg SEED=11` |
+| mispredict to first correct-path micro-op in RN1 | 2 cycles with 200 in flight | 2 cycles with 238 to 240 in flight | `make test TEST=mispredict_latency SEED=1` |
+| dependent single-cycle ALU micro-ops | consecutive cycles | 359 of 359 pairs one cycle apart | `make test TEST=b2b_alu SEED=1` |
+| mutants caught | 30, at most 2 waived | 30 of 30 caught, none waived | `make mutants` |
+| `spk_prf_bank` layout | routed, no DRC, no negative slack | every net routed, 0 router DRC, setup +611 ps and hold +69 ps at the slow corner, setup +1208 ps and hold +35 ps at the fast corner, 26,344 cells | `make pnr UNIT=spk_prf_bank`, on the bank before its room count was changed |
+| whole-block synthesis at 333 MHz | no negative slack | not measured: the run was started, and technology mapping of the flat block had not finished after more than an hour | `make synth` |
+
+`rand_stream` counts a micro-op as renamed when it enters RN2, and measures
+over 50,000 cycles with the scoreboard on.
+
+## Known issues
+
+Each line is a missed target, a failing check or a feature not built yet.
+
+- Throughput on `rand_stream` is 3.93 micro-ops a cycle through rename and
+  retire, against 5.4. One round of changes (leftover queue write slots
+  filled by ALU and FP micro-ops, and a tighter bank room count) raised it
+  from 3.72. Of the rename slots now lost, 65% wait for ROB entries and 22%
+  for checkpoint slots. Micro-ops stay about 52 cycles from rename to retire,
+  most of it waiting on loads and FP chains.
+- `spk_dispatch` synthesized alone for ASAP7 at the slow corner, with 600 ps
+  kept at each side of its ports, misses 3.0 ns by 168 ps, because the
+  steering fill lengthens DS. This was a unit run, not `make synth`.
+- Speculative load wakeup with cancel (review finding 5) is not built. Loads,
+  divides and FP divides wake their consumers by capture, so a load's
+  consumer issues two cycles later than the architecture intends. The kill
+  output and the load-miss cancel input are absent from `spk_top`.
+- The event counters (`spk_perf`), their register read port and the register
+  header for software are not built, so the counter port is absent.
+- The cosim test (`make test TEST=cosim PROG=sw/bsearch.S`) is not built. Spike
+  is not served as a package here, and no other ISA simulator has been set
+  up in its place.
+- `make formal PROP=reg_conserve` and the coverage target are not built. No
+  property has been proved with SymbiYosys.
+- Register conservation is asserted inside the freelist and checked from the
+  ports in every top-level test (no register is handed to a new micro-op
+  while an older one owns it). No bound assertion spans the freelist, the
+  maps and the ROB yet.
+- A violation report with `precise` set restores the committed checkpoint at
+  once when no region is part-way through retire, and is a plain replay
+  otherwise. The architecture waits until the load's region is the oldest.
+- The freelist and the reference masks do not see the checkpoint that rename
+  takes while idle (`rat_rob_close_rn2`). Instead, every checkpoint slot not
+  in use copies the current state each cycle, which costs power.
+- The split read of three sources in one bank holds two 64-bit values for
+  every slot of each file in `spk_prf` (1,536 flops), where one pair per file
+  would do.
+- The ROB holds about 20,800 flops against the 16,000 of the budget, mostly
+  for the 40-bit fetch tags that the trap output needs.
+- The rule that the load-store unit holds back a younger store's completion
+  and violation while a device read is in progress is in the interface guide,
+  but no test drives it.
+- `make synth` of the whole block has not produced a timing figure yet (see
+  Results).
+- `bash .ci/run` takes about 20 minutes (lint 1.5, test 7, elab 2, mutants
+  9), against the 10 minutes aimed at.
+- Verilator's `UNOPTFLAT` warning on `iq_all_wake_is` is waived. Yosys finds
+  no loop there, because every queue selects from registered ready bits.
