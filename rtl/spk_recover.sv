@@ -66,6 +66,10 @@ module spk_recover
 
   localparam int unsigned LAST_SLOT = CFG.ckpt_slots - 1;
 
+  function automatic logic [CKPT_W-1:0] slot_after(input logic [CKPT_W-1:0] slot);
+    return (slot == CKPT_W'(LAST_SLOT)) ? '0 : slot + CKPT_W'(1);
+  endfunction
+
   resolve_t [NUM_BRANCH_PORTS-1:0] resolve_rs;
   violation_t violation_rs;
   logic irq_pending_rs;
@@ -270,8 +274,7 @@ module spk_recover
 
   // Find the first checkpoint taken after precise mode began
   always_comb begin
-    if (rat_rcv_committed_rt == CKPT_W'(LAST_SLOT)) committed_next_rs = '0;
-    else committed_next_rs = rat_rcv_committed_rt + CKPT_W'(1);
+    committed_next_rs = slot_after(rat_rcv_committed_rt);
 
     precise_commit_rt = 1'b0;
     for (int k = 0; k < MAX_CKPT_PER_GROUP; k++) begin
@@ -303,8 +306,7 @@ module spk_recover
   // repeat for ever. While the mode is on, a load issues only once every older micro-op has
   // completed.
   always_comb begin
-    if (restore_rs.slot == CKPT_W'(LAST_SLOT)) replay_next_slot_rs = '0;
-    else replay_next_slot_rs = restore_rs.slot + CKPT_W'(1);
+    replay_next_slot_rs = slot_after(restore_rs.slot);
 
     order_commit_rt = 1'b0;
     for (int k = 0; k < MAX_CKPT_PER_GROUP; k++) begin
