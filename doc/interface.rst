@@ -145,6 +145,101 @@ rename checkpoint. A ``UC_SYS`` micro-op sits alone in its region and issues
 only when it is the oldest micro-op in the ROB. At its retire, every younger
 micro-op is flushed (kind ``RK_SERIAL``) and decode restarts after it.
 
+Decoding RV64GC
+~~~~~~~~~~~~~~~
+
+Decode turns every RV64GC instruction into exactly one micro-op. No
+instruction needs more than three sources and one destination, so none is
+split. A compressed instruction is decoded as its 32-bit expansion. The
+immediate field holds the instruction's sign-extended immediate, the U-type
+immediate in bits 31 to 12, or the CSR number. The function code is chosen
+by decode and passed through to the port.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Instructions
+     - Class
+     - Sources 0, 1, 2
+     - Destination
+   * - LUI, AUIPC
+     - ``UC_ALU``
+     - none
+     - x rd
+   * - integer immediate and register operations, W forms included
+     - ``UC_ALU``
+     - x rs1, x rs2 (register forms)
+     - x rd
+   * - any of the two rows above with rd = x0 (NOP and hints)
+     - ``UC_NOP``
+     - none
+     - none
+   * - MUL, MULH, MULHSU, MULHU, MULW
+     - ``UC_MUL``
+     - x rs1, x rs2
+     - x rd
+   * - DIV, DIVU, REM, REMU and their W forms
+     - ``UC_DIV``
+     - x rs1, x rs2
+     - x rd
+   * - JAL
+     - ``UC_JAL``
+     - none
+     - x rd
+   * - JALR
+     - ``UC_JALR``
+     - x rs1
+     - x rd
+   * - conditional branches
+     - ``UC_BRANCH``
+     - x rs1, x rs2
+     - none
+   * - integer and FP loads
+     - ``UC_LOAD``
+     - x rs1
+     - x rd or f rd
+   * - integer and FP stores
+     - ``UC_STORE``
+     - x rs1 (base), x rs2 or f rs2 (data)
+     - none
+   * - FMADD, FMSUB, FNMADD, FNMSUB
+     - ``UC_FPU``
+     - f rs1, f rs2, f rs3
+     - f rd
+   * - FADD, FSUB, FMUL, FSGNJ, FSGNJN, FSGNJX, FMIN, FMAX, FCVT between FP
+       formats
+     - ``UC_FPU``
+     - f rs1, f rs2 (two-operand forms)
+     - f rd
+   * - FCVT from an integer, FMV to an FP register
+     - ``UC_FPU``
+     - x rs1
+     - f rd
+   * - FDIV, FSQRT
+     - ``UC_FDIV``
+     - f rs1, f rs2 (FDIV)
+     - f rd
+   * - FEQ, FLT, FLE, FCLASS, FMV to an integer register, FCVT to an integer
+     - ``UC_F2I``
+     - f rs1, f rs2 (compares)
+     - x rd
+   * - CSR accesses
+     - ``UC_SYS``
+     - x rs1 (register forms)
+     - x rd
+   * - AMO, LR, SC
+     - ``UC_SYS``
+     - x rs1, x rs2 (not LR)
+     - x rd
+   * - ECALL, EBREAK, FENCE, FENCE.I, SFENCE.VMA, MRET, SRET, WFI
+     - ``UC_SYS``
+     - none
+     - none
+
+An unused source has class ``RC_NONE``. An FP micro-op returns the flags it
+raised with its result, and the commit port ORs the flags of the micro-ops
+that retire.
+
 Recovery and the decode queue
 -----------------------------
 

@@ -131,6 +131,66 @@ cycle, and three or more writes to one bank with its queue full. Reset is
 asserted alone, in mid-traffic, and followed by a decode group in the first
 cycle after it ends.
 
+Cosim test
+----------
+
+``make test TEST=cosim PROG=sw/bsearch.S`` replays the retired instructions
+of a program through the block. The requirements name Spike's commit log
+(``spike --log-commits``) as the source. Spike is not served as a Debian
+package, so QEMU's user-mode emulator (``qemu-riscv64`` from ``qemu-user``)
+stands in for it. Debian builds it without its instruction-log plugin, so
+``scripts/cosim_log.py`` runs the program with ``-one-insn-per-tb -d
+in_asm,cpu,fpu,nochain``, which dumps every register before each
+instruction. The script builds the program with ``riscv64-unknown-elf-gcc``
+and writes ``build/cosim/<program>.commits`` in the layout of Spike's log:
+program counter, encoding, destination register and value, fflags when they
+change, and the memory address and store data. It decodes the destination
+from the encoding and fails when the dumps show any other register change.
+
+The testbench (``dv/top/spk_tb_cosim.svh``) then works as follows:
+
+* Each instruction is decoded into one micro-op by the rule in the interface
+  guide (Decoding RV64GC). The decoded destination and memory operand must
+  match the log.
+* Decode fetches 32-byte blocks and ends a group at a block boundary or a
+  taken branch. The fetch tag is the index of a fetch-target queue entry
+  above the halfword offset in the block. The testbench keeps the block
+  address of every entry and checks that each issued tag maps back to the
+  instruction's program counter.
+* With a fixed seed, 20% of the conditional branches and JALRs (``+MP_PCT``)
+  are marked as mispredicted. Their resolution reports a mispredict, and
+  decode offers random micro-ops until the restore.
+* A correct-path micro-op returns the log's result, loads included, and a
+  wrong-path micro-op a random value. Every source operand of a correct-path
+  micro-op is checked against the register value that the log implies, as
+  are load and store addresses (base plus immediate) and store data. The
+  reference model also checks every operand against its producer, wrong
+  paths included.
+* The retire order must be the log order, with no wrong-path micro-op
+  retiring and the exact count of the log. After every commit record, the
+  fflags accumulated on the commit port must equal the log's.
+
+Before the program, 63 micro-ops write every register with a random value,
+so a program must write a register before it reads it, and the test fails
+otherwise. QEMU reports only the accumulated flags (``fcsr``), so each FP
+micro-op is given the flags it newly set, and a flag that a later
+instruction raises again is not seen per micro-op. The accumulated value is
+exact.
+
+The test fails when the toolchain or QEMU is missing, when the program exits
+with a non-zero code (``sw/bsearch.S`` checks its own answers), and when the
+log is empty, cannot be parsed, or is shorter than the count on the
+program's ``cosim-min-retired`` line. It prints the instructions retired, the
+micro-ops retired and issued, the wrong-path micro-ops squashed and the
+operands checked.
+
+``make test`` also checks the conversion itself. It runs
+``dv/tests/cases/cosim_basic.S``, a few instructions of each kind, through
+the script and compares the result line by line with
+``dv/tests/cases/cosim_basic.commits``, whose values were worked out from the
+ISA semantics and whose encodings come from the assembler listing.
+``make test TEST=commit_log`` runs this check alone.
+
 Invariants
 ----------
 

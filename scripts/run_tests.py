@@ -140,13 +140,51 @@ def read_known_failures():
 
 
 def read_top_tests():
+    """Name, seed and program of each line; the program is optional."""
     tests = []
     with open("dv/top/tests.txt") as handle:
         for raw in handle:
             fields = raw.split("#")[0].split()
             if len(fields) >= 2:
-                tests.append((fields[0], fields[1]))
+                tests.append((fields[0], fields[1], fields[2] if len(fields) > 2 else ""))
     return tests
+
+
+def commits_path(prog):
+    return os.path.join("build/cosim", os.path.splitext(os.path.basename(prog))[0] + ".commits")
+
+
+def run_program(binary, plusargs, log_path, stream, prog):
+    """Build a program and make its commit log, then run the test on it."""
+    command = [sys.executable, "scripts/cosim_log.py", prog, "--out", "build/cosim"]
+    result = subprocess.run(command, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
+    if stream or result.returncode != 0:
+        print(result.stdout, end="", flush=True)
+    if result.returncode != 0:
+        lines = result.stdout.strip().splitlines() or [f"exit code {result.returncode}"]
+        return "FAIL", f"no commit log for {prog}: {lines[-1]}"
+    return run(binary, plusargs + [f"+COMMITS={commits_path(prog)}"], log_path, stream)
+
+
+def log_cases():
+    """Hand-written commit log cases: a program and its expected log."""
+    folder = "dv/tests/cases"
+    if not os.path.isdir(folder):
+        return []
+    return sorted(os.path.join(folder, name) for name in os.listdir(folder)
+                  if name.endswith(".S") and os.path.exists(os.path.join(folder, name[:-2] + ".commits")))
+
+
+def check_log_case(source):
+    """Compare the commit log that scripts/cosim_log.py makes with the expected one."""
+    command = [sys.executable, "scripts/cosim_log.py", source, "--out", "build/cases",
+               "--expect", source[:-2] + ".commits"]
+    result = subprocess.run(command, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
+    lines = result.stdout.strip().splitlines()
+    if result.returncode != 0:
+        print(result.stdout, end="", flush=True)
+        return "FAIL", lines[-1] if lines else f"exit code {result.returncode}"
+    return "PASS", lines[-1]
 
 
 def top_sources(rtl_dir="rtl"):
@@ -194,9 +232,12 @@ def main():
     if args.test and os.path.isdir(f"dv/unit/{args.test}"):
         units = [args.test]
         want_top = False
+    elif args.test == "commit_log":
+        units = []
+        want_top = False
     elif args.test:
         units = []
-        top_tests = [(args.test, args.seed)]
+        top_tests = [(args.test, args.seed, args.prog)]
     else:
         present = [name for name in os.listdir("dv/unit") if name.startswith("spk_")]
         units = sorted(set(EXPECTED_UNITS) | set(present))
@@ -235,13 +276,18 @@ def main():
         ok, message = future.result()
         log(f"{'built' if ok else 'FAIL '} {name}: {message}")
         if name == "top":
-            jobs = [(f"{test}:{seed}", "build/top/sim", top_plusargs(test, seed, args.prog),
-                     f"build/top/{test}_{seed}.log") for test, seed in top_tests]
+            jobs = [(f"{test}:{seed}", "build/top/sim", top_plusargs(test, seed, prog),
+                     f"build/top/{test}_{seed}.log", prog) for test, seed, prog in top_tests]
         else:
             jobs = [(name, f"build/unit_{name}/sim", unit_plusargs(args.seed),
-                     f"build/unit_{name}/run_{args.seed}.log")]
-        for label, binary, plusargs, log_path in jobs:
-            if ok:
+                     f"build/unit_{name}/run_{args.seed}.log", "")]
+        for label, binary, plusargs, log_path, prog in jobs:
+            if ok and prog:
+                future = run_pool.submit(run_program, binary, plusargs, log_path, stream, prog)
+                future.add_done_callback(
+                    lambda done, label=label: log(f"{done.result()[0]:<7} {label}: {done.result()[1]}"))
+                runs[future] = label
+            elif ok:
                 future = run_pool.submit(run, binary, plusargs, log_path, stream)
                 future.add_done_callback(
                     lambda done, label=label: log(f"{done.result()[0]:<7} {label}: {done.result()[1]}"))
@@ -249,6 +295,18 @@ def main():
             else:
                 results.append((label, "FAIL", "testbench did not build"))
     build_pool.shutdown()
+
+    # Check the commit log conversion on the hand-written cases
+    if not args.test or args.test == "commit_log":
+        cases = log_cases()
+        if not cases:
+            fail("commit_log", "no case with an expected commit log in dv/tests/cases")
+        for source in cases:
+            label = "commit_log:" + os.path.splitext(os.path.basename(source))[0]
+            future = run_pool.submit(check_log_case, source)
+            future.add_done_callback(
+                lambda done, label=label: log(f"{done.result()[0]:<7} {label}: {done.result()[1]}"))
+            runs[future] = label
 
     for future in concurrent.futures.as_completed(runs):
         results.append((runs[future],) + future.result())

@@ -210,6 +210,7 @@ class spk_tb_env;
         k.allow_exc    = 1;
         k.allow_irq    = 1;
       end
+      "cosim": ;
       "reset_mid", "reset_first": begin
         k.cycles = 3000;
         k.full_width = 0;
@@ -1750,6 +1751,11 @@ class spk_tb_env;
         "nonrep_irq": test_nonrep_irq();
         "same_ckpt_tie": test_same_ckpt_tie();
         "precise_trap_state": test_precise_trap_state();
+        "cosim": begin
+          spk_tb_cosim_test cosim_test;
+          cosim_test = new(this);
+          cosim_test.run();
+        end
         default: ;
       endcase
 

@@ -5,6 +5,7 @@ class spk_tb_exec;
   spk_tb_knobs k;
   spk_tb_log log;
   spk_tb_model model;
+  spk_tb_cosim cosim;
 
   // Fixed-latency results by bus and cycle
   spk_tb_uop fixed_int[NUM_INT_BUSES][longint];
@@ -76,6 +77,7 @@ class spk_tb_exec;
     u.value  = {$urandom, $urandom};
     u.fflags = u.dec.uclass inside {UC_FPU, UC_FDIV, UC_F2I} ? FFLAGS_W'($urandom) : '0;
     u.ptag   = iss.dst;
+    if (cosim != null) cosim.execute(u, iss);
     if (port <= int'(PORT_I3)) begin
       u.bus_fp = 1'b0;
       u.bus = port;

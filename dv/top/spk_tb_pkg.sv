@@ -16,7 +16,9 @@ package spk_tb_pkg;
   `include "spk_tb_base.svh"
   `include "spk_tb_model.svh"
   `include "spk_tb_stream.svh"
+  `include "spk_tb_cosim.svh"
   `include "spk_tb_exec.svh"
   `include "spk_tb_env.svh"
+  `include "spk_tb_cosim_test.svh"
 
 endpackage

@@ -200,7 +200,7 @@ class spk_tb_stream;
   endfunction
 
   // Static content of a fetch position, made on first use
-  function spk_tb_item item_at(longint unsigned pos);
+  virtual function spk_tb_item item_at(longint unsigned pos);
     spk_tb_item it;
     longint unsigned path;
     longint unsigned offset;
@@ -240,6 +240,11 @@ class spk_tb_stream;
     return it;
   endfunction
 
+  // Number the fetched micro-ops in order
+  virtual function longint unsigned fetch_tag(longint unsigned pos);
+    return next_ftag++;
+  endfunction
+
   // Build the next group from the cursor
   function void build(bit new_stream);
     int width;
@@ -254,7 +259,7 @@ class spk_tb_stream;
       it = item_at(cursor);
       if (it == null) break;
       u = new();
-      u.ftag = next_ftag++;
+      u.ftag = fetch_tag(cursor);
       u.pos = cursor;
       u.dec = it.uop;
       u.dec.valid = 1'b1;

@@ -1,0 +1,159 @@
+// Cosim test: a program's commit log replayed with random wrong paths
+
+class spk_tb_cosim_test;
+  spk_tb_env env;
+  spk_tb_cosim cosim;
+  spk_tb_cosim_stream stream;
+
+  longint unsigned next_pos;
+  longint seen_retired;
+  longint wrong_kept;
+  longint wrong_retired;
+  logic [FFLAGS_W-1:0] commit_fflags;
+
+  function new(spk_tb_env env_h);
+    env = env_h;
+    commit_fflags = '0;
+  endfunction
+
+  // Follow the retire order against the log, one commit record at a time
+  function void follow_retire();
+    int count;
+    count = int'(env.model.retired_count - seen_retired);
+    if (count > RET_WIDTH) env.log.fail($sformatf("%0d micro-ops retired in one cycle", count));
+    for (int k = count - 1; k >= 0 && k < env.model.retire_log.size(); k--) begin
+      spk_tb_uop u;
+      u = env.model.retire_log[k];
+      if (u.pos >> 32 != 0) begin
+        wrong_retired++;
+        env.log.fail($sformatf("wrong-path micro-op %s retired", u.name()));
+      end else if (u.pos != next_pos) begin
+        env.log.fail($sformatf(
+                     "retired fetch position %0d (%s), the log expects position %0d next",
+                     u.pos,
+                     u.name(),
+                     next_pos
+                     ));
+      end
+      next_pos++;
+    end
+    seen_retired = env.model.retired_count;
+
+    // Compare the accumulated fflags with the log after the youngest retired instruction
+    if (env.vif.spk_lsu_commit_valid_rt && env.exec.commit_ready) begin
+      spk_tb_commit last;
+      int index;
+      logic [FFLAGS_W-1:0] expected;
+      commit_fflags |= env.vif.spk_lsu_commit_rt.fflags;
+      last = null;
+      index = int'(next_pos) - PROLOGUE_LEN - 1;
+      if (index >= 0 && index < cosim.entries.size()) last = cosim.entries[index];
+      expected = last != null ? last.fflags_acc : '0;
+      if (commit_fflags != expected)
+        env.log.fail($sformatf(
+                     "fflags accumulated on the commit port %b, the log has %b after %s",
+                     commit_fflags,
+                     expected,
+                     last != null ? last.name() : string'("the prologue")
+                     ));
+    end
+  endfunction
+
+  // Count the wrong-path micro-ops that entered rename this cycle
+  function void count_kept();
+    for (int i = env.model.kept.size() - 1; i >= 0; i--) begin
+      if (env.model.kept[i].accept_cycle != env.cycle - 1) break;
+      if (env.model.kept[i].pos >> 32 != 0) wrong_kept++;
+    end
+  endfunction
+
+  task run();
+    string path;
+    string prog;
+    int mp_pct;
+    int total;
+    longint limit;
+    longint start;
+
+    // Configure mispredicts, nested wrong-path mispredicts and light backpressure
+    env.k.mp_pm = 0;
+    env.k.wp_mp_pm = 100;
+    env.k.w_sys = 2;
+    env.k.allow_mp = 1;
+    env.k.port_bp_pct = 5;
+    env.k.commit_bp_pct = 5;
+    if (!$value$plusargs("MP_PCT=%d", mp_pct)) mp_pct = 20;
+    if (!$value$plusargs("PROG=%s", prog)) prog = "(no PROG)";
+    env.log.note($sformatf(
+                 "cosim: %s, mispredicts on %0d%% of branches and indirect jumps", prog, mp_pct));
+
+    // Read the commit log and replace the random stream with it
+    if (!$value$plusargs("COMMITS=%s", path)) begin
+      env.log.fail("no commit log given (+COMMITS=<file>)");
+      return;
+    end
+    cosim = new(env.log, mp_pct);
+    if (!cosim.load(path)) return;
+    stream = new(env.k, env.log, cosim);
+    env.stream = stream;
+    env.exec.cosim = cosim;
+    total = PROLOGUE_LEN + cosim.entries.size();
+    next_pos = 0;
+    seen_retired = env.model.retired_count;
+
+    // Run until the last instruction of the log has retired
+    limit = 50 * longint'(total) + 20000;
+    start = env.cycle;
+    while (!env.aborted && next_pos < longint'(total) && env.cycle - start < limit) begin
+      env.tick();
+      follow_retire();
+      count_kept();
+      if ((env.cycle - start) % 2000 == 0)
+        env.log.note($sformatf(
+                     "progress: %0d of %0d instructions retired, %0d wrong-path micro-ops, %0d operands checked against the log",
+                     next_pos > longint'(PROLOGUE_LEN) ? next_pos - longint'(PROLOGUE_LEN) : 0,
+                     cosim.entries.size(),
+                     wrong_kept,
+                     cosim.operands
+                     ));
+    end
+    if (next_pos < longint'(total))
+      env.log.fail($sformatf(
+                   "%0d of %0d instructions retired in %0d cycles",
+                   next_pos > longint'(PROLOGUE_LEN) ? next_pos - longint'(PROLOGUE_LEN) : 0,
+                   cosim.entries.size(),
+                   env.cycle - start
+                   ));
+    env.drain(5000);
+    if (env.model.retired_count != longint'(total))
+      env.log.fail($sformatf(
+                   "%0d micro-ops retired, the log and the prologue make %0d",
+                   env.model.retired_count,
+                   total
+                   ));
+    if (commit_fflags != cosim.entries[$].fflags_acc)
+      env.log.fail($sformatf(
+                   "fflags accumulated on the commit port %b, the log ends with %b",
+                   commit_fflags,
+                   cosim.entries[$].fflags_acc
+                   ));
+
+    // Report, and fail a run that took no wrong path
+    $display("RESULT cosim %s: %0d instructions retired in log order, of %0d in the log", prog,
+             next_pos > longint'(PROLOGUE_LEN) ? next_pos - longint'(PROLOGUE_LEN) : 0,
+             cosim.entries.size());
+    $display(
+        "RESULT micro-ops: %0d retired (%0d of them the register prologue), %0d issued, %0d wrong-path micro-ops squashed",
+        env.model.retired_count, PROLOGUE_LEN, env.model.issued_count, wrong_kept);
+    $display("RESULT mispredicts: %0d marked in the log, %0d presented (wrong paths included)",
+             cosim.marked_mp, env.exec.mispredicts);
+    $display(
+        "RESULT operands checked against the log %0d, load and store addresses %0d, store data %0d, loads answered from the log %0d",
+        cosim.operands, cosim.addresses, cosim.store_data, cosim.loads);
+    $display("RESULT operands checked by the reference model %0d", env.model.checked_operands);
+    $display("RESULT fflags accumulated on the commit port %b, in the log %b", commit_fflags,
+             cosim.entries[$].fflags_acc);
+    if (env.exec.mispredicts == 0 || wrong_kept == 0)
+      env.log.fail("no wrong path was taken, so the run checked no squash");
+  endtask
+endclass
