@@ -282,13 +282,11 @@ def main():
             jobs = [(name, f"build/unit_{name}/sim", unit_plusargs(args.seed),
                      f"build/unit_{name}/run_{args.seed}.log", "")]
         for label, binary, plusargs, log_path, prog in jobs:
-            if ok and prog:
-                future = run_pool.submit(run_program, binary, plusargs, log_path, stream, prog)
-                future.add_done_callback(
-                    lambda done, label=label: log(f"{done.result()[0]:<7} {label}: {done.result()[1]}"))
-                runs[future] = label
-            elif ok:
-                future = run_pool.submit(run, binary, plusargs, log_path, stream)
+            if ok:
+                if prog:
+                    future = run_pool.submit(run_program, binary, plusargs, log_path, stream, prog)
+                else:
+                    future = run_pool.submit(run, binary, plusargs, log_path, stream)
                 future.add_done_callback(
                     lambda done, label=label: log(f"{done.result()[0]:<7} {label}: {done.result()[1]}"))
                 runs[future] = label

@@ -75,10 +75,10 @@ class spk_tb_rv_decoder;
 
   // Expand a compressed instruction to its 32-bit form
   function bit expand(logic [15:0] c, output logic [31:0] insn);
-    logic [4:0] rd;
-    logic [4:0] rs2;
-    logic [4:0] rd_short;
-    logic [4:0] rs1_short;
+    logic [ 4:0] rd;
+    logic [ 4:0] rs2;
+    logic [ 4:0] rd_short;
+    logic [ 4:0] rs1_short;
     logic [11:0] imm6;
     logic [11:0] offset_d;
     logic [11:0] offset_w;
@@ -123,17 +123,16 @@ class spk_tb_rv_decoder;
         case ({
           c[12], c[6:5]
         })
-          3'b000: insn = enc_r(7'h20, rd_short, rs1_short, 3'd0, rs1_short, 7'h33);
-          3'b001: insn = enc_r(7'h00, rd_short, rs1_short, 3'd4, rs1_short, 7'h33);
-          3'b010: insn = enc_r(7'h00, rd_short, rs1_short, 3'd6, rs1_short, 7'h33);
-          3'b011: insn = enc_r(7'h00, rd_short, rs1_short, 3'd7, rs1_short, 7'h33);
-          3'b100: insn = enc_r(7'h20, rd_short, rs1_short, 3'd0, rs1_short, 7'h3b);
-          3'b101: insn = enc_r(7'h00, rd_short, rs1_short, 3'd0, rs1_short, 7'h3b);
+          3'b000:  insn = enc_r(7'h20, rd_short, rs1_short, 3'd0, rs1_short, 7'h33);
+          3'b001:  insn = enc_r(7'h00, rd_short, rs1_short, 3'd4, rs1_short, 7'h33);
+          3'b010:  insn = enc_r(7'h00, rd_short, rs1_short, 3'd6, rs1_short, 7'h33);
+          3'b011:  insn = enc_r(7'h00, rd_short, rs1_short, 3'd7, rs1_short, 7'h33);
+          3'b100:  insn = enc_r(7'h20, rd_short, rs1_short, 3'd0, rs1_short, 7'h3b);
+          3'b101:  insn = enc_r(7'h00, rd_short, rs1_short, 3'd0, rs1_short, 7'h3b);
           default: return 1'b0;
         endcase
       endcase
-      5'b01_101:
-      insn = {jump[11], jump[10:1], jump[11], {8{jump[11]}}, 5'd0, 7'h6f};
+      5'b01_101: insn = {jump[11], jump[10:1], jump[11], {8{jump[11]}}, 5'd0, 7'h6f};
       5'b01_110: insn = enc_b(branch, 5'd0, rs1_short, 3'd0);
       5'b01_111: insn = enc_b(branch, 5'd0, rs1_short, 3'd1);
       5'b10_000: insn = enc_i({6'b0, c[12], c[6:2]}, rd, 3'd1, rd, 7'h13);
@@ -165,12 +164,12 @@ class spk_tb_rv_decoder;
 
   // Decode one 32-bit instruction. Returns 0 for an encoding outside RV64GC
   function bit decode(logic [31:0] insn, output dec_uop_t u, output int mem_bytes);
-    logic [6:0] opcode;
-    logic [4:0] rd;
-    logic [4:0] rs1;
-    logic [4:0] rs2;
-    logic [2:0] f3;
-    logic [4:0] f5;
+    logic [ 6:0] opcode;
+    logic [ 4:0] rd;
+    logic [ 4:0] rs1;
+    logic [ 4:0] rs2;
+    logic [ 2:0] f3;
+    logic [ 4:0] f5;
     logic [31:0] imm_i;
     logic [31:0] imm_s;
     logic [31:0] imm_b;
@@ -259,8 +258,8 @@ class spk_tb_rv_decoder;
             u.uclass = UC_FDIV;
             u.src[1] = freg(rs2);
           end
-          5'h0b: u.uclass = UC_FDIV;
-          5'h08: u.uclass = UC_FPU;
+          5'h0b:   u.uclass = UC_FDIV;
+          5'h08:   u.uclass = UC_FPU;
           5'h14: begin
             u.uclass = UC_F2I;
             u.src[1] = freg(rs2);
@@ -277,7 +276,7 @@ class spk_tb_rv_decoder;
           default: return 1'b0;
         endcase
       end
-      7'h0f: u.uclass = UC_SYS;
+      7'h0f:   u.uclass = UC_SYS;
       7'h73: begin
         u.uclass = UC_SYS;
         u.imm = imm_i;
@@ -345,11 +344,31 @@ class spk_tb_cosim;
     end
   endfunction
 
+  // Read 0x and up to 16 hex digits. Scanning with %h would take x and z as digits
   function bit hex(string word, output logic [XLEN-1:0] value, output int digits);
     value  = '0;
     digits = word.len() - 2;
-    if (word.len() < 3 || word.substr(0, 1) != "0x") return 1'b0;
-    return $sscanf(word, "0x%h", value) == 1;
+    if (word.len() < 3 || word.len() > 18 || word.substr(0, 1) != "0x") return 1'b0;
+    for (int i = 2; i < word.len(); i++) begin
+      int ch;
+      ch = int'(word.getc(i));
+      if (ch >= int'("0") && ch <= int'("9")) ch -= int'("0");
+      else if (ch >= int'("a") && ch <= int'("f")) ch -= int'("a") - 10;
+      else if (ch >= int'("A") && ch <= int'("F")) ch -= int'("A") - 10;
+      else return 1'b0;
+      value = {value[XLEN-5:0], 4'(ch)};
+    end
+    return 1'b1;
+  endfunction
+
+  function bit decimal(string word, output int value);
+    value = 0;
+    if (word.len() == 0 || word.len() > 2) return 1'b0;
+    for (int i = 0; i < word.len(); i++) begin
+      if (word.getc(i) < "0" || word.getc(i) > "9") return 1'b0;
+      value = value * 10 + int'(word.getc(i)) - int'("0");
+    end
+    return 1'b1;
   endfunction
 
   // Read one commit line: core, hart, privilege, pc, encoding, then register, fflags and memory fields
@@ -374,7 +393,7 @@ class spk_tb_cosim;
       word = words[i];
       if (word == "mem") begin
         if (i + 1 >= words.size() || !hex(words[i+1], value, digits)) return 1'b0;
-        e.has_mem = 1'b1;
+        e.has_mem  = 1'b1;
         e.mem_addr = value;
         i += 2;
         if (i < words.size() && words[i].len() > 2 && words[i].substr(0, 1) == "0x") begin
@@ -391,11 +410,10 @@ class spk_tb_cosim;
         i += 2;
       end else if (word.len() >= 2 && word.getc(0) inside {"x", "f"}) begin
         int idx;
-        if ($sscanf(word.substr(1, word.len() - 1), "%d", idx) != 1 || idx < 0 || idx > 31)
-          return 1'b0;
+        if (!decimal(word.substr(1, word.len() - 1), idx) || idx > 31) return 1'b0;
         if (i + 1 >= words.size() || !hex(words[i+1], value, digits)) return 1'b0;
-        e.has_write = 1'b1;
-        e.write_reg = '{rclass: word.getc(0) == "x" ? RC_INT : RC_FP, idx: LREG_W'(idx)};
+        e.has_write   = 1'b1;
+        e.write_reg   = '{rclass: word.getc(0) == "x" ? RC_INT : RC_FP, idx: LREG_W'(idx)};
         e.write_value = value;
         i += 2;
       end else return 1'b0;
@@ -414,7 +432,9 @@ class spk_tb_cosim;
       return 1'b0;
     end
     number = 0;
-    while ($fgets(line, fd) > 0) begin
+    while ($fgets(
+        line, fd
+    ) > 0) begin
       spk_tb_commit e;
       number++;
       if (line.len() > 0 && line.getc(0) == "#") begin
@@ -447,6 +467,10 @@ class spk_tb_cosim;
                entries.size(),
                min_retired
                ));
+      return 1'b0;
+    end
+    if (entries[$].insn != 32'h0000_0073) begin
+      log.fail($sformatf("commit log %s does not end with the exit call", path));
       return 1'b0;
     end
     return prepare();
@@ -485,8 +509,9 @@ class spk_tb_cosim;
         log.fail($sformatf(
                  "%s: log writes %s, decode names %s %0d",
                  e.name(),
-                 e.has_write ? $sformatf("%s %0d", e.write_reg.rclass.name(), e.write_reg.idx) :
-                     string'("nothing"),
+                 e.has_write ? $sformatf(
+                     "%s %0d", e.write_reg.rclass.name(), e.write_reg.idx
+                 ) : string'("nothing"),
                  e.uop.dst.rclass.name(),
                  e.uop.dst.idx
                  ));
@@ -508,8 +533,9 @@ class spk_tb_cosim;
         e.src_known[i] = known[reg_key(s)];
         e.src_value[i] = state[reg_key(s)];
       end
-      if (e.has_store_data && e.src_known[1] &&
-          (e.src_value[1] & mask(e.store_bytes)) != e.store_data) begin
+      if (e.has_store_data && e.src_known[1] && (e.src_value[1] & mask(
+              e.store_bytes
+          )) != e.store_data) begin
         log.fail($sformatf(
                  "%s: store data %h in the log, the register holds %h by the log",
                  e.name(),
@@ -539,10 +565,38 @@ class spk_tb_cosim;
         state[reg_key(e.write_reg)] = e.write_value;
         known[reg_key(e.write_reg)] = 1'b1;
       end
-      if (n + 1 < entries.size())
+      if (n + 1 < entries.size()) begin
         e.taken = entries[n+1].pc != e.pc + (e.compressed ? 64'd2 : 64'd4);
+        if (!follows(e, entries[n+1].pc)) begin
+          log.fail($sformatf(
+                   "%s is followed by pc %h, which the instruction cannot reach",
+                   e.name(),
+                   entries[n+1].pc
+                   ));
+          return 1'b0;
+        end
+      end
     end
     return 1'b1;
+  endfunction
+
+  // Check that the next program counter in the log is one the instruction can reach
+  function bit follows(spk_tb_commit e, longint unsigned next);
+    longint unsigned fall;
+    longint unsigned target;
+    fall   = e.pc + (e.compressed ? 64'd2 : 64'd4);
+    target = e.pc + {{32{e.uop.imm[31]}}, e.uop.imm};
+    case (e.uop.uclass)
+      UC_BRANCH: return next == fall || next == target;
+      UC_JAL: return next == target;
+      UC_JALR: begin
+        logic [XLEN-1:0] base;
+        if (e.src_used[0] && !e.src_known[0]) return 1'b1;
+        base = e.src_used[0] ? e.src_value[0] : '0;
+        return next == ((base + {{32{e.uop.imm[31]}}, e.uop.imm}) & ~64'd1);
+      end
+      default: return next == fall;
+    endcase
   endfunction
 
   function logic [XLEN-1:0] mask(int bytes);
@@ -553,7 +607,7 @@ class spk_tb_cosim;
   function void make_items(ref spk_tb_item items[$]);
     items.delete();
     foreach (entries[n]) begin
-      spk_tb_item it;
+      spk_tb_item   it;
       spk_tb_commit e;
       e = entries[n];
       it = new();
@@ -577,7 +631,7 @@ class spk_tb_cosim;
 
   function bit pc_of_tag(logic [FTAG_W-1:0] ftag, output longint unsigned pc);
     longint unsigned index;
-    index = longint'(ftag >> FETCH_OFFSET_W);
+    index = longint'(ftag) >> FETCH_OFFSET_W;
     pc = 0;
     if (!ftq_base.exists(index)) return 1'b0;
     pc = ftq_base[index] + 2 * longint'(ftag[FETCH_OFFSET_W-1:0]);
@@ -627,18 +681,16 @@ class spk_tb_cosim;
       address = iss.opnd[0] + {{32{iss.imm[31]}}, iss.imm};
       addresses++;
       if (address != e.mem_addr)
-        log.fail($sformatf(
-                 "%s: address %h from base plus immediate, the log has %h",
-                 e.name(),
-                 address,
-                 e.mem_addr
-                 ));
+        log.fail(
+            $sformatf(
+            "%s: address %h from base plus immediate, the log has %h", e.name(), address, e.mem_addr
+            ));
     end
     if (e.has_store_data) begin
       store_data++;
       if ((iss.opnd[1] & mask(e.store_bytes)) !== e.store_data)
-        log.fail($sformatf("%s: store data %h, the log has %h", e.name(), iss.opnd[1],
-                           e.store_data));
+        log.fail($sformatf("%s: store data %h, the log has %h", e.name(), iss.opnd[1], e.store_data
+                 ));
     end
 
     if (e.has_write) u.value = e.write_value;

@@ -45,7 +45,7 @@ class spk_tb_cosim_test;
       int index;
       logic [FFLAGS_W-1:0] expected;
       commit_fflags |= env.vif.spk_lsu_commit_rt.fflags;
-      last = null;
+      last  = null;
       index = int'(next_pos) - PROLOGUE_LEN - 1;
       if (index >= 0 && index < cosim.entries.size()) last = cosim.entries[index];
       expected = last != null ? last.fflags_acc : '0;
@@ -75,13 +75,6 @@ class spk_tb_cosim_test;
     longint limit;
     longint start;
 
-    // Configure mispredicts, nested wrong-path mispredicts and light backpressure
-    env.k.mp_pm = 0;
-    env.k.wp_mp_pm = 100;
-    env.k.w_sys = 2;
-    env.k.allow_mp = 1;
-    env.k.port_bp_pct = 5;
-    env.k.commit_bp_pct = 5;
     if (!$value$plusargs("MP_PCT=%d", mp_pct)) mp_pct = 20;
     if (!$value$plusargs("PROG=%s", prog)) prog = "(no PROG)";
     env.log.note($sformatf(
@@ -126,11 +119,10 @@ class spk_tb_cosim_test;
                    ));
     env.drain(5000);
     if (env.model.retired_count != longint'(total))
-      env.log.fail($sformatf(
-                   "%0d micro-ops retired, the log and the prologue make %0d",
-                   env.model.retired_count,
-                   total
-                   ));
+      env.log.fail(
+          $sformatf(
+          "%0d micro-ops retired, the log and the prologue make %0d", env.model.retired_count, total
+          ));
     if (commit_fflags != cosim.entries[$].fflags_acc)
       env.log.fail($sformatf(
                    "fflags accumulated on the commit port %b, the log ends with %b",

@@ -210,7 +210,13 @@ class spk_tb_env;
         k.allow_exc    = 1;
         k.allow_irq    = 1;
       end
-      "cosim": ;
+      "cosim": begin
+        k.wp_mp_pm = 100;
+        k.w_sys = 2;
+        k.allow_mp = 1;
+        k.port_bp_pct = 5;
+        k.commit_bp_pct = 5;
+      end
       "reset_mid", "reset_first": begin
         k.cycles = 3000;
         k.full_width = 0;

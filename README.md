@@ -75,7 +75,9 @@ is in `rtl/` (file list `rtl/spk.f`) and its bound assertion checkers in
 ## Running
 
 You need Verilator 5.052, slang and Yosys 0.69 with `read_slang` on your
-`PATH`, and make, g++ and python3. CI runs exactly this:
+`PATH`, and make, g++ and python3. The cosim test also needs the Debian
+packages `gcc-riscv64-unknown-elf`, `binutils-riscv64-unknown-elf` and
+`qemu-user`. CI runs exactly this:
 
 ```
 bash .ci/run
@@ -93,6 +95,15 @@ failing if any of them fails:
 
 One top-level test runs with `make test TEST=rand_stream SEED=11`, and one
 unit testbench with `make unit UNIT=spk_rat SEED=11`.
+
+`make test TEST=cosim PROG=sw/bsearch.S` builds `sw/bsearch.S` (a binary
+search with its own answer check), runs it in QEMU's riscv64 user-mode
+emulator and replays its commit log through the block with random wrong
+paths. The requirements name Spike for this log, but Spike is not served as
+a package here, so QEMU, the nearest ISA simulator that is, stands in for
+it. `scripts/cosim_log.py` turns QEMU's register dumps into a log in the
+layout of `spike --log-commits`, in `build/cosim`. The test is described in
+`doc/verification.rst` (Cosim test).
 
 Two targets run outside CI, because they take too long. They need
 OpenROAD-flow-scripts with the ASAP7 platform, with `FLOW_HOME` set to its
@@ -147,9 +158,11 @@ Each line is a missed target, a failing check or a feature not built yet.
   output and the load-miss cancel input are absent from `spk_top`.
 - The event counters (`spk_perf`), their register read port and the register
   header for software are not built, so the counter port is absent.
-- The cosim test (`make test TEST=cosim PROG=sw/bsearch.S`) is not built. Spike
-  is not served as a package here, and no other ISA simulator has been set
-  up in its place.
+- The cosim test takes its commit log from QEMU's user-mode emulator, not
+  from Spike (`spike --log-commits`) as the requirements ask, because Spike
+  is not served as a package here. QEMU reports only the accumulated fflags,
+  so the test checks the flags accumulated on the commit port exactly but
+  cannot see a flag that an instruction raises again.
 - `make formal PROP=reg_conserve` and the coverage target are not built. No
   property has been proved with SymbiYosys.
 - Register conservation is asserted inside the freelist and checked from the
