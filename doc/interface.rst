@@ -81,7 +81,11 @@ at least six of the 18 decode-queue entries are free.
    * - ``imm``
      - immediate, passed through
    * - ``ftag``
-     - fetch tag, passed through and returned by the trap output
+     - fetch tag, passed through and returned by the trap output. It holds
+       the index of the fetch-target queue entry (``FTQ_W``, 6 bits, high
+       part) and the halfword offset of the instruction in that entry's
+       fetch block (``FOFS_W``, 5 bits, low part). Decode keeps the map to
+       full addresses
    * - ``exc_valid``, ``exc_cause``
      - decode-time exception. The micro-op does not execute and traps when
        its region is the oldest
@@ -235,6 +239,34 @@ only while the room count of its destination bank is at least the bus's rank
 later, must not belong to a flushed micro-op.
 
 Two results never name the same destination register in one cycle.
+
+Load-miss cancel and kill
+-------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type
+     - Meaning
+   * - ``lsu_spk_cancel_ex[2]``
+     - in
+     - ``cancel_t``
+     - the load on L0 (index 0) or L1 (index 1) missed
+   * - ``spk_exe_kill_ex[p]``
+     - out
+     - logic
+     - the micro-op presented on port p in this cycle is cancelled
+
+A load presented on L0 or L1 in cycle t either hits, and presents its result
+in cycle t + ``lat_load`` - 1 (cycle t+2 with ``CFG_SERVER``), or misses, and
+then asserts the cancel of its port in that same cycle with its ROB id
+instead of a result. A missing load presents its result later as a
+variable-latency result under the bank-room rule. When ``spk_exe_kill_ex[p]``
+is high together with ``spk_exe_valid_ex[p]``, the execution unit must drop
+that micro-op: it presents no result, resolution or report for it. The block
+presents the micro-op again once its operands are valid.
 
 Bank room
 ---------
@@ -422,6 +454,25 @@ must also hold back the completion report of any younger store that finds a
 violation on a load bound to the committed checkpoint, and report the
 violation with it once the input is low, because that replay restores the
 retirement map and would flush the access.
+
+Event counters
+--------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type
+     - Meaning
+   * - ``csr_spk_perf_req``
+     - in
+     - ``perf_req_t``
+     - one register access: valid, write, address, write data
+   * - ``spk_csr_perf_rsp``
+     - out
+     - ``perf_rsp_t``
+     - read data
 
 Requests that meet
 ------------------

@@ -189,7 +189,7 @@ module spk_bypass
     end else begin
       for (int p = 0; p < NUM_PORTS; p++) begin
         issue_valid_q[p] <= iq_byp_uop_pl[p].valid && !is_flushed(
-            iq_byp_uop_pl[p].uop.rob, rcv_all_restore_rs.valid, rcv_all_restore_rs.flush_rob);
+            iq_byp_uop_pl[p].uop.ctl.rob, rcv_all_restore_rs.valid, rcv_all_restore_rs.flush_rob);
       end
     end
   end
@@ -197,14 +197,7 @@ module spk_bypass
   always_ff @(posedge clk) begin
     for (int p = 0; p < NUM_PORTS; p++) begin
       if (iq_byp_uop_pl[p].valid) begin
-        issue_uop_q[p].uclass <= iq_byp_uop_pl[p].uop.uclass;
-        issue_uop_q[p].func <= iq_byp_uop_pl[p].uop.func;
-        issue_uop_q[p].imm <= iq_byp_uop_pl[p].uop.imm;
-        issue_uop_q[p].ftag <= iq_byp_uop_pl[p].uop.ftag;
-        issue_uop_q[p].rob <= iq_byp_uop_pl[p].uop.rob;
-        issue_uop_q[p].dst <= iq_byp_uop_pl[p].uop.dst;
-        issue_uop_q[p].lq <= iq_byp_uop_pl[p].uop.lq;
-        issue_uop_q[p].sq <= iq_byp_uop_pl[p].uop.sq;
+        issue_uop_q[p].ctl <= iq_byp_uop_pl[p].uop.ctl;
         issue_uop_q[p].opnd <= operand_pl[p];
       end
     end

@@ -377,14 +377,14 @@ module spk_dispatch
   // Build the queue entries
   always_comb begin
     for (int s = 0; s < DEC_WIDTH; s++) begin
-      iq_uop_ds[s].uclass = uop_ds[s].uclass;
-      iq_uop_ds[s].func = uop_ds[s].func;
-      iq_uop_ds[s].imm = uop_ds[s].imm;
-      iq_uop_ds[s].ftag = uop_ds[s].ftag;
-      iq_uop_ds[s].rob = uop_ds[s].rob;
-      iq_uop_ds[s].dst = uop_ds[s].dst;
-      iq_uop_ds[s].lq = uop_ds[s].lq;
-      iq_uop_ds[s].sq = uop_ds[s].sq;
+      iq_uop_ds[s].ctl.uclass = uop_ds[s].uclass;
+      iq_uop_ds[s].ctl.func = uop_ds[s].func;
+      iq_uop_ds[s].ctl.imm = uop_ds[s].imm;
+      iq_uop_ds[s].ctl.ftag = uop_ds[s].ftag;
+      iq_uop_ds[s].ctl.rob = uop_ds[s].rob;
+      iq_uop_ds[s].ctl.dst = uop_ds[s].dst;
+      iq_uop_ds[s].ctl.lq = uop_ds[s].lq;
+      iq_uop_ds[s].ctl.sq = uop_ds[s].sq;
       for (int i = 0; i < NUM_SRC; i++) begin
         if (uop_ds[s].src[i].zero || uop_ds[s].src[i].tag.rclass == RC_NONE) begin
           iq_uop_ds[s].opnd[i] = '0;

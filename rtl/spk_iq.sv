@@ -92,17 +92,6 @@ module spk_iq
   localparam logic [NUM_BUSES-1:0] WAKE_BUSES = {2'b00, 2'b11, 2'b00, 4'b1111};
 
   typedef struct packed {
-    uclass_e uclass;
-    logic [FUNC_W-1:0] func;
-    logic [IMM_W-1:0] imm;
-    logic [FTAG_W-1:0] ftag;
-    rob_id_t rob;
-    ptag_t dst;
-    logic [LQ_W-1:0] lq;
-    logic [SQ_W-1:0] sq;
-  } entry_info_t;
-
-  typedef struct packed {
     logic valid;
     ptag_t tag;
     rob_id_t rob;
@@ -127,7 +116,7 @@ module spk_iq
   logic        [   ENTRIES-1:0][ENTRIES-1:0]           entry_older_q;
   logic        [   ENTRIES-1:0][NUM_SRC-1:0]           src_ready_q;
   logic        [   ENTRIES-1:0][NUM_SRC-1:0]           src_captured_q;
-  entry_info_t [   ENTRIES-1:0]                        entry_info_q;
+  uop_ctl_t [   ENTRIES-1:0]                        entry_info_q;
   ptag_t       [   ENTRIES-1:0][NUM_SRC-1:0]           src_tag_q;
   logic        [   ENTRIES-1:0][NUM_SRC-1:0][XLEN-1:0] src_value_q;
 
@@ -150,7 +139,7 @@ module spk_iq
     write_hot_is[1] = reverse(lowest_one(reverse(free_is))) & {ENTRIES{dsp_iq_write_ds[1].valid}};
     for (int k = 0; k < IQ_WRITES; k++) begin
       write_keep_is[k] = write_hot_is[k] &
-          {ENTRIES{!is_flushed(dsp_iq_write_ds[k].uop.rob, rcv_all_restore_rs.valid,
+          {ENTRIES{!is_flushed(dsp_iq_write_ds[k].uop.ctl.rob, rcv_all_restore_rs.valid,
                                rcv_all_restore_rs.flush_rob)}};
     end
     write_any_is = write_hot_is[0] | write_hot_is[1];
@@ -277,14 +266,7 @@ module spk_iq
 
   always_comb begin
     for (int i = 0; i < ENTRIES; i++) begin
-      merged_uop_is[i].uclass = entry_info_q[i].uclass;
-      merged_uop_is[i].func   = entry_info_q[i].func;
-      merged_uop_is[i].imm    = entry_info_q[i].imm;
-      merged_uop_is[i].ftag   = entry_info_q[i].ftag;
-      merged_uop_is[i].rob    = entry_info_q[i].rob;
-      merged_uop_is[i].dst    = entry_info_q[i].dst;
-      merged_uop_is[i].lq     = entry_info_q[i].lq;
-      merged_uop_is[i].sq     = entry_info_q[i].sq;
+      merged_uop_is[i].ctl = entry_info_q[i];
       for (int s = 0; s < NUM_SRC; s++) begin
         merged_uop_is[i].opnd[s].tag = src_tag_q[i][s];
         merged_uop_is[i].opnd[s].ready = src_ready_q[i][s];
@@ -321,14 +303,14 @@ module spk_iq
   // Select report, serial issue and own broadcast
   always_comb begin
     iq_prf_select_is.valid = select_fixed_is && select_writes_is;
-    iq_prf_select_is.dst = select_uop_is.dst;
+    iq_prf_select_is.dst = select_uop_is.ctl.dst;
     iq_prf_select_is.latency = select_latency_is;
 
     iq_serial_issued_is = |(grant_is & serial_is);
 
     if (select_wake_now_is) begin
       iq_wake_is.valid = 1'b1;
-      iq_wake_is.tag   = select_uop_is.dst;
+      iq_wake_is.tag   = select_uop_is.ctl.dst;
     end else begin
       iq_wake_is.valid = wake_delay_q[0].valid;
       iq_wake_is.tag   = wake_delay_q[0].tag;
@@ -391,8 +373,8 @@ module spk_iq
       if (BROADCAST && select_fixed_is && select_writes_is
           && select_latency_is == LAT_W'(d + 2)) begin
         wake_delay_d[d].valid = 1'b1;
-        wake_delay_d[d].tag   = select_uop_is.dst;
-        wake_delay_d[d].rob   = select_uop_is.rob;
+        wake_delay_d[d].tag   = select_uop_is.ctl.dst;
+        wake_delay_d[d].rob   = select_uop_is.ctl.rob;
       end
       if (!BROADCAST || is_flushed(
               wake_delay_d[d].rob, rcv_all_restore_rs.valid, rcv_all_restore_rs.flush_rob
@@ -428,18 +410,11 @@ module spk_iq
   end
 
   // Entry payload
-  entry_info_t [IQ_WRITES-1:0] write_info_ds;
+  uop_ctl_t [IQ_WRITES-1:0] write_info_ds;
 
   always_comb begin
     for (int k = 0; k < IQ_WRITES; k++) begin
-      write_info_ds[k].uclass = dsp_iq_write_ds[k].uop.uclass;
-      write_info_ds[k].func = dsp_iq_write_ds[k].uop.func;
-      write_info_ds[k].imm = dsp_iq_write_ds[k].uop.imm;
-      write_info_ds[k].ftag = dsp_iq_write_ds[k].uop.ftag;
-      write_info_ds[k].rob = dsp_iq_write_ds[k].uop.rob;
-      write_info_ds[k].dst = dsp_iq_write_ds[k].uop.dst;
-      write_info_ds[k].lq = dsp_iq_write_ds[k].uop.lq;
-      write_info_ds[k].sq = dsp_iq_write_ds[k].uop.sq;
+      write_info_ds[k] = dsp_iq_write_ds[k].uop.ctl;
     end
   end
 

@@ -15,7 +15,9 @@ package spk_pkg;
   localparam int ROOM_W = 4;
   localparam int IMM_W = 32;
   localparam int FUNC_W = 8;
-  localparam int FTAG_W = 40;
+  localparam int FTQ_W = 6;
+  localparam int FOFS_W = 5;
+  localparam int FTAG_W = FTQ_W + FOFS_W;
   localparam int CAUSE_W = 6;
   localparam int FFLAGS_W = 5;
   localparam int COUNT_W = 3;
@@ -33,6 +35,9 @@ package spk_pkg;
   localparam int NUM_BUSES = NUM_INT_BUSES + NUM_FP_BUSES;
   localparam int NUM_BRANCH_PORTS = 2;
   localparam int NUM_REPORTS = 4;
+  localparam int NUM_LOAD_PORTS = 2;
+  localparam int PERF_ADDR_W = 8;
+  localparam int PERF_DATA_W = 64;
   localparam int IQ_WRITES = 2;
   localparam int MAX_CKPT_PER_GROUP = 2;
   localparam int MAX_PREGS = 256;
@@ -56,6 +61,7 @@ package spk_pkg;
     int unsigned lat_mul;
     int unsigned lat_f2i;
     int unsigned lat_fpu;
+    int unsigned lat_load;
   } cfg_t;
 
   localparam cfg_t CFG_SERVER = '{
@@ -74,7 +80,8 @@ package spk_pkg;
       lat_alu: 1,
       lat_mul: 3,
       lat_f2i: 2,
-      lat_fpu: 4
+      lat_fpu: 4,
+      lat_load: 3
   };
 
   // Reduced size for formal harnesses of single units
@@ -94,7 +101,8 @@ package spk_pkg;
       lat_alu: 1,
       lat_mul: 3,
       lat_f2i: 2,
-      lat_fpu: 4
+      lat_fpu: 4,
+      lat_load: 3
   };
 
   // Register classes and micro-op classes
@@ -212,7 +220,7 @@ package spk_pkg;
     logic [XLEN-1:0] value;
   } opnd_t;
 
-  // Issue-queue entry and PL-stage micro-op
+  // Fields of a micro-op that pass unchanged from the queue write to the issue port
   typedef struct packed {
     uclass_e uclass;
     logic [FUNC_W-1:0] func;
@@ -222,6 +230,11 @@ package spk_pkg;
     ptag_t dst;
     logic [LQ_W-1:0] lq;
     logic [SQ_W-1:0] sq;
+  } uop_ctl_t;
+
+  // Issue-queue entry and PL-stage micro-op
+  typedef struct packed {
+    uop_ctl_t ctl;
     opnd_t [NUM_SRC-1:0] opnd;
   } iq_uop_t;
 
@@ -232,14 +245,7 @@ package spk_pkg;
 
   // Issue port
   typedef struct packed {
-    uclass_e uclass;
-    logic [FUNC_W-1:0] func;
-    logic [IMM_W-1:0] imm;
-    logic [FTAG_W-1:0] ftag;
-    rob_id_t rob;
-    ptag_t dst;
-    logic [LQ_W-1:0] lq;
-    logic [SQ_W-1:0] sq;
+    uop_ctl_t ctl;
     logic [NUM_SRC-1:0][XLEN-1:0] opnd;
   } iss_uop_t;
 
@@ -279,6 +285,12 @@ package spk_pkg;
     logic [CAUSE_W-1:0] exc_cause;
   } report_t;
 
+  // Load miss, reported in the cycle in which the load's hit result would be on its bus
+  typedef struct packed {
+    logic valid;
+    rob_id_t rob;
+  } cancel_t;
+
   typedef struct packed {
     logic [COUNT_W-1:0] lq;
     logic [COUNT_W-1:0] sq;
@@ -291,6 +303,19 @@ package spk_pkg;
     logic [COUNT_W-1:0] stores;
     logic [FFLAGS_W-1:0] fflags;
   } commit_t;
+
+  // Event counter register port
+  typedef struct packed {
+    logic valid;
+    logic write;
+    logic [PERF_ADDR_W-1:0] addr;
+    logic [PERF_DATA_W-1:0] wdata;
+  } perf_req_t;
+
+  typedef struct packed {
+    logic valid;
+    logic [PERF_DATA_W-1:0] rdata;
+  } perf_rsp_t;
 
   // Redirect outputs
   typedef struct packed {

@@ -46,7 +46,15 @@ module spk_top
 
     // Interrupt and non-repeatable access in progress
     input logic irq_spk_pending,
-    input logic lsu_spk_nonrep_rt
+    input logic lsu_spk_nonrep_rt,
+
+    // Load-miss cancel and issue kill
+    input  cancel_t [NUM_LOAD_PORTS-1:0] lsu_spk_cancel_ex,
+    output logic    [     NUM_PORTS-1:0] spk_exe_kill_ex,
+
+    // Event counter registers
+    input  perf_req_t csr_spk_perf_req,
+    output perf_rsp_t spk_csr_perf_rsp
 );
 
   // Restore and precise mode
@@ -454,5 +462,11 @@ module spk_top
       .rcv_lsu_precise_rt     (spk_lsu_precise_rt),
       .rcv_iq_order_rt        (rcv_iq_order_rt)
   );
+
+  // Kill nothing while loads wake their dependents by capture only
+  assign spk_exe_kill_ex = '0;
+
+  // Answer no counter access until the counter unit is placed
+  assign spk_csr_perf_rsp = '0;
 
 endmodule

@@ -176,6 +176,11 @@ class spk_tb_uop;
 endclass
 
 // Map a register name to one of 64 logical slots
+// Fetch tag as the port carries it: the low FTAG_W bits of the stream position
+function automatic tag_t ftag_key(tag_t ftag);
+  return ftag & ((tag_t'(1) << FTAG_W) - 1);
+endfunction
+
 function automatic int reg_key(areg_t r);
   return (r.rclass == RC_FP ? 32 : 0) + int'(r.idx);
 endfunction

@@ -142,6 +142,8 @@ class spk_tb_env;
     vif.lsu_spk_commit_ready_rt = 1'b1;
     vif.irq_spk_pending = 1'b0;
     vif.lsu_spk_nonrep_rt = 1'b0;
+    vif.lsu_spk_cancel_ex = '0;
+    vif.csr_spk_perf_req = '0;
   endfunction
 
   // Select the knobs of a test
@@ -562,7 +564,7 @@ class spk_tb_env;
                      ));
           else
             trap_expect.push_back(
-                '{cycle: cycle, interrupt: 1'b0, has_ftag: 1'b1, ftag: target.ftag,
+                '{cycle: cycle, interrupt: 1'b0, has_ftag: 1'b1, ftag: ftag_key(target.ftag),
                 cause: target.dec.exc_valid ? target.dec.exc_cause : target.exec_cause});
         end
         if (fl.kind == RK_INTERRUPT) begin
@@ -571,7 +573,7 @@ class spk_tb_env;
             log.fail($sformatf("interrupt taken after %s issued", model.kept[i].name()));
           check_interrupt(target);
           trap_expect.push_back('{cycle: cycle, interrupt: 1'b1, has_ftag: target != null,
-                                ftag: target != null ? target.ftag : 0, cause: '0});
+                                ftag: target != null ? ftag_key(target.ftag) : 0, cause: '0});
           exec.interrupt_taken(cycle);
         end
       end

@@ -75,12 +75,12 @@ class spk_tb_exec;
     int lat;
     u.value  = {$urandom, $urandom};
     u.fflags = u.dec.uclass inside {UC_FPU, UC_FDIV, UC_F2I} ? FFLAGS_W'($urandom) : '0;
-    u.ptag   = iss.dst;
+    u.ptag   = iss.ctl.dst;
     if (port <= int'(PORT_I3)) begin
       u.bus_fp = 1'b0;
       u.bus = port;
     end else if (port == int'(PORT_L0) || port == int'(PORT_L1)) begin
-      u.bus_fp = iss.dst.rclass == RC_FP;
+      u.bus_fp = iss.ctl.dst.rclass == RC_FP;
       u.bus = u.bus_fp ? port - int'(PORT_L0) + 2 : port;
     end else begin
       u.bus_fp = 1'b1;

@@ -39,6 +39,12 @@ interface spk_tb_if (
   logic                                          irq_spk_pending;
   logic                                          lsu_spk_nonrep_rt;
 
+  // Load-miss cancel, issue kill and counter registers
+  cancel_t    [  NUM_LOAD_PORTS-1:0]             lsu_spk_cancel_ex;
+  logic       [       NUM_PORTS-1:0]             spk_exe_kill_ex;
+  perf_req_t                                     csr_spk_perf_req;
+  perf_rsp_t                                     spk_csr_perf_rsp;
+
   // Probe points inside spk_top, read only
   logic                                          probe_conflict_ar;
   result_t    [   NUM_INT_BUSES-1:0]             probe_int_wb;

@@ -163,7 +163,7 @@ class spk_tb_model;
       u.completed = 1'b1;
       u.result_cycle = accept_cycle;
     end
-    by_ftag[u.ftag] = u;
+    by_ftag[ftag_key(u.ftag)] = u;
     kept.push_back(u);
     kept_count++;
   endfunction
@@ -188,7 +188,7 @@ class spk_tb_model;
     if (u.is_store()) next_sq = int'(u.sq);
     next_rob  = u.rob;
     next_kseq = u.kseq;
-    graveyard.push_back(u.ftag);
+    graveyard.push_back(ftag_key(u.ftag));
     graveyard_cycle.push_back(cycle);
   endfunction
 
@@ -215,11 +215,11 @@ class spk_tb_model;
   // Check an issued micro-op against the model
   function spk_tb_uop check_issue(int port, iss_uop_t iss, longint cycle);
     spk_tb_uop u;
-    if (!by_ftag.exists(tag_t'(iss.ftag))) begin
-      log.fail($sformatf("port %0d issued unknown ftag %0d", port, iss.ftag));
+    if (!by_ftag.exists(tag_t'(iss.ctl.ftag))) begin
+      log.fail($sformatf("port %0d issued unknown ftag %0d", port, iss.ctl.ftag));
       return null;
     end
-    u = by_ftag[tag_t'(iss.ftag)];
+    u = by_ftag[tag_t'(iss.ctl.ftag)];
     if (u.squashed) begin
       if (u.squash_cycle != cycle)
         log.fail($sformatf(
@@ -234,15 +234,15 @@ class spk_tb_model;
     end
     if (!port_accepts(port_e'(port), u.dec.uclass))
       log.fail($sformatf("port %0d cannot execute %s", port, u.name()));
-    if (iss.uclass != u.dec.uclass || iss.func != u.dec.func || iss.imm != u.dec.imm)
+    if (iss.ctl.uclass != u.dec.uclass || iss.ctl.func != u.dec.func || iss.ctl.imm != u.dec.imm)
       log.fail($sformatf("port %0d: class, function or immediate of %s changed", port, u.name()));
-    if (iss.rob != u.rob)
+    if (iss.ctl.rob != u.rob)
       log.fail($sformatf(
-               "port %0d: %s carries rob %0d.%0d", port, u.name(), iss.rob.wrap, iss.rob.idx));
-    if (u.is_load() && iss.lq != u.lq)
-      log.fail($sformatf("%s carries LQ %0d, expected %0d", u.name(), iss.lq, u.lq));
-    if (u.is_store() && iss.sq != u.sq)
-      log.fail($sformatf("%s carries SQ %0d, expected %0d", u.name(), iss.sq, u.sq));
+               "port %0d: %s carries rob %0d.%0d", port, u.name(), iss.ctl.rob.wrap, iss.ctl.rob.idx));
+    if (u.is_load() && iss.ctl.lq != u.lq)
+      log.fail($sformatf("%s carries LQ %0d, expected %0d", u.name(), iss.ctl.lq, u.lq));
+    if (u.is_store() && iss.ctl.sq != u.sq)
+      log.fail($sformatf("%s carries SQ %0d, expected %0d", u.name(), iss.ctl.sq, u.sq));
 
     // Compare operands with their producers
     for (int i = 0; i < NUM_SRC; i++) begin
@@ -276,28 +276,28 @@ class spk_tb_model;
 
     // Check the destination and register ownership
     if (!u.writes_reg()) begin
-      if (iss.dst.rclass != RC_NONE)
+      if (iss.ctl.dst.rclass != RC_NONE)
         log.fail($sformatf("%s without a destination carries a destination tag", u.name()));
-    end else if (iss.dst.rclass != u.dec.dst.rclass) begin
-      log.fail($sformatf("%s destination class %s", u.name(), iss.dst.rclass.name()));
-    end else if (iss.dst.rclass == RC_INT && int'(iss.dst.idx) >= INT_PREGS ||
-                 iss.dst.rclass == RC_FP && int'(iss.dst.idx) >= FP_PREGS) begin
-      log.fail($sformatf("%s destination p%0d is out of range", u.name(), iss.dst.idx));
+    end else if (iss.ctl.dst.rclass != u.dec.dst.rclass) begin
+      log.fail($sformatf("%s destination class %s", u.name(), iss.ctl.dst.rclass.name()));
+    end else if (iss.ctl.dst.rclass == RC_INT && int'(iss.ctl.dst.idx) >= INT_PREGS ||
+                 iss.ctl.dst.rclass == RC_FP && int'(iss.ctl.dst.idx) >= FP_PREGS) begin
+      log.fail($sformatf("%s destination p%0d is out of range", u.name(), iss.ctl.dst.idx));
     end else begin
       spk_tb_uop h;
-      h = iss.dst.rclass == RC_INT ? holder_int[iss.dst.idx] : holder_fp[iss.dst.idx];
+      h = iss.ctl.dst.rclass == RC_INT ? holder_int[iss.ctl.dst.idx] : holder_fp[iss.ctl.dst.idx];
       if (h != null && h != u && !released(h))
         log.fail($sformatf(
                  "%s got %s p%0d, still held by %s",
                  u.name(),
-                 iss.dst.rclass.name(),
-                 iss.dst.idx,
+                 iss.ctl.dst.rclass.name(),
+                 iss.ctl.dst.idx,
                  h.reset_state ? string'("the reset map") : h.name()
                  ));
-      if (iss.dst.rclass == RC_INT) holder_int[iss.dst.idx] = u;
-      else holder_fp[iss.dst.idx] = u;
+      if (iss.ctl.dst.rclass == RC_INT) holder_int[iss.ctl.dst.idx] = u;
+      else holder_fp[iss.ctl.dst.idx] = u;
     end
-    u.ptag = iss.dst;
+    u.ptag = iss.ctl.dst;
 
     // Serializing micro-ops issue only as the oldest, after every older commit record was taken
     if (u.dec.uclass == UC_SYS && index_of(u) + taken_now > 0)
@@ -357,7 +357,7 @@ class spk_tb_model;
       end
       u.retired = 1'b1;
       retired_count++;
-      by_ftag.delete(u.ftag);
+      by_ftag.delete(ftag_key(u.ftag));
       last_popped = u;
       retire_log.push_front(u);
       if (retire_log.size() > RET_WIDTH) void'(retire_log.pop_back());

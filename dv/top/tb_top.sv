@@ -34,7 +34,11 @@ module tb_top;
       .spk_fe_trap_rs         (tb_if.spk_fe_trap_rs),
       .spk_lsu_precise_rt     (tb_if.spk_lsu_precise_rt),
       .irq_spk_pending        (tb_if.irq_spk_pending),
-      .lsu_spk_nonrep_rt      (tb_if.lsu_spk_nonrep_rt)
+      .lsu_spk_nonrep_rt      (tb_if.lsu_spk_nonrep_rt),
+      .lsu_spk_cancel_ex      (tb_if.lsu_spk_cancel_ex),
+      .spk_exe_kill_ex        (tb_if.spk_exe_kill_ex),
+      .csr_spk_perf_req       (tb_if.csr_spk_perf_req),
+      .spk_csr_perf_rsp       (tb_if.spk_csr_perf_rsp)
   );
 
   // Probe points named in the microarchitecture guide (Internal signals)

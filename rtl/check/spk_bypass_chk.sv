@@ -49,7 +49,7 @@ module spk_bypass_chk
   function automatic logic issue_flushed(logic [NUM_PORTS-1:0] valid, iss_uop_t [NUM_PORTS-1:0] uop,
                                          rob_id_t flush_rob);
     for (int p = 0; p < NUM_PORTS; p++) begin
-      if (valid[p] && !rob_older(uop[p].rob, flush_rob)) return 1'b1;
+      if (valid[p] && !rob_older(uop[p].ctl.rob, flush_rob)) return 1'b1;
     end
     return 1'b0;
   endfunction
@@ -70,7 +70,7 @@ module spk_bypass_chk
     for (genvar s = 0; s < NUM_SRC; s++) begin : g_src
       a_operand_found :
       assert property (@(posedge clk) disable iff (!rst_n) iq_byp_uop_pl[p].valid && !is_flushed(
-          iq_byp_uop_pl[p].uop.rob, flush_valid_rs, flush_rob_rs
+          iq_byp_uop_pl[p].uop.ctl.rob, flush_valid_rs, flush_rob_rs
       ) |-> operand_found(
           iq_byp_uop_pl[p].uop.opnd[s].tag,
           iq_byp_uop_pl[p].uop.opnd[s].captured,

@@ -86,7 +86,7 @@ module spk_dispatch_chk
       assert property (@(posedge clk) disable iff (!rst_n)
                        dsp_iq_write_ds[p][w].valid |->
                        port_accepts(
-          port_e'(p), dsp_iq_write_ds[p][w].uop.uclass
+          port_e'(p), dsp_iq_write_ds[p][w].uop.ctl.uclass
       ));
     end
   end

@@ -133,7 +133,7 @@ module spk_iq_chk
   a_pl_flushed :
   assert property (@(posedge clk) disable iff (!rst_n)
       flush_valid_rs |=> !(iq_byp_uop_pl.valid && !rob_older(
-      iq_byp_uop_pl.uop.rob, $past(flush_rob_rs)
+      iq_byp_uop_pl.uop.ctl.rob, $past(flush_rob_rs)
   )))
   else $error("%m: flushed micro-op in PL");
 
@@ -164,7 +164,7 @@ bind spk_iq spk_iq_chk #(
     .src_ready_q        (src_ready_q),
     .grant_is           (grant_is),
     .select_is          (select_is),
-    .select_rob_is      (select_uop_is.rob),
+    .select_rob_is      (select_uop_is.ctl.rob),
     .select_fixed_is    (select_fixed_is),
     .select_latency_is  (select_latency_is),
     .bus_busy_q         (bus_busy_q),

@@ -143,14 +143,14 @@ module tb_spk_dispatch;
   // Expected queue entry of a DS slot
   function automatic iq_uop_t expect_entry(int s);
     iq_uop_t entry;
-    entry.uclass = ds_uop[s].uclass;
-    entry.func = ds_uop[s].func;
-    entry.imm = ds_uop[s].imm;
-    entry.ftag = ds_uop[s].ftag;
-    entry.rob = ds_uop[s].rob;
-    entry.dst = ds_uop[s].dst;
-    entry.lq = ds_uop[s].lq;
-    entry.sq = ds_uop[s].sq;
+    entry.ctl.uclass = ds_uop[s].uclass;
+    entry.ctl.func = ds_uop[s].func;
+    entry.ctl.imm = ds_uop[s].imm;
+    entry.ctl.ftag = ds_uop[s].ftag;
+    entry.ctl.rob = ds_uop[s].rob;
+    entry.ctl.dst = ds_uop[s].dst;
+    entry.ctl.lq = ds_uop[s].lq;
+    entry.ctl.sq = ds_uop[s].sq;
     for (int i = 0; i < NUM_SRC; i++) begin
       ren_src_t src;
       src = ds_uop[s].src[i];

@@ -547,14 +547,14 @@ module tb_spk_iq;
     iq_write_t w;
     rec_t r = rec[slot(seq)];
     w.valid = 1'b1;
-    w.uop.uclass = r.uclass;
-    w.uop.func = r.func;
-    w.uop.imm = r.imm;
-    w.uop.ftag = r.ftag;
-    w.uop.rob = r.rob;
-    w.uop.dst = r.dst;
-    w.uop.lq = r.lq;
-    w.uop.sq = r.sq;
+    w.uop.ctl.uclass = r.uclass;
+    w.uop.ctl.func = r.func;
+    w.uop.ctl.imm = r.imm;
+    w.uop.ctl.ftag = r.ftag;
+    w.uop.ctl.rob = r.rob;
+    w.uop.ctl.dst = r.dst;
+    w.uop.ctl.lq = r.lq;
+    w.uop.ctl.sq = r.sq;
     for (int k = 0; k < NUM_SRC; k++) begin
       w.uop.opnd[k].tag = r.src_tag[k];
       if (r.src_prod[k] < 0) begin
@@ -740,12 +740,12 @@ module tb_spk_iq;
              ));
       end else if (expect_valid) begin
         rec_t r = rec[slot(seq)];
-        if (iq_byp_uop_pl[p].uop.rob != r.rob || iq_byp_uop_pl[p].uop.uclass != r.uclass
-            || iq_byp_uop_pl[p].uop.dst != r.dst || iq_byp_uop_pl[p].uop.imm != r.imm) begin
+        if (iq_byp_uop_pl[p].uop.ctl.rob != r.rob || iq_byp_uop_pl[p].uop.ctl.uclass != r.uclass
+            || iq_byp_uop_pl[p].uop.ctl.dst != r.dst || iq_byp_uop_pl[p].uop.ctl.imm != r.imm) begin
           fail($sformatf(
                "port %0d PL micro-op rob %0h, expected seq %0d rob %0h",
                p,
-               iq_byp_uop_pl[p].uop.rob,
+               iq_byp_uop_pl[p].uop.ctl.rob,
                seq,
                r.rob
                ));
@@ -808,10 +808,10 @@ module tb_spk_iq;
       end else if (expect_valid) begin
         rec_t r = rec[slot(seq)];
         issued_total++;
-        if (byp_exe_uop_ex[p].rob != r.rob || byp_exe_uop_ex[p].uclass != r.uclass
-            || byp_exe_uop_ex[p].dst != r.dst || byp_exe_uop_ex[p].func != r.func
-            || byp_exe_uop_ex[p].imm != r.imm || byp_exe_uop_ex[p].ftag != r.ftag
-            || byp_exe_uop_ex[p].lq != r.lq || byp_exe_uop_ex[p].sq != r.sq) begin
+        if (byp_exe_uop_ex[p].ctl.rob != r.rob || byp_exe_uop_ex[p].ctl.uclass != r.uclass
+            || byp_exe_uop_ex[p].ctl.dst != r.dst || byp_exe_uop_ex[p].ctl.func != r.func
+            || byp_exe_uop_ex[p].ctl.imm != r.imm || byp_exe_uop_ex[p].ctl.ftag != r.ftag
+            || byp_exe_uop_ex[p].ctl.lq != r.lq || byp_exe_uop_ex[p].ctl.sq != r.sq) begin
           fail($sformatf("port %0d issued fields differ for seq %0d", p, seq));
         end
         for (int k = 0; k < NUM_SRC; k++) begin
