@@ -648,9 +648,9 @@ class spk_tb_cosim;
     e = entry_of(u);
     if (e == null) return;
 
-    if (!pc_of_tag(iss.ftag, pc) || pc != e.pc)
-      log.fail($sformatf("%s issued with fetch tag %h, which maps to pc %h", e.name(), iss.ftag, pc
-               ));
+    if (!pc_of_tag(iss.ctl.ftag, pc) || pc != e.pc)
+      log.fail($sformatf(
+               "%s issued with fetch tag %h, which maps to pc %h", e.name(), iss.ctl.ftag, pc));
 
     for (int i = 0; i < NUM_SRC; i++) begin
       if (!e.src_used[i]) continue;
@@ -678,7 +678,7 @@ class spk_tb_cosim;
 
     if (e.has_mem) begin
       longint unsigned address;
-      address = iss.opnd[0] + {{32{iss.imm[31]}}, iss.imm};
+      address = iss.opnd[0] + {{32{iss.ctl.imm[31]}}, iss.ctl.imm};
       addresses++;
       if (address != e.mem_addr)
         log.fail(
