@@ -152,11 +152,15 @@ The testbench (``dv/top/spk_tb_cosim.svh``) then works as follows:
 * Each instruction is decoded into one micro-op by the rule in the interface
   guide (Decoding RV64GC). The decoded destination and memory operand must
   match the log.
-* Decode fetches 32-byte blocks and ends a group at a block boundary or a
-  taken branch. The fetch tag is the index of a fetch-target queue entry
-  above the halfword offset in the block. The testbench keeps the block
-  address of every entry and checks that each issued tag maps back to the
-  instruction's program counter.
+* Decode fetches blocks of 64 bytes (``FOFS_W`` halfword offsets) and ends a
+  group at a block boundary or a taken branch. Each block, and each restart
+  after a redirect, takes one of the 64 fetch-target queue entries
+  (``FTQ_W``), and the fetch tag carries the entry index and the halfword
+  offset, as the interface guide states. An entry is free again once no
+  micro-op in flight names it, and fetch holds while fewer than seven
+  entries are free. The testbench keeps the block address of every entry
+  and checks that each issued tag maps back to the instruction's program
+  counter.
 * With a fixed seed, 20% of the conditional branches and JALRs (``+MP_PCT``)
   are marked as mispredicted. Their resolution reports a mispredict, and
   decode offers random micro-ops until the restore.

@@ -2,9 +2,9 @@
 
 typedef class spk_tb_cosim_test;
 
-// Fetch tag: index of a fetch-target queue entry above the halfword offset in its 32-byte block
-localparam int FETCH_OFFSET_W = 4;
-localparam int FTQ_INDEX_W = FTAG_W - FETCH_OFFSET_W;
+// Fetch blocks of 2^FOFS_W halfwords, one fetch-target queue entry each
+localparam int FETCH_BLOCK_SHIFT = FOFS_W + 1;
+localparam int FTQ_ENTRIES = 1 << FTQ_W;
 localparam longint unsigned PROLOGUE_PC = 64'h0000_1000;
 localparam longint unsigned WRONG_PATH_PC = 64'h4000_0000;
 
@@ -612,7 +612,8 @@ class spk_tb_cosim;
       e = entries[n];
       it = new();
       it.uop = e.uop;
-      it.end_group = e.taken || n + 1 < entries.size() && entries[n+1].pc[63:5] != e.pc[63:5];
+      it.end_group = e.taken || n + 1 < entries.size() &&
+          entries[n+1].pc >> FETCH_BLOCK_SHIFT != e.pc >> FETCH_BLOCK_SHIFT;
       if (e.uop.uclass inside {UC_BRANCH, UC_JALR} && int'($urandom % 100) < mp_pct) begin
         it.force_mp = 1'b1;
         marked_mp++;
@@ -631,10 +632,10 @@ class spk_tb_cosim;
 
   function bit pc_of_tag(logic [FTAG_W-1:0] ftag, output longint unsigned pc);
     longint unsigned index;
-    index = longint'(ftag) >> FETCH_OFFSET_W;
+    index = longint'(ftag) >> FOFS_W;
     pc = 0;
     if (!ftq_base.exists(index)) return 1'b0;
-    pc = ftq_base[index] + 2 * longint'(ftag[FETCH_OFFSET_W-1:0]);
+    pc = ftq_base[index] + 2 * longint'(ftag[FOFS_W-1:0]);
     return 1'b1;
   endfunction
 
@@ -704,8 +705,14 @@ class spk_tb_cosim_stream extends spk_tb_stream;
   spk_tb_cosim cosim;
   spk_tb_item items[$];
   longint unsigned wrong_base[longint unsigned];
-  longint unsigned ftq_next;
-  longint unsigned ftq_index;
+
+  // Fetch-target queue: entries named by micro-ops in flight, and entries opened since
+  bit live[FTQ_ENTRIES];
+  bit fresh[FTQ_ENTRIES];
+  int ftq_index;
+  int ftq_next;
+  longint full_cycles;
+
   bit have_last;
   longint unsigned last_pos;
   longint unsigned last_pc;
@@ -725,6 +732,28 @@ class spk_tb_cosim_stream extends spk_tb_stream;
       return index < items.size() ? items[index] : null;
     end
     return super.item_at(pos);
+  endfunction
+
+  // Mark the queue entries that a micro-op in flight, a squashed one that a port may still
+  // present, or an offered group still names. The open entry stays in use
+  function void snapshot(spk_tb_model model, spk_tb_uop pending[$]);
+    foreach (live[i]) begin
+      live[i]  = 1'b0;
+      fresh[i] = 1'b0;
+    end
+    foreach (model.kept[i]) live[int'(ftag_key(model.kept[i].ftag)>>FOFS_W)] = 1'b1;
+    foreach (model.graveyard[i]) live[int'(model.graveyard[i]>>FOFS_W)] = 1'b1;
+    foreach (pending[i]) live[int'(ftag_key(pending[i].ftag)>>FOFS_W)] = 1'b1;
+    if (offer_valid)
+      foreach (offer_uops[i]) live[int'(ftag_key(offer_uops[i].ftag)>>FOFS_W)] = 1'b1;
+    if (have_last) live[ftq_index] = 1'b1;
+  endfunction
+
+  function int free_entries();
+    int count;
+    count = 0;
+    foreach (live[i]) if (!live[i] && !fresh[i]) count++;
+    return count;
   endfunction
 
   // Program counter of a fetch position. Wrong paths run straight from a random target
@@ -760,16 +789,29 @@ class spk_tb_cosim_stream extends spk_tb_stream;
     bit taken;
     locate(pos, pc, len, taken);
     if (!have_last || need_new_stream && offer_uops.size() == 0 || pos != last_pos + 1 ||
-        last_taken || pc != last_pc + longint'(last_len) || pc[63:5] != last_pc[63:5]) begin
-      ftq_index = ftq_next;
-      ftq_next = (ftq_next + 1) % (64'd1 << FTQ_INDEX_W);
-      cosim.ftq_base[ftq_index] = {pc[63:5], 5'b0};
+        last_taken || pc != last_pc + longint'(last_len) ||
+        pc >> FETCH_BLOCK_SHIFT != last_pc >> FETCH_BLOCK_SHIFT) begin
+      int found;
+      found = -1;
+      for (int i = 0; i < FTQ_ENTRIES && found < 0; i++) begin
+        int index;
+        index = (ftq_next + i) % FTQ_ENTRIES;
+        if (!live[index] && !fresh[index] && !(have_last && index == ftq_index)) found = index;
+      end
+      if (found < 0) begin
+        log.fail("fetch-target queue has no free entry");
+        found = ftq_next;
+      end
+      ftq_index = found;
+      ftq_next = (found + 1) % FTQ_ENTRIES;
+      fresh[found] = 1'b1;
+      cosim.ftq_base[longint'(found)] = pc >> FETCH_BLOCK_SHIFT << FETCH_BLOCK_SHIFT;
     end
     have_last = 1'b1;
     last_pos = pos;
     last_pc = pc;
     last_len = len;
     last_taken = taken;
-    return (ftq_index << FETCH_OFFSET_W) | longint'(pc[4:1]);
+    return longint'(ftq_index) << FOFS_W | (pc >> 1) % (64'd1 << FOFS_W);
   endfunction
 endclass

@@ -98,6 +98,10 @@ class spk_tb_cosim_test;
     limit = 50 * longint'(total) + 20000;
     start = env.cycle;
     while (!env.aborted && next_pos < longint'(total) && env.cycle - start < limit) begin
+      // Hold fetch while the fetch-target queue cannot take a group of new blocks
+      stream.snapshot(env.model, env.pend_uops);
+      stream.enabled = stream.free_entries() > DEC_WIDTH;
+      if (!stream.enabled) stream.full_cycles++;
       env.tick();
       follow_retire();
       count_kept();
@@ -139,6 +143,7 @@ class spk_tb_cosim_test;
         env.model.retired_count, PROLOGUE_LEN, env.model.issued_count, wrong_kept);
     $display("RESULT mispredicts: %0d marked in the log, %0d presented (wrong paths included)",
              cosim.marked_mp, env.exec.mispredicts);
+    $display("RESULT fetch held for a full fetch-target queue in %0d cycles", stream.full_cycles);
     $display(
         "RESULT operands checked against the log %0d, load and store addresses %0d, store data %0d, loads answered from the log %0d",
         cosim.operands, cosim.addresses, cosim.store_data, cosim.loads);

@@ -132,6 +132,7 @@ Each figure below names the make target that measured it.
 | bank-conflict stalls, every slot reading one register | none | none in 20,045 cycles | `make test TEST=same_reg SEED=11` |
 | mispredict to first correct-path micro-op in RN1 | 2 cycles with 200 in flight | 2 cycles with 238 to 240 in flight | `make test TEST=mispredict_latency SEED=1` |
 | dependent single-cycle ALU micro-ops | consecutive cycles | 359 of 359 pairs one cycle apart | `make test TEST=b2b_alu SEED=1` |
+| cosim replay of `sw/bsearch.S` with random wrong paths | every instruction retired in log order, every operand as the log implies | 5,292 of 5,292 instructions in log order, 6,803 operands, 682 addresses and 86 store values checked against the log, 30,358 wrong-path micro-ops squashed, fflags 01001 as in the log | `make test TEST=cosim PROG=sw/bsearch.S SEED=1` |
 | mutants caught | 30, at most 2 waived | 30 of 30 caught, none waived | `make mutants` |
 | `spk_prf_bank` layout | routed, no DRC, no negative slack | every net routed, 0 router DRC, setup +611 ps and hold +69 ps at the slow corner, setup +1208 ps and hold +35 ps at the fast corner, 26,344 cells | `make pnr UNIT=spk_prf_bank`, on the bank before its room count was changed |
 | whole-block synthesis at 333 MHz | no negative slack | not measured: the run was started, and technology mapping of the flat block had not finished after more than an hour | `make synth` |
