@@ -50,9 +50,9 @@ elab:
 mutants:
 	@python3 scripts/mutants.py
 
-# Synthesize the whole block and time it (outside CI)
+# Synthesize every unit alone, or the one named by UNIT, and time it (outside CI)
 synth:
-	@bash scripts/synth.sh spk_top
+	@bash scripts/synth.sh $(UNIT)
 
 # Place and route one unit with the stock flow (outside CI)
 pnr:

@@ -1,31 +1,154 @@
 #!/usr/bin/env bash
-# Whole-block synthesis and timing with the stock flow
+# Unit synthesis and timing with the stock flow
 
-set -euo pipefail
+set -uo pipefail
 export TMPDIR=/tmp
-design=${1:-spk_top}
 root=$(pwd)
 work=$root/build/syn
+jobs=${SYNTH_JOBS:-3}
 : "${FLOW_HOME:?set FLOW_HOME to the OpenROAD-flow-scripts flow folder}"
-flow=(make -C "$FLOW_HOME" DESIGN_CONFIG="$root/syn/config.mk" WORK_HOME="$work"
-  DESIGN_NAME="$design" FLOW_VARIANT=synth)
-mkdir -p "$work"
 
-# Synthesize with the flow's Yosys script
-echo "synth: $design with ORFS in $FLOW_HOME, log in $work/logs"
+# Units of spk_top: run name, module, top-level parameters
+units=(
+  "spk_decode_queue spk_decode_queue"
+  "spk_rat spk_rat"
+  "spk_freelist spk_freelist"
+  "spk_live spk_live"
+  "spk_ready spk_ready"
+  "spk_arb spk_arb"
+  "spk_prf_int spk_prf"
+  "spk_prf_fp spk_prf FILE_CLASS RC_FP ENTRIES 192 WRITERS 4"
+  "spk_dispatch spk_dispatch"
+  "spk_iq_i0 spk_iq PORT PORT_I0"
+  "spk_iq_i3 spk_iq PORT PORT_I3"
+  "spk_iq_l0 spk_iq PORT PORT_L0"
+  "spk_iq_s0 spk_iq PORT PORT_S0"
+  "spk_iq_f1 spk_iq PORT PORT_F1"
+  "spk_bypass spk_bypass"
+  "spk_rob spk_rob"
+  "spk_recover spk_recover"
+)
+
+# Pick the units named on the command line, or every unit
+selected=()
+if [ $# -eq 0 ]; then
+  selected=("${units[@]}")
+else
+  for name in "$@"; do
+    found=
+    for unit in "${units[@]}" "spk_top spk_top"; do
+      if [ "${unit%% *}" = "$name" ]; then
+        selected+=("$unit")
+        found=1
+      fi
+    done
+    if [ -z "$found" ]; then
+      echo "synth: unknown unit $name"
+      exit 2
+    fi
+  done
+fi
+[ "$jobs" -ge 1 ] && [ "$jobs" -le 3 ] || jobs=3
+
+# Synthesize one unit with the flow's Yosys script and time it with OpenSTA
+run_unit() {
+  local run=$1 design=$2
+  shift 2
+  local dir=$work/$run
+  local flow=(make -C "$FLOW_HOME" DESIGN_CONFIG="$root/syn/config.mk"
+    WORK_HOME="$dir" DESIGN_NAME="$design" FLOW_VARIANT=synth
+    VERILOG_TOP_PARAMS="$*")
+  rm -rf "$dir"
+  mkdir -p "$dir"
+  local start=$SECONDS
+  echo "synth: $run started"
+  if ! "${flow[@]}" synth >"$dir/flow.log" 2>&1; then
+    echo "synth: $run FAILED in the flow after $((SECONDS - start)) s, see $dir/flow.log"
+    return 1
+  fi
+  lib_files() { "${flow[@]}" --no-print-directory "print-$1" | sed -n "s/^$1: //p"; }
+  WC_LIBS=$(lib_files WC_LIB_FILES) BC_LIBS=$(lib_files BC_LIB_FILES) \
+    SUPPRESS=$FLOW_HOME/platforms/asap7/liberty_suppressions.tcl \
+    NETLIST=$dir/results/asap7/$design/synth/1_2_yosys.v DESIGN=$design \
+    SDC=$root/syn/constraints.sdc \
+    sta -no_init -no_splash -exit "$root/syn/sta.tcl" >"$dir/sta.log" 2>&1
+  local status=$?
+  echo "$((SECONDS - start))" >"$dir/seconds"
+  if [ $status -ne 0 ] || ! grep -q "^sta: end" "$dir/sta.log"; then
+    echo "synth: $run FAILED in OpenSTA, see $dir/sta.log"
+    return 1
+  fi
+  echo "synth: $run done in $((SECONDS - start)) s"
+}
+
+# Run the units, at most three at once
+mkdir -p "$work"
+echo "synth: ${#selected[@]} units with ORFS in $FLOW_HOME, $jobs at a time, results in $work"
 start=$SECONDS
-"${flow[@]}" synth >"$work/flow.log" 2>&1 || {
-  tail -30 "$work/flow.log"
+declare -A pids=()
+failed=0
+for unit in "${selected[@]}"; do
+  while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do
+    wait -n || true
+  done
+  read -r -a fields <<<"$unit"
+  run_unit "${fields[@]}" &
+  pids[${fields[0]}]=$!
+done
+for run in "${!pids[@]}"; do
+  wait "${pids[$run]}" || failed=1
+done
+
+# Read one figure from a unit's timing log
+figure() {
+  sed -n "s/^sta: $2 //p" "$work/$1/sta.log" 2>/dev/null | head -1
+}
+
+# Tabulate every unit and fail on any missing figure
+summary=$work/summary.txt
+{
+  printf "%-18s %8s %8s %12s %12s %12s %12s\n" unit cells flops "WC setup" "BC setup" \
+    "WC hold" "BC hold"
+  for unit in "${selected[@]}"; do
+    run=${unit%% *}
+    values=()
+    for key in cells flops "WC setup slack" "BC setup slack" "WC hold slack" "BC hold slack"; do
+      value=$(figure "$run" "$key")
+      values+=("${value:-missing}")
+    done
+    printf "%-18s %8s %8s %12s %12s %12s %12s\n" "$run" "${values[@]}"
+  done
+  echo
+  echo "Five worst setup paths of each unit at the slow corner (ps):"
+  for unit in "${selected[@]}"; do
+    run=${unit%% *}
+    grep "^sta: path" "$work/$run/sta.log" 2>/dev/null | sed "s/^sta: /$run /"
+  done
+  echo
+  echo "Five worst setup paths over all units at the slow corner (ps):"
+  for unit in "${selected[@]}"; do
+    run=${unit%% *}
+    grep "^sta: path" "$work/$run/sta.log" 2>/dev/null | sed "s/^sta: path [0-9]* slack /$run /"
+  done | sort -g -k2 | head -5
+} | tee "$summary"
+
+for unit in "${selected[@]}"; do
+  run=${unit%% *}
+  for key in cells flops "WC setup slack" "BC setup slack" "WC hold slack" "BC hold slack"; do
+    value=$(figure "$run" "$key")
+    if [ -z "$value" ] || [ "$value" = none ]; then
+      echo "synth: $run has no $key figure"
+      failed=1
+    fi
+  done
+  if [ "$(grep -c "^sta: path" "$work/$run/sta.log" 2>/dev/null)" -lt 1 ]; then
+    echo "synth: $run has no worst paths"
+    failed=1
+  fi
+done
+
+echo "synth: finished in $((SECONDS - start)) s, table in $summary"
+if [ $failed -ne 0 ]; then
   echo "synth: FAILED"
   exit 1
-}
-echo "synth: synthesized in $((SECONDS - start)) s"
-
-# Time the netlist at both corners with OpenSTA
-lib_files() { "${flow[@]}" --no-print-directory "print-$1" | sed -n "s/^$1: //p"; }
-WC_LIBS=$(lib_files WC_LIB_FILES) BC_LIBS=$(lib_files BC_LIB_FILES) \
-  SUPPRESS=$FLOW_HOME/platforms/asap7/liberty_suppressions.tcl \
-  NETLIST=$work/results/asap7/$design/synth/1_2_yosys.v DESIGN=$design \
-  SDC=$root/syn/constraints.sdc \
-  sta -no_init -exit "$root/syn/sta.tcl" | tee "$work/sta.log"
-echo "synth: done in $((SECONDS - start)) s, timing in $work/sta.log"
+fi

@@ -20,14 +20,49 @@ read_sdc $::env(SDC)
 
 # Leave the reset out before placement, because its net is not buffered
 # until then and its slack would say nothing about the logic.
-set_false_path -from [get_ports rst_n]
+set_false_path -from [get_ports -quiet rst_n]
 
-# Report the size and the worst paths at each corner
-puts "cells: [llength [get_cells *]]"
-puts "flops: [llength [all_registers]]"
-report_worst_slack -max -digits 1
-report_worst_slack -min -digits 1
+# Name a pin or port by its instance path
+proc point_name { point } {
+  if { [catch { set name [get_full_name $point] }] } {
+    set name [get_name $point]
+  }
+  return $name
+}
+
+# Print the worst slack of one check at one corner
+proc worst { delay corner name count } {
+  set paths [find_timing_paths -path_delay $delay -scenes $corner \
+    -group_path_count $count -endpoint_path_count 1 -sort_by_slack]
+  if { [llength $paths] == 0 } {
+    puts "sta: $corner $name slack none"
+    return
+  }
+  puts "sta: $corner $name slack [format %.1f [get_property [lindex $paths 0] slack]]"
+  if { $count > 1 } {
+    set rank 0
+    foreach path [lrange $paths 0 [expr { $count - 1 }]] {
+      incr rank
+      puts [format "sta: path %d slack %.1f from %s to %s" $rank \
+        [get_property $path slack] \
+        [point_name [get_property $path startpoint]] \
+        [point_name [get_property $path endpoint]]]
+    }
+  }
+}
+
+# Report the size
+puts "sta: cells [llength [get_cells *]]"
+puts "sta: flops [llength [all_registers]]"
+
+# Report setup at both corners, hold at both, and the five worst setup paths
+worst max WC setup 5
+worst max BC setup 1
+worst min WC hold 1
+worst min BC hold 1
 report_tns -max -digits 1
+
+# Show the worst path in full
 report_checks -path_delay max -scenes WC -digits 1 -fields {fanout}
-report_checks -path_delay max -scenes WC -group_path_count 10 -format end
 report_checks -path_delay min -scenes BC -digits 1
+puts "sta: end"
