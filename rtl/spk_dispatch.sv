@@ -151,39 +151,45 @@ module spk_dispatch
   endfunction
 
   // DS register
-  logic       [DEC_WIDTH-1:0]                            valid_ds;
-  ren_uop_t   [DEC_WIDTH-1:0]                            uop_ds;
-  logic       [DEC_WIDTH-1:0][  NUM_SRC-1:0][  XLEN-1:0] value_ds;
-  logic       [DEC_WIDTH-1:0]                            valid_rr;
-  logic                                                  load_ds;
+  logic       [DEC_WIDTH-1:0]                             valid_ds;
+  ren_uop_t   [DEC_WIDTH-1:0]                             uop_ds;
+  logic       [DEC_WIDTH-1:0][   NUM_SRC-1:0][  XLEN-1:0] value_ds;
+  logic       [DEC_WIDTH-1:0]                             valid_rr;
+  logic                                                   load_ds;
 
   // Steering
-  logic       [DEC_WIDTH-1:0]                            queued_ds;
-  steer_e     [DEC_WIDTH-1:0]                            steer_ds;
-  logic       [DEC_WIDTH-1:0][    CNT_W-1:0]             class_order_ds;
-  logic       [DEC_WIDTH-1:0][   RANK_W-1:0]             want_rank_ds;
-  logic       [NUM_PORTS-1:0][NUM_PORTS-1:0]             ahead_ds;
-  logic       [NUM_STEER-1:0][NUM_PORTS-1:0][RANK_W-1:0] rank_ds;
-  logic       [DEC_WIDTH-1:0][NUM_PORTS-1:0]             fixed_target_ds;
-  logic       [NUM_PORTS-1:0][          1:0]             spare_ds;
-  logic       [NUM_STEER-1:0][NUM_RANKS-1:0][FILL_W-1:0] spare_end_ds;
-  logic       [NUM_STEER-1:0][NUM_RANKS-1:0][FILL_W-1:0] room_end_ds;
-  logic       [DEC_WIDTH-1:0][NUM_PORTS-1:0]             target_ds;
-  logic       [DEC_WIDTH-1:0][NUM_PORTS-1:0][ CNT_W-1:0] arrival_ds;
-  logic       [NUM_PORTS-1:0][          1:0]             room_ds;
-  logic       [DEC_WIDTH-1:0]                            fits_ds;
-  logic       [DEC_WIDTH-1:0]                            adv_ds;
-  iq_uop_t    [DEC_WIDTH-1:0]                            iq_uop_ds;
+  logic       [DEC_WIDTH-1:0]                             queued_ds;
+  steer_e     [DEC_WIDTH-1:0]                             steer_ds;
+  logic       [DEC_WIDTH-1:0][     CNT_W-1:0]             class_order_ds;
+  logic       [DEC_WIDTH-1:0][    RANK_W-1:0]             want_rank_ds;
+  logic       [NUM_PORTS-1:0][COUNT_W_IQ-1:0]             count_seen_q;
+  logic       [NUM_PORTS-1:0][           1:0]             wrote_ds;
+  logic       [NUM_PORTS-1:0][           1:0]             wrote_q;
+  logic       [NUM_PORTS-1:0][COUNT_W_IQ-1:0]             rank_count_ds;
+  logic       [NUM_PORTS-1:0]                             full_ds;
+  logic       [NUM_PORTS-1:0][ NUM_PORTS-1:0]             ahead_ds;
+  logic       [NUM_PORTS-1:0][ NUM_PORTS-1:0]             ahead_fixed_ds;
+  logic       [NUM_STEER-1:0][ NUM_PORTS-1:0][RANK_W-1:0] rank_ds;
+  logic       [DEC_WIDTH-1:0][ NUM_PORTS-1:0]             fixed_target_ds;
+  logic       [NUM_PORTS-1:0][           1:0]             spare_ds;
+  logic       [NUM_STEER-1:0][ NUM_RANKS-1:0][FILL_W-1:0] spare_end_ds;
+  logic       [NUM_STEER-1:0][ NUM_RANKS-1:0][FILL_W-1:0] room_end_ds;
+  logic       [DEC_WIDTH-1:0][ NUM_PORTS-1:0]             target_ds;
+  logic       [DEC_WIDTH-1:0][ NUM_PORTS-1:0][ CNT_W-1:0] arrival_ds;
+  logic       [NUM_PORTS-1:0][           1:0]             room_ds;
+  logic       [DEC_WIDTH-1:0]                             fits_ds;
+  logic       [DEC_WIDTH-1:0]                             adv_ds;
+  iq_uop_t    [DEC_WIDTH-1:0]                             iq_uop_ds;
 
   // Load-store queue state
-  logic       [DEC_WIDTH-1:0]                            valid_rn2;
-  logic                                                  fire_rn2;
-  logic                                                  use_retired_rs;
-  logic                                                  close_write_rn2;
-  last_ckpt_t                                            last_ckpt_rn2;
-  lsq_ptr_t   [  NUM_LSQ-1:0]                            tail_rn2;
-  logic       [  NUM_LSQ-1:0][DEC_WIDTH-1:0][ PTR_W-1:0] index_rn2;
-  logic       [  NUM_LSQ-1:0][      PTR_W:0]             free_rn1;
+  logic       [DEC_WIDTH-1:0]                             valid_rn2;
+  logic                                                   fire_rn2;
+  logic                                                   use_retired_rs;
+  logic                                                   close_write_rn2;
+  last_ckpt_t                                             last_ckpt_rn2;
+  lsq_ptr_t   [  NUM_LSQ-1:0]                             tail_rn2;
+  logic       [  NUM_LSQ-1:0][ DEC_WIDTH-1:0][ PTR_W-1:0] index_rn2;
+  logic       [  NUM_LSQ-1:0][       PTR_W:0]             free_rn1;
 
   // Take the RR group when DS passes its whole group on
   always_comb begin
@@ -239,19 +245,50 @@ module spk_dispatch
     end
   end
 
-  // Rank the capable queues of every class by occupancy, ties by port number
+  // Keep the counts of the last cycle and the writes made to them
   always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      wrote_ds[p] = '0;
+      for (int w = 0; w < IQ_WRITES; w++) begin
+        wrote_ds[p] = wrote_ds[p] + 2'(dsp_iq_write_ds[p][w].valid);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      count_seen_q <= '0;
+      wrote_q      <= '0;
+    end else begin
+      count_seen_q <= iq_dsp_count_ds;
+      wrote_q      <= wrote_ds;
+    end
+  end
+
+  // Rank the capable queues of every class by occupancy, ties by port number.
+  // Ranks use the counts of the last cycle plus its writes, because the live
+  // counts arrive too late for the steering behind them. The issues of that
+  // cycle are missed, which only skews the balance. Classes that do not fill
+  // also put full queues last, so their oldest micro-op never aims at a full
+  // queue while another one has room.
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      rank_count_ds[p] = count_seen_q[p] + COUNT_W_IQ'(wrote_q[p]);
+      full_ds[p] = iq_dsp_count_ds[p] >= COUNT_W_IQ'(IQ_ENTRIES);
+    end
     for (int q = 0; q < NUM_PORTS; q++) begin
       for (int p = 0; p < NUM_PORTS; p++) begin
-        ahead_ds[q][p] = (iq_dsp_count_ds[q] < iq_dsp_count_ds[p]) ||
-            (iq_dsp_count_ds[q] == iq_dsp_count_ds[p] && q < p);
+        ahead_ds[q][p] = (rank_count_ds[q] < rank_count_ds[p]) ||
+            (rank_count_ds[q] == rank_count_ds[p] && q < p);
+        ahead_fixed_ds[q][p] = (full_ds[q] == full_ds[p]) ? ahead_ds[q][p] : full_ds[p];
       end
     end
     for (int g = 0; g < NUM_STEER; g++) begin
       for (int p = 0; p < NUM_PORTS; p++) begin
         rank_ds[g][p] = '0;
         for (int q = 0; q < NUM_PORTS; q++) begin
-          if (q != p && STEER_PORTS[g][q] && ahead_ds[q][p]) begin
+          if (q != p && STEER_PORTS[g][q] && (STEER_FILL[g] ? ahead_ds[q][p] :
+                                                              ahead_fixed_ds[q][p])) begin
             rank_ds[g][p] = rank_ds[g][p] + RANK_W'(1);
           end
         end

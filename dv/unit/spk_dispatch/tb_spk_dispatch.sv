@@ -87,6 +87,7 @@ module tb_spk_dispatch;
   ren_uop_t ds_uop[DEC_WIDTH];
   logic [XLEN-1:0] ds_value[DEC_WIDTH][NUM_SRC];
   int occupancy[NUM_PORTS];
+  int rank_occupancy[NUM_PORTS];
   int drain_percent[NUM_PORTS];
 
   // Load-store model: allocation, retire and return counts per queue
@@ -170,9 +171,11 @@ module tb_spk_dispatch;
     return entry;
   endfunction
 
-  // Steer the DS group. Queues are sorted by occupancy. A class with few queues sends its k-th
-  // micro-op to rank k/2, and ALU and FP micro-ops fill the write slots left over in rank order.
-  // A filling micro-op with no spare slot left takes the free slot it would get alone.
+  // Steer the DS group. Queues are sorted by the occupancy seen a cycle earlier plus the writes
+  // of that cycle, and room comes from the occupancy now. A class with few queues also sorts the
+  // queues that are full now last, and sends its k-th micro-op to rank k/2. ALU and FP micro-ops
+  // fill the write slots left over in rank order. A filling micro-op with no spare slot left
+  // takes the free slot it would get alone.
   function automatic bit fills(uclass_e uclass);
     return uclass inside {UC_ALU, UC_FPU};
   endfunction
@@ -200,7 +203,7 @@ module tb_spk_dispatch;
         int k;
         int rank;
         capable(ds_uop[s].uclass, ports);
-        ports.sort() with (occupancy[item] * 16 + item);
+        ports.sort() with ((occupancy[item] >= IQ_SIZE) * 1024 + rank_occupancy[item] * 16 + item);
         group = steer_group(ds_uop[s].uclass);
         k = order.exists(group) ? order[group] : 0;
         order[group] = k + 1;
@@ -219,7 +222,7 @@ module tb_spk_dispatch;
         int k;
         int seen;
         capable(ds_uop[s].uclass, ports);
-        ports.sort() with (occupancy[item] * 16 + item);
+        ports.sort() with (rank_occupancy[item] * 16 + item);
         group = steer_group(ds_uop[s].uclass);
         k = order.exists(group) ? order[group] : 0;
         order[group] = k + 1;
@@ -603,6 +606,7 @@ module tb_spk_dispatch;
     if (wait_cycles > HANG_LIMIT) fail("DS made no progress");
     for (int p = 0; p < NUM_PORTS; p++) begin
       occupancy[p] += writes[p];
+      rank_occupancy[p] = occupancy[p];
       if (occupancy[p] > 0 && $urandom_range(0, 99) < drain_percent[p]) begin
         occupancy[p] -= $urandom_range(1, occupancy[p] > 2 ? 2 : occupancy[p]);
       end
@@ -656,6 +660,7 @@ module tb_spk_dispatch;
     committed_restorable = 1;
     foreach (ds_valid[s]) ds_valid[s] = 0;
     foreach (occupancy[p]) occupancy[p] = 0;
+    foreach (rank_occupancy[p]) rank_occupancy[p] = 0;
     rat_all_group_rn2 = '0;
     arb_rat_stall_rn2 = 1'b0;
     lsu_dsp_credit_rt = '0;
