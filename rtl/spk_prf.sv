@@ -35,7 +35,11 @@ module spk_prf
   localparam logic [WRITERS-1:0] VARIABLE_RANKS = ~WRITERS'((1 << (FIRST_VARIABLE - 1)) - 1);
 
   logic [NUM_BANKS-1:0][BANK_READ_PORTS-1:0][XLEN-1:0] bank_value_rr;
-  logic [DEC_WIDTH-1:0][HELD-1:0][XLEN-1:0] held_value_q;
+  logic [DEC_WIDTH-1:0][NUM_SRC-1:0] route_hit_rr;
+  logic [DEC_WIDTH-1:0][NUM_SRC-1:0][XLEN-1:0] route_value_rr;
+  logic [HELD-1:0] held_en_rr;
+  logic [HELD-1:0][XLEN-1:0] held_d_rr;
+  logic [HELD-1:0][XLEN-1:0] held_value_q;
 
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
     logic [BANK_READ_PORTS-1:0][ROW_W-1:0] read_row_rr;
@@ -91,29 +95,54 @@ module spk_prf
   end
 
   // Route bank ports to operand slots
-  // A slot whose three sources share one bank reads sources 0 and 1 a cycle
-  // early. Their values are kept here and shown while the route is idle.
   for (genvar slot = 0; slot < DEC_WIDTH; slot++) begin : g_slot
     for (genvar src = 0; src < NUM_SRC; src++) begin : g_src
-      logic route_hit_rr;
-      logic [XLEN-1:0] route_value_rr;
-
-      assign route_hit_rr = arb_prf_route_rr[slot][src].valid &&
+      assign route_hit_rr[slot][src] = arb_prf_route_rr[slot][src].valid &&
           (arb_prf_route_rr[slot][src].rclass == FILE_CLASS);
-      assign route_value_rr =
+      assign route_value_rr[slot][src] =
           bank_value_rr[arb_prf_route_rr[slot][src].bank][arb_prf_route_rr[slot][src].port];
+    end
+  end
 
-      if (src < HELD) begin : g_held
-        always_ff @(posedge clk) begin
-          if (route_hit_rr) begin
-            held_value_q[slot][src] <= route_value_rr;
-          end
+  // Hold the early pair of a split read
+  // A slot whose three sources share one bank reads sources 0 and 1 a cycle
+  // early, alone in RR, and source 2 with the younger slots in the next cycle.
+  // One pair per file is therefore enough. It is taken from the first slot
+  // routing sources 0 and 1, and only while no source 2 is routed, so the
+  // second cycle of the split, however long DS stalls it, never overwrites it.
+  always_comb begin
+    logic source_late;
+    source_late = 1'b0;
+    for (int slot = 0; slot < DEC_WIDTH; slot++) begin
+      source_late = source_late || route_hit_rr[slot][NUM_SRC-1];
+    end
+    for (int src = 0; src < HELD; src++) begin
+      held_en_rr[src] = 1'b0;
+      held_d_rr[src]  = '0;
+      for (int slot = DEC_WIDTH - 1; slot >= 0; slot--) begin
+        if (route_hit_rr[slot][src]) begin
+          held_en_rr[src] = !source_late;
+          held_d_rr[src]  = route_value_rr[slot][src];
         end
+      end
+    end
+  end
 
-        assign prf_dsp_value_rr[slot][src] = route_hit_rr ? route_value_rr :
-            held_value_q[slot][src];
-      end else begin : g_direct
-        assign prf_dsp_value_rr[slot][src] = route_hit_rr ? route_value_rr : '0;
+  always_ff @(posedge clk) begin
+    for (int src = 0; src < HELD; src++) begin
+      if (held_en_rr[src]) held_value_q[src] <= held_d_rr[src];
+    end
+  end
+
+  // Show the held pair on sources 0 and 1 while their route is idle
+  always_comb begin
+    for (int slot = 0; slot < DEC_WIDTH; slot++) begin
+      for (int src = 0; src < HELD; src++) begin
+        prf_dsp_value_rr[slot][src] = route_hit_rr[slot][src] ? route_value_rr[slot][src] :
+            held_value_q[src];
+      end
+      for (int src = HELD; src < NUM_SRC; src++) begin
+        prf_dsp_value_rr[slot][src] = route_hit_rr[slot][src] ? route_value_rr[slot][src] : '0;
       end
     end
   end
