@@ -18,6 +18,7 @@ module spk_freelist
     // Rename group
     input ren_uop_t [DEC_WIDTH-1:0] rat_all_group_rn2,
     input logic                     arb_rat_stall_rn2,
+    input close_t                   rat_fl_close_rn2,
 
     // Retire and checkpoint commit
     input retire_t      [RET_WIDTH-1:0] rob_all_retire_rt,
@@ -30,15 +31,18 @@ module spk_freelist
     input restore_t                 rcv_all_restore_rs
 );
 
-  logic                             group_fire_rn2;
-  logic [MAX_SLOTS-1:0]             ring_idle_rs;
-  logic [   CKPT_W-1:0]             ring_committed_rs;
-  logic [DEC_WIDTH-1:0]             int_req_rn1;
-  logic [DEC_WIDTH-1:0]             fp_req_rn1;
-  logic [DEC_WIDTH-1:0][PREG_W-1:0] int_preg_rn1;
-  logic [DEC_WIDTH-1:0][PREG_W-1:0] fp_preg_rn1;
-  logic [DEC_WIDTH-1:0]             int_avail_rn1;
-  logic [DEC_WIDTH-1:0]             fp_avail_rn1;
+  logic                                                 group_fire_rn2;
+  logic [         MAX_SLOTS-1:0]                        ring_idle_rs;
+  logic [            CKPT_W-1:0]                        ring_committed_rs;
+  logic [MAX_CKPT_PER_GROUP-1:0]                        pick_valid_rn2;
+  logic [MAX_CKPT_PER_GROUP-1:0][           CKPT_W-1:0] pick_slot_rn2;
+  logic [MAX_CKPT_PER_GROUP-1:0][$clog2(DEC_WIDTH)-1:0] pick_index_rn2;
+  logic [         DEC_WIDTH-1:0]                        int_req_rn1;
+  logic [         DEC_WIDTH-1:0]                        fp_req_rn1;
+  logic [         DEC_WIDTH-1:0][           PREG_W-1:0] int_preg_rn1;
+  logic [         DEC_WIDTH-1:0][           PREG_W-1:0] fp_preg_rn1;
+  logic [         DEC_WIDTH-1:0]                        int_avail_rn1;
+  logic [         DEC_WIDTH-1:0]                        fp_avail_rn1;
 
   // Fire the group once, in the cycle it leaves RN2
   always_comb begin
@@ -72,6 +76,14 @@ module spk_freelist
       .ring_committed_rs   (ring_committed_rs)
   );
 
+  // Find the checkpoints of the group
+  spk_ckpt_pick u_pick (
+      .rat_all_group_rn2(rat_all_group_rn2),
+      .pick_valid_rn2   (pick_valid_rn2),
+      .pick_slot_rn2    (pick_slot_rn2),
+      .pick_index_rn2   (pick_index_rn2)
+  );
+
   // Integer file
   spk_freelist_file #(
       .CFG       (CFG),
@@ -87,7 +99,10 @@ module spk_freelist
       .rat_fl_bound_rn1     (rat_fl_bound_rn1),
       .group_fire_rn2       (group_fire_rn2),
       .rat_all_group_rn2    (rat_all_group_rn2),
-      .ring_idle_rs         (ring_idle_rs),
+      .pick_valid_rn2       (pick_valid_rn2),
+      .pick_slot_rn2        (pick_slot_rn2),
+      .pick_index_rn2       (pick_index_rn2),
+      .rat_fl_close_rn2     (rat_fl_close_rn2),
       .ring_committed_rs    (ring_committed_rs),
       .rob_all_retire_rt    (rob_all_retire_rt),
       .rob_all_commit_rt    (rob_all_commit_rt),
@@ -111,7 +126,10 @@ module spk_freelist
       .rat_fl_bound_rn1     (rat_fl_bound_rn1),
       .group_fire_rn2       (group_fire_rn2),
       .rat_all_group_rn2    (rat_all_group_rn2),
-      .ring_idle_rs         (ring_idle_rs),
+      .pick_valid_rn2       (pick_valid_rn2),
+      .pick_slot_rn2        (pick_slot_rn2),
+      .pick_index_rn2       (pick_index_rn2),
+      .rat_fl_close_rn2     (rat_fl_close_rn2),
       .ring_committed_rs    (ring_committed_rs),
       .rob_all_retire_rt    (rob_all_retire_rt),
       .rob_all_commit_rt    (rob_all_commit_rt),
@@ -127,5 +145,9 @@ module spk_freelist
       fl_rat_preg_rn1[s]  = fp_req_rn1[s] ? fp_preg_rn1[s] : int_req_rn1[s] ? int_preg_rn1[s] : '0;
     end
   end
+
+  // The freelist needs the committed slot of the ring only
+  logic unused_ok;
+  assign unused_ok = ^ring_idle_rs;
 
 endmodule

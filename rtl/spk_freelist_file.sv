@@ -18,10 +18,13 @@ module spk_freelist_file
     input  logic [DEC_WIDTH-1:0][CKPT_W-1:0] rat_fl_bound_rn1,
 
     // Mapped counts in RN2
-    input logic                     group_fire_rn2,
-    input ren_uop_t [DEC_WIDTH-1:0] rat_all_group_rn2,
-    input logic     [MAX_SLOTS-1:0] ring_idle_rs,
-    input logic     [   CKPT_W-1:0] ring_committed_rs,
+    input logic                                                     group_fire_rn2,
+    input ren_uop_t [         DEC_WIDTH-1:0]                        rat_all_group_rn2,
+    input logic     [MAX_CKPT_PER_GROUP-1:0]                        pick_valid_rn2,
+    input logic     [MAX_CKPT_PER_GROUP-1:0][           CKPT_W-1:0] pick_slot_rn2,
+    input logic     [MAX_CKPT_PER_GROUP-1:0][$clog2(DEC_WIDTH)-1:0] pick_index_rn2,
+    input close_t                                                   rat_fl_close_rn2,
+    input logic     [            CKPT_W-1:0]                        ring_committed_rs,
 
     // Retire, commit and restore
     input retire_t      [RET_WIDTH-1:0] rob_all_retire_rt,
@@ -146,9 +149,8 @@ module spk_freelist_file
 
   // Mapped counts in RN2
   counts_t [         DEC_WIDTH-1:0]                counts_after;
-  logic    [MAX_CKPT_PER_GROUP-1:0]                copy_valid;
-  logic    [MAX_CKPT_PER_GROUP-1:0][   CKPT_W-1:0] copy_slot;
   counts_t [MAX_CKPT_PER_GROUP-1:0]                copy_counts;
+  logic                                            close_write;
 
   assign restore_retire_map = rcv_all_restore_rs.valid && rcv_all_restore_rs.retire_map;
 
@@ -330,21 +332,9 @@ module spk_freelist_file
     end
   end
 
-  // Pick the counts of the first and second checkpoint in the group
+  // Take the counts after each checkpoint of the group
   always_comb begin
-    copy_valid  = '0;
-    copy_slot   = '0;
-    copy_counts = '0;
-    for (int s = DEC_WIDTH - 1; s >= 0; s--) begin
-      if (rat_all_group_rn2[s].valid && rat_all_group_rn2[s].ckpt_valid) begin
-        copy_valid[1]  = copy_valid[0];
-        copy_slot[1]   = copy_slot[0];
-        copy_counts[1] = copy_counts[0];
-        copy_valid[0]  = 1'b1;
-        copy_slot[0]   = rat_all_group_rn2[s].ckpt;
-        copy_counts[0] = counts_after[s];
-      end
-    end
+    for (int k = 0; k < MAX_CKPT_PER_GROUP; k++) copy_counts[k] = counts_after[pick_index_rn2[k]];
   end
 
   // Update the mapped counts
@@ -364,23 +354,27 @@ module spk_freelist_file
     end
   end
 
-  // Save counts per checkpoint. Slots that hold no checkpoint follow the live counts.
+  // Save counts per checkpoint
+  // A checkpoint taken while rename is idle copies the counts as they stand,
+  // because no group fires in that cycle.
+  assign close_write = rat_fl_close_rn2.valid && !rcv_all_restore_rs.valid;
+
   always_comb begin
     for (int j = 0; j < SLOTS; j++) begin
       saved_d[j]  = saved_q[j];
       saved_en[j] = 1'b0;
-      if (group_fire_rn2 && copy_valid[0] && (copy_slot[0] == CKPT_W'(j))) begin
+      if (group_fire_rn2 && pick_valid_rn2[0] && (pick_slot_rn2[0] == CKPT_W'(j))) begin
         saved_en[j] = 1'b1;
         saved_d[j]  = copy_counts[0];
-      end else if (group_fire_rn2 && copy_valid[1] && (copy_slot[1] == CKPT_W'(j))) begin
+      end else if (group_fire_rn2 && pick_valid_rn2[1] && (pick_slot_rn2[1] == CKPT_W'(j))) begin
         saved_en[j] = 1'b1;
         saved_d[j]  = copy_counts[1];
       end else if (restore_retire_map && (ring_committed_rs == CKPT_W'(j))) begin
         saved_en[j] = 1'b1;
         saved_d[j]  = retire_map_counts;
-      end else if (ring_idle_rs[j]) begin
+      end else if (close_write && (rat_fl_close_rn2.slot == CKPT_W'(j))) begin
         saved_en[j] = 1'b1;
-        saved_d[j]  = count_d;
+        saved_d[j]  = count_q;
       end
     end
   end

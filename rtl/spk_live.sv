@@ -11,6 +11,7 @@ module spk_live
     // Rename group
     input ren_uop_t [DEC_WIDTH-1:0] rat_all_group_rn2,
     input logic                     arb_rat_stall_rn2,
+    input close_t                   rat_live_close_rn2,
 
     // Retire and checkpoint commit
     input retire_t      [RET_WIDTH-1:0] rob_all_retire_rt,
@@ -32,9 +33,12 @@ module spk_live
     output logic [MAX_PREGS-1:0] live_fl_fp_retire_map_rt
 );
 
-  logic                 group_fire_rn2;
-  logic [MAX_SLOTS-1:0] ring_idle_rs;
-  logic [   CKPT_W-1:0] ring_committed_rs;
+  logic                                                 group_fire_rn2;
+  logic [         MAX_SLOTS-1:0]                        ring_idle_rs;
+  logic [            CKPT_W-1:0]                        ring_committed_rs;
+  logic [MAX_CKPT_PER_GROUP-1:0]                        pick_valid_rn2;
+  logic [MAX_CKPT_PER_GROUP-1:0][           CKPT_W-1:0] pick_slot_rn2;
+  logic [MAX_CKPT_PER_GROUP-1:0][$clog2(DEC_WIDTH)-1:0] pick_index_rn2;
 
   // Fire the group once, in the cycle it leaves RN2
   always_comb begin
@@ -60,6 +64,14 @@ module spk_live
       .ring_committed_rs   (ring_committed_rs)
   );
 
+  // Find the checkpoints of the group
+  spk_ckpt_pick u_pick (
+      .rat_all_group_rn2(rat_all_group_rn2),
+      .pick_valid_rn2   (pick_valid_rn2),
+      .pick_slot_rn2    (pick_slot_rn2),
+      .pick_index_rn2   (pick_index_rn2)
+  );
+
   // Integer masks
   spk_live_file #(
       .CFG       (CFG),
@@ -73,6 +85,10 @@ module spk_live
       .rat_all_group_rn2    (rat_all_group_rn2),
       .rob_all_retire_rt    (rob_all_retire_rt),
       .rcv_all_restore_rs   (rcv_all_restore_rs),
+      .pick_valid_rn2       (pick_valid_rn2),
+      .pick_slot_rn2        (pick_slot_rn2),
+      .pick_index_rn2       (pick_index_rn2),
+      .rat_live_close_rn2   (rat_live_close_rn2),
       .ring_idle_rs         (ring_idle_rs),
       .ring_committed_rs    (ring_committed_rs),
       .rcv_all_precise_rt   (rcv_all_precise_rt),
@@ -94,6 +110,10 @@ module spk_live
       .rat_all_group_rn2    (rat_all_group_rn2),
       .rob_all_retire_rt    (rob_all_retire_rt),
       .rcv_all_restore_rs   (rcv_all_restore_rs),
+      .pick_valid_rn2       (pick_valid_rn2),
+      .pick_slot_rn2        (pick_slot_rn2),
+      .pick_index_rn2       (pick_index_rn2),
+      .rat_live_close_rn2   (rat_live_close_rn2),
       .ring_idle_rs         (ring_idle_rs),
       .ring_committed_rs    (ring_committed_rs),
       .rcv_all_precise_rt   (rcv_all_precise_rt),

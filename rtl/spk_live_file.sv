@@ -11,16 +11,20 @@ module spk_live_file
     input logic clk,
     input logic rst_n,
 
-    input logic                     group_fire_rn2,
-    input ren_uop_t [DEC_WIDTH-1:0] rat_all_group_rn2,
-    input retire_t  [RET_WIDTH-1:0] rob_all_retire_rt,
+    input logic                                                     group_fire_rn2,
+    input ren_uop_t [         DEC_WIDTH-1:0]                        rat_all_group_rn2,
+    input retire_t  [         RET_WIDTH-1:0]                        rob_all_retire_rt,
     // Restore kind and flush id are not needed here
     /* verilator lint_off UNUSEDSIGNAL */
-    input restore_t                 rcv_all_restore_rs,
+    input restore_t                                                 rcv_all_restore_rs,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic     [MAX_SLOTS-1:0] ring_idle_rs,
-    input logic     [   CKPT_W-1:0] ring_committed_rs,
-    input logic                     rcv_all_precise_rt,
+    input logic     [MAX_CKPT_PER_GROUP-1:0]                        pick_valid_rn2,
+    input logic     [MAX_CKPT_PER_GROUP-1:0][           CKPT_W-1:0] pick_slot_rn2,
+    input logic     [MAX_CKPT_PER_GROUP-1:0][$clog2(DEC_WIDTH)-1:0] pick_index_rn2,
+    input close_t                                                   rat_live_close_rn2,
+    input logic     [         MAX_SLOTS-1:0]                        ring_idle_rs,
+    input logic     [            CKPT_W-1:0]                        ring_committed_rs,
+    input logic                                                     rcv_all_precise_rt,
 
     input  result_t [WRITERS-1:0] byp_all_result_wb,
     output logic    [WRITERS-1:0] live_prf_keep_wb,
@@ -43,28 +47,27 @@ module spk_live_file
 
   localparam column_t RESET_COLUMN = reset_column();
 
-  column_t                                      spec_q;
-  column_t                                      spec_d;
-  logic                                         spec_en;
-  column_t                                      retire_q;
-  column_t                                      retire_d;
-  logic                                         retire_en;
-  column_t [             SLOTS-1:0]             slot_q;
-  column_t [             SLOTS-1:0]             slot_d;
-  logic    [             SLOTS-1:0]             slot_en;
-  column_t                                      named_q;
-  column_t                                      named_d;
+  column_t                          spec_q;
+  column_t                          spec_d;
+  logic                             spec_en;
+  column_t                          retire_q;
+  column_t                          retire_d;
+  logic                             retire_en;
+  column_t [             SLOTS-1:0] slot_q;
+  column_t [             SLOTS-1:0] slot_d;
+  logic    [             SLOTS-1:0] slot_en;
+  column_t                          named_q;
+  column_t                          named_d;
 
-  column_t [         DEC_WIDTH-1:0]             group_set;
-  column_t [         DEC_WIDTH-1:0]             group_clear;
-  column_t [         DEC_WIDTH-1:0]             spec_after;
-  logic    [MAX_CKPT_PER_GROUP-1:0]             copy_valid;
-  logic    [MAX_CKPT_PER_GROUP-1:0][CKPT_W-1:0] copy_slot;
-  column_t [MAX_CKPT_PER_GROUP-1:0]             copy_column;
-  column_t                                      restore_column;
-  column_t                                      retire_set;
-  column_t                                      retire_clear;
-  logic                                         restore_retire_map;
+  column_t [         DEC_WIDTH-1:0] group_set;
+  column_t [         DEC_WIDTH-1:0] group_clear;
+  column_t [         DEC_WIDTH-1:0] spec_after;
+  column_t [MAX_CKPT_PER_GROUP-1:0] copy_column;
+  logic                             close_write;
+  column_t                          restore_column;
+  column_t                          retire_set;
+  column_t                          retire_clear;
+  logic                             restore_retire_map;
 
   assign restore_retire_map = rcv_all_restore_rs.valid && rcv_all_restore_rs.retire_map;
 
@@ -96,21 +99,9 @@ module spk_live_file
     end
   end
 
-  // Pick the columns of the first and second checkpoint in the group
+  // Take the speculative column after each checkpoint of the group
   always_comb begin
-    copy_valid  = '0;
-    copy_slot   = '0;
-    copy_column = '0;
-    for (int s = DEC_WIDTH - 1; s >= 0; s--) begin
-      if (rat_all_group_rn2[s].valid && rat_all_group_rn2[s].ckpt_valid) begin
-        copy_valid[1]  = copy_valid[0];
-        copy_slot[1]   = copy_slot[0];
-        copy_column[1] = copy_column[0];
-        copy_valid[0]  = 1'b1;
-        copy_slot[0]   = rat_all_group_rn2[s].ckpt;
-        copy_column[0] = spec_after[s];
-      end
-    end
+    for (int k = 0; k < MAX_CKPT_PER_GROUP; k++) copy_column[k] = spec_after[pick_index_rn2[k]];
   end
 
   // Read the column of the restored slot
@@ -150,33 +141,39 @@ module spk_live_file
     retire_d  = (retire_q | retire_set) & ~retire_clear;
   end
 
-  // Update the checkpoint columns. Slots that hold no checkpoint track the speculative
-  // column, so a checkpoint taken while rename is idle already holds its map.
+  // Update the checkpoint columns
+  // A checkpoint taken while rename is idle copies the speculative column as
+  // it stands, because no group fires in that cycle.
+  assign close_write = rat_live_close_rn2.valid && !rcv_all_restore_rs.valid;
+
   always_comb begin
     for (int j = 0; j < SLOTS; j++) begin
       slot_d[j]  = slot_q[j];
       slot_en[j] = 1'b0;
-      if (group_fire_rn2 && copy_valid[0] && (copy_slot[0] == CKPT_W'(j))) begin
+      if (group_fire_rn2 && pick_valid_rn2[0] && (pick_slot_rn2[0] == CKPT_W'(j))) begin
         slot_en[j] = 1'b1;
         slot_d[j]  = copy_column[0];
-      end else if (group_fire_rn2 && copy_valid[1] && (copy_slot[1] == CKPT_W'(j))) begin
+      end else if (group_fire_rn2 && pick_valid_rn2[1] && (pick_slot_rn2[1] == CKPT_W'(j))) begin
         slot_en[j] = 1'b1;
         slot_d[j]  = copy_column[1];
       end else if (restore_retire_map && (ring_committed_rs == CKPT_W'(j))) begin
         slot_en[j] = 1'b1;
         slot_d[j]  = retire_d;
-      end else if (ring_idle_rs[j]) begin
+      end else if (close_write && (rat_live_close_rn2.slot == CKPT_W'(j))) begin
         slot_en[j] = 1'b1;
-        slot_d[j]  = spec_d;
+        slot_d[j]  = spec_q;
       end
     end
   end
 
-  // Merge every column into the named vector for the next cycle
+  // Merge the columns in use into the named vector for the next cycle
+  // A slot outside the ring keeps its old column, so it is left out. A
+  // checkpoint taken while rename is idle is outside the ring until a group
+  // binds to it, and until then the speculative column holds its names.
   always_comb begin
     named_d = spec_d | retire_d;
     for (int j = 0; j < SLOTS; j++) begin
-      named_d = named_d | slot_d[j];
+      named_d = named_d | (slot_d[j] & {ENTRIES{!ring_idle_rs[j]}});
     end
   end
 

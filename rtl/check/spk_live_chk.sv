@@ -17,22 +17,29 @@ module spk_live_chk
     input logic     [       ENTRIES-1:0]              retire_q,
     input logic     [CFG.ckpt_slots-1:0][ENTRIES-1:0] slot_q,
     input logic     [       ENTRIES-1:0]              named_q,
+    input logic     [     MAX_SLOTS-1:0]              ring_idle_rs,
     input result_t  [       WRITERS-1:0]              byp_all_result_wb,
     input logic     [       WRITERS-1:0]              live_prf_keep_wb
 );
 
   localparam int SLOTS = CFG.ckpt_slots;
 
-  logic [ENTRIES-1:0] named_all;
-  logic               spec_filtered;
-  logic               fire_named;
-  logic               retire_named;
+  logic [  ENTRIES-1:0] named_all;
+  logic [MAX_SLOTS-1:0] idle_seen_q;
+  logic                 spec_filtered;
+  logic                 fire_named;
+  logic                 retire_named;
 
-  // Merge every column
+  // Merge the columns of the slots in the ring
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) idle_seen_q <= '1;
+    else idle_seen_q <= ring_idle_rs;
+  end
+
   always_comb begin
     named_all = spec_q | retire_q;
     for (int j = 0; j < SLOTS; j++) begin
-      named_all = named_all | slot_q[j];
+      named_all = named_all | (slot_q[j] & {ENTRIES{!idle_seen_q[j]}});
     end
   end
 
@@ -70,7 +77,7 @@ module spk_live_chk
     end
   end
 
-  // The registered named vector is the OR of the columns
+  // The registered named vector is the OR of the columns in use
   a_named_merge :
   assert property (@(posedge clk) disable iff (!rst_n) named_q == named_all);
 

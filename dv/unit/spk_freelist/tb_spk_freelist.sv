@@ -44,6 +44,7 @@ module tb_spk_freelist;
   logic         [DEC_WIDTH-1:0][CKPT_W-1:0] rat_fl_bound_rn1;
   ren_uop_t     [DEC_WIDTH-1:0]             rat_all_group_rn2;
   logic                                     arb_rat_stall_rn2;
+  close_t                                   rat_fl_close_rn2;
   retire_t      [RET_WIDTH-1:0]             rob_all_retire_rt;
   ckpt_commit_t                             rob_all_commit_rt;
   logic         [   CKPT_W-1:0]             rat_rcv_committed_rt;
@@ -63,6 +64,7 @@ module tb_spk_freelist;
       .rat_fl_bound_rn1         (rat_fl_bound_rn1),
       .rat_all_group_rn2        (rat_all_group_rn2),
       .arb_rat_stall_rn2        (arb_rat_stall_rn2),
+      .rat_fl_close_rn2         (rat_fl_close_rn2),
       .rob_all_retire_rt        (rob_all_retire_rt),
       .rob_all_commit_rt        (rob_all_commit_rt),
       .rat_rcv_committed_rt     (rat_rcv_committed_rt),
@@ -428,6 +430,8 @@ module tb_spk_freelist;
     plan_close = (plan_take == 0) && (rn2.size() == 0) && (plan_restore == 0) &&
         (rob.size() > plan_retire) && !rob[rob.size()-1].ckpt_valid &&
         (ring_used() < SLOTS) && knob_take && (urange(0, 99) < 10);
+    rat_fl_close_rn2.valid = plan_close;
+    rat_fl_close_rn2.slot = plan_close ? CKPT_W'(tail) : CKPT_W'($urandom);
   endtask
 
   // Free a register in the model, which must not be free already
@@ -694,6 +698,7 @@ module tb_spk_freelist;
     rat_fl_take_rn1 = '0;
     rat_fl_bound_rn1 = '0;
     rat_all_group_rn2 = '0;
+    rat_fl_close_rn2 = '0;
     arb_rat_stall_rn2 = 1'b0;
     rob_all_retire_rt = '0;
     rob_all_commit_rt = '0;

@@ -11,6 +11,7 @@ module tb_spk_live;
   logic                             rst_n;
   ren_uop_t     [    DEC_WIDTH-1:0] rat_all_group_rn2;
   logic                             arb_rat_stall_rn2;
+  close_t                           rat_live_close_rn2;
   retire_t      [    RET_WIDTH-1:0] rob_all_retire_rt;
   ckpt_commit_t                     rob_all_commit_rt;
   logic         [       CKPT_W-1:0] rat_rcv_committed_rt;
@@ -30,6 +31,7 @@ module tb_spk_live;
       .rst_n                    (rst_n),
       .rat_all_group_rn2        (rat_all_group_rn2),
       .arb_rat_stall_rn2        (arb_rat_stall_rn2),
+      .rat_live_close_rn2       (rat_live_close_rn2),
       .rob_all_retire_rt        (rob_all_retire_rt),
       .rob_all_commit_rt        (rob_all_commit_rt),
       .rat_rcv_committed_rt     (rat_rcv_committed_rt),
@@ -58,6 +60,7 @@ module tb_spk_live;
   task automatic idle();
     rat_all_group_rn2 = '0;
     arb_rat_stall_rn2 = 1'b0;
+    rat_live_close_rn2 = '{valid: 1'b0, slot: CKPT_W'($urandom)};
     rob_all_retire_rt = '0;
     rob_all_commit_rt = '0;
     rcv_all_restore_rs = '0;
@@ -216,8 +219,10 @@ module tb_spk_live;
     expect_keep(6'b000100, 4'b0000, "restore brings back slot 1 and drops the group it cancelled");
     next_cycle();
 
-    // A group bound to a slot no group created marks it in use, as a checkpoint taken
-    // while rename was idle does
+    // A checkpoint taken in slot 2 while rename is idle copies the speculative map,
+    // and the next group is bound to it
+    rat_live_close_rn2 = '{valid: 1'b1, slot: CKPT_W'(2)};
+    next_cycle();
     group_op(0, RC_INT, 44, 40, 2, 1'b0, 0);
     write_int(0, 44);
     expect_keep(6'b000000, 4'b0000, "register allocated this cycle is not named yet");
@@ -262,6 +267,25 @@ module tb_spk_live;
     write_int(0, 40);
     write_int(1, 45);
     expect_keep(6'b000001, 4'b0000, "committed slot matches the retirement map");
+    next_cycle();
+
+    // Rename x6 and take a checkpoint in slot 2, rename x6 again, then squash slot 2.
+    // The old column of slot 2 must not keep p50 named.
+    group_op(0, RC_INT, 50, 6, 1, 1'b0, 0);
+    group_op(1, RC_NONE, 0, 0, 1, 1'b1, 2);
+    next_cycle();
+    group_op(0, RC_INT, 51, 50, 2, 1'b0, 0);
+    next_cycle();
+    write_int(0, 50);
+    expect_keep(6'b000001, 4'b0000, "register named only by checkpoint slot 2 is kept");
+    next_cycle();
+    rcv_all_restore_rs.valid = 1'b1;
+    rcv_all_restore_rs.slot  = CKPT_W'(1);
+    next_cycle();
+    write_int(0, 50);
+    write_int(1, 51);
+    write_int(2, 6);
+    expect_keep(6'b000100, 4'b0000, "column of a squashed checkpoint names nothing");
     next_cycle();
 
     $display("%0d filter checks", checks);
