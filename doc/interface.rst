@@ -458,6 +458,11 @@ retirement map and would flush the access.
 Event counters
 --------------
 
+The block counts its events in 18 counters of 64 bits, which software reads,
+clears and presets through one register port. At 333 MHz and ten events a
+cycle, the most that any counter takes, a counter wraps only after 170
+years, so software need not handle a wrap.
+
 .. list-table::
    :header-rows: 1
 
@@ -472,7 +477,213 @@ Event counters
    * - ``spk_csr_perf_rsp``
      - out
      - ``perf_rsp_t``
-     - read data
+     - the response to the access presented two cycles earlier
+
+Register access
+~~~~~~~~~~~~~~~
+
+An access is presented for one cycle with ``valid`` high and is always
+taken, so you can present one access in every cycle. ``addr`` is a register
+number (0 to 255), not a byte address, and every register is 64 bits wide.
+Every access presented in cycle t gets exactly one response, in cycle t+2,
+with ``valid`` high for that cycle only. A read returns the register in
+``rdata``. A write returns zero in ``rdata``. Responses keep the order of the
+accesses.
+
+A counter reads and writes as one 64-bit value. A register number that the map below does not list reads as zero and ignores
+writes, and still gets its response.
+
+While ``rst_n`` is low no access is taken and no response is presented.
+Reset sets every counter to zero and clears ``CTRL``. An access presented in
+the first cycle after ``rst_n`` rises is taken.
+
+Register map
+~~~~~~~~~~~~
+
+The register numbers and field masks are also defined for software in
+``sw/include/spk_perf.h``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Number
+     - Name
+     - Access
+     - Counts, per cycle unless stated
+   * - 0x00
+     - ``CTRL``
+     - read/write
+     - control, see below
+   * - 0x10
+     - ``CYCLES``
+     - read/write
+     - every cycle
+   * - 0x11
+     - ``UOPS_RENAMED``
+     - read/write
+     - micro-ops that RN1 takes from the decode queue, so that they enter RN2
+       at the end of the cycle (``rat_dq_take_rn1``, 0 to 6). Wrong-path
+       micro-ops count
+   * - 0x12
+     - ``UOPS_RETIRED``
+     - read/write
+     - micro-ops retired (valid slots of ``rob_all_retire_rt``, 0 to 6). Over
+       a run this equals the sum of ``retired`` over all commit records,
+       because the record of a retire cycle is made in that cycle
+   * - 0x13
+     - ``BANK_CONFLICT``
+     - read/write
+     - cycles in which a bank conflict holds back at least one AR slot
+       (``arb_perf_conflict_ar``)
+   * - 0x14
+     - ``DST_WRITES``
+     - read/write
+     - results in the result registers that name a destination: valid
+       entries of ``byp_all_int_wb`` and ``byp_all_fp_wb`` whose ``dst``
+       class is not ``RC_NONE`` (0 to 10). Results of flushed micro-ops are
+       already removed there
+   * - 0x15
+     - ``FILTERED_WRITES``
+     - read/write
+     - the writes of ``DST_WRITES`` that are filtered: the matching bit of
+       ``live_prf_int_keep_wb`` or ``live_prf_fp_keep_wb`` is low (0 to 10)
+   * - 0x16
+     - ``STALL_RN2_HELD``
+     - read/write
+     - lost rename cycles whose reason is the RN2 group being held
+   * - 0x17
+     - ``STALL_ROB``
+     - read/write
+     - lost rename cycles whose reason is a full ROB
+   * - 0x18
+     - ``STALL_PREG``
+     - read/write
+     - lost rename cycles whose reason is no free register
+   * - 0x19
+     - ``STALL_CKPT``
+     - read/write
+     - lost rename cycles whose reason is no free checkpoint slot
+   * - 0x1A
+     - ``MISPREDICT``
+     - read/write
+     - cycles in which ``spk_fe_flush_rs`` is valid with kind ``RK_MISPREDICT``
+   * - 0x1B
+     - ``REPLAY``
+     - read/write
+     - cycles in which ``spk_fe_flush_rs`` is valid with kind ``RK_REPLAY``
+   * - 0x1C
+     - ``EXCEPTION``
+     - read/write
+     - cycles in which ``spk_fe_flush_rs`` is valid with kind
+       ``RK_EXCEPTION`` (an exception, or a precise replay, restoring the
+       committed checkpoint and starting precise mode)
+   * - 0x1D
+     - ``TRAP``
+     - read/write
+     - cycles in which ``spk_fe_flush_rs`` is valid with kind ``RK_TRAP`` (an
+       exception taken in precise mode, presented on ``spk_fe_trap_rs``)
+   * - 0x1E
+     - ``INTERRUPT``
+     - read/write
+     - cycles in which ``spk_fe_flush_rs`` is valid with kind ``RK_INTERRUPT``
+   * - 0x1F
+     - ``SERIAL``
+     - read/write
+     - cycles in which ``spk_fe_flush_rs`` is valid with kind ``RK_SERIAL``
+   * - 0x20
+     - ``LOAD_CANCEL``
+     - read/write
+     - entries of ``lsu_spk_cancel_ex`` with ``valid`` high, as presented,
+       whether or not the load was flushed (0 to 2)
+   * - 0x21
+     - ``PRECISE_CYCLES``
+     - read/write
+     - cycles in which ``spk_lsu_precise_rt`` is high
+
+.. list-table:: ``CTRL`` fields
+   :header-rows: 1
+
+   * - Bit
+     - Name
+     - Access
+     - Meaning
+   * - 0
+     - ``FREEZE``
+     - read/write
+     - no counter counts while it is set. Counters can still be read and
+       written
+   * - 1
+     - ``CLEAR``
+     - write 1
+     - sets every counter to zero. It always reads as zero
+   * - 63 to 2
+     - none
+     - none
+     - read as zero, writes ignored
+
+A write of ``CTRL`` with both bits set clears and freezes in one access.
+
+Lost rename cycles
+~~~~~~~~~~~~~~~~~~
+
+A rename cycle is lost when, in a cycle without a restore
+(``rcv_all_restore_rs.valid`` low), the decode queue offers a micro-op in RN1
+that RN1 does not take. With n = ``rat_dq_take_rn1``, that is when n is below
+6 and ``dq_rat_head_rn1[n].valid`` is high. A lost cycle counts in at most one
+of the four stall counters, chosen by the first of these reasons that holds,
+in this order:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Priority
+     - Counter
+     - Reason
+   * - 1
+     - ``STALL_RN2_HELD``
+     - RN2 holds a group that AR does not take: a valid slot in
+       ``rat_all_group_rn2`` and ``arb_rat_stall_rn2`` high. This covers
+       bank conflicts and dispatch backpressure alike
+   * - 2
+     - ``STALL_ROB``
+     - the ROB has no entry for slot n: ``rob_rat_free_rn1`` is at most n
+   * - 3
+     - ``STALL_PREG``
+     - no free register for slot n: ``fl_rat_avail_rn1[n]`` is low
+   * - 4
+     - ``STALL_CKPT``
+     - the checkpoints that slots 0 to n need exceed the free checkpoint
+       slots (at most two a group)
+
+A lost cycle for which none of these holds (slot n is short of LQ or SQ
+credits, or a ``UC_SYS`` micro-op waits for the open region to close) is not
+counted. All four reasons are also given by ``rat_perf_stall_rn2``, an output
+of ``spk_rat`` that holds, one bit per reason and at most one bit set, the
+decision for the RN1 cycle before.
+
+Events and accesses in one cycle
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+For counting, an access presented in cycle t acts between cycles t-1 and t:
+
+* A read of a counter presented in cycle t returns the events of every cycle
+  before t, since reset or the last clear or write of that counter, that were
+  counted.
+* A write of a counter presented in cycle t sets it to the written value, and
+  the events of cycle t and later are added to it. Events of cycles before t
+  are discarded.
+* A ``CLEAR`` presented in cycle t acts as a write of zero to every counter
+  in cycle t.
+* ``FREEZE`` applies to the events of cycle t and later when it is written
+  in cycle t. The events of a cycle count only if ``FREEZE`` is clear for
+  that cycle.
+* A read of ``CTRL`` presented in cycle t returns ``FREEZE`` as written
+  before cycle t.
+
+So a write of value v presented in cycle t, followed by a read of the same
+counter in cycle t+1, returns v plus the events of cycle t. ``CYCLES`` read
+in cycle t, with no clear, freeze or write since reset, returns t, where
+cycle 0 is the first cycle with ``rst_n`` high.
 
 Requests that meet
 ------------------
