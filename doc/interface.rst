@@ -683,7 +683,8 @@ For counting, an access presented in cycle t acts between cycles t-1 and t:
 So a write of value v presented in cycle t, followed by a read of the same
 counter in cycle t+1, returns v plus the events of cycle t. ``CYCLES`` read
 in cycle t, with no clear, freeze or write since reset, returns t, where
-cycle 0 is the first cycle with ``rst_n`` high.
+cycle 0 is the cycle that ends with the first rising clock edge at which
+``rst_n`` is high.
 
 Requests that meet
 ------------------

@@ -172,6 +172,23 @@ stages is younger than any restore point.
        decided from registered state only
    * - ``rcv_all_precise_rt``
      - precise mode is on: no write is filtered, micro-ops retire one by one
+   * - ``rat_perf_stall_rn2``
+     - why RN1 left an offered micro-op behind in the previous cycle
+       (registered, at most one reason set), for the event counters
+
+Event counters
+--------------
+
+``spk_perf`` registers its event inputs and the register access at the
+block boundary, so both reach the counters one cycle after they were
+presented and are applied there together. Each counter then loads the
+written value, or zero on a clear, and adds the events of the same cycle
+unless the freeze applies to it. The read data is selected from the counters
+as they stand before that update and registered, which gives a read latency
+of two cycles. The rename stall reason already arrives registered from
+``spk_rat`` and joins the event register stage without another flop. The
+freeze is taken from the registered access itself when it writes ``CTRL``,
+so that a freeze applies to the events of its own cycle.
 
 Checkpoints
 -----------

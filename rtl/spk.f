@@ -19,4 +19,5 @@ rtl/spk_iq.sv
 rtl/spk_bypass.sv
 rtl/spk_rob.sv
 rtl/spk_recover.sv
+rtl/spk_perf.sv
 rtl/spk_top.sv

@@ -317,6 +317,14 @@ package spk_pkg;
     logic [PERF_DATA_W-1:0] rdata;
   } perf_rsp_t;
 
+  // Reason that RN1 left an offered micro-op behind, at most one bit set
+  typedef struct packed {
+    logic rn2_held;
+    logic rob;
+    logic preg;
+    logic ckpt;
+  } perf_stall_t;
+
   // Redirect outputs
   typedef struct packed {
     logic valid;

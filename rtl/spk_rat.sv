@@ -41,6 +41,9 @@ module spk_rat
     input  ckpt_commit_t                 rob_all_commit_rt,
     output logic         [   CKPT_W-1:0] rat_rcv_committed_rt,
 
+    // Rename stall reason for the event counters
+    output perf_stall_t rat_perf_stall_rn2,
+
     // Restore (kind and flush_rob are for other units)
     /* verilator lint_off UNUSEDSIGNAL */
     input restore_t rcv_all_restore_rs
@@ -154,6 +157,8 @@ module spk_rat
   logic                                      sys_wait_rn1;
   group_count_t                              ckpt_limit_rn1;
   logic         [DEC_WIDTH-1:0]              slot_ok_rn1;
+  logic         [DEC_WIDTH-1:0]              slot_rob_ok_rn1;
+  logic         [DEC_WIDTH-1:0]              slot_ckpt_ok_rn1;
   logic         [DEC_WIDTH-1:0]              take_rn1;
   logic         [  COUNT_W-1:0]              take_count_rn1;
   logic         [DEC_WIDTH-1:0]              take_last_rn1;
@@ -186,6 +191,10 @@ module spk_rat
   maps_t                                     retire_next_rt;
   slot_t                                     committed_next_rt;
   ckpt_count_t                               commit_count_rt;
+
+  // Stall reason
+  perf_stall_t                               stall_next_rn1;
+  perf_stall_t                               rat_stall_q;
 
   // Next state
   logic                                      retire_any_rt;
@@ -373,9 +382,10 @@ module spk_rat
       // A close request puts a checkpoint on the youngest slot taken
       ckpts = head_ckpt_before_rn1[s] + group_count_t'(rob_rat_close_req_rt || head_need_rn1[s]);
 
+      slot_ckpt_ok_rn1[s] = ckpts <= ckpt_limit_rn1;
+      slot_rob_ok_rn1[s] = (ROB_W + 1)'(s + 1) <= rob_rat_free_rn1;
       slot_ok_rn1[s] = head_valid_rn1[s] && fl_rat_avail_rn1[s] &&
-          ckpts <= ckpt_limit_rn1 &&
-          (ROB_W + 1)'(s + 1) <= rob_rat_free_rn1 &&
+          slot_ckpt_ok_rn1[s] && slot_rob_ok_rn1[s] &&
           (LQ_W + 1)'(loads) <= dsp_rat_lq_free_rn1 &&
           (SQ_W + 1)'(stores) <= dsp_rat_sq_free_rn1;
     end
@@ -676,5 +686,35 @@ module spk_rat
 
   assign rat_all_group_rn2 = rat_group_q;
   assign rat_rob_close_rn2 = rat_close_q;
+
+  // Rename stall reason
+
+  // Judge the first offered slot left behind, reasons in counter priority
+  always_comb begin
+    stall_next_rn1 = '0;
+    for (int s = 0; s < DEC_WIDTH; s++) begin
+      if (take_count_rn1 == COUNT_W'(s) && head_valid_rn1[s] && !restore_rs) begin
+        if (rn2_busy_rn1 && arb_rat_stall_rn2) begin
+          stall_next_rn1.rn2_held = 1'b1;
+        end else if (!slot_rob_ok_rn1[s]) begin
+          stall_next_rn1.rob = 1'b1;
+        end else if (!fl_rat_avail_rn1[s]) begin
+          stall_next_rn1.preg = 1'b1;
+        end else if (!slot_ckpt_ok_rn1[s]) begin
+          stall_next_rn1.ckpt = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rat_stall_q <= '0;
+    end else begin
+      rat_stall_q <= stall_next_rn1;
+    end
+  end
+
+  assign rat_perf_stall_rn2 = rat_stall_q;
 
 endmodule

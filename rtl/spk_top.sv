@@ -143,6 +143,9 @@ module spk_top
   wake_t        [     NUM_PORTS-1:0]                                iq_wake_is;
   logic         [     NUM_PORTS-1:0]                                iq_serial_issued_is;
 
+  // Rename stall reason for the event counters
+  perf_stall_t                                                      rat_perf_stall_rn2;
+
   // Decode queue
   spk_decode_queue #(
       .CFG(CFG)
@@ -183,6 +186,7 @@ module spk_top
       .rob_all_retire_rt   (rob_all_retire_rt),
       .rob_all_commit_rt   (rob_all_commit_rt),
       .rat_rcv_committed_rt(rat_rcv_committed_rt),
+      .rat_perf_stall_rn2  (rat_perf_stall_rn2),
       .rcv_all_restore_rs  (rcv_all_restore_rs)
   );
 
@@ -466,7 +470,23 @@ module spk_top
   // Kill nothing while loads wake their dependents by capture only
   assign spk_exe_kill_ex = '0;
 
-  // Answer no counter access until the counter unit is placed
-  assign spk_csr_perf_rsp = '0;
+  // Event counters
+  spk_perf u_perf (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .rat_dq_take_rn1     (rat_dq_take_rn1),
+      .rat_perf_stall_rn2  (rat_perf_stall_rn2),
+      .arb_perf_conflict_ar(arb_perf_conflict_ar),
+      .rob_all_retire_rt   (rob_all_retire_rt),
+      .byp_all_int_wb      (byp_all_int_wb),
+      .byp_all_fp_wb       (byp_all_fp_wb),
+      .live_prf_int_keep_wb(live_prf_int_keep_wb),
+      .live_prf_fp_keep_wb (live_prf_fp_keep_wb),
+      .rcv_fe_flush_rs     (spk_fe_flush_rs),
+      .rcv_all_precise_rt  (rcv_all_precise_rt),
+      .lsu_perf_cancel_ex  (lsu_spk_cancel_ex),
+      .csr_perf_req        (csr_spk_perf_req),
+      .perf_csr_rsp        (spk_csr_perf_rsp)
+  );
 
 endmodule

@@ -33,15 +33,8 @@ lint_off -rule UNUSEDPARAM -file "*rtl/spk_pkg.sv" -match "*'CFG_FORMAL'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/spk_top.sv" -match "*'iq_wake_is'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/spk_top.sv" -match "*'iq_serial_issued_is'*"
 
-// Leave the bank-conflict event open until the counter unit lands.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/spk_top.sv" -match "*'arb_perf_conflict_ar'*"
-
 // Let Verilator order the wake broadcast as a whole vector. Its paths through
 // capture and select are acyclic bit by bit (make elab finds no
 // combinational loop), and the whole-vector view costs simulation speed only.
 lint_off -rule UNOPTFLAT -file "*" -match "*Circular combinational logic: '*iq_all_wake_is'*"
 
-// Leave the load-miss cancel and the counter request open while loads wake
-// their dependents by capture only and the counter unit is not placed.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/spk_top.sv" -match "*'lsu_spk_cancel_ex'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/spk_top.sv" -match "*'csr_spk_perf_req'*"

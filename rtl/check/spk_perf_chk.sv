@@ -1,0 +1,120 @@
+// Event counter checker
+
+// The reset only disables the assertions here, it is not a synchronous flop input
+// verilator lint_off SYNCASYNCNET
+
+module spk_perf_chk
+  import spk_pkg::*;
+(
+    input logic                         clk,
+    input logic                         rst_n,
+    input perf_req_t                    csr_perf_req,
+    input perf_rsp_t                    perf_csr_rsp,
+    input perf_stall_t                  rat_perf_stall_rn2,
+    input logic                         freeze_ct,
+    input logic                         clear_ct,
+    input logic        [17:0]           count_write_ct,
+    input logic        [17:0][     3:0] inc_ct,
+    input logic        [17:0][XLEN-1:0] perf_count_q
+);
+
+  localparam int NUM_COUNTERS = 18;
+  localparam int CYCLES = 0;
+  localparam logic [PERF_ADDR_W-1:0] ADDR_CTRL = 8'h00;
+  localparam logic [PERF_ADDR_W-1:0] ADDR_FIRST_COUNTER = 8'h10;
+
+  // Shadow of the accesses, taken only outside reset
+  perf_req_t [1:0] shadow_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shadow_q <= '0;
+    end else begin
+      shadow_q[0] <= csr_perf_req;
+      shadow_q[1] <= shadow_q[0];
+    end
+  end
+
+  // Answer every access exactly two cycles later, and nothing else
+  a_rsp_timing :
+  assert property (@(posedge clk) disable iff (!rst_n) perf_csr_rsp.valid == shadow_q[1].valid);
+
+  a_rsp_reset :
+  assert property (@(posedge clk) !rst_n |-> !perf_csr_rsp.valid);
+
+  // Return zero for writes, for idle cycles and for numbers outside the map
+  a_rsp_write_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   !shadow_q[1].valid || shadow_q[1].write |-> perf_csr_rsp.rdata == '0);
+
+  a_rsp_unmapped_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   shadow_q[1].addr != ADDR_CTRL &&
+                   (shadow_q[1].addr < ADDR_FIRST_COUNTER ||
+                    shadow_q[1].addr >= ADDR_FIRST_COUNTER + PERF_ADDR_W'(NUM_COUNTERS))
+                   |-> perf_csr_rsp.rdata == '0);
+
+  a_rsp_ctrl_fields :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   shadow_q[1].addr == ADDR_CTRL |-> perf_csr_rsp.rdata[XLEN-1:1] == '0);
+
+  // Return the counter as it stood in the cycle the access was decoded
+  for (genvar c = 0; c < NUM_COUNTERS; c++) begin : g_counter
+    a_rsp_value :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     shadow_q[0].valid && !shadow_q[0].write &&
+                     shadow_q[0].addr == ADDR_FIRST_COUNTER + PERF_ADDR_W'(c)
+                     |=> perf_csr_rsp.rdata == $past(
+        perf_count_q[c]
+    ));
+
+    // Add the increment when counting, hold when frozen
+    a_count_step :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     !clear_ct && !count_write_ct[c]
+                     |=> perf_count_q[c] == $past(
+        perf_count_q[c]
+    ) + (($past(
+        freeze_ct
+    )) ? '0 : XLEN'($past(
+        inc_ct[c]
+    ))));
+
+    a_count_write :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     count_write_ct[c] && !clear_ct |=>
+                     perf_count_q[c] == $past(
+        shadow_q[0].wdata
+    ) + (($past(
+        freeze_ct
+    )) ? '0 : XLEN'($past(
+        inc_ct[c]
+    ))));
+
+    a_count_clear :
+    assert property (@(posedge clk) disable iff (!rst_n) clear_ct |=> perf_count_q[c] == (($past(
+        freeze_ct
+    )) ? '0 : XLEN'($past(
+        inc_ct[c]
+    ))));
+  end
+
+  // Decode writes only from registered accesses
+  a_write_decode :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   count_write_ct != '0 |-> shadow_q[0].valid && shadow_q[0].write &&
+                   $onehot(
+      count_write_ct
+  ));
+
+  // Count one cycle per cycle
+  a_cycle_inc :
+  assert property (@(posedge clk) disable iff (!rst_n) inc_ct[CYCLES] <= 4'd1);
+
+  // Give at most one rename stall reason
+  a_stall_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(rat_perf_stall_rn2));
+
+endmodule
+
+bind spk_perf spk_perf_chk u_perf_chk (.*);
