@@ -490,8 +490,9 @@ with ``valid`` high for that cycle only. A read returns the register in
 ``rdata``. A write returns zero in ``rdata``. Responses keep the order of the
 accesses.
 
-A counter reads and writes as one 64-bit value. A register number that the map below does not list reads as zero and ignores
-writes, and still gets its response.
+A counter reads and writes as one 64-bit value. A register number that the
+map below does not list reads as zero and ignores writes, and still gets its
+response.
 
 While ``rst_n`` is low no access is taken and no response is presented.
 Reset sets every counter to zero and clears ``CTRL``. An access presented in
@@ -501,7 +502,10 @@ Register map
 ~~~~~~~~~~~~
 
 The register numbers and field masks are also defined for software in
-``sw/include/spk_perf.h``.
+``sw/include/spk_perf.h``. Besides the ports, the table names internal
+signals of ``spk_top`` (listed in the microarchitecture guide), which a
+testbench can probe to count the same events. Each event is counted in the
+cycle in which the named signal shows it.
 
 .. list-table::
    :header-rows: 1
@@ -509,7 +513,7 @@ The register numbers and field masks are also defined for software in
    * - Number
      - Name
      - Access
-     - Counts, per cycle unless stated
+     - Counts
    * - 0x00
      - ``CTRL``
      - read/write

@@ -3,6 +3,9 @@
 // The reset only disables the assertions here, it is not a synchronous flop input
 // verilator lint_off SYNCASYNCNET
 
+// The reset flag starts at zero from its declaration, as simulation-only checker state
+// verilator lint_off PROCASSINIT
+
 module spk_perf_chk
   import spk_pkg::*;
 (
@@ -23,6 +26,17 @@ module spk_perf_chk
   localparam logic [PERF_ADDR_W-1:0] ADDR_CTRL = 8'h00;
   localparam logic [PERF_ADDR_W-1:0] ADDR_FIRST_COUNTER = 8'h10;
 
+  // Check only after a clock edge in reset, because the flops hold random
+  // start values until then
+  logic reset_seen = 1'b0;
+  logic checking;
+
+  always @(posedge clk) begin
+    if (!rst_n) reset_seen <= 1'b1;
+  end
+
+  assign checking = rst_n && reset_seen;
+
   // Shadow of the accesses, taken only outside reset
   perf_req_t [1:0] shadow_q;
 
@@ -37,31 +51,31 @@ module spk_perf_chk
 
   // Answer every access exactly two cycles later, and nothing else
   a_rsp_timing :
-  assert property (@(posedge clk) disable iff (!rst_n) perf_csr_rsp.valid == shadow_q[1].valid);
+  assert property (@(posedge clk) disable iff (!checking) perf_csr_rsp.valid == shadow_q[1].valid);
 
   a_rsp_reset :
-  assert property (@(posedge clk) !rst_n |-> !perf_csr_rsp.valid);
+  assert property (@(posedge clk) !rst_n && reset_seen |-> !perf_csr_rsp.valid);
 
   // Return zero for writes, for idle cycles and for numbers outside the map
   a_rsp_write_zero :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
                    !shadow_q[1].valid || shadow_q[1].write |-> perf_csr_rsp.rdata == '0);
 
   a_rsp_unmapped_zero :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
                    shadow_q[1].addr != ADDR_CTRL &&
                    (shadow_q[1].addr < ADDR_FIRST_COUNTER ||
                     shadow_q[1].addr >= ADDR_FIRST_COUNTER + PERF_ADDR_W'(NUM_COUNTERS))
                    |-> perf_csr_rsp.rdata == '0);
 
   a_rsp_ctrl_fields :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
                    shadow_q[1].addr == ADDR_CTRL |-> perf_csr_rsp.rdata[XLEN-1:1] == '0);
 
   // Return the counter as it stood in the cycle the access was decoded
   for (genvar c = 0; c < NUM_COUNTERS; c++) begin : g_counter
     a_rsp_value :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!checking)
                      shadow_q[0].valid && !shadow_q[0].write &&
                      shadow_q[0].addr == ADDR_FIRST_COUNTER + PERF_ADDR_W'(c)
                      |=> perf_csr_rsp.rdata == $past(
@@ -70,7 +84,7 @@ module spk_perf_chk
 
     // Add the increment when counting, hold when frozen
     a_count_step :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!checking)
                      !clear_ct && !count_write_ct[c]
                      |=> perf_count_q[c] == $past(
         perf_count_q[c]
@@ -81,7 +95,7 @@ module spk_perf_chk
     ))));
 
     a_count_write :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!checking)
                      count_write_ct[c] && !clear_ct |=>
                      perf_count_q[c] == $past(
         shadow_q[0].wdata
@@ -92,7 +106,7 @@ module spk_perf_chk
     ))));
 
     a_count_clear :
-    assert property (@(posedge clk) disable iff (!rst_n) clear_ct |=> perf_count_q[c] == (($past(
+    assert property (@(posedge clk) disable iff (!checking) clear_ct |=> perf_count_q[c] == (($past(
         freeze_ct
     )) ? '0 : XLEN'($past(
         inc_ct[c]
@@ -101,7 +115,7 @@ module spk_perf_chk
 
   // Decode writes only from registered accesses
   a_write_decode :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
                    count_write_ct != '0 |-> shadow_q[0].valid && shadow_q[0].write &&
                    $onehot(
       count_write_ct
@@ -109,11 +123,11 @@ module spk_perf_chk
 
   // Count one cycle per cycle
   a_cycle_inc :
-  assert property (@(posedge clk) disable iff (!rst_n) inc_ct[CYCLES] <= 4'd1);
+  assert property (@(posedge clk) disable iff (!checking) inc_ct[CYCLES] <= 4'd1);
 
   // Give at most one rename stall reason
   a_stall_onehot :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(rat_perf_stall_rn2));
+  assert property (@(posedge clk) disable iff (!checking) $onehot0(rat_perf_stall_rn2));
 
 endmodule
 
