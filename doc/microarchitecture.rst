@@ -107,7 +107,8 @@ stages is younger than any restore point.
    * - ``rat_rob_close_rn2``
      - a checkpoint taken on the youngest micro-op already in the ROB, while
        RN1 takes nothing and RN2 is empty. The ROB marks its youngest entry as
-       the end of the region
+       the end of the region, and the freelist and the reference masks copy
+       their current counts and column into the slot
    * - ``rob_rat_close_req_rt``
      - retire waits on the open region (registered). Rename places a
        checkpoint on the youngest micro-op it takes, or takes
@@ -204,12 +205,16 @@ decode-time exception) are marked complete when the ROB allocates them.
 Steering
 --------
 
-DS ranks the capable queues of each steering class once a cycle by
-registered occupancy, lower port first on a tie. A queue takes at most two
-writes a cycle, one while it holds 15 entries and none when it is full.
-Branch, serializing, multiply, divide, FP-to-integer, load, store and FP
-divide micro-ops send the k-th micro-op of their class in the DS group to the
-queue of rank k/2 (the last rank once k/2 passes it). ALU and FP arithmetic
+DS ranks the capable queues of each steering class once a cycle by the
+occupancy that each queue reported in the previous cycle plus the writes DS
+made to it in that cycle, lower port first on a tie. The live occupancy
+arrives too late in the cycle for the steering behind it, so the ranks miss
+the issues of the previous cycle. A queue takes at most two writes a cycle,
+one while it holds 15 entries and none when it is full, judged on the live
+occupancy. Branch, serializing, multiply, divide, FP-to-integer, load, store
+and FP divide micro-ops place the queues that are full now after the others,
+and send the k-th micro-op of their class in the DS group to the queue of
+rank k/2 (the last rank once k/2 passes it). ALU and FP arithmetic
 micro-ops then fill the write slots that are left. The queues of the class
 are taken in rank order, each offering its free write slots less those given
 to the other classes, and the k-th micro-op goes to the queue holding the
