@@ -131,6 +131,66 @@ cycle, and three or more writes to one bank with its queue full. Reset is
 asserted alone, in mid-traffic, and followed by a decode group in the first
 cycle after it ends.
 
+Throughput measurement
+----------------------
+
+``rand_stream`` measures the rename and retire rates over 50,000 cycles,
+after 1,000 cycles of warmup, on one stream that is fixed before the run and
+never adapts to the rate it measures. A micro-op counts as renamed when it
+enters RN2.
+
+The execution models are always ready. Every port accepts every cycle, and
+every unit returns at its stated latency: the configuration's latencies for
+ALU, multiply, FP-to-integer and FP micro-ops, ``LOAD_HIT_LATENCY`` (4
+cycles) for every load, and ``DIV_LATENCY`` and ``FDIV_LATENCY`` (20 cycles)
+for divides, which have no latency in the configuration. A store reports its
+completion in its EX cycle (``STORE_LATENCY`` of 1). The constants are in
+``dv/top/spk_tb_pkg.sv``. No load misses in this test. Misses, their
+latencies of 12 to 40 cycles and load latencies drawn from 3 to 5 are left to
+``redirect_storm`` and the other tests. A load or divide result still waits
+for the room of its destination bank, as every variable-latency writer must.
+The commit port is always ready, LSQ entries are returned as soon as a
+commit record names them, and there are no mispredicts, replays, exceptions
+or interrupts.
+
+The register model is the following:
+
+* After a prologue that writes every register, one integer source in five
+  names the stack pointer (``x2``), which no later micro-op writes.
+* Every other source draws a distance d, uniform from 1 to ``DEP_SPAN``
+  (150) micro-ops, and names the destination of the youngest micro-op of its
+  class at least d micro-ops back. Its producer is the youngest writer of
+  that register, which can be nearer than d.
+* Destinations are uniform over the class's registers.
+
+``DEP_SPAN`` was calibrated once, so that 40% of sources are ready at rename
+when the stream is renamed at 5.4 micro-ops a cycle through this pipeline's
+depth. The calibration runs the stream through the dataflow model below with
+its rename capped at 5.4 a cycle, and every run prints the result (39.6% for
+seed 11). A source is ready at rename when its producer's result reached the
+WB registers by the consumer's RN1 cycle. The rate target counts as met only
+when the rate is at least 5.4 and the ready share that the run measures on
+the block lies between 38% and 42%. You can rerun the calibration with
+``+DEP_SPAN=<n>``.
+
+The test also prints the stream's dataflow bound, from an independent model
+in ``dv/top/spk_tb_ideal.svh``. It is an ideal machine with six-wide rename
+and retire, a 224-entry window, the same execution latencies, 6 cycles from
+RN2 to the first EX cycle, 3 cycles from the result bus to the retire slots,
+and no bank, port, queue, checkpoint, LSQ or region limit. If the bound is
+below 5.4, the stream caps the rate, and the stream model must be fixed.
+
+The lost rename slots of every measured cycle (six minus the slots RN1
+takes) are charged to one reason. When RN1 is held by a stalled RN2 group,
+the reason is a bank conflict if AR reports one that cycle, and dispatch
+backpressure otherwise. Otherwise the first slot that RN1 does not take
+names it, checked in this order: decode queue empty, ROB full, no checkpoint
+slot, no free register, no LSQ credit, and other. The test also prints the
+average cycles that a retired micro-op spends from RN2 to its issue port,
+from issue to its result bus, and from the result bus to its retire slot.
+``+RATE_DETAIL`` adds these times by micro-op class for the block and for the
+ideal machine.
+
 Invariants
 ----------
 

@@ -84,10 +84,8 @@ class spk_tb_env;
   longint m_entered_rn2;
   longint m_dec_ready_low;
   longint m_inflight;
-  bit adapt_near;
-  longint win_total;
-  longint win_ready;
   longint all_conflict;
+  spk_tb_rate rate;
 
   // Coverage of the recovery corners
   longint flush_kind_count[8];
@@ -149,8 +147,13 @@ class spk_tb_env;
     k.test = test;
     case (test)
       "rand_stream": begin
-        k.cycles   = 50000;
-        adapt_near = 1;
+        k.cycles = 50000;
+        k.load_miss_pct = 0;
+        k.stated_lat = 1;
+        k.own_stream_rng = 1;
+        k.dep_span = DEP_SPAN;
+        if ($value$plusargs("DEP_SPAN=%d", k.dep_span))
+          log.note($sformatf("dependence distances from 1 to %0d micro-ops", k.dep_span));
       end
       "same_reg": begin
         k.cycles   = 20000;
@@ -257,8 +260,11 @@ class spk_tb_env;
     model.taken_now = 0;
 
     // Follow retire, checkpoints and region closes at the probe points
+    if (rate != null) rate.before_retire();
     model.note_retire(vif.probe_retire_rt, vif.probe_precise_rt);
+    if (rate != null) rate.after_retire(cycle, measure);
     note_rename();
+    if (rate != null && measure) rate.sample(cycle);
 
     // Check the range of the bank room counts
     for (int b = 0; b < NUM_BANKS; b++)
@@ -346,7 +352,6 @@ class spk_tb_env;
 
     if (measure && !dec_ready) m_dec_ready_low++;
     if (measure) m_inflight += longint'(model.kept.size());
-    adapt_dependences();
 
     // Keep the inputs and precise mode of this cycle for the next requests
     for (int i = 2; i > 0; i--) begin
@@ -423,22 +428,11 @@ class spk_tb_env;
       p = u.prod[i];
       if (p == null || p.reset_state) continue;
       ready = p.retired || p.has_result && p.result_cycle <= u.rn2_cycle - 2;
-      win_total++;
-      if (ready) win_ready++;
       if (!counted) continue;
       m_src_total++;
       if (ready) m_src_ready++;
       if (ren.src[i].ready) m_src_ready_rtl++;
     end
-  endfunction
-
-  // Steer the share of short dependences so that 40% of sources are ready at rename
-  function void adapt_dependences();
-    if (!adapt_near || cycle % 500 != 0 || win_total < 200) return;
-    if (win_ready * 100 > win_total * 41 && k.near_pct < 90) k.near_pct += 2;
-    if (win_ready * 100 < win_total * 39 && k.near_pct > 0) k.near_pct -= 2;
-    win_total = 0;
-    win_ready = 0;
   endfunction
 
   // RN2 holds a checkpoint-taking micro-op while a bank conflict holds AR
@@ -848,17 +842,32 @@ class spk_tb_env;
   //--------------------------------------------------------------------------
 
   task test_rand_stream();
+    localparam real TARGET_RATE = 5.4;
+    localparam int IDEAL_WARMUP = 5000;
     real rename_rate;
     real retire_rate;
     real stall_rate;
     real filtered;
     real ready_share;
-    int near_at_end;
+    bit ready_in_band;
     longint uniform_conflict;
     longint uniform_cycles;
+    spk_tb_ideal ideal_free;
+    spk_tb_ideal ideal_capped;
 
-    log.note(
-        "rand_stream: 50000 cycles at full width, stack pointer in one integer source in five");
+    log.note($sformatf(
+             "rand_stream: %0d cycles at full width, stack pointer in one integer source in five",
+             k.cycles
+             ));
+    log.note($sformatf(
+             "rand_stream: dependence distances 1 to %0d, loads hit in %0d cycles, no misses",
+             k.dep_span,
+             LOAD_HIT_LATENCY
+             ));
+    rate = new(vif, model);
+    ideal_free = new(0.0, IDEAL_WARMUP);
+    ideal_capped = new(TARGET_RATE, IDEAL_WARMUP);
+    stream.ideal = '{ideal_free, ideal_capped};
     run_cycles(1000);
     measure = 1;
     for (int i = 1000; i < k.cycles && !aborted; i += 5000) begin
@@ -871,16 +880,18 @@ class spk_tb_env;
                ));
     end
     measure = 0;
+    stream.ideal.delete();
     rename_rate = real'(m_entered_rn2) / real'(m_cycles);
     retire_rate = real'(m_retired) / real'(m_cycles);
     stall_rate = 100.0 * real'(m_conflict) / real'(m_cycles);
     filtered = m_writes > 0 ? 100.0 * real'(m_filtered) / real'(m_writes) : 0.0;
     ready_share = m_src_total > 0 ? 100.0 * real'(m_src_ready) / real'(m_src_total) : 0.0;
-    near_at_end = k.near_pct;
+    ready_in_band = ready_share >= 38.0 && ready_share <= 42.0;
 
     // Uniform register choice, for information
     log.note("rand_stream: 10000 cycles with uniform registers and no stack-pointer share");
     stream.sp_pct = 0;
+    stream.dep_span = 0;
     uniform_conflict = all_conflict;
     uniform_cycles = cycle;
     run_cycles(10000);
@@ -890,26 +901,33 @@ class spk_tb_env;
 
     $display("RESULT window                     %0d cycles", m_cycles);
     $display("RESULT micro-ops per cycle rename %0.3f (entering RN2) %s", rename_rate, verdict(
-             rename_rate >= 5.4, "target 5.4"));
-    $display("RESULT micro-ops per cycle retire %0.3f %s", retire_rate, verdict(retire_rate >= 5.4,
-                                                                                "target 5.4"));
+             rename_rate >= TARGET_RATE && ready_in_band, "target 5.4 with 38% to 42% ready"));
+    $display("RESULT micro-ops per cycle retire %0.3f %s", retire_rate, verdict(
+             retire_rate >= TARGET_RATE && ready_in_band, "target 5.4 with 38% to 42% ready"));
+    $display(
+        "RESULT sources ready at rename    %0.1f%% by the model, %0.1f%% marked ready by RN1 %s",
+        ready_share, m_src_total > 0 ? 100.0 * real'(m_src_ready_rtl) / real'(m_src_total) : 0.0,
+        ready_in_band ? "(within 38% to 42%)" : "(outside 38% to 42%)");
+    $display(
+        "RESULT dataflow bound of the stream %0.3f a cycle through rename, %0.3f through retire %s",
+        ideal_free.rename_rate(), ideal_free.retire_rate(),
+        ideal_free.rename_rate() >= TARGET_RATE ? "(above 5.4)" : "(below 5.4: the stream, not the design, caps the rate)");
+    $display("RESULT stream renamed at 5.4      %0.1f%% of sources ready at rename (calibration)",
+             ideal_capped.ready_share());
     $display("RESULT bank-conflict stall rate   %0.3f%% of rename cycles %s", stall_rate, verdict(
              stall_rate < 1.0, "target under 1%"));
     $display("RESULT uniform-register stall rate %0.3f%% of %0d cycles (for information)",
              uniform_cycles > 0 ? 100.0 * real'(uniform_conflict) / real'(uniform_cycles) : 0.0,
              uniform_cycles);
-    $display("RESULT short-dependence share     %0d%% of sources at the end of the window",
-             near_at_end);
     $display("RESULT filtered writes            %0.2f%% of %0d writes with a destination",
              filtered, m_writes);
-    $display("RESULT sources ready at rename    %0.1f%% by the model, %0.1f%% marked ready by RN1",
-             ready_share,
-             m_src_total > 0 ? 100.0 * real'(m_src_ready_rtl) / real'(m_src_total) : 0.0);
     $display(
         "RESULT decode port                %0.3f micro-ops taken per cycle, ready low in %0.2f%% of cycles",
         real'(m_renamed) / real'(m_cycles), 100.0 * real'(m_dec_ready_low) / real'(m_cycles));
     $display("RESULT micro-ops in flight         %0.1f on average, decode queue included",
              real'(m_inflight) / real'(m_cycles));
+    rate.print();
+    if ($test$plusargs("RATE_DETAIL")) ideal_free.print_classes("ideal");
   endtask
 
   task test_same_reg();

@@ -99,7 +99,7 @@ class spk_tb_exec;
     end
     if (u.is_load()) u.ran = 1'b1;
     if (u.is_store()) begin
-      u.due = cycle + longint'(rand_range(0, 4));
+      u.due = cycle + longint'(k.stated_lat ? STORE_LATENCY - 1 : rand_range(0, 4));
       store_q.push_back(u);
     end else if (lat != 0) begin
       u.due = cycle + longint'(lat) - 1;
@@ -121,6 +121,7 @@ class spk_tb_exec;
         UC_DIV: lat = rand_range(8, 30);
         default: lat = rand_range(10, 30);
       endcase
+      if (k.stated_lat) lat = stated_latency(u.dec.uclass);
       u.due = cycle + longint'(lat) - 1;
       var_q.push_back(u);
       if (u.is_load()) loads_live.push_back(u);

@@ -51,4 +51,18 @@ interface spk_tb_if (
   retire_t    [       RET_WIDTH-1:0]             probe_retire_rt;
   logic                                          probe_precise_rt;
 
+  // RN1 prefix terms, for the account of lost rename slots
+  logic       [       DEC_WIDTH-1:0]             probe_head_valid_rn1;
+  logic       [         COUNT_W-1:0]             probe_take_rn1;
+  logic                                          probe_open_rn1;
+  logic       [       DEC_WIDTH-1:0]             probe_fl_avail_rn1;
+  logic       [             ROB_W:0]             probe_rob_free_rn1;
+  logic       [              LQ_W:0]             probe_lq_free_rn1;
+  logic       [              SQ_W:0]             probe_sq_free_rn1;
+  logic       [       DEC_WIDTH-1:0]             probe_load_rn1;
+  logic       [       DEC_WIDTH-1:0]             probe_store_rn1;
+  logic       [       DEC_WIDTH-1:0]             probe_ckpt_need_rn1;
+  logic       [                 2:0]             probe_ckpt_limit_rn1;
+  logic                                          probe_close_req_rt;
+
 endinterface

@@ -11,11 +11,41 @@ package spk_tb_pkg;
   localparam int PROLOGUE_LEN = 63;
   localparam int WATCHDOG_CYCLES = 2000;
 
+  // Execution latencies of rand_stream, where every unit returns at its stated latency. Loads
+  // hit at LOAD_HIT_LATENCY, and divides, which have no latency in the configuration, return
+  // at a fixed midpoint of the range that the other tests draw from.
+  localparam int LOAD_HIT_LATENCY = 4;
+  localparam int DIV_LATENCY = 20;
+  localparam int FDIV_LATENCY = 20;
+  localparam int STORE_LATENCY = 1;
+
+  // Dependence distances of rand_stream, uniform from 1 to DEP_SPAN micro-ops
+  localparam int DEP_SPAN = 150;
+
   typedef longint unsigned tag_t;
+
+  function automatic string class_label(int c);
+    uclass_e uclass;
+    uclass = uclass_e'(c);
+    return uclass.name();
+  endfunction
+
+  // Latency of a micro-op class with every unit returning at its stated latency
+  function automatic int stated_latency(uclass_e uclass);
+    case (uclass)
+      UC_LOAD:  return LOAD_HIT_LATENCY;
+      UC_DIV:   return DIV_LATENCY;
+      UC_FDIV:  return FDIV_LATENCY;
+      UC_STORE: return STORE_LATENCY;
+      default:  return int'(class_latency(CFG_SERVER, uclass));
+    endcase
+  endfunction
 
   `include "spk_tb_base.svh"
   `include "spk_tb_model.svh"
+  `include "spk_tb_ideal.svh"
   `include "spk_tb_stream.svh"
+  `include "spk_tb_rate.svh"
   `include "spk_tb_exec.svh"
   `include "spk_tb_env.svh"
 

@@ -23,9 +23,19 @@ class spk_tb_stream;
   int gap_count;
   longint unsigned throwaway_cursor;
 
-  // Recent destinations for short dependences
-  areg_t recent_int[$];
-  areg_t recent_fp[$];
+  // Writers of each class by stream position, for dependence distances
+  typedef struct {
+    longint unsigned seq;
+    areg_t dst;
+  } writer_t;
+  writer_t writers_int[$];
+  writer_t writers_fp[$];
+  longint unsigned seq;
+  int dep_span;
+  bit [63:0] rng_state;
+
+  // Dataflow models fed with the main path in program order
+  spk_tb_ideal ideal[$];
 
   function new(spk_tb_knobs knobs, spk_tb_log log_h, longint unsigned first_ftag);
     k = knobs;
@@ -34,15 +44,27 @@ class spk_tb_stream;
     next_ftag = first_ftag;
     cursor = 0;
     sp_pct = k.sp_pct;
+    dep_span = k.dep_span;
+    rng_state = k.own_stream_rng ? 64'h9e37_79b9_7f4a_7c15 ^ 64'(k.seed) : '0;
     enabled = 1'b1;
   endfunction
 
+  // Draw from the stream's own generator when it has one, so that the stream does not depend
+  // on how the block's timing interleaves the other draws of the testbench
+  function int unsigned draw();
+    if (rng_state == 0) return $urandom;
+    rng_state ^= rng_state << 13;
+    rng_state ^= rng_state >> 7;
+    rng_state ^= rng_state << 17;
+    return rng_state[63:32];
+  endfunction
+
   function int rand_range(int lo, int hi);
-    return lo + int'($urandom % (hi - lo + 1));
+    return lo + int'(draw() % (hi - lo + 1));
   endfunction
 
   function bit chance_pm(int pm);
-    return int'($urandom % 1000) < pm;
+    return int'(draw() % 1000) < pm;
   endfunction
 
   // Pick a source register of one class
@@ -53,15 +75,30 @@ class spk_tb_stream;
       r.idx = 5'd2;
       return r;
     end
-    if (rc == RC_INT && int'($urandom % 100) < sp_pct) begin
+    if (rc == RC_INT && int'(draw() % 100) < sp_pct) begin
       r.idx = 5'd2;
       return r;
     end
-    if (int'($urandom % 100) < k.near_pct) begin
-      if (rc == RC_INT && recent_int.size() > 0) return recent_int[$urandom%recent_int.size()];
-      if (rc == RC_FP && recent_fp.size() > 0) return recent_fp[$urandom%recent_fp.size()];
+    if (dep_span > 0) return pick_by_distance(rc, rand_range(1, dep_span));
+    r.idx = LREG_W'(draw());
+    return r;
+  endfunction
+
+  // Name the destination of the youngest writer of the class at least distance micro-ops back
+  function areg_t pick_by_distance(rclass_e rc, int distance);
+    areg_t r;
+    longint unsigned target;
+    target = seq - longint'(distance);
+    if (longint'(distance) <= seq && rc == RC_INT) begin
+      for (int i = writers_int.size() - 1; i >= 0; i--)
+      if (writers_int[i].seq <= target) return writers_int[i].dst;
     end
-    r.idx = LREG_W'($urandom);
+    if (longint'(distance) <= seq && rc == RC_FP) begin
+      for (int i = writers_fp.size() - 1; i >= 0; i--)
+      if (writers_fp[i].seq <= target) return writers_fp[i].dst;
+    end
+    r.rclass = rc;
+    r.idx = LREG_W'(draw());
     return r;
   endfunction
 
@@ -69,14 +106,14 @@ class spk_tb_stream;
   function areg_t pick_dst(rclass_e rc);
     areg_t r;
     r.rclass = rc;
-    r.idx = LREG_W'($urandom);
-    while (rc == RC_INT && r.idx == 5'd2 && (sp_pct > 0 || k.all_sp)) r.idx = LREG_W'($urandom);
-    if (rc == RC_INT) begin
-      recent_int.push_back(r);
-      if (recent_int.size() > 8) void'(recent_int.pop_front());
-    end else begin
-      recent_fp.push_back(r);
-      if (recent_fp.size() > 8) void'(recent_fp.pop_front());
+    r.idx = LREG_W'(draw());
+    while (rc == RC_INT && r.idx == 5'd2 && (sp_pct > 0 || k.all_sp)) r.idx = LREG_W'(draw());
+    if (rc == RC_INT && r.idx != '0) begin
+      writers_int.push_back('{seq: seq, dst: r});
+      if (writers_int.size() > ROB_ENTRIES) void'(writers_int.pop_front());
+    end else if (rc == RC_FP) begin
+      writers_fp.push_back('{seq: seq, dst: r});
+      if (writers_fp.size() > ROB_ENTRIES) void'(writers_fp.pop_front());
     end
     return r;
   endfunction
@@ -118,7 +155,7 @@ class spk_tb_stream;
     };
     total = 0;
     foreach (w[i]) total += w[i];
-    roll = int'($urandom % total);
+    roll = int'(draw() % total);
     foreach (w[i]) begin
       if (roll < w[i]) return c[i];
       roll -= w[i];
@@ -132,12 +169,12 @@ class spk_tb_stream;
     u = '0;
     u.valid = 1'b1;
     u.uclass = uc;
-    u.func = FUNC_W'($urandom);
-    u.imm = IMM_W'($urandom);
+    u.func = FUNC_W'(draw());
+    u.imm = IMM_W'(draw());
     case (uc)
       UC_ALU: begin
         u.src[0] = pick_src(RC_INT);
-        if ($urandom % 2 != 0) u.src[1] = pick_src(RC_INT);
+        if (draw() % 2 != 0) u.src[1] = pick_src(RC_INT);
         u.dst = pick_dst(RC_INT);
       end
       UC_BRANCH: begin
@@ -156,18 +193,18 @@ class spk_tb_stream;
       end
       UC_LOAD: begin
         u.src[0] = pick_src(RC_INT);
-        u.dst = (!k.int_only && $urandom % 100 < 30) ? pick_dst(RC_FP) : pick_dst(RC_INT);
+        u.dst = (!k.int_only && draw() % 100 < 30) ? pick_dst(RC_FP) : pick_dst(RC_INT);
       end
       UC_STORE: begin
         u.src[0] = pick_src(RC_INT);
-        u.src[1] = (!k.int_only && $urandom % 100 < 40) ? pick_src(RC_FP) : pick_src(RC_INT);
+        u.src[1] = (!k.int_only && draw() % 100 < 40) ? pick_src(RC_FP) : pick_src(RC_INT);
       end
       UC_FPU: begin
-        if ($urandom % 100 < 10) u.src[0] = pick_src(RC_INT);
+        if (draw() % 100 < 10) u.src[0] = pick_src(RC_INT);
         else begin
           u.src[0] = pick_src(RC_FP);
           u.src[1] = pick_src(RC_FP);
-          if ($urandom % 100 < 30) u.src[2] = pick_src(RC_FP);
+          if (draw() % 100 < 30) u.src[2] = pick_src(RC_FP);
         end
         u.dst = pick_dst(RC_FP);
       end
@@ -178,11 +215,12 @@ class spk_tb_stream;
       end
       UC_F2I: begin
         u.src[0] = pick_src(RC_FP);
-        if ($urandom % 2 != 0) u.src[1] = pick_src(RC_FP);
+        if (draw() % 2 != 0) u.src[1] = pick_src(RC_FP);
         u.dst = pick_dst(RC_INT);
       end
       default: ;
     endcase
+    seq++;
     return u;
   endfunction
 
@@ -191,10 +229,10 @@ class spk_tb_stream;
     dec_uop_t u;
     u = '0;
     u.valid = 1'b1;
-    u.uclass = ($urandom % 2 != 0) ? UC_ALU : UC_NOP;
+    u.uclass = (draw() % 2 != 0) ? UC_ALU : UC_NOP;
     if (u.uclass == UC_ALU) begin
       u.src[0] = '{rclass: RC_INT, idx: 5'd2};
-      u.dst = '{rclass: RC_INT, idx: 5'd9 + LREG_W'($urandom % 8)};
+      u.dst = '{rclass: RC_INT, idx: 5'd9 + LREG_W'(draw() % 8)};
     end
     return u;
   endfunction
@@ -230,13 +268,14 @@ class spk_tb_stream;
               k.dec_fault_pm
           )) begin
         it.uop.exc_valid = 1'b1;
-        it.uop.exc_cause = CAUSE_W'($urandom);
+        it.uop.exc_cause = CAUSE_W'(draw());
       end else if (it.uop.uclass inside {UC_LOAD, UC_STORE} && chance_pm(k.exec_fault_pm)) begin
         it.exec_fault = 1'b1;
-        it.cause = CAUSE_W'($urandom);
+        it.cause = CAUSE_W'(draw());
       end
     end
     content[pos] = it;
+    if (path == 0) foreach (ideal[i]) ideal[i].add(it.uop, stated_latency(it.uop.uclass));
     return it;
   endfunction
 
@@ -308,7 +347,7 @@ class spk_tb_stream;
       gap_count--;
       return;
     end
-    if (k.gap_pct > 0 && int'($urandom % 100) < k.gap_pct) return;
+    if (k.gap_pct > 0 && int'(draw() % 100) < k.gap_pct) return;
     build(need_new_stream);
   endfunction
 

@@ -51,6 +51,22 @@ module tb_top;
   assign tb_if.probe_retire_rt   = u_dut.rob_all_retire_rt;
   assign tb_if.probe_precise_rt  = u_dut.rcv_all_precise_rt;
 
+  // RN1 prefix terms, for the account of lost rename slots
+  for (genvar s = 0; s < DEC_WIDTH; s++) begin : g_probe_head
+    assign tb_if.probe_head_valid_rn1[s] = u_dut.dq_rat_head_rn1[s].valid;
+  end
+  assign tb_if.probe_take_rn1       = u_dut.rat_dq_take_rn1;
+  assign tb_if.probe_open_rn1       = u_dut.u_rat.rn1_open_rn1;
+  assign tb_if.probe_fl_avail_rn1   = u_dut.fl_rat_avail_rn1;
+  assign tb_if.probe_rob_free_rn1   = u_dut.rob_rat_free_rn1;
+  assign tb_if.probe_lq_free_rn1    = u_dut.dsp_rat_lq_free_rn1;
+  assign tb_if.probe_sq_free_rn1    = u_dut.dsp_rat_sq_free_rn1;
+  assign tb_if.probe_load_rn1       = u_dut.u_rat.head_load_rn1;
+  assign tb_if.probe_store_rn1      = u_dut.u_rat.head_store_rn1;
+  assign tb_if.probe_ckpt_need_rn1  = u_dut.u_rat.head_need_rn1;
+  assign tb_if.probe_ckpt_limit_rn1 = 3'(u_dut.u_rat.ckpt_limit_rn1);
+  assign tb_if.probe_close_req_rt   = u_dut.rob_rat_close_req_rt;
+
   // Generate the clock
   initial begin
     clk = 1'b0;
