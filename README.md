@@ -113,12 +113,15 @@ Each figure below names the make target that measured it.
 
 | Figure | Target | Result | Measured by |
 | --- | --- | --- | --- |
-| micro-ops per cycle through rename | at least 5.4 | 3.93, missed | `make test TEST=rand_stream SEED=11` |
-| micro-ops per cycle through retire | at least 5.4 | 3.93, missed | `make test TEST=rand_stream SEED=11` |
-| bank-conflict stalls | under 1% of rename cycles | 0.83% | `make test TEST=rand_stream SEED=11` |
-| bank-conflict stalls with uniform register choice | for information | 0.84% | `make test TEST=rand_stream SEED=11` |
-| filtered writes | for information | 9.2% of writes with a destination | `make test TEST=rand_stream SEED=11` |
-| bank-conflict stalls, every slot reading one register | none | none in 20,045 cycles | `make test TEST=same_reg SEED=11` |
+| micro-ops per cycle through rename | at least 5.4, with 38% to 42% of sources ready at rename | 4.93, missed | `make test TEST=rand_stream SEED=11` |
+| micro-ops per cycle through retire | at least 5.4, with 38% to 42% of sources ready at rename | 4.93, missed | `make test TEST=rand_stream SEED=11` |
+| sources ready at rename | 38% to 42% | 35.5%, outside the band | `make test TEST=rand_stream SEED=11` |
+| dataflow bound of the stream (ideal machine) | at least 5.4 | 5.75 | `make test TEST=rand_stream SEED=11` |
+| sources ready at rename with the stream renamed at 5.4 (calibration) | 40% | 39.8% | `make test TEST=rand_stream SEED=11` |
+| bank-conflict stalls | under 1% of rename cycles | 0.75% | `make test TEST=rand_stream SEED=11` |
+| bank-conflict stalls with uniform register choice | for information | 1.70% | `make test TEST=rand_stream SEED=11` |
+| filtered writes | for information | 9.4% of writes with a destination | `make test TEST=rand_stream SEED=11` |
+| bank-conflict stalls, every slot reading one register | none | none in 20,053 cycles | `make test TEST=same_reg SEED=11` |
 | mispredict to first correct-path micro-op in RN1 | 2 cycles with 200 in flight | 2 cycles with 238 to 240 in flight | `make test TEST=mispredict_latency SEED=1` |
 | dependent single-cycle ALU micro-ops | consecutive cycles | 359 of 359 pairs one cycle apart | `make test TEST=b2b_alu SEED=1` |
 | mutants caught | 30, at most 2 waived | 30 of 30 caught, none waived | `make mutants` |
@@ -126,18 +129,33 @@ Each figure below names the make target that measured it.
 | whole-block synthesis at 333 MHz | no negative slack | not measured: the run was started, and technology mapping of the flat block had not finished after more than an hour | `make synth` |
 
 `rand_stream` counts a micro-op as renamed when it enters RN2, and measures
-over 50,000 cycles with the scoreboard on.
+over 50,000 cycles with the scoreboard on. Every port accepts every cycle,
+every unit returns at its stated latency, loads hit in 4 cycles and never
+miss, and one integer source in five names the stack pointer. The other
+sources take their producer at a distance drawn from one fixed distribution.
+The verification plan (`doc/verification.rst`, Throughput measurement) gives
+the conditions, the calibration and the ideal machine.
 
 ## Known issues
 
 Each line is a missed target, a failing check or a feature not built yet.
 
-- Throughput on `rand_stream` is 3.93 micro-ops a cycle through rename and
-  retire, against 5.4. One round of changes (leftover queue write slots
-  filled by ALU and FP micro-ops, and a tighter bank room count) raised it
-  from 3.72. Of the rename slots now lost, 65% wait for ROB entries and 22%
-  for checkpoint slots. Micro-ops stay about 52 cycles from rename to retire,
-  most of it waiting on loads and FP chains.
+- Throughput on `rand_stream` is 4.93 micro-ops a cycle through rename and
+  retire, against 5.4, and 35.5% of sources are ready at rename, against
+  38% to 42%. The stream's dataflow bound is 5.75, so the block and not the
+  stream is the limit. Of the rename slots, 17.9% are lost: 46% of them to a
+  full ROB, 38% to no free checkpoint slot, 7% to dispatch backpressure, 4%
+  to LSQ credits and 4% to bank conflicts. A retired micro-op spends 10.9
+  cycles from RN2 to issue, 1.4 from issue to its result and 27.9 from its
+  result to retire. The ROB and the checkpoints fill because issue comes
+  late. Against the ideal machine on the same stream, every class waits
+  longer from RN2 to issue: 1.7 cycles for loads, 1.5 for JAL micro-ops,
+  which have no sources, 2.7 for ALU micro-ops and 3.3 for FP micro-ops
+  (`+RATE_DETAIL`). The same delay holds the ready share under the band.
+  Letting the retire scan pass results in their WB cycle took one cycle
+  from result to retire and raised the rate from 4.89 to 4.93 on the same
+  stream, which is the only change made to the ROB and checkpoint logic for
+  this figure so far.
 - `spk_dispatch` synthesized alone for ASAP7 at the slow corner, with 600 ps
   kept at each side of its ports, misses 3.0 ns by 168 ps, because the
   steering fill lengthens DS. This was a unit run, not `make synth`.
