@@ -187,9 +187,13 @@ backpressure otherwise. Otherwise the first slot that RN1 does not take
 names it, checked in this order: decode queue empty, ROB full, no checkpoint
 slot, no free register, no LSQ credit, and other. The test also prints the
 average cycles that a retired micro-op spends from RN2 to its issue port,
-from issue to its result bus, and from the result bus to its retire slot.
+from issue to its result bus, and from the result bus to its retire slot,
+and the issue delay: how many cycles a micro-op issues after the earliest
+cycle that the pipeline depth and its producers' issue cycles and stated
+latencies allow.
 ``+RATE_DETAIL`` adds these times by micro-op class for the block and for the
-ideal machine.
+ideal machine, and the issue delay by the class of the producer that set the
+earliest cycle.
 
 Invariants
 ----------

@@ -29,6 +29,13 @@ class spk_tb_rate;
   longint min_done_retire;
   int retired_before;
 
+  // Issue delay beyond the pipeline depth and the producers' stated latencies, by the class
+  // of the producer that set the earliest issue cycle (NUM_CLASSES for none)
+  localparam int NUM_CLASSES = 16;
+  longint late_count[NUM_CLASSES+1];
+  longint late_sum[NUM_CLASSES+1];
+  longint late_total;
+
   // Stage times by micro-op class, printed with +RATE_DETAIL
   longint class_count[16];
   longint class_rename_issue[16];
@@ -93,6 +100,7 @@ class spk_tb_rate;
       u = model.kept[i];
       if (u.rn2_cycle < 0 || u.issue_cycle < 0 || u.result_cycle < 0) continue;
       timed++;
+      note_late(u);
       class_count[u.dec.uclass]++;
       class_rename_issue[u.dec.uclass] += u.issue_cycle - u.rn2_cycle;
       class_issue_done[u.dec.uclass] += u.result_cycle - u.issue_cycle;
@@ -105,6 +113,28 @@ class spk_tb_rate;
       if (min_done_retire < 0 || cycle - u.result_cycle < min_done_retire)
         min_done_retire = cycle - u.result_cycle;
     end
+  endfunction
+
+  // Find the earliest issue cycle that the pipeline and the producers allow
+  function void note_late(spk_tb_uop u);
+    longint earliest;
+    int binding;
+    earliest = u.rn2_cycle + longint'(spk_tb_ideal::RENAME_TO_EXECUTE);
+    binding  = NUM_CLASSES;
+    for (int i = 0; i < NUM_SRC; i++) begin
+      spk_tb_uop p;
+      longint ready_at;
+      p = u.prod[i];
+      if (p == null || p.reset_state || p.issue_cycle < 0) continue;
+      ready_at = p.issue_cycle + longint'(stated_latency(p.dec.uclass));
+      if (ready_at > earliest) begin
+        earliest = ready_at;
+        binding  = int'(p.dec.uclass);
+      end
+    end
+    late_count[binding]++;
+    late_sum[binding] += u.issue_cycle - earliest;
+    late_total += u.issue_cycle - earliest;
   endfunction
 
   function string loss_name(loss_e why);
@@ -144,7 +174,20 @@ class spk_tb_rate;
     $display(
         "RESULT cycles completion to retire %0.2f on average, %0d at least (result bus to retire slot)",
         real'(done_retire) / real'(timed), min_done_retire);
+    $display(
+        "RESULT issue delay beyond dataflow  %0.2f cycles on average (after the pipeline depth and the producers' latencies)",
+        real'(late_total) / real'(timed));
     if (!$test$plusargs("RATE_DETAIL")) return;
+    for (int c = 0; c <= NUM_CLASSES; c++)
+    if (late_count[c] > 0)
+      $display(
+          "RESULT   issue delay %6.2f over %7d micro-ops whose earliest issue is set by %s",
+          real'(late_sum[c]) / real'(late_count[c]),
+          late_count[c],
+          c == NUM_CLASSES ? "the pipeline depth" : class_label(
+              c
+          )
+      );
     for (int c = 0; c < 16; c++)
     if (class_count[c] > 0)
       $display(
