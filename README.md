@@ -151,7 +151,12 @@ Each line is a missed target, a failing check or a feature not built yet.
   late. Against the ideal machine on the same stream, every class waits
   longer from RN2 to issue: 1.7 cycles for loads, 1.5 for JAL micro-ops,
   which have no sources, 2.7 for ALU micro-ops and 3.3 for FP micro-ops
-  (`+RATE_DETAIL`). The same delay holds the ready share under the band.
+  (`+RATE_DETAIL`). On average a micro-op issues 1.18 cycles after the
+  earliest cycle that the pipeline depth and its producers' latencies allow:
+  3.5 cycles for consumers of loads, which wake by capture until speculative
+  load wakeup is built, 4 to 5 for consumers of divides, 1.1 for micro-ops
+  whose sources were ready, and 0.4 to 0.6 behind the other fixed-latency
+  units. The same delay holds the ready share under the band.
   Letting the retire scan pass results in their WB cycle took one cycle
   from result to retire and raised the rate from 4.89 to 4.93 on the same
   stream, which is the only change made to the ROB and checkpoint logic for
