@@ -163,10 +163,14 @@ The register model is the following:
   that register, which can be nearer than d.
 * Destinations are uniform over the class's registers.
 
+The stream draws from its own generator, seeded by ``+SEED``, so it is the
+same micro-op for micro-op whatever the block's timing, and two revisions of
+the block can be compared on it.
+
 ``DEP_SPAN`` was calibrated once, so that 40% of sources are ready at rename
 when the stream is renamed at 5.4 micro-ops a cycle through this pipeline's
 depth. The calibration runs the stream through the dataflow model below with
-its rename capped at 5.4 a cycle, and every run prints the result (39.6% for
+its rename capped at 5.4 a cycle, and every run prints the result (39.8% for
 seed 11). A source is ready at rename when its producer's result reached the
 WB registers by the consumer's RN1 cycle. The rate target counts as met only
 when the rate is at least 5.4 and the ready share that the run measures on
