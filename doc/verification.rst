@@ -145,6 +145,74 @@ every test:
   could not accept.
 * Every valid/ready output holds its payload until it is taken.
 
+Register conservation
+~~~~~~~~~~~~~~~~~~~~~
+
+``rtl/check/spk_conserve_chk.sv`` is bound into ``spk_top`` and reaches the
+units through their instance names. It checks the first invariant above
+every cycle, at full size, for the integer and the FP file. For each
+physical register it adds up:
+
+* its bit in the freelist's free vector,
+* the entries of the speculative map that name it,
+* the RN2 slots whose destination it is (picked in RN1 and not yet written
+  to the map),
+* the live ROB entries, from the head to the tail, whose previous mapping it
+  is.
+
+The sum must be exactly 1 (``a_owned_once``), and every name must be below
+the size of its file (``a_names_in_range``). Every quantity is a flop, and
+each hand-over happens at one clock edge: the freelist clears a register in
+the cycle RN1 takes it, which is the cycle it enters RN2, and frees a
+previous mapping in the cycle it retires, which is the cycle the ROB head
+passes it. A restore rewrites the map, the free vector, the ROB tail and RN2
+at the same edge, so no stage needs an offset. The checker also asserts that
+no live checkpoint other than the committed one names a free register
+(``a_ckpt_not_free``). The committed checkpoint is left out, because a
+region that retires over several cycles frees registers that it still
+names, and so are slots that the RN2 group or a pending idle close has taken
+but not yet written.
+
+Because the top-level testbench compiles every file of ``rtl/check``, the
+checker runs in every top-level test.
+
+Counter port
+~~~~~~~~~~~~
+
+``rtl/check/spk_perf_chk.sv`` is bound into ``spk_perf``. It asserts that
+every access gets exactly one response two cycles later and that no
+response is presented in reset, that writes, idle cycles and unlisted
+register numbers return zero, that a read returns the counter as it stood
+before the access, and that each counter steps by its increment, holds when
+frozen, and takes a written or cleared value plus the events of the same
+cycle. It also asserts that ``spk_rat`` gives at most one rename stall
+reason. The counts themselves are compared with the testbench's own count
+by the top-level counter tests, written from the interface guide.
+
+Planted fault
+~~~~~~~~~~~~~
+
+To show that the checker can fail, a fault is planted in a copy of the
+tree, never in ``rtl/``. The copy's freelist drops the previous mapping
+returned by retire slot 5, so every sixth register of a full retire group
+leaks:
+
+.. code-block:: sh
+
+   mkdir -p build/fault
+   cp -r Makefile scripts rtl dv build/fault/
+   sed -i "s/PREG_W'(p)) retire_free/PREG_W'(p) \&\& k != RET_WIDTH - 1) retire_free/" \
+       build/fault/rtl/spk_freelist_file.sv
+   cd build/fault && make test TEST=redirect_storm SEED=3
+
+The run stops in the first cycles of traffic (cycle 305 of the test) on
+``g_file[0].a_owned_once`` of ``u_conserve_chk``, which reports that
+integer register 6 is neither free, mapped, in RN2 nor held by any ROB
+entry. No other checker or scoreboard check had failed by then. The same
+three top-level tests pass with the checker on the unmodified RTL:
+``make test TEST=redirect_storm SEED=3``, ``make test TEST=rand_stream
+SEED=11`` and ``make test TEST=precise_trap_state SEED=1``.
+
 Cover points
 ------------
 

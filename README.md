@@ -71,6 +71,11 @@ is in `rtl/` (file list `rtl/spk.f`) and its bound assertion checkers in
 - Recovery from mispredicts, memory-order replays, exceptions with precise
   mode, interrupts and serializing micro-ops, with the oldest restore point
   winning and mispredicts winning ties.
+- Eighteen 64-bit event counters (cycles, micro-ops renamed and retired,
+  bank conflicts, writes and filtered writes, lost rename cycles by reason,
+  each recovery kind, load-miss cancels and precise-mode cycles), which
+  software reads, presets, clears and freezes through a register port. The
+  register numbers are in `sw/include/spk_perf.h`.
 
 ## Running
 
@@ -145,17 +150,14 @@ Each line is a missed target, a failing check or a feature not built yet.
   divides and FP divides wake their consumers by capture, so a load's
   consumer issues two cycles later than the architecture intends. The kill
   output and the load-miss cancel input are absent from `spk_top`.
-- The event counters (`spk_perf`), their register read port and the register
-  header for software are not built, so the counter port is absent.
 - The cosim test (`make test TEST=cosim PROG=sw/bsearch.S`) is not built. Spike
   is not served as a package here, and no other ISA simulator has been set
   up in its place.
+- No top-level test compares the event counters with an independent count
+  yet. `spk_perf_chk` checks the register port and the counter arithmetic
+  only.
 - `make formal PROP=reg_conserve` and the coverage target are not built. No
   property has been proved with SymbiYosys.
-- Register conservation is asserted inside the freelist and checked from the
-  ports in every top-level test (no register is handed to a new micro-op
-  while an older one owns it). No bound assertion spans the freelist, the
-  maps and the ROB yet.
 - A violation report with `precise` set restores the committed checkpoint at
   once when no region is part-way through retire, and is a plain replay
   otherwise. The architecture waits until the load's region is the oldest.
