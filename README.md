@@ -80,7 +80,9 @@ is in `rtl/` (file list `rtl/spk.f`) and its bound assertion checkers in
 ## Running
 
 You need Verilator 5.052, slang and Yosys 0.69 with `read_slang` on your
-`PATH`, and make, g++ and python3. CI runs exactly this:
+`PATH`, and make, g++ and python3. The cosim test also needs the Debian
+packages `gcc-riscv64-unknown-elf`, `binutils-riscv64-unknown-elf` and
+`qemu-user`. CI runs exactly this:
 
 ```
 bash .ci/run
@@ -98,6 +100,15 @@ failing if any of them fails:
 
 One top-level test runs with `make test TEST=rand_stream SEED=11`, and one
 unit testbench with `make unit UNIT=spk_rat SEED=11`.
+
+`make test TEST=cosim PROG=sw/bsearch.S` builds `sw/bsearch.S` (a binary
+search with its own answer check), runs it in QEMU's riscv64 user-mode
+emulator and replays its commit log through the block with random wrong
+paths. The requirements name Spike for this log, but Spike is not served as
+a package here, so QEMU, the nearest ISA simulator that is, stands in for
+it. `scripts/cosim_log.py` turns QEMU's register dumps into a log in the
+layout of `spike --log-commits`, in `build/cosim`. The test is described in
+`doc/verification.rst` (Cosim test).
 
 Two targets run outside CI, because they take too long. They need
 OpenROAD-flow-scripts with the ASAP7 platform, with `FLOW_HOME` set to its
@@ -126,6 +137,7 @@ Each figure below names the make target that measured it.
 | bank-conflict stalls, every slot reading one register | none | none in 20,045 cycles | `make test TEST=same_reg SEED=11` |
 | mispredict to first correct-path micro-op in RN1 | 2 cycles with 200 in flight | 2 cycles with 238 to 240 in flight | `make test TEST=mispredict_latency SEED=1` |
 | dependent single-cycle ALU micro-ops | consecutive cycles | 359 of 359 pairs one cycle apart | `make test TEST=b2b_alu SEED=1` |
+| cosim replay of `sw/bsearch.S` with random wrong paths | every instruction retired in log order, every operand as the log implies | 5,292 of 5,292 instructions in log order, 6,803 operands, 682 addresses and 86 store values checked against the log, 30,358 wrong-path micro-ops squashed, fflags 01001 as in the log | `make test TEST=cosim PROG=sw/bsearch.S SEED=1` |
 | mutants caught | 30, at most 2 waived | 30 of 30 caught, none waived | `make mutants` |
 | `spk_prf_bank` layout | routed, no DRC, no negative slack | every net routed, 0 router DRC, setup +611 ps and hold +69 ps at the slow corner, setup +1208 ps and hold +35 ps at the fast corner, 26,344 cells | `make pnr UNIT=spk_prf_bank`, on the bank before its room count was changed |
 | whole-block synthesis at 333 MHz | no negative slack | not measured: the run was started, and technology mapping of the flat block had not finished after more than an hour | `make synth` |
@@ -150,9 +162,11 @@ Each line is a missed target, a failing check or a feature not built yet.
   divides and FP divides wake their consumers by capture, so a load's
   consumer issues two cycles later than the architecture intends. The kill
   output and the load-miss cancel input are absent from `spk_top`.
-- The cosim test (`make test TEST=cosim PROG=sw/bsearch.S`) is not built. Spike
-  is not served as a package here, and no other ISA simulator has been set
-  up in its place.
+- The cosim test takes its commit log from QEMU's user-mode emulator, not
+  from Spike (`spike --log-commits`) as the requirements ask, because Spike
+  is not served as a package here. QEMU reports only the accumulated fflags,
+  so the test checks the flags accumulated on the commit port exactly but
+  cannot see a flag that an instruction raises again.
 - No top-level test compares the event counters with an independent count
   yet. `spk_perf_chk` checks the register port and the counter arithmetic
   only.
