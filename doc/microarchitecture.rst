@@ -172,6 +172,55 @@ stages is younger than any restore point.
        decided from registered state only
    * - ``rcv_all_precise_rt``
      - precise mode is on: no write is filtered, micro-ops retire one by one
+   * - ``arb_perf_conflict_ar``
+     - a bank conflict holds back at least one AR slot this cycle
+
+Testbench probe points
+----------------------
+
+The top-level testbench reads the signals below through read-only probe
+points of its interface (``probe_*`` in ``dv/top/spk_tb_if.sv``), each
+assigned in ``dv/top/tb_top.sv`` from the net of the same name in
+``spk_top``. Only signals of the table above are probed, so a change to one of
+them must keep its meaning here.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Probe point
+     - Signal
+     - Used for
+   * - ``probe_head_rn1``, ``probe_take_rn1``
+     - ``dq_rat_head_rn1``, ``rat_dq_take_rn1``
+     - micro-ops that enter RN2 at the end of the cycle
+   * - ``probe_group_rn2``, ``probe_stall_rn2``
+     - ``rat_all_group_rn2``, ``arb_rat_stall_rn2``
+     - rename timing, checkpoints taken, RN2 firing
+   * - ``probe_close_rn2``
+     - ``rat_rob_close_rn2``
+     - region ends taken while rename is idle
+   * - ``probe_conflict_ar``, ``probe_adv_ar``
+     - ``arb_perf_conflict_ar``, ``arb_all_adv_ar``
+     - bank-conflict stalls, AR advance
+   * - ``probe_group_rr``
+     - ``arb_dsp_group_rr``
+     - micro-ops in RR
+   * - ``probe_int_wb``, ``probe_fp_wb``, ``probe_int_keep_wb``,
+       ``probe_fp_keep_wb``
+     - ``byp_all_int_wb``, ``byp_all_fp_wb``, ``live_prf_int_keep_wb``,
+       ``live_prf_fp_keep_wb``
+     - results in WB and the filter decision
+   * - ``probe_retire_rt``, ``probe_precise_rt``
+     - ``rob_all_retire_rt``, ``rcv_all_precise_rt``
+     - retire slots and precise mode
+   * - ``probe_restore_rs``, ``probe_committed_rt``
+     - ``rcv_all_restore_rs``, ``rat_rcv_committed_rt``
+     - restore point, committed checkpoint slot
+
+The AR register is not a net of ``spk_top``, so the testbench rebuilds it. A
+group that fires from RN2 in cycle t is in AR in cycle t+1. Slot s leaves AR
+at the end of a cycle in which ``arb_all_adv_ar[s]`` is high, and is in the RR
+register in the next cycle. A restore empties AR.
 
 Checkpoints
 -----------

@@ -89,8 +89,15 @@ Top-level tests
        sources ready at rename, one branch per eight micro-ops, no
        mispredicts, execution models always ready
    * - ``redirect_storm``
-     - mispredicts, memory-order replays, exceptions and interrupts under
-       traffic and backpressure
+     - mispredicts, memory-order replays (plain ones bound to a live
+       checkpoint or to the committed checkpoint, and precise ones),
+       exceptions, traps in precise mode, interrupts and serializing
+       micro-ops together over 30,000 cycles, with random port backpressure,
+       commit backpressure and LSQ credit holds. Loads return in 3 to 5
+       cycles, or in 12 to 40 cycles for one load in ten, as variable-latency
+       results without a load-miss cancel. The test prints the restores won
+       by each event kind and fails when a kind or a kind of backpressure is
+       missing
    * - ``cosim``
      - a program built with ``gcc-riscv64-unknown-elf``, replayed from an
        ISA simulator's commit log with random wrong paths (``PROG=``)
@@ -122,14 +129,60 @@ Top-level tests
    * - ``precise_trap_state``
      - after a trap in precise mode, a register written before the fault
        keeps its value through a later restore of the committed checkpoint
+   * - ``wb_ar_rr``, ``mp_ckpt_stall``, ``replay_committed``,
+       ``filter_ckpt``, ``wq_full_burst``
+     - the corner cases below
 
-The corner cases of the requirements are each a directed case: a producer
-writing back while its consumer is in AR or RR, a mispredict in the cycle of
-a checkpoint allocation and a bank stall, a replay bound to the committed
-checkpoint, a filtered write to a register named by a checkpoint taken that
-cycle, and three or more writes to one bank with its queue full. Reset is
-asserted alone, in mid-traffic, and followed by a decode group in the first
-cycle after it ends.
+Reset is asserted alone, in mid-traffic, and followed by a decode group in
+the first cycle after it ends.
+
+Corner cases
+------------
+
+Each corner case of the requirements has a directed test that counts the
+case, prints the count and fails when it is zero. The stage of a micro-op is
+found through the probe points listed in the microarchitecture guide, and
+every operand is checked against the reference model as in any other test.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Test
+     - How it is reached and checked
+   * - a producer writes back while its consumer is in AR, and while it is
+       in RR
+     - ``wb_ar_rr``
+     - A divide (integer or FP) is held until its consumer fires from RN2 or
+       advances from AR, so its result is in the WB registers while the
+       consumer is in AR or in the RR register. Both stages must be seen.
+   * - a mispredict arrives in the cycle of a checkpoint allocation and a
+       bank stall
+     - ``mp_ckpt_stall``
+     - Groups read three registers of one bank and carry a branch, so RN2
+       holds a checkpoint while a conflict holds back an AR slot. A winning
+       mispredict must be presented in such a cycle. The 60 rounds outnumber
+       the 33 checkpoint slots, so a slot lost by the restore stops rename.
+   * - a replay is bound to the committed checkpoint
+     - ``replay_committed``
+     - A store is held until the branch before its load has retired (or
+       retires in that cycle). The replay must restore the committed
+       checkpoint, and the restore must name the committed slot.
+   * - a suppressed write hits a register named by a checkpoint taken that
+       cycle
+     - ``filter_ckpt``
+     - A held divide writes x5 in the cycle in which RN2 takes a branch's
+       checkpoint and, in a younger slot, maps x5 anew (and in the cycle
+       after, in other rounds). Only that checkpoint names the register. The
+       write must be kept, and after the branch's mispredict restores the
+       checkpoint a consumer reads x5 from the file.
+   * - three or more writes target one bank while its write queue is full
+     - ``wq_full_burst``
+     - Writers of one bank, renamed one a group, wait on a held load and wake
+       together. The queue of each bank is modelled from the kept writes in
+       WB. Three or more writes must fill a queue to 8 entries in one cycle.
+       A cycle that would leave more than 8 entries, or a room output above
+       the entries left, fails the test.
 
 Invariants
 ----------
@@ -187,7 +240,7 @@ Measured figures
    * - cycles from a mispredict to the first correct-path micro-op in RN1,
        with 200 micro-ops in flight
      - 2
-     - ``make test TEST=redirect_storm SEED=3``
+     - ``make test TEST=mispredict_latency SEED=1``
      - not measured yet
    * - dependent single-cycle micro-ops issued in consecutive cycles
      - yes

@@ -174,6 +174,12 @@ class spk_tb_env;
         if (test == "redirect_replay") replay_on = 1;
         if (test == "redirect_exc") exc_on = 1;
         if (test == "redirect_irq") irq_on = 1;
+        if (test == "redirect_storm") begin
+          replay_on = 1;
+          exc_on = 1;
+          irq_on = 1;
+          corner_on = 1;
+        end
         if (replay_on) begin
           k.replay_pm   = 60;
           k.precise_pct = 20;
@@ -211,6 +217,12 @@ class spk_tb_env;
         k.allow_replay = 1;
         k.allow_exc    = 1;
         k.allow_irq    = 1;
+      end
+      "wb_ar_rr", "wq_full_burst": ;
+      "mp_ckpt_stall", "filter_ckpt": k.allow_mp = 1;
+      "replay_committed": begin
+        k.addr_model   = 1;
+        k.allow_replay = 1;
       end
       "reset_mid", "reset_first": begin
         k.cycles = 3000;
@@ -315,6 +327,7 @@ class spk_tb_env;
     end
 
     // Drive results, reports, resolutions and credits
+    corner_observe();
     exec.drive(cycle);
     if (exec.mp_now.size() > 1) cov_two_mp++;
     if (exec.mp_now.size() > 0 && mp_ckpt_stall()) cov_mp_ckpt_stall++;
@@ -512,6 +525,7 @@ class spk_tb_env;
 
     // Check the outcome of the violation presented two cycles earlier
     if (viol_live != null && viol_expect_cycle == cycle) check_violation(fl, cut);
+    storm_count_flush(fl, cut);
 
     // Check the restore point of each kind
     case (fl.kind)
@@ -965,6 +979,7 @@ class spk_tb_env;
       need(flush_kind_count[RK_TRAP], "trap flush");
     end
     if (irq_on) need(flush_kind_count[RK_INTERRUPT], "interrupt flush");
+    if (k.test == "redirect_storm") storm_report();
   endtask
 
   task test_b2b_alu();
@@ -1710,6 +1725,8 @@ class spk_tb_env;
         exec.exec_faults, precise_cycles);
   endfunction
 
+  `include "spk_tb_test_corner.svh"
+
   task run();
     string test;
     bit known;
@@ -1747,6 +1764,11 @@ class spk_tb_env;
         "mispredict_latency": test_mispredict_latency();
         "reset_mid": test_reset(0);
         "reset_first": test_reset(1);
+        "wb_ar_rr": test_wb_ar_rr();
+        "mp_ckpt_stall": test_mp_ckpt_stall();
+        "replay_committed": test_replay_committed();
+        "filter_ckpt": test_filter_ckpt();
+        "wq_full_burst": test_wq_full_burst();
         "replay_repeat": test_replay_repeat();
         "precise_drain": test_precise_drain();
         "nonrep_irq": test_nonrep_irq();

@@ -57,4 +57,12 @@ interface spk_tb_if (
   retire_t    [       RET_WIDTH-1:0]             probe_retire_rt;
   logic                                          probe_precise_rt;
 
+  // Stage, restore and checkpoint probes of the corner-case tests
+  dec_uop_t   [       DEC_WIDTH-1:0]             probe_head_rn1;
+  logic       [         COUNT_W-1:0]             probe_take_rn1;
+  logic       [       DEC_WIDTH-1:0]             probe_adv_ar;
+  ren_uop_t   [       DEC_WIDTH-1:0]             probe_group_rr;
+  restore_t                                      probe_restore_rs;
+  logic       [          CKPT_W-1:0]             probe_committed_rt;
+
 endinterface

@@ -55,6 +55,15 @@ module tb_top;
   assign tb_if.probe_retire_rt   = u_dut.rob_all_retire_rt;
   assign tb_if.probe_precise_rt  = u_dut.rcv_all_precise_rt;
 
+  // Decode-queue head, AR advance, RR register, restore and committed slot, for the stage of a
+  // micro-op and the restore point of the corner-case tests
+  assign tb_if.probe_head_rn1     = u_dut.dq_rat_head_rn1;
+  assign tb_if.probe_take_rn1     = u_dut.rat_dq_take_rn1;
+  assign tb_if.probe_adv_ar       = u_dut.arb_all_adv_ar;
+  assign tb_if.probe_group_rr     = u_dut.arb_dsp_group_rr;
+  assign tb_if.probe_restore_rs   = u_dut.rcv_all_restore_rs;
+  assign tb_if.probe_committed_rt = u_dut.rat_rcv_committed_rt;
+
   // Generate the clock
   initial begin
     clk = 1'b0;
