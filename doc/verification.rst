@@ -179,8 +179,9 @@ every operand is checked against the reference model as in any other test.
    * - three or more writes target one bank while its write queue is full
      - ``wq_full_burst``
      - Writers of one bank, renamed one a group, wait on a held load and wake
-       together. The queue of each bank is modelled from the kept writes in
-       WB. Three or more writes must fill a queue to 8 entries in one cycle.
+       together, while held loads and divides of the same bank write as soon
+       as the room allows their ranks. The queue of each bank is modelled from
+       the kept writes in WB. Three or more writes must fill a queue to 8 entries in one cycle.
        A cycle that would leave more than 8 entries, or a room output above
        the entries left, fails the test.
 

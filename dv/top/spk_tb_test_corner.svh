@@ -701,7 +701,7 @@
     return -1;
   endfunction
 
-  // Ports on which the writers issued
+  // Ports on which the ALU writers issued
   function string writer_ports(int mark);
     string hist;
     hist = "";
@@ -773,8 +773,11 @@
       // Rename one writer a group, each depending on the held load. A branch behind each writer
       // names its register, so the write is kept. The gaps let steering see each queue write, so
       // the writers spread over the four ALU queues
+      exec.hold_mark[3300+r] = 1;
       for (int n = 0; n < 24; n++) begin
-        stream.script.push_back(item(UC_ALU, xr(21), xr(2), xr(target), 3200 + r));
+        if (n % 4 == 3) stream.script.push_back(item(UC_LOAD, xr(3), none(), xr(target), 3300 + r));
+        else if (n % 12 == 5) stream.script.push_back(item(UC_DIV, xr(3), xr(4), xr(target), 3300 + r));
+        else stream.script.push_back(item(UC_ALU, xr(21), xr(2), xr(target), 3200 + r));
         it = item(UC_BRANCH, xr(2), xr(2), none(), 0);
         it.end_group = 1;
         it.gap_after = 2;
@@ -783,8 +786,11 @@
       run_cycles(100);
       hist = writer_banks(3200 + r);
 
-      // Wake them together
+      // Wake them together, and let the held loads and divides write the same bank from a few
+      // cycles later on, as far as the room allows their ranks
       exec.hold_mark.delete(3100 + r);
+      run_cycles(r % 4);
+      exec.hold_mark.delete(3300 + r);
       run_cycles(100);
       log.note($sformatf("round %0d: x%0d written from bank %0d, writers per bank%s, per port%s; %0d bursts of three or more, %0d filled a queue, %0d at room 0, queue peak %0d",
                          r, target, old_bank, hist, writer_ports(3200 + r), burst_any, burst_to_full,
