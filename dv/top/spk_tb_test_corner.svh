@@ -88,16 +88,17 @@
   // before the execution models drive, so a release puts the result on its bus this cycle
   function void corner_observe();
     spk_tb_uop rn2_now[DEC_WIDTH];
-    spk_tb_uop rr_now[DEC_WIDTH];
+    spk_tb_uop rr_now [DEC_WIDTH];
     if (!corner_on) return;
 
     // Check that the slots AR passed on last cycle are in the RR register now
     for (int s = 0; s < DEC_WIDTH; s++)
     if (!restore_last.valid && adv_last[s] && ar_uop[s] != null) begin
-      if (!vif.probe_group_rr[s].valid ||
-          tag_t'(vif.probe_group_rr[s].ftag) != ftag_key(ar_uop[s].ftag))
-        log.fail($sformatf("%s advanced from AR slot %0d but is not in RR slot %0d",
-                           ar_uop[s].name(), s, s));
+      if (!vif.probe_group_rr[s].valid || tag_t'(vif.probe_group_rr[s].ftag) != ftag_key(
+              ar_uop[s].ftag
+          ))
+        log.fail($sformatf(
+                 "%s advanced from AR slot %0d but is not in RR slot %0d", ar_uop[s].name(), s, s));
     end
 
     // Rebuild AR for this cycle
@@ -105,8 +106,8 @@
       if (restore_last.valid) ar_uop[s] = null;
       else if (rn2_fire_last) begin
         if (ar_uop[s] != null && !adv_last[s])
-          log.fail($sformatf("RN2 fired into AR while %s stayed in AR slot %0d",
-                             ar_uop[s].name(), s));
+          log.fail($sformatf("RN2 fired into AR while %s stayed in AR slot %0d", ar_uop[s].name(), s
+                   ));
         ar_uop[s] = rn2_last[s];
       end else if (adv_last[s]) ar_uop[s] = null;
     end
@@ -146,7 +147,7 @@
   // Producer in WB while its consumer is in AR or in the RR register
   function void count_wb_stage(spk_tb_uop rr_now[DEC_WIDTH]);
     for (int b = 0; b < NUM_BUSES; b++) begin
-      result_t r;
+      result_t   r;
       spk_tb_uop p;
       r = b < NUM_INT_BUSES ? vif.probe_int_wb[b] : vif.probe_fp_wb[b-NUM_INT_BUSES];
       if (!r.valid) continue;
@@ -174,8 +175,8 @@
     mp_ckpt_conflict++;
     if (rn2_has_ckpt() && vif.probe_conflict_ar) mp_ckpt_conflict_held++;
     if (trace)
-      log.note($sformatf("mispredict of %s met an RN2 checkpoint and a bank conflict",
-                         mp_winner.name()));
+      log.note($sformatf(
+               "mispredict of %s met an RN2 checkpoint and a bank conflict", mp_winner.name()));
   endfunction
 
   // A write whose register is named, at the end of the cycle, only by a checkpoint of RN2. The
@@ -187,14 +188,14 @@
     int bus;
     bit same;
     if (k.test != "filter_ckpt" || hold_producer <= 0) return;
-    w = null;
+    w   = null;
     bus = -1;
     for (int b = 0; b < NUM_INT_BUSES; b++)
     if (vif.probe_int_wb[b].valid) begin
       spk_tb_uop p;
       p = uop_of_rob(vif.probe_int_wb[b].rob);
       if (p != null && p.mark == hold_producer) begin
-        w = p;
+        w   = p;
         bus = b;
       end
     end
@@ -205,12 +206,22 @@
     if (ckpt == null || !region_free(w, ckpt)) return;
     if (same) filter_same_cycle++;
     else filter_next_cycle++;
-    log.note($sformatf("%s writes p%0d in WB, named only by the checkpoint of %s taken %s, keep %0d",
-                       w.name(), w.ptag.idx, ckpt.name(), same ? "this cycle" : "last cycle",
-                       vif.probe_int_keep_wb[bus]));
+    log.note($sformatf(
+             "%s writes p%0d in WB, named only by the checkpoint of %s taken %s, keep %0d",
+             w.name(),
+             w.ptag.idx,
+             ckpt.name(),
+             same ? "this cycle" : "last cycle",
+             vif.probe_int_keep_wb[bus]
+             ));
     if (!vif.probe_int_keep_wb[bus])
-      log.fail($sformatf("write of %s to p%0d filtered although the checkpoint of %s, taken %s, names it",
-                         w.name(), w.ptag.idx, ckpt.name(), same ? "in the same cycle" : "last cycle"));
+      log.fail($sformatf(
+               "write of %s to p%0d filtered although the checkpoint of %s, taken %s, names it",
+               w.name(),
+               w.ptag.idx,
+               ckpt.name(),
+               same ? "in the same cycle" : "last cycle"
+               ));
   endfunction
 
   // Find in a firing RN2 group a checkpoint younger than the writer, followed in the group by a
@@ -240,7 +251,7 @@
   // Model each write queue from the kept writes in WB and count bursts of three or more
   function void count_write_bursts();
     int arrive_int[NUM_BANKS];
-    int arrive_fp[NUM_BANKS];
+    int arrive_fp [NUM_BANKS];
     foreach (arrive_int[b]) begin
       arrive_int[b] = 0;
       arrive_fp[b]  = 0;
@@ -265,8 +276,13 @@
 
     // The registered room never counts more than the entries left after last cycle's writes
     if (room > 8 - queued)
-      log.fail($sformatf("%s bank %0d: room %0d with %0d entries queued after the last cycle",
-                         file, bank, room, queued));
+      log.fail($sformatf(
+               "%s bank %0d: room %0d with %0d entries queued after the last cycle",
+               file,
+               bank,
+               room,
+               queued
+               ));
 
     after = queued + arrivals - BANK_WRITE_PORTS;
     if (after < 0) after = 0;
@@ -275,12 +291,25 @@
       if (after == 8) burst_to_full++;
       if (room == 0) burst_at_zero_room++;
       if (trace || after == 8)
-        log.note($sformatf("%0d writes to %s bank %0d with %0d queued, %0d after, room %0d",
-                           arrivals, file, bank, queued, after, room));
+        log.note($sformatf(
+                 "%0d writes to %s bank %0d with %0d queued, %0d after, room %0d",
+                 arrivals,
+                 file,
+                 bank,
+                 queued,
+                 after,
+                 room
+                 ));
     end
     if (after > 8)
-      log.fail($sformatf("%s bank %0d: %0d writes with %0d queued leave %0d, past the 8 entries",
-                         file, bank, arrivals, queued, after));
+      log.fail($sformatf(
+               "%s bank %0d: %0d writes with %0d queued leave %0d, past the 8 entries",
+               file,
+               bank,
+               arrivals,
+               queued,
+               after
+               ));
     queued = after;
     if (queued > wq_peak) wq_peak = queued;
   endfunction
@@ -357,8 +386,11 @@
       if (!restore_last.valid || restore_last.kind != RK_REPLAY)
         log.fail("replay flush without a replay restore in the cycle before");
       else if (!restore_last.retire_map && restore_last.slot != committed_last)
-        log.fail($sformatf("replay to the committed checkpoint restored slot %0d, committed %0d",
-                           restore_last.slot, committed_last));
+        log.fail($sformatf(
+                 "replay to the committed checkpoint restored slot %0d, committed %0d",
+                 restore_last.slot,
+                 committed_last
+                 ));
       else replay_committed_probe++;
     end
   endfunction
@@ -383,8 +415,9 @@
       need(n, {"restore won by ", kinds[i]});
     end
     if (storm_wins.exists("unknown")) log.fail("flush of an unknown kind");
-    $display("RESULT backpressure cycles: port %0d, commit %0d, credit hold %0d; variable-latency results %0d",
-             port_bp_cycles, commit_bp_cycles, credit_hold_cycles, exec.var_results);
+    $display(
+        "RESULT backpressure cycles: port %0d, commit %0d, credit hold %0d; variable-latency results %0d",
+        port_bp_cycles, commit_bp_cycles, credit_hold_cycles, exec.var_results);
     need(port_bp_cycles, "port backpressure");
     need(commit_bp_cycles, "commit backpressure");
     need(credit_hold_cycles, "credit hold");
@@ -394,11 +427,13 @@
   // Directed corner cases
   //--------------------------------------------------------------------------
 
-  // Wait until a marked micro-op has retired or its region was flushed for good
+  // Wait until a marked micro-op has retired
   task settle(int mark, int limit);
     int waited;
     waited = 0;
-    while (!aborted && waited < limit && !mark_retired(mark)) begin
+    while (!aborted && waited < limit && !mark_retired(
+        mark
+    )) begin
       tick();
       waited++;
     end
@@ -434,13 +469,13 @@
 
       // Divide first, then its consumer once the divide waits only for its release
       it = fp ? item(UC_FDIV, fr(1), fr(2), fr(5), hold_producer) :
-                item(UC_DIV, xr(3), xr(4), xr(5), hold_producer);
+          item(UC_DIV, xr(3), xr(4), xr(5), hold_producer);
       it.end_group = 1;
       it.gap_after = 40;
       stream.script.push_back(it);
       stream.script.push_back(item(UC_ALU, xr(3), none(), xr(7), 0));
       it = fp ? item(UC_FPU, fr(5), fr(1), fr(6), hold_consumer) :
-                item(UC_ALU, xr(5), xr(3), xr(6), hold_consumer);
+          item(UC_ALU, xr(5), xr(3), xr(6), hold_consumer);
       stream.script.push_back(it);
       it = item(UC_ALU, xr(4), none(), xr(8), 0);
       it.end_group = 1;
@@ -454,14 +489,21 @@
       settle(hold_consumer, 2000);
       if (wb_in_ar > ar_before) ar_rounds++;
       if (wb_in_rr > rr_before) rr_rounds++;
-      log.note($sformatf("round %0d (%s, %s): released at %0d, WB with consumer in AR %0d, in RR %0d",
-                         r, fp ? string'("FP") : string'("integer"), hold_stage, hold_release_cycle,
-                         wb_in_ar - ar_before, wb_in_rr - rr_before));
+      log.note($sformatf(
+               "round %0d (%s, %s): released at %0d, WB with consumer in AR %0d, in RR %0d",
+               r,
+               fp ? string'("FP") : string'("integer"),
+               hold_stage,
+               hold_release_cycle,
+               wb_in_ar - ar_before,
+               wb_in_rr - rr_before
+               ));
     end
     hold_producer = 0;
     drain(3000);
-    $display("RESULT wb_ar_rr: producer in WB with its consumer in AR %0d times (%0d rounds), in RR %0d times (%0d rounds)",
-             wb_in_ar, ar_rounds, wb_in_rr, rr_rounds);
+    $display(
+        "RESULT wb_ar_rr: producer in WB with its consumer in AR %0d times (%0d rounds), in RR %0d times (%0d rounds)",
+        wb_in_ar, ar_rounds, wb_in_rr, rr_rounds);
     need(wb_in_ar, "producer write-back with its consumer in AR");
     need(wb_in_rr, "producer write-back with its consumer in RR");
   endtask
@@ -505,7 +547,8 @@
     int regs[3];
     rounds = 60;
     corner_on = 1;
-    log.note("mp_ckpt_stall: mispredicts behind groups that conflict in one bank and take checkpoints");
+    log.note(
+        "mp_ckpt_stall: mispredicts behind groups that conflict in one bank and take checkpoints");
     stream.script_only = 1;
     stream.simple_wrong_path = 1;
     run_cycles(120);
@@ -513,8 +556,15 @@
       log.fail("no three retired registers share a bank after the prologue");
       return;
     end
-    log.note($sformatf("x%0d, x%0d and x%0d share bank %0d", regs[0], regs[1], regs[2],
-                       preg_bank(model.arch[regs[0]].ptag.idx)));
+    log.note($sformatf(
+             "x%0d, x%0d and x%0d share bank %0d",
+             regs[0],
+             regs[1],
+             regs[2],
+             preg_bank(
+                 model.arch[regs[0]].ptag.idx
+             )
+             ));
     for (int r = 0; r < rounds && !aborted; r++) begin
       spk_tb_item branch;
       spk_tb_item it;
@@ -522,7 +572,8 @@
       delay = r % 4;
 
       // Delay the branch by a short chain, so it resolves at varying points of the conflict
-      for (int n = 0; n < delay; n++) stream.script.push_back(item(UC_ALU, xr(23), none(), xr(23), 0));
+      for (int n = 0; n < delay; n++)
+      stream.script.push_back(item(UC_ALU, xr(23), none(), xr(23), 0));
       conflict_group(regs);
       foreach (group_buf[i]) stream.script.push_back(group_buf[i]);
       branch = item(UC_BRANCH, xr(23), xr(2), none(), 2200 + r);
@@ -542,12 +593,16 @@
       stream.script.push_back(it);
       settle(2300 + r, 2000);
       if (r % 10 == 9)
-        log.note($sformatf("round %0d: %0d mispredicts met a checkpoint in RN2 and a bank conflict",
-                           r, mp_ckpt_conflict));
+        log.note($sformatf(
+                 "round %0d: %0d mispredicts met a checkpoint in RN2 and a bank conflict",
+                 r,
+                 mp_ckpt_conflict
+                 ));
     end
     drain(3000);
-    $display("RESULT mp_ckpt_stall: %0d winning mispredicts arrived with a checkpoint in RN2 and a bank conflict in AR, %0d of them still so in the restore cycle, %0d conflict cycles",
-             mp_ckpt_conflict, mp_ckpt_conflict_held, all_conflict);
+    $display(
+        "RESULT mp_ckpt_stall: %0d winning mispredicts arrived with a checkpoint in RN2 and a bank conflict in AR, %0d of them still so in the restore cycle, %0d conflict cycles",
+        mp_ckpt_conflict, mp_ckpt_conflict_held, all_conflict);
     need(mp_ckpt_conflict, "mispredict arriving with a checkpoint in RN2 and a bank conflict");
   endtask
 
@@ -596,7 +651,7 @@
       for (int waited = 0; waited < 1500 && !aborted && !released; waited++) begin
         tick();
         branch = null;
-        load = null;
+        load   = null;
         foreach (marked[i]) begin
           if (marked[i].mark == 2400 + r && !marked[i].squashed) branch = marked[i];
           if (marked[i].mark == 2600 + r && !marked[i].squashed) load = marked[i];
@@ -612,20 +667,26 @@
         exec.hold_mark.delete(2500 + r);
       end
       settle(2700 + r, 2000);
-      if (storm_wins.exists("replay to the committed checkpoint") &&
-          storm_wins["replay to the committed checkpoint"] > before_committed)
+      if (storm_wins.exists(
+              "replay to the committed checkpoint"
+          ) && storm_wins["replay to the committed checkpoint"] > before_committed)
         committed++;
-      if (storm_wins.exists("replay to a live checkpoint") &&
-          storm_wins["replay to a live checkpoint"] > before_live)
+      if (storm_wins.exists(
+              "replay to a live checkpoint"
+          ) && storm_wins["replay to a live checkpoint"] > before_live)
         live++;
-      log.note($sformatf("round %0d (release %s): %0d replays to the committed checkpoint so far",
-                         r, mode == 0 ? "after the branch retired" :
+      log.note($sformatf(
+               "round %0d (release %s): %0d replays to the committed checkpoint so far",
+               r,
+               mode == 0 ? "after the branch retired" :
                          mode == 1 ? "once the load ran" : "as the branch retires",
-                         replay_committed_probe));
+               replay_committed_probe
+               ));
     end
     drain(3000);
-    $display("RESULT replay_committed: %0d rounds replayed to the committed checkpoint (%0d confirmed at the restore probe), %0d to a live checkpoint",
-             committed, replay_committed_probe, live);
+    $display(
+        "RESULT replay_committed: %0d rounds replayed to the committed checkpoint (%0d confirmed at the restore probe), %0d to a live checkpoint",
+        committed, replay_committed_probe, live);
     need(longint'(committed), "replay bound to the committed checkpoint");
     need(replay_committed_probe, "replay restore of the committed slot");
   endtask
@@ -635,7 +696,8 @@
     int rounds;
     rounds = 24;
     corner_on = 1;
-    log.note("filter_ckpt: a held divide written as the checkpoint that names its register is taken");
+    log.note(
+        "filter_ckpt: a held divide written as the checkpoint that names its register is taken");
     stream.script_only = 1;
     stream.simple_wrong_path = 1;
     for (int r = 0; r < rounds && !aborted; r++) begin
@@ -682,8 +744,9 @@
     end
     hold_producer = 0;
     drain(3000);
-    $display("RESULT filter_ckpt: %0d writes named only by a checkpoint of the same cycle, %0d by one of the cycle before",
-             filter_same_cycle, filter_next_cycle);
+    $display(
+        "RESULT filter_ckpt: %0d writes named only by a checkpoint of the same cycle, %0d by one of the cycle before",
+        filter_same_cycle, filter_next_cycle);
     need(filter_same_cycle, "write named only by a checkpoint taken in its WB cycle");
     need(filter_next_cycle, "write named only by a checkpoint taken in the cycle before");
   endtask
@@ -708,7 +771,8 @@
     for (int p = 0; p < int'(PORT_L0); p++) begin
       int n;
       n = 0;
-      foreach (marked[i]) if (marked[i].mark == mark && marked[i].issued && marked[i].port == p) n++;
+      foreach (marked[i])
+      if (marked[i].mark == mark && marked[i].issued && marked[i].port == p) n++;
       hist = {hist, $sformatf(" %0d", n)};
     end
     return hist;
@@ -722,8 +786,11 @@
       int n;
       n = 0;
       foreach (marked[i])
-      if (marked[i].mark == mark && rn2_dst.exists(marked[i].kseq) &&
-          preg_bank(rn2_dst[marked[i].kseq].idx) == BANK_W'(b))
+      if (marked[i].mark == mark && rn2_dst.exists(
+              marked[i].kseq
+          ) && preg_bank(
+              rn2_dst[marked[i].kseq].idx
+          ) == BANK_W'(b))
         n++;
       hist = {hist, $sformatf(" %0d", n)};
     end
@@ -738,7 +805,8 @@
     int rounds;
     rounds = 12;
     corner_on = 1;
-    log.note("wq_full_burst: writers of one bank, each alone in its group, woken together by a load");
+    log.note(
+        "wq_full_burst: writers of one bank, each alone in its group, woken together by a load");
     stream.script_only = 1;
     stream.simple_wrong_path = 1;
     for (int r = 0; r < rounds && !aborted; r++) begin
@@ -767,7 +835,7 @@
         break;
       end
       old_bank = int'(preg_bank(rn2_prev[step.kseq]));
-      target = 20;
+      target   = 20;
       for (int x = 19; x >= 3; x--) if (map_bank(x) == old_bank) target = x;
 
       // Rename one writer a group, each depending on the held load. A branch behind each writer
@@ -776,7 +844,8 @@
       exec.hold_mark[3300+r] = 1;
       for (int n = 0; n < 24; n++) begin
         if (n % 4 == 3) stream.script.push_back(item(UC_LOAD, xr(3), none(), xr(target), 3300 + r));
-        else if (n % 12 == 5) stream.script.push_back(item(UC_DIV, xr(3), xr(4), xr(target), 3300 + r));
+        else if (n % 12 == 5)
+          stream.script.push_back(item(UC_DIV, xr(3), xr(4), xr(target), 3300 + r));
         else stream.script.push_back(item(UC_ALU, xr(21), xr(2), xr(target), 3200 + r));
         it = item(UC_BRANCH, xr(2), xr(2), none(), 0);
         it.end_group = 1;
@@ -792,12 +861,24 @@
       run_cycles(r % 4);
       exec.hold_mark.delete(3300 + r);
       run_cycles(100);
-      log.note($sformatf("round %0d: x%0d written from bank %0d, writers per bank%s, per port%s; %0d bursts of three or more, %0d filled a queue, %0d at room 0, queue peak %0d",
-                         r, target, old_bank, hist, writer_ports(3200 + r), burst_any, burst_to_full,
-                         burst_at_zero_room, wq_peak));
+      log.note($sformatf(
+               "round %0d: x%0d written from bank %0d, writers per bank%s, per port%s; %0d bursts of three or more, %0d filled a queue, %0d at room 0, queue peak %0d",
+               r,
+               target,
+               old_bank,
+               hist,
+               writer_ports(
+                   3200 + r
+               ),
+               burst_any,
+               burst_to_full,
+               burst_at_zero_room,
+               wq_peak
+               ));
     end
     drain(3000);
-    $display("RESULT wq_full_burst: %0d bursts of three or more writes to one bank, %0d filled its queue, %0d at room 0, queue peak %0d",
-             burst_any, burst_to_full, burst_at_zero_room, wq_peak);
+    $display(
+        "RESULT wq_full_burst: %0d bursts of three or more writes to one bank, %0d filled its queue, %0d at room 0, queue peak %0d",
+        burst_any, burst_to_full, burst_at_zero_room, wq_peak);
     need(burst_to_full, "burst of three or more writes that fills a write queue");
   endtask

@@ -172,6 +172,10 @@ Each line is a missed target, a failing check or a feature not built yet.
   but no test drives it.
 - `make synth` of the whole block has not produced a timing figure yet (see
   Results).
+- `wq_full_burst` fails. Under the strongest burst of kept writes to one bank
+  that the testbench can make, the room count holds the bank's write queue at
+  4 of its 8 entries, so three or more writes never fill it at the top level.
+  Only the `spk_prf_bank` unit test reaches that case.
 - `bash .ci/run` takes about 20 minutes (lint 1.5, test 7, elab 2, mutants
   9), against the 10 minutes aimed at.
 - Verilator's `UNOPTFLAT` warning on `iq_all_wake_is` is waived. Yosys finds
