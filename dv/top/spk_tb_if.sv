@@ -71,4 +71,11 @@ interface spk_tb_if (
   logic       [                 2:0]             probe_ckpt_limit_rn1;
   logic                                          probe_close_req_rt;
 
+  // Stage, restore and checkpoint probes of the corner-case tests
+  dec_uop_t   [       DEC_WIDTH-1:0]             probe_head_rn1;
+  logic       [       DEC_WIDTH-1:0]             probe_adv_ar;
+  ren_uop_t   [       DEC_WIDTH-1:0]             probe_group_rr;
+  restore_t                                      probe_restore_rs;
+  logic       [          CKPT_W-1:0]             probe_committed_rt;
+
 endinterface
