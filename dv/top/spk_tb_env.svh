@@ -15,6 +15,8 @@ class spk_tb_env;
   spk_tb_model model;
   spk_tb_stream stream;
   spk_tb_exec exec;
+  spk_tb_perf perf;
+  spk_tb_filter filter;
   longint cycle;
   longint unsigned ftag_base;
   bit replay_on;
@@ -106,6 +108,8 @@ class spk_tb_env;
     k = new();
     ftag_base = 1;
     watch_pos = '1;
+    perf = new(vif, log);
+    filter = new(vif, log);
   endfunction
 
   // Start a fresh model of an empty block
@@ -219,6 +223,7 @@ class spk_tb_env;
         k.port_bp_pct = 5;
         k.commit_bp_pct = 5;
       end
+      "perf_counters", "perf_reset": perf_configure();
       default:                                                          return 0;
     endcase
     return 1;
@@ -253,6 +258,8 @@ class spk_tb_env;
       if (dec_ready || vif.spk_exe_valid_ex != '0 || cm_valid || fl.valid || tr.valid)
         log.fail("a port is active while reset is asserted");
       drive_idle();
+      filter.step(cycle);
+      perf.step(cycle, model);
       return;
     end
     model.bury(cycle);
@@ -388,6 +395,10 @@ class spk_tb_env;
       aborted = 1;
     end
     if (log.errors >= log.max_errors) aborted = 1;
+
+    // Check filtered registers and follow the event counters
+    filter.step(cycle);
+    perf.step(cycle, model);
   endfunction
 
   // Time rename by the first cycle of each micro-op in RN2, and mark region ends
@@ -863,6 +874,7 @@ class spk_tb_env;
         "rand_stream: 50000 cycles at full width, stack pointer in one integer source in five");
     run_cycles(1000);
     measure = 1;
+    perf_window_open();
     for (int i = 1000; i < k.cycles && !aborted; i += 5000) begin
       run_cycles(5000);
       log.note($sformatf(
@@ -873,6 +885,7 @@ class spk_tb_env;
                ));
     end
     measure = 0;
+    perf_window_close();
     rename_rate = real'(m_entered_rn2) / real'(m_cycles);
     retire_rate = real'(m_retired) / real'(m_cycles);
     stall_rate = 100.0 * real'(m_conflict) / real'(m_cycles);
@@ -912,6 +925,7 @@ class spk_tb_env;
         real'(m_renamed) / real'(m_cycles), 100.0 * real'(m_dec_ready_low) / real'(m_cycles));
     $display("RESULT micro-ops in flight         %0.1f on average, decode queue included",
              real'(m_inflight) / real'(m_cycles));
+    perf_window_report();
   endtask
 
   task test_same_reg();
@@ -1752,6 +1766,8 @@ class spk_tb_env;
         "nonrep_irq": test_nonrep_irq();
         "same_ckpt_tie": test_same_ckpt_tie();
         "precise_trap_state": test_precise_trap_state();
+        "perf_counters": test_perf_counters();
+        "perf_reset": test_perf_reset();
         default: ;
       endcase
 
@@ -1764,6 +1780,8 @@ class spk_tb_env;
         model.checked_operands, model.src_unchecked);
     $display("RESULT %0d cycles, %0d results, %0d resolutions, %0d mispredicts", cycle,
              exec.results, exec.resolutions, exec.mispredicts);
+    filter.report();
+    perf.report();
     if (log.errors == 0) begin
       $display("TEST PASSED");
       $finish;
@@ -1772,4 +1790,6 @@ class spk_tb_env;
       $fatal(1, "%0d errors", log.errors);
     end
   endtask
+
+`include "spk_tb_test_perf.svh"
 endclass

@@ -57,4 +57,15 @@ interface spk_tb_if (
   retire_t    [       RET_WIDTH-1:0]             probe_retire_rt;
   logic                                          probe_precise_rt;
 
+  // Bank reads and the RN1 decision, for the filter invariant and the counters
+  bank_read_t [       NUM_BANKS-1:0][BANK_READ_PORTS-1:0] probe_int_read_rr;
+  bank_read_t [       NUM_BANKS-1:0][BANK_READ_PORTS-1:0] probe_fp_read_rr;
+  dec_uop_t   [       DEC_WIDTH-1:0]             probe_head_rn1;
+  logic       [         COUNT_W-1:0]             probe_take_rn1;
+  logic       [           ROB_W:0]               probe_rob_free_rn1;
+  logic       [       DEC_WIDTH-1:0]             probe_preg_avail_rn1;
+  logic       [          CKPT_W-1:0]             probe_committed_rt;
+  logic                                          probe_close_req_rt;
+  restore_t                                      probe_restore_rs;
+
 endinterface

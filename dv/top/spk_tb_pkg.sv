@@ -17,6 +17,8 @@ package spk_tb_pkg;
   `include "spk_tb_model.svh"
   `include "spk_tb_stream.svh"
   `include "spk_tb_exec.svh"
+  `include "spk_tb_filter.svh"
+  `include "spk_tb_perf.svh"
   `include "spk_tb_env.svh"
 
 endpackage

@@ -55,6 +55,17 @@ module tb_top;
   assign tb_if.probe_retire_rt   = u_dut.rob_all_retire_rt;
   assign tb_if.probe_precise_rt  = u_dut.rcv_all_precise_rt;
 
+  // Bank reads, the RN1 take decision and its inputs, and the restore command
+  assign tb_if.probe_int_read_rr    = u_dut.arb_prf_int_read_rr;
+  assign tb_if.probe_fp_read_rr     = u_dut.arb_prf_fp_read_rr;
+  assign tb_if.probe_head_rn1       = u_dut.dq_rat_head_rn1;
+  assign tb_if.probe_take_rn1       = u_dut.rat_dq_take_rn1;
+  assign tb_if.probe_rob_free_rn1   = u_dut.rob_rat_free_rn1;
+  assign tb_if.probe_preg_avail_rn1 = u_dut.fl_rat_avail_rn1;
+  assign tb_if.probe_committed_rt   = u_dut.rat_rcv_committed_rt;
+  assign tb_if.probe_close_req_rt   = u_dut.rob_rat_close_req_rt;
+  assign tb_if.probe_restore_rs     = u_dut.rcv_all_restore_rs;
+
   // Generate the clock
   initial begin
     clk = 1'b0;

@@ -1,0 +1,328 @@
+  // Event counter tests, included in the body of spk_tb_env
+
+  function void perf_configure();
+    case (k.test)
+      "perf_counters": begin
+        k.cycles = 20000;
+        k.full_width = 0;
+        k.gap_pct = 5;
+        k.sp_pct = 0;
+        k.mp_pm = 150;
+        k.wp_mp_pm = 250;
+        k.w_sys = 3;
+        k.port_bp_pct = 10;
+        k.commit_bp_pct = 15;
+        k.credit_hold_pct = 20;
+        k.throwaway = 1;
+        k.replay_pm = 60;
+        k.precise_pct = 20;
+        k.dec_fault_pm = 3;
+        k.exec_fault_pm = 6;
+        k.irq_gap = 600;
+        replay_on = 1;
+        exc_on = 1;
+        irq_on = 1;
+        perf.random_pct = 30;
+        perf.event_pct = 25;
+        perf.drive_cancels = 1;
+      end
+      "perf_reset": begin
+        k.cycles = 2000;
+        k.full_width = 0;
+        k.mp_pm = 100;
+        k.port_bp_pct = 5;
+        k.commit_bp_pct = 5;
+        perf.random_pct = 30;
+        perf.event_pct = 25;
+      end
+      default: ;
+    endcase
+  endfunction
+
+  // Read one register through the port and wait for its response
+  task perf_read(int addr, output longint unsigned data);
+    int tag;
+    int waited;
+    tag = perf.read(addr);
+    waited = 0;
+    while (!perf.done(tag) && waited < 100) begin
+      tick();
+      waited++;
+    end
+    if (!perf.result.exists(tag)) begin
+      log.fail($sformatf("perf: read of %s got no response", spk_tb_perf::addr_name(addr)));
+      data = 0;
+    end else data = perf.result[tag];
+  endtask
+
+  // Wait until every queued access has had its response
+  task perf_settle();
+    int waited;
+    waited = 0;
+    while (!perf.idle() && waited < 100) begin
+      tick();
+      waited++;
+    end
+    if (!perf.idle()) log.fail("perf: accesses still waiting after 100 cycles");
+  endtask
+
+  // Check one response against a value worked out from the interface guide
+  function void perf_expect(int tag, longint unsigned expected, string what);
+    if (!perf.result.exists(tag)) log.fail($sformatf("perf: %s got no response", what));
+    else if (perf.result[tag] != expected)
+      log.fail($sformatf("perf: %s returned %0d, expected %0d", what, perf.result[tag], expected));
+    else log.note($sformatf("perf: %s returned %0d", what, expected));
+  endfunction
+
+  //--------------------------------------------------------------------------
+  // Measurement window of rand_stream
+  //--------------------------------------------------------------------------
+
+  // Clear every counter in the first cycle of the window
+  function void perf_window_open();
+    void'(perf.write(PERF_CTRL, 64'(1) << PERF_CLEAR));
+  endfunction
+
+  // Freeze every counter from the first cycle after the window
+  function void perf_window_close();
+    void'(perf.write(PERF_CTRL, 64'(1) << PERF_FREEZE));
+  endfunction
+
+  // Read the window's counters and print the figures that they give
+  task perf_window_report();
+    longint unsigned count[PERF_COUNTERS];
+    int used[$];
+    used = '{PC_CYCLES, PC_UOPS_RENAMED, PC_UOPS_RETIRED, PC_BANK_CONFLICT, PC_DST_WRITES,
+             PC_FILTERED_WRITES, PC_STALL_RN2_HELD, PC_STALL_ROB, PC_STALL_PREG, PC_STALL_CKPT};
+    log.note("perf: reading the window's counters through the register port");
+    foreach (count[i]) count[i] = 0;
+    foreach (used[i]) perf_read(spk_tb_perf::counter_addr(used[i]), count[used[i]]);
+
+    // Compare with the figures that the testbench counted itself over the same cycles
+    if (count[PC_CYCLES] != longint'(m_cycles))
+      log.fail($sformatf("perf: CYCLES %0d, the window has %0d cycles", count[PC_CYCLES], m_cycles));
+    if (count[PC_BANK_CONFLICT] != longint'(m_conflict))
+      log.fail($sformatf(
+               "perf: BANK_CONFLICT %0d, the testbench counted %0d", count[PC_BANK_CONFLICT], m_conflict
+               ));
+    if (count[PC_DST_WRITES] != longint'(m_writes))
+      log.fail($sformatf(
+               "perf: DST_WRITES %0d, the testbench counted %0d", count[PC_DST_WRITES], m_writes));
+    if (count[PC_FILTERED_WRITES] != longint'(m_filtered))
+      log.fail($sformatf(
+               "perf: FILTERED_WRITES %0d, the testbench counted %0d",
+               count[PC_FILTERED_WRITES],
+               m_filtered
+               ));
+    if (count[PC_CYCLES] == 0) begin
+      log.fail("perf: the window counted no cycle");
+      return;
+    end
+
+    $display("RESULT counters: micro-ops per cycle renamed %0.3f, retired %0.3f over %0d cycles",
+             real'(count[PC_UOPS_RENAMED]) / real'(count[PC_CYCLES]),
+             real'(count[PC_UOPS_RETIRED]) / real'(count[PC_CYCLES]), count[PC_CYCLES]);
+    $display("RESULT counters: bank-conflict stall rate %0.3f%% of rename cycles",
+             100.0 * real'(count[PC_BANK_CONFLICT]) / real'(count[PC_CYCLES]));
+    $display("RESULT counters: filtered writes %0.2f%% of %0d writes with a destination",
+             count[PC_DST_WRITES] > 0 ?
+             100.0 * real'(count[PC_FILTERED_WRITES]) / real'(count[PC_DST_WRITES]) : 0.0,
+             count[PC_DST_WRITES]);
+    $display("RESULT counters: lost rename cycles, RN2 held %0d, ROB %0d, registers %0d, checkpoints %0d",
+             count[PC_STALL_RN2_HELD], count[PC_STALL_ROB], count[PC_STALL_PREG],
+             count[PC_STALL_CKPT]);
+  endtask
+
+  //--------------------------------------------------------------------------
+  // Tests
+  //--------------------------------------------------------------------------
+
+  // Accesses whose outcome is worked out by hand from the interface guide
+  task perf_directed();
+    int t[$];
+    int random_pct;
+    int event_pct;
+    log.note("perf: preset, freeze and clear with known outcomes");
+    random_pct = perf.random_pct;
+    event_pct = perf.event_pct;
+    perf.random_pct = 0;
+    perf.event_pct = 0;
+    if (perf.freeze) void'(perf.write(PERF_CTRL, 64'd0));
+    perf_settle();
+
+    // A write of v followed by a read in the next cycle returns v plus one cycle
+    t.push_back(perf.write(spk_tb_perf::counter_addr(PC_CYCLES), 64'd1000));
+    t.push_back(perf.read(spk_tb_perf::counter_addr(PC_CYCLES)));
+
+    // Freeze in the third cycle, so the count stops at v plus two
+    t.push_back(perf.write(PERF_CTRL, 64'(1) << PERF_FREEZE));
+    t.push_back(perf.read(spk_tb_perf::counter_addr(PC_CYCLES)));
+    t.push_back(perf.read(PERF_CTRL));
+    t.push_back(perf.read(spk_tb_perf::counter_addr(PC_CYCLES)));
+
+    // A write while frozen holds its value
+    t.push_back(perf.write(spk_tb_perf::counter_addr(PC_CYCLES), 64'hffff_ffff_ffff_fffe));
+    t.push_back(perf.read(spk_tb_perf::counter_addr(PC_CYCLES)));
+
+    // Unfreeze and let the count wrap past bit 63
+    t.push_back(perf.write(PERF_CTRL, 64'd0));
+    t.push_back(perf.read(spk_tb_perf::counter_addr(PC_CYCLES)));
+    t.push_back(perf.read(spk_tb_perf::counter_addr(PC_CYCLES)));
+    t.push_back(perf.read(spk_tb_perf::counter_addr(PC_CYCLES)));
+
+    // Clear and freeze in one write, then the control bits and an unmapped register
+    t.push_back(perf.write(PERF_CTRL, 64'h3));
+    t.push_back(perf.read(spk_tb_perf::counter_addr(PC_CYCLES)));
+    t.push_back(perf.read(PERF_CTRL));
+    t.push_back(perf.write('h40, 64'h1234));
+    t.push_back(perf.read('h40));
+
+    // Clear without freeze
+    t.push_back(perf.write(PERF_CTRL, 64'h2));
+    t.push_back(perf.read(spk_tb_perf::counter_addr(PC_CYCLES)));
+    t.push_back(perf.read(PERF_CTRL));
+    perf_settle();
+
+    perf_expect(t[0], 0, "write of CYCLES");
+    perf_expect(t[1], 1001, "read of CYCLES one cycle after a write of 1000");
+    perf_expect(t[3], 1002, "read of CYCLES in the cycle after the freeze");
+    perf_expect(t[4], 1, "read of CTRL while frozen");
+    perf_expect(t[5], 1002, "read of CYCLES two cycles after the freeze");
+    perf_expect(t[7], 64'hffff_ffff_ffff_fffe, "read of CYCLES after a write while frozen");
+    perf_expect(t[9], 64'hffff_ffff_ffff_ffff, "read of CYCLES one cycle after unfreezing");
+    perf_expect(t[10], 0, "read of CYCLES as it wraps");
+    perf_expect(t[11], 1, "read of CYCLES one cycle after the wrap");
+    perf_expect(t[13], 0, "read of CYCLES after clear and freeze");
+    perf_expect(t[14], 1, "read of CTRL after clear and freeze (CLEAR reads as zero)");
+    perf_expect(t[16], 0, "read of unmapped register 0x40 after a write");
+    perf_expect(t[18], 1, "read of CYCLES one cycle after a clear");
+    perf_expect(t[19], 0, "read of CTRL after a clear");
+    perf.random_pct = random_pct;
+    perf.event_pct  = event_pct;
+  endtask
+
+  // Read every counter, each compared with the testbench's count
+  task perf_read_all();
+    longint unsigned data;
+    for (int i = 0; i < PERF_COUNTERS; i++) perf_read(spk_tb_perf::counter_addr(i), data);
+    perf_read(PERF_CTRL, data);
+  endtask
+
+  task test_perf_counters();
+    log.note("perf_counters: counters against the testbench's counts under mixed recovery traffic");
+    perf_directed();
+    for (int i = 0; i < k.cycles && !aborted; i += 5000) begin
+      run_cycles(5000);
+      log.note($sformatf(
+               "progress: %0d retired, %0d flushes, %0d counter reads checked, %0d mismatches",
+               model.retired_count,
+               flush_count(),
+               perf.reads_checked,
+               perf.mismatches
+               ));
+    end
+    drain(8000);
+    perf.random_pct = 0;
+    perf.event_pct  = 0;
+    if (perf.freeze) void'(perf.write(PERF_CTRL, 64'd0));
+    perf_settle();
+    perf_read_all();
+    print_recovery();
+
+    // Every counter must have seen its event and been read
+    for (int i = 0; i < PERF_COUNTERS; i++)
+    need(longint'(perf.events_seen[i]), {"event for ", spk_tb_perf::counter_name(i)});
+    need(perf.event_accesses, "access in the cycle of its counter's event");
+  endtask
+
+  // Reset the block with accesses in flight, and access it in the first cycle after reset
+  task perf_reset_block(int hold, bit first_write);
+    int index;
+    int first;
+    int second;
+    longint unsigned preset;
+    index  = 1 + int'($urandom % (PERF_COUNTERS - 1));
+    preset = perf.preset_value();
+
+    // Leave accesses in flight as reset falls
+    void'(perf.read(spk_tb_perf::counter_addr(PC_CYCLES)));
+    void'(perf.write(spk_tb_perf::counter_addr(index), preset));
+    tick();
+    tick();
+    @(negedge vif.clk);
+    cycle++;
+    log.cycle = cycle;
+    vif.rst_n = 1'b0;
+    drive_idle();
+    filter.step(cycle);
+    perf.step(cycle, model);
+
+    // Present accesses while reset is asserted, which must be ignored
+    for (int i = 0; i < hold; i++) begin
+      tick();
+      vif.csr_spk_perf_req = '{valid: 1'b1, write: $urandom % 2, addr: PERF_ADDR_W'(PERF_BASE + i),
+                               wdata: {$urandom, $urandom}};
+    end
+
+    // Release reset and access the block in its first cycle
+    @(negedge vif.clk);
+    cycle++;
+    log.cycle = cycle;
+    vif.rst_n = 1'b1;
+    ftag_base = stream == null ? 1 : stream.next_ftag;
+    fresh_state();
+    drive_idle();
+    if (first_write) begin
+      first = perf.write(spk_tb_perf::counter_addr(index), preset);
+      second = perf.read(spk_tb_perf::counter_addr(index));
+    end else begin
+      first  = perf.read(spk_tb_perf::counter_addr(PC_CYCLES));
+      second = perf.read(spk_tb_perf::counter_addr(index));
+    end
+    perf.step(cycle, model, 1'b1);
+    log.note($sformatf("reset released after %0d cycles", hold));
+    perf_settle();
+
+    // The counters start from zero, and a write in the first cycle is taken
+    if (first_write) begin
+      perf_expect(first, 0, "write in the first cycle after reset");
+      perf_expect(second, preset, $sformatf(
+                  "read of %s after its write in the first cycle", spk_tb_perf::counter_name(index)));
+    end else begin
+      perf_expect(first, 0, "read of CYCLES in the first cycle after reset");
+      perf_expect(second, 0, $sformatf(
+                  "read of %s in the second cycle after reset", spk_tb_perf::counter_name(index)));
+    end
+  endtask
+
+  task test_perf_reset();
+    longint unsigned data;
+    log.note("perf_reset: counters cleared by reset in mid-traffic, accessed in the first cycle after it");
+    for (int phase = 0; phase < 4 && !aborted; phase++) begin
+      run_cycles(k.cycles + int'($urandom % 1000));
+      log.note($sformatf(
+               "progress: %0d retired, %0d counter reads checked, reset with %0d micro-ops in flight",
+               model.retired_count,
+               perf.reads_checked,
+               model.kept.size()
+               ));
+      perf_reset_block(2 + int'($urandom % 6), phase % 2 != 0);
+
+      // Read every counter soon after reset
+      if (phase % 2 == 0) begin
+        perf.random_pct = 0;
+        perf.event_pct  = 0;
+        perf_read_all();
+        perf.random_pct = 30;
+        perf.event_pct  = 25;
+      end
+    end
+    run_cycles(k.cycles);
+    drain(5000);
+    perf.random_pct = 0;
+    perf.event_pct  = 0;
+    if (perf.freeze) void'(perf.write(PERF_CTRL, 64'd0));
+    perf_settle();
+    perf_read_all();
+    data = 0;
+  endtask
