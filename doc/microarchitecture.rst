@@ -176,6 +176,20 @@ stages is younger than any restore point.
      - why RN1 left an offered micro-op behind in the previous cycle
        (registered, at most one reason set), for the event counters
 
+Testbench probe points
+----------------------
+
+The top-level testbench reads these internal signals of ``spk_top`` and
+never drives them: ``arb_perf_conflict_ar``, ``byp_all_int_wb``,
+``byp_all_fp_wb``, ``live_prf_int_keep_wb``, ``live_prf_fp_keep_wb``,
+``rat_all_group_rn2``, ``arb_rat_stall_rn2``, ``rat_rob_close_rn2``,
+``rob_all_retire_rt``, ``rcv_all_precise_rt``, ``arb_prf_int_read_rr``,
+``arb_prf_fp_read_rr``, ``dq_rat_head_rn1``, ``rat_dq_take_rn1``,
+``rob_rat_free_rn1``, ``fl_rat_avail_rn1``, ``rat_rcv_committed_rt``,
+``rob_rat_close_req_rt``, ``rcv_all_restore_rs`` and
+``rat_perf_stall_rn2``. A change to one of them must keep its meaning in the
+table above.
+
 Event counters
 --------------
 

@@ -67,5 +67,6 @@ interface spk_tb_if (
   logic       [          CKPT_W-1:0]             probe_committed_rt;
   logic                                          probe_close_req_rt;
   restore_t                                      probe_restore_rs;
+  perf_stall_t                                   probe_stall_reason_rn2;
 
 endinterface

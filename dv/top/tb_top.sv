@@ -66,6 +66,9 @@ module tb_top;
   assign tb_if.probe_close_req_rt   = u_dut.rob_rat_close_req_rt;
   assign tb_if.probe_restore_rs     = u_dut.rcv_all_restore_rs;
 
+  // Stall reason that spk_rat gives the counters, only to explain a mismatch
+  assign tb_if.probe_stall_reason_rn2 = u_dut.rat_perf_stall_rn2;
+
   // Generate the clock
   initial begin
     clk = 1'b0;
