@@ -122,6 +122,19 @@ Top-level tests
    * - ``precise_trap_state``
      - after a trap in precise mode, a register written before the fault
        keeps its value through a later restore of the committed checkpoint
+   * - ``perf_counters``
+     - every event counter against the testbench's own count, under
+       mispredicts, replays, precise requests, exceptions, interrupts,
+       serializing micro-ops and load-miss cancels, with random reads,
+       presets, freezes and clears, some of them in the cycle of the event
+       they count. It begins with accesses whose outcome is worked out by hand
+       from the interface guide, and ends with a window of writers of each
+       register class behind a held divide, so that rename runs out of
+       registers
+   * - ``perf_reset``
+     - reset in mid-traffic with counter accesses in flight and presented
+       while reset is asserted, then a read or a write of a counter in the
+       first cycle after reset
 
 The corner cases of the requirements are each a directed case: a producer
 writing back while its consumer is in AR or RR, a mispredict in the cycle of
@@ -144,6 +157,52 @@ every test:
 * No write queue overflows, and no issue port receives a micro-op that it
   could not accept.
 * Every valid/ready output holds its payload until it is taken.
+
+The filtered-read check is made by the testbench (``dv/top/spk_tb_filter.svh``)
+from probe points. Every result in the result registers that names a
+destination marks its register as filtered when its bit of
+``live_prf_int_keep_wb`` or ``live_prf_fp_keep_wb`` is low, and as written
+when it is high. A bank read port of ``arb_prf_int_read_rr`` or
+``arb_prf_fp_read_rr`` that reads a marked register fails the test with
+``filtered register read``, the register, and the cycle and ROB id of the
+filtered write. Reset clears every mark. Each test prints the number of bank
+reads it checked, and a test that saw no bank read fails.
+
+``python3 scripts/filter_fault.py`` shows that the check can fail. It copies
+``rtl/`` to ``build/filter_fault``, plants a filter in the copy of
+``spk_top`` that also drops every integer write on result bus 0 to a
+register of bank 5, which a map still names, and runs ``rand_stream``
+(``SEED=1``, 3,000 cycles) on the copy. The script passes only when the test
+fails with a filtered register read.
+
+Event counters
+--------------
+
+The testbench keeps its own copy of every counter of the interface guide
+(``dv/top/spk_tb_perf.svh``). Each cycle it counts the events from the ports
+and the probe points named in the counter's definition, and it classifies
+a lost rename cycle by the four reasons in their order from
+``dq_rat_head_rn1``, ``rat_dq_take_rn1``, ``rcv_all_restore_rs``,
+``rat_all_group_rn2``, ``arb_rat_stall_rn2``, ``rob_rat_free_rn1``,
+``fl_rat_avail_rn1`` and its own count of free checkpoint slots. That count
+follows the slots that RN2 groups and region closes take, the restores and
+``rat_rcv_committed_rt``, and the checkpoints that slots 0 to n need include
+the forced ones: the 32nd micro-op of a region, a micro-op that is followed
+by a ``UC_SYS`` micro-op in the decode-queue head (it closes the region
+before it), and the youngest slot while a close request is pending. An access presented in
+cycle t is applied to the copy before the events of cycle t, and its
+response must arrive in cycle t+2 with the copy's value. Any other response,
+or a response while reset is asserted, fails the test. Where the stall reason
+of ``rat_perf_stall_rn2`` differs from the testbench's, the first ten cycles
+are printed to explain a mismatch, but the reason is never used as an
+expected value.
+
+``rand_stream`` clears the counters through ``CTRL`` in the first cycle of
+its measurement window and freezes them in the first cycle after it. At the
+end of the run it reads them through the register port, prints micro-ops
+per cycle, the bank-conflict stall rate and the share of filtered writes
+from them (the lines starting with ``RESULT counters``), and fails when a
+counter differs from the testbench's count of the same window.
 
 Cover points
 ------------

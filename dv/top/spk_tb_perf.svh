@@ -66,6 +66,11 @@ class spk_tb_perf;
   bit prev_take;
   bit prev_restore;
 
+  // Reason of the previous cycle, to show where spk_rat decided otherwise
+  int prev_reason;
+  string prev_detail;
+  longint reason_differs;
+
   // Cancels driven for loads that miss
   bit drive_cancels;
   spk_tb_uop cancel_uop[NUM_LOAD_PORTS][longint];
@@ -116,6 +121,8 @@ class spk_tb_perf;
     open_len = 0;
     prev_take = 0;
     prev_restore = 0;
+    prev_reason = 0;
+    prev_detail = "";
     unfreeze_at = -1;
     foreach (cancel_uop[p]) cancel_uop[p].delete();
   endfunction
@@ -307,6 +314,10 @@ class spk_tb_perf;
 
   // Classify a cycle in which RN1 leaves a decode-queue micro-op behind
   function void count_stall(ref longint unsigned events[PERF_COUNTERS]);
+    int reason;
+    int design_reason;
+    string detail;
+    perf_stall_t stall;
     int n;
     bit rn2_valid;
     bit lost_now;
@@ -316,6 +327,22 @@ class spk_tb_perf;
     restore_t rs;
     rs = vif.probe_restore_rs;
     n  = int'(vif.probe_take_rn1);
+    reason = 0;
+    detail = "";
+
+    // Show where the registered reason of spk_rat differs from the testbench's
+    stall = vif.probe_stall_reason_rn2;
+    design_reason = stall.rn2_held ? 1 : stall.rob ? 2 : stall.preg ? 3 : stall.ckpt ? 4 : 0;
+    if (design_reason != prev_reason) begin
+      reason_differs++;
+      if (reason_differs <= 10)
+        log.note($sformatf(
+                 "perf: lost-cycle reason %0d from spk_rat, %0d expected (reasons 1 RN2 held, 2 ROB, 3 registers, 4 checkpoints) for the cycle before: %s",
+                 design_reason,
+                 prev_reason,
+                 prev_detail
+                 ));
+    end
 
     // Follow the checkpoint slots that RN1 has handed out, including the group in RN2
     if (!slots_known) begin
@@ -347,23 +374,43 @@ class spk_tb_perf;
       len  = open_len;
       for (int s = 0; s <= n; s++) begin
         bit takes;
+        bit before_sys;
         takes = class_takes_ckpt(vif.probe_head_rn1[s].uclass);
+        before_sys = s + 1 < DEC_WIDTH && vif.probe_head_rn1[s+1].valid &&
+            vif.probe_head_rn1[s+1].uclass == UC_SYS;
         len++;
-        if (s > 0 && vif.probe_head_rn1[s].uclass == UC_SYS &&
-            !class_takes_ckpt(vif.probe_head_rn1[s-1].uclass) && len > 1)
-          need++;
-        if (takes || len == int'(CFG_SERVER.region_max)) begin
+
+        // The micro-op ahead of a UC_SYS closes the open region
+        if (takes || before_sys || len == int'(CFG_SERVER.region_max)) begin
           need++;
           len = 0;
         end else if (s == n && vif.probe_close_req_rt) need++;
       end
 
-      if (rn2_valid && vif.probe_stall_rn2) events[PC_STALL_RN2_HELD] = 1;
-      else if (int'(vif.probe_rob_free_rn1) <= n) events[PC_STALL_ROB] = 1;
-      else if (!vif.probe_preg_avail_rn1[n]) events[PC_STALL_PREG] = 1;
-      else if (need > free_slots) events[PC_STALL_CKPT] = 1;
+      if (rn2_valid && vif.probe_stall_rn2) reason = 1;
+      else if (int'(vif.probe_rob_free_rn1) <= n) reason = 2;
+      else if (!vif.probe_preg_avail_rn1[n]) reason = 3;
+      else if (need > free_slots) reason = 4;
       else uncounted_lost++;
+      if (reason > 0) events[PC_STALL_RN2_HELD+reason-1] = 1;
+      for (int s = 0; s < DEC_WIDTH; s++)
+      if (vif.probe_head_rn1[s].valid)
+        detail = {detail, s == n ? "[" : "", vif.probe_head_rn1[s].uclass.name(), s == n ? "] " : " "};
+      detail = $sformatf(
+          "slot %0d left behind in %s, %0d checkpoints needed, %0d free (at most 2), open region %0d, committed slot %0d, youngest slot %0d, close request %0d, ROB free %0d",
+          n,
+          detail,
+          need,
+          free_slots,
+          open_len,
+          vif.probe_committed_rt,
+          youngest_slot,
+          vif.probe_close_req_rt,
+          vif.probe_rob_free_rn1
+      );
     end
+    prev_reason = reason;
+    prev_detail = detail;
 
     // A close ends the open region, and a restore returns to the restored slot
     if (vif.probe_close_rn2.valid) begin
@@ -495,7 +542,8 @@ class spk_tb_perf;
     foreach (events_seen[i]) line = {line, $sformatf(" %s %0d", counter_name(i), events_seen[i])};
     $display("RESULT perf events:%s", line);
     $display(
-        "RESULT perf accesses: %0d reads checked, %0d writes, %0d met an event, %0d mismatches, %0d lost rename cycles (%0d of no counted reason)",
-        reads_checked, writes_done, event_accesses, mismatches, lost_cycles, uncounted_lost);
+        "RESULT perf accesses: %0d reads checked, %0d writes, %0d met an event, %0d mismatches, %0d lost rename cycles (%0d of no counted reason, %0d with another reason in spk_rat)",
+        reads_checked, writes_done, event_accesses, mismatches, lost_cycles, uncounted_lost,
+        reason_differs);
   endfunction
 endclass

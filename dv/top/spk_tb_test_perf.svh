@@ -208,6 +208,38 @@
     perf_read(PERF_CTRL, data);
   endtask
 
+  // Fill the window with writers of one class behind a held divide until rename runs out of
+  // registers of that class
+  task perf_preg_stall(rclass_e rclass);
+    longint start_count;
+    int waited;
+    start_count = longint'(perf.events_seen[PC_STALL_PREG]);
+    log.note($sformatf("perf: %s writers behind a held divide", rclass.name()));
+    stream.enabled = 1;
+    stream.script_only = 1;
+    stream.simple_wrong_path = 1;
+    exec.hold_mark[70] = 1;
+    if (rclass == RC_INT) stream.script.push_back(item(UC_DIV, xr(2), xr(2), xr(20), 70));
+    else stream.script.push_back(item(UC_FDIV, fr(2), fr(2), fr(20), 70));
+    for (int n = 0; n < 230; n++)
+    if (rclass == RC_INT) stream.script.push_back(item(UC_ALU, xr(2), none(), xr(5 + n % 12), 0));
+    else stream.script.push_back(item(UC_FPU, fr(2), none(), fr(5 + n % 12), 0));
+    waited = 0;
+    while (!aborted && waited < 2000 && perf.events_seen[PC_STALL_PREG] == start_count) begin
+      tick();
+      waited++;
+    end
+    log.note($sformatf(
+             "perf: %0d lost rename cycles for registers after %0d cycles",
+             perf.events_seen[PC_STALL_PREG] - start_count,
+             waited
+             ));
+    run_cycles(20);
+    exec.hold_mark.delete(70);
+    drain(3000);
+    stream.script.delete();
+  endtask
+
   task test_perf_counters();
     log.note("perf_counters: counters against the testbench's counts under mixed recovery traffic");
     perf_directed();
@@ -222,6 +254,8 @@
                ));
     end
     drain(8000);
+    perf_preg_stall(RC_INT);
+    perf_preg_stall(RC_FP);
     perf.random_pct = 0;
     perf.event_pct  = 0;
     if (perf.freeze) void'(perf.write(PERF_CTRL, 64'd0));
@@ -254,8 +288,6 @@
     log.cycle = cycle;
     vif.rst_n = 1'b0;
     drive_idle();
-    filter.step(cycle);
-    perf.step(cycle, model);
 
     // Present accesses while reset is asserted, which must be ignored
     for (int i = 0; i < hold; i++) begin
