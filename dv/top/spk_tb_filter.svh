@@ -96,8 +96,9 @@ class spk_tb_filter;
   endfunction
 
   function void report();
-    $display("RESULT filter check: %0d bank reads checked, %0d filtered writes, %0d reads of a filtered register",
-             reads_checked, filtered_seen, filtered_reads);
+    $display(
+        "RESULT filter check: %0d bank reads checked, %0d filtered writes, %0d reads of a filtered register",
+        reads_checked, filtered_seen, filtered_reads);
     if (reads_checked == 0) log.fail("filter check: no bank read was seen");
   endfunction
 endclass

@@ -105,7 +105,8 @@ class spk_tb_perf;
   // Name a register number for messages
   static function string addr_name(int addr);
     if (addr == PERF_CTRL) return "CTRL";
-    if (addr >= PERF_BASE && addr < PERF_BASE + PERF_COUNTERS) return counter_name(addr - PERF_BASE);
+    if (addr >= PERF_BASE && addr < PERF_BASE + PERF_COUNTERS)
+      return counter_name(addr - PERF_BASE);
     return $sformatf("unmapped 0x%02x", addr);
   endfunction
 
@@ -189,8 +190,7 @@ class spk_tb_perf;
     if (have_access) present(a, cycle);
 
     // Add the events of this cycle unless frozen
-    if (!freeze)
-      foreach (value[i]) value[i] += events[i];
+    if (!freeze) foreach (value[i]) value[i] += events[i];
     foreach (events[i]) events_seen[i] += events[i];
   endfunction
 
@@ -202,7 +202,9 @@ class spk_tb_perf;
       log.fail($sformatf(
                "perf: no response to the %s of %s presented at cycle %0d",
                flight[0].write ? string'("write") : string'("read"),
-               addr_name(flight[0].addr),
+               addr_name(
+                   flight[0].addr
+               ),
                flight[0].presented
                ));
       lost[flight[0].tag] = 1;
@@ -215,7 +217,9 @@ class spk_tb_perf;
         log.fail($sformatf(
                  "perf: response to the %s of %s presented at cycle %0d is missing",
                  a.write ? string'("write") : string'("read"),
-                 addr_name(a.addr),
+                 addr_name(
+                     a.addr
+                 ),
                  a.presented
                  ));
         lost[a.tag] = 1;
@@ -228,7 +232,9 @@ class spk_tb_perf;
         log.fail($sformatf(
                  "perf: %s of %s presented at cycle %0d returned %0d, expected %0d",
                  a.write ? string'("write") : string'("read"),
-                 addr_name(a.addr),
+                 addr_name(
+                     a.addr
+                 ),
                  a.presented,
                  rsp.rdata,
                  a.expected
@@ -326,7 +332,7 @@ class spk_tb_perf;
     int free_slots;
     restore_t rs;
     rs = vif.probe_restore_rs;
-    n  = int'(vif.probe_take_rn1);
+    n = int'(vif.probe_take_rn1);
     reason = 0;
     detail = "";
 
@@ -395,7 +401,9 @@ class spk_tb_perf;
       if (reason > 0) events[PC_STALL_RN2_HELD+reason-1] = 1;
       for (int s = 0; s < DEC_WIDTH; s++)
       if (vif.probe_head_rn1[s].valid)
-        detail = {detail, s == n ? "[" : "", vif.probe_head_rn1[s].uclass.name(), s == n ? "] " : " "};
+        detail = {
+          detail, s == n ? "[" : "", vif.probe_head_rn1[s].uclass.name(), s == n ? "] " : " "
+        };
       detail = $sformatf(
           "slot %0d left behind in %s, %0d checkpoints needed, %0d free (at most 2), open region %0d, committed slot %0d, youngest slot %0d, close request %0d, ROB free %0d",
           n,
@@ -434,7 +442,8 @@ class spk_tb_perf;
       int port;
       port = int'(PORT_L0) + p;
       if (cancel_uop[p].exists(cycle)) begin
-        if (!cancel_uop[p][cycle].squashed) cancel[p] = '{valid: 1'b1, rob: cancel_uop[p][cycle].rob};
+        if (!cancel_uop[p][cycle].squashed)
+          cancel[p] = '{valid: 1'b1, rob: cancel_uop[p][cycle].rob};
         cancel_uop[p].delete(cycle);
       end
 
@@ -476,7 +485,7 @@ class spk_tb_perf;
       int hits[$];
       for (int i = 1; i < PERF_COUNTERS; i++) if (events[i] != 0) hits.push_back(i);
       if (hits.size() > 0) begin
-        index = hits[$urandom%hits.size()];
+        index  = hits[$urandom%hits.size()];
         a.addr = counter_addr(index);
         event_accesses++;
         if ($urandom % 2 == 0) begin
@@ -508,7 +517,7 @@ class spk_tb_perf;
     end else if (pick < 94) begin
       // Freeze for a while, with the unused control bits set now and then
       a.write = 1;
-      a.addr = PERF_CTRL;
+      a.addr  = PERF_CTRL;
       a.wdata = 64'(1) << PERF_FREEZE;
       if ($urandom % 4 == 0) a.wdata |= {$urandom, $urandom} & ~64'h3;
       unfreeze_at = cycle + longint'(5 + $urandom % 60);
