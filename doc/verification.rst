@@ -144,6 +144,70 @@ cycle, and three or more writes to one bank with its queue full. Reset is
 asserted alone, in mid-traffic, and followed by a decode group in the first
 cycle after it ends.
 
+Cosim test
+----------
+
+``make test TEST=cosim PROG=sw/bsearch.S`` replays the retired instructions
+of a program through the block. The requirements name Spike's commit log
+(``spike --log-commits``) as the source. Spike is not served as a Debian
+package, so QEMU's user-mode emulator (``qemu-riscv64`` from ``qemu-user``)
+stands in for it. Debian builds it without its instruction-log plugin, so
+``scripts/cosim_log.py`` runs the program with ``-one-insn-per-tb -d
+in_asm,cpu,fpu,nochain``, which dumps every register before each
+instruction. The script builds the program with ``riscv64-unknown-elf-gcc``
+and writes ``build/cosim/<program>.commits`` in the layout of Spike's log:
+program counter, encoding, destination register and value, fflags when they
+change, and the memory address and store data. It decodes the destination
+from the encoding and fails when the dumps show any other register change.
+
+The testbench (``dv/top/spk_tb_cosim.svh``) then works as follows:
+
+* Each instruction is decoded into one micro-op by the rule in the interface
+  guide (Decoding RV64GC). The decoded destination and memory operand must
+  match the log.
+* Decode fetches blocks of 64 bytes (``FOFS_W`` halfword offsets) and ends a
+  group at a block boundary or a taken branch. Each block, and each restart
+  after a redirect, takes one of the 64 fetch-target queue entries
+  (``FTQ_W``), and the fetch tag carries the entry index and the halfword
+  offset, as the interface guide states. An entry is free again once no
+  micro-op in flight names it, and fetch holds while fewer than seven
+  entries are free. The testbench keeps the block address of every entry
+  and checks that each issued tag maps back to the instruction's program
+  counter.
+* With a fixed seed, 20% of the conditional branches and JALRs (``+MP_PCT``)
+  are marked as mispredicted. Their resolution reports a mispredict, and
+  decode offers random micro-ops until the restore.
+* A correct-path micro-op returns the log's result, loads included, and a
+  wrong-path micro-op a random value. Every source operand of a correct-path
+  micro-op is checked against the register value that the log implies, as
+  are load and store addresses (base plus immediate) and store data. The
+  reference model also checks every operand against its producer, wrong
+  paths included.
+* The retire order must be the log order, with no wrong-path micro-op
+  retiring and the exact count of the log. After every commit record, the
+  fflags accumulated on the commit port must equal the log's.
+
+Before the program, 63 micro-ops write every register with a random value,
+so a program must write a register before it reads it, and the test fails
+otherwise. QEMU reports only the accumulated flags (``fcsr``), so each FP
+micro-op is given the flags it newly set, and a flag that a later
+instruction raises again is not seen per micro-op. The accumulated value is
+exact.
+
+The test fails when the toolchain or QEMU is missing, when the program exits
+with a non-zero code (``sw/bsearch.S`` checks its own answers), and when the
+log is empty, cannot be parsed, or is shorter than the count on the
+program's ``cosim-min-retired`` line. It prints the instructions retired, the
+micro-ops retired and issued, the wrong-path micro-ops squashed and the
+operands checked.
+
+``make test`` also checks the conversion itself. It runs
+``dv/tests/cases/cosim_basic.S``, a few instructions of each kind, through
+the script and compares the result line by line with
+``dv/tests/cases/cosim_basic.commits``, whose values were worked out from the
+ISA semantics and whose encodings come from the assembler listing.
+``make test TEST=commit_log`` runs this check alone.
+
 Invariants
 ----------
 
@@ -157,6 +221,77 @@ every test:
 * No write queue overflows, and no issue port receives a micro-op that it
   could not accept.
 * Every valid/ready output holds its payload until it is taken.
+
+Register conservation
+~~~~~~~~~~~~~~~~~~~~~
+
+``rtl/check/spk_conserve_chk.sv`` is bound into ``spk_top`` and reaches the
+units through their instance names. It checks the first invariant above
+every cycle, at full size, for the integer and the FP file. For each
+physical register it adds up:
+
+* its bit in the freelist's free vector,
+* the entries of the speculative map that name it,
+* the RN2 slots whose destination it is (picked in RN1 and not yet written
+  to the map),
+* the live ROB entries, from the head to the tail, whose previous mapping it
+  is.
+
+The sum must be exactly 1 (``a_owned_once``), and every name must be below
+the size of its file (``a_names_in_range``). Every quantity is a flop, and
+each hand-over happens at one clock edge: the freelist clears a register in
+the cycle RN1 takes it, which is the cycle it enters RN2, and frees a
+previous mapping in the cycle it retires, which is the cycle the ROB head
+passes it. A restore rewrites the map, the free vector, the ROB tail and RN2
+at the same edge, so no stage needs an offset. The checker also asserts that
+no live checkpoint other than the committed one names a free register
+(``a_ckpt_not_free``). The committed checkpoint is left out, because a
+region that retires over several cycles frees registers that it still
+names, and so are slots that the RN2 group or a pending idle close has taken
+but not yet written.
+
+Because the top-level testbench compiles every file of ``rtl/check``, the
+checker runs in every top-level test.
+
+Counter port
+~~~~~~~~~~~~
+
+``rtl/check/spk_perf_chk.sv`` is bound into ``spk_perf``. It asserts that
+every access gets exactly one response two cycles later and that no
+response is presented in reset, that writes, idle cycles and unlisted
+register numbers return zero, that a read returns the counter as it stood
+before the access, and that each counter steps by its increment, holds when
+frozen, and takes a written or cleared value plus the events of the same
+cycle. It also asserts that ``spk_rat`` gives at most one rename stall
+reason. The counts themselves are compared with the testbench's own count
+by the top-level counter tests, written from the interface guide.
+
+Planted fault
+~~~~~~~~~~~~~
+
+To show that the checker can fail, a fault is planted in a copy of the
+tree, never in ``rtl/``. The copy's freelist drops the previous mapping
+returned by retire slot 5, so every sixth register of a full retire group
+leaks:
+
+.. code-block:: sh
+
+   mkdir -p build/fault
+   cp -r Makefile scripts rtl dv build/fault/
+   sed -i "s/PREG_W'(p)) retire_free/PREG_W'(p) \&\& k != RET_WIDTH - 1) retire_free/" \
+       build/fault/rtl/spk_freelist_file.sv
+   cd build/fault && make test TEST=redirect_storm SEED=3
+
+The run stops in the first cycles of traffic (cycle 305 of the test) on
+``g_file[0].a_owned_once`` of ``u_conserve_chk``, which reports that
+integer register 6 is neither free, mapped, in RN2 nor held by any ROB
+entry. No other checker or scoreboard check had failed by then. The same
+three top-level tests pass with the checker on the unmodified RTL:
+``make test TEST=redirect_storm SEED=3``, ``make test TEST=rand_stream
+SEED=11`` and ``make test TEST=precise_trap_state SEED=1``.
+
+Filtered reads
+~~~~~~~~~~~~~~
 
 The filtered-read check is made by the testbench (``dv/top/spk_tb_filter.svh``)
 from probe points. Every result in the result registers that names a

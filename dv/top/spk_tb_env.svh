@@ -216,6 +216,13 @@ class spk_tb_env;
         k.allow_exc    = 1;
         k.allow_irq    = 1;
       end
+      "cosim": begin
+        k.wp_mp_pm = 100;
+        k.w_sys = 2;
+        k.allow_mp = 1;
+        k.port_bp_pct = 5;
+        k.commit_bp_pct = 5;
+      end
       "reset_mid", "reset_first": begin
         k.cycles = 3000;
         k.full_width = 0;
@@ -1768,6 +1775,11 @@ class spk_tb_env;
         "precise_trap_state": test_precise_trap_state();
         "perf_counters": test_perf_counters();
         "perf_reset": test_perf_reset();
+        "cosim": begin
+          spk_tb_cosim_test cosim_test;
+          cosim_test = new(this);
+          cosim_test.run();
+        end
         default: ;
       endcase
 
