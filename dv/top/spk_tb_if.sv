@@ -78,4 +78,10 @@ interface spk_tb_if (
   restore_t                                      probe_restore_rs;
   logic       [          CKPT_W-1:0]             probe_committed_rt;
 
+  // Bank reads and the RN1 decision, for the filter invariant and the counters
+  bank_read_t [       NUM_BANKS-1:0][BANK_READ_PORTS-1:0] probe_int_read_rr;
+  bank_read_t [       NUM_BANKS-1:0][BANK_READ_PORTS-1:0] probe_fp_read_rr;
+  logic       [       DEC_WIDTH-1:0]             probe_preg_avail_rn1;
+  perf_stall_t                                   probe_stall_reason_rn2;
+
 endinterface

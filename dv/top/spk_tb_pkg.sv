@@ -48,6 +48,8 @@ package spk_tb_pkg;
   `include "spk_tb_cosim.svh"
   `include "spk_tb_rate.svh"
   `include "spk_tb_exec.svh"
+  `include "spk_tb_filter.svh"
+  `include "spk_tb_perf.svh"
   `include "spk_tb_env.svh"
   `include "spk_tb_cosim_test.svh"
 

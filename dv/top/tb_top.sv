@@ -79,6 +79,14 @@ module tb_top;
   assign tb_if.probe_restore_rs   = u_dut.rcv_all_restore_rs;
   assign tb_if.probe_committed_rt = u_dut.rat_rcv_committed_rt;
 
+  // Bank reads, the RN1 take decision and its inputs, and the restore command
+  assign tb_if.probe_int_read_rr    = u_dut.arb_prf_int_read_rr;
+  assign tb_if.probe_fp_read_rr     = u_dut.arb_prf_fp_read_rr;
+  assign tb_if.probe_preg_avail_rn1 = u_dut.fl_rat_avail_rn1;
+
+  // Stall reason that spk_rat gives the counters, only to explain a mismatch
+  assign tb_if.probe_stall_reason_rn2 = u_dut.rat_perf_stall_rn2;
+
   // Generate the clock
   initial begin
     clk = 1'b0;
