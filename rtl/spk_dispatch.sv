@@ -172,8 +172,9 @@ module spk_dispatch
   logic       [NUM_STEER-1:0][ NUM_PORTS-1:0][RANK_W-1:0] rank_ds;
   logic       [DEC_WIDTH-1:0][ NUM_PORTS-1:0]             fixed_target_ds;
   logic       [NUM_PORTS-1:0][           1:0]             spare_ds;
-  logic       [NUM_STEER-1:0][ NUM_RANKS-1:0][FILL_W-1:0] spare_end_ds;
-  logic       [NUM_STEER-1:0][ NUM_RANKS-1:0][FILL_W-1:0] room_end_ds;
+  logic       [NUM_STEER-1:0][    FILL_W-1:0]             spare_total_ds;
+  logic       [NUM_STEER-1:0][ NUM_PORTS-1:0][FILL_W-1:0] spare_before_ds;
+  logic       [NUM_STEER-1:0][ NUM_PORTS-1:0][FILL_W-1:0] room_before_ds;
   logic       [DEC_WIDTH-1:0][ NUM_PORTS-1:0]             target_ds;
   logic       [DEC_WIDTH-1:0][ NUM_PORTS-1:0][ CNT_W-1:0] arrival_ds;
   logic       [NUM_PORTS-1:0][           1:0]             room_ds;
@@ -299,7 +300,7 @@ module spk_dispatch
   // Count the free write slots of every queue
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
-      if (iq_dsp_count_ds[p] >= COUNT_W_IQ'(IQ_ENTRIES)) room_ds[p] = 2'd0;
+      if (full_ds[p]) room_ds[p] = 2'd0;
       else if (iq_dsp_count_ds[p] == COUNT_W_IQ'(IQ_ENTRIES - 1)) room_ds[p] = 2'd1;
       else room_ds[p] = 2'd2;
     end
@@ -336,22 +337,22 @@ module spk_dispatch
     end
   end
 
-  // Add up the spare and the free slots of each filling class in rank order
+  // Add up the spare and the free slots of the queues ranked ahead of each queue
+  // Every sum takes the ranks straight from the early comparisons, so the late
+  // room of the queues passes through one small adder tree and no rank order.
   always_comb begin
     for (int g = 0; g < NUM_STEER; g++) begin
-      logic [FILL_W-1:0] spare_total;
-      logic [FILL_W-1:0] room_total;
-      spare_total = '0;
-      room_total  = '0;
-      for (int r = 0; r < NUM_RANKS; r++) begin
-        for (int p = 0; p < NUM_PORTS; p++) begin
-          if (STEER_PORTS[g][p] && rank_ds[g][p] == RANK_W'(r)) begin
-            spare_total = spare_total + FILL_W'(spare_ds[p]);
-            room_total  = room_total + FILL_W'(room_ds[p]);
+      spare_total_ds[g] = '0;
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (STEER_PORTS[g][p]) spare_total_ds[g] = spare_total_ds[g] + FILL_W'(spare_ds[p]);
+        spare_before_ds[g][p] = '0;
+        room_before_ds[g][p]  = '0;
+        for (int q = 0; q < NUM_PORTS; q++) begin
+          if (q != p && STEER_PORTS[g][q] && ahead_ds[q][p]) begin
+            spare_before_ds[g][p] = spare_before_ds[g][p] + FILL_W'(spare_ds[q]);
+            room_before_ds[g][p]  = room_before_ds[g][p] + FILL_W'(room_ds[q]);
           end
         end
-        spare_end_ds[g][r] = spare_total;
-        room_end_ds[g][r]  = room_total;
       end
     end
   end
@@ -361,21 +362,21 @@ module spk_dispatch
   // micro-op in DS never waits behind slots that younger ones hold.
   always_comb begin
     for (int s = 0; s < DEC_WIDTH; s++) begin
-      logic              fill;
       logic [FILL_W-1:0] order;
-      logic              use_spare;
-      fill = queued_ds[s] && STEER_FILL[steer_ds[s]];
       order = FILL_W'(class_order_ds[s]);
-      use_spare = order < spare_end_ds[steer_ds[s]][NUM_RANKS-1];
-      for (int p = 0; p < NUM_PORTS; p++) begin
-        logic [RANK_W-1:0] rank;
-        logic [FILL_W-1:0] stop;
-        logic [FILL_W-1:0] start;
-        rank = rank_ds[steer_ds[s]][p];
-        stop = use_spare ? spare_end_ds[steer_ds[s]][rank] : room_end_ds[steer_ds[s]][rank];
-        start = stop - FILL_W'(use_spare ? spare_ds[p] : room_ds[p]);
-        target_ds[s][p] = fill ? (STEER_PORTS[steer_ds[s]][p] && order >= start && order < stop) :
-            fixed_target_ds[s][p];
+      target_ds[s] = fixed_target_ds[s];
+      for (int g = 0; g < NUM_STEER; g++) begin
+        if (STEER_FILL[g] && queued_ds[s] && steer_ds[s] == steer_e'(g)) begin
+          logic use_spare;
+          use_spare = order < spare_total_ds[g];
+          for (int p = 0; p < NUM_PORTS; p++) begin
+            logic [FILL_W-1:0] start;
+            logic [FILL_W-1:0] amount;
+            start = use_spare ? spare_before_ds[g][p] : room_before_ds[g][p];
+            amount = FILL_W'(use_spare ? spare_ds[p] : room_ds[p]);
+            target_ds[s][p] = STEER_PORTS[g][p] && order >= start && order < start + amount;
+          end
+        end
       end
     end
   end
@@ -439,14 +440,17 @@ module spk_dispatch
     end
   end
 
-  // Route each advancing slot to its queue write port, older arrival on port 0
+  // Route each slot to its queue write port, older arrival on port 0
+  // The payload follows the target alone and only the valid bit waits for the
+  // advance, so the wide payload mux does not sit behind the prefix. A queue
+  // ignores the payload of a write that is not valid.
   always_comb begin
     dsp_iq_write_ds = '0;
     for (int p = 0; p < NUM_PORTS; p++) begin
       for (int w = 0; w < IQ_WRITES; w++) begin
         for (int s = 0; s < DEC_WIDTH; s++) begin
-          if (dsp_all_adv_ds[s] && target_ds[s][p] && arrival_ds[s][p] == CNT_W'(w)) begin
-            dsp_iq_write_ds[p][w].valid = 1'b1;
+          if (target_ds[s][p] && arrival_ds[s][p] == CNT_W'(w)) begin
+            dsp_iq_write_ds[p][w].valid = dsp_iq_write_ds[p][w].valid | dsp_all_adv_ds[s];
             dsp_iq_write_ds[p][w].uop   = iq_uop_t'(dsp_iq_write_ds[p][w].uop | iq_uop_ds[s]);
           end
         end

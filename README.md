@@ -100,12 +100,21 @@ OpenROAD-flow-scripts with the ASAP7 platform, with `FLOW_HOME` set to its
 
 | Command | Result |
 | --- | --- |
-| `make synth` | synthesis of the whole block, cell count, and worst slack at 333 MHz from OpenSTA at the slow and fast corners, in `build/syn` |
+| `make synth` | synthesis of every unit alone (or of the units named in `UNIT`), three at a time, with cell and flop counts, worst setup and hold slack at 333 MHz from OpenSTA at the slow and fast corners, and the five worst setup paths of each unit, in `build/syn/summary.txt` |
 | `make pnr UNIT=spk_prf_bank` | the stock flow on one unit from `syn/config.mk` and `syn/constraints.sdc`, reporting unrouted nets, router DRC and slack at both corners |
 
-The whole block is past the size that the flow routes in reasonable time, so
-`make pnr` places and routes unit by unit, and `make synth` times the whole
-block.
+The whole block is past the size that the flow routes or maps in reasonable
+time, so `make pnr` places and routes unit by unit and `make synth`
+synthesizes unit by unit, each from `syn/config.mk` and
+`syn/constraints.sdc`. The constraints give every port a budget by its group.
+The result buses arrive 1800 ps into the cycle, and every other port is
+taken to be registered at the unit boundary, with 600 ps outside on each
+side. A path that crosses two units in one cycle (the RN1 freelist offer into
+rename, or a wakeup broadcast into another queue) is therefore timed only in
+part by the unit runs. `make synth UNIT="spk_dispatch spk_iq_l0"` runs the
+named units only. The issue queue runs as `spk_iq_i0`, `spk_iq_i3`,
+`spk_iq_l0`, `spk_iq_s0` and `spk_iq_f1`, and the register file as
+`spk_prf_int` and `spk_prf_fp`.
 
 ## Results
 
@@ -159,12 +168,6 @@ Each line is a missed target, a failing check or a feature not built yet.
 - A violation report with `precise` set restores the committed checkpoint at
   once when no region is part-way through retire, and is a plain replay
   otherwise. The architecture waits until the load's region is the oldest.
-- The freelist and the reference masks do not see the checkpoint that rename
-  takes while idle (`rat_rob_close_rn2`). Instead, every checkpoint slot not
-  in use copies the current state each cycle, which costs power.
-- The split read of three sources in one bank holds two 64-bit values for
-  every slot of each file in `spk_prf` (1,536 flops), where one pair per file
-  would do.
 - The ROB holds about 20,800 flops against the 16,000 of the budget, mostly
   for the 40-bit fetch tags that the trap output needs.
 - The rule that the load-store unit holds back a younger store's completion
