@@ -24,15 +24,20 @@ module spk_bypass
     output logic     [NUM_PORTS-1:0] byp_exe_valid_ex,
     output iss_uop_t [NUM_PORTS-1:0] byp_exe_uop_ex,
 
+    // Load-miss cancel, registered for the queues, and issue kill
+    // The ROB id of a cancel is read only by the checker, because the port
+    // and the cycle name the load.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  cancel_t [NUM_LOAD_PORTS-1:0] lsu_byp_cancel_ex,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic    [NUM_LOAD_PORTS-1:0] byp_all_cancel_is,
+    output logic    [     NUM_PORTS-1:0] byp_exe_kill_ex,
+
     // Recovery, of which only the flush id is used here
     /* verilator lint_off UNUSEDSIGNAL */
     input restore_t rcv_all_restore_rs
     /* verilator lint_on UNUSEDSIGNAL */
 );
-
-  // Buses whose producers broadcast a wakeup: integer 0 to 3 and FP 0 and 1
-  localparam logic [NUM_INT_BUSES-1:0] INT_WAKE_BUSES = 6'b00_1111;
-  localparam logic [NUM_FP_BUSES-1:0] FP_WAKE_BUSES = 4'b0011;
 
   typedef struct packed {
     rob_id_t rob;
@@ -128,9 +133,7 @@ module spk_bypass
     end
   end
 
-  // Late forward into the operands of each PL micro-op. An operand that is
-  // ready but not captured was woken by a broadcast, so only the live buses
-  // that carry broadcasts are compared, to keep the late bus path short.
+  // Late forward into the operands of each PL micro-op
   logic [NUM_PORTS-1:0][NUM_SRC-1:0][XLEN-1:0] operand_pl;
 
   always_comb begin
@@ -150,7 +153,7 @@ module spk_bypass
         held_value = '0;
 
         for (int b = 0; b < NUM_INT_BUSES; b++) begin
-          if (INT_WAKE_BUSES[b] && exe_byp_int_result[b].valid
+          if (exe_byp_int_result[b].valid
               && exe_byp_int_result[b].dst == opnd.tag && opnd.tag.rclass == RC_INT) begin
             live_hit = 1'b1;
             live_value |= exe_byp_int_result[b].value;
@@ -161,7 +164,7 @@ module spk_bypass
           end
         end
         for (int b = 0; b < NUM_FP_BUSES; b++) begin
-          if (FP_WAKE_BUSES[b] && exe_byp_fp_result[b].valid
+          if (exe_byp_fp_result[b].valid
               && exe_byp_fp_result[b].dst == opnd.tag && opnd.tag.rclass == RC_FP) begin
             live_hit = 1'b1;
             live_value |= exe_byp_fp_result[b].value;
@@ -179,31 +182,68 @@ module spk_bypass
     end
   end
 
+  // Registered cancel
+  logic [NUM_LOAD_PORTS-1:0] cancel_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cancel_q <= '0;
+    end else begin
+      for (int l = 0; l < NUM_LOAD_PORTS; l++) cancel_q[l] <= lsu_byp_cancel_ex[l].valid;
+    end
+  end
+
+  // Kill a PL micro-op whose load dependence this cycle's cancel or the
+  // registered one hits. The cancel input reaches the kill flop through one
+  // AND-OR level, the only input besides the result buses that is not
+  // registered first.
+  logic [NUM_PORTS-1:0] issue_valid_d;
+  logic [NUM_PORTS-1:0] kill_d;
+
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      ldep_t ldep;
+      logic  hit;
+      ldep = '0;
+      for (int s = 0; s < NUM_SRC; s++) ldep = ldep | iq_byp_uop_pl[p].uop.opnd[s].ldep;
+      hit = 1'b0;
+      for (int l = 0; l < NUM_LOAD_PORTS; l++) begin
+        hit |= (lsu_byp_cancel_ex[l].valid && ldep[l][LDEP_AGES-2]) ||
+            (cancel_q[l] && ldep[l][LDEP_AGES-1]);
+      end
+      issue_valid_d[p] = iq_byp_uop_pl[p].valid && !is_flushed(
+          iq_byp_uop_pl[p].uop.ctl.rob, rcv_all_restore_rs.valid, rcv_all_restore_rs.flush_rob);
+      kill_d[p] = issue_valid_d[p] && hit;
+    end
+  end
+
   // Issue registers
   logic     [NUM_PORTS-1:0] issue_valid_q;
+  logic     [NUM_PORTS-1:0] issue_kill_q;
   iss_uop_t [NUM_PORTS-1:0] issue_uop_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       issue_valid_q <= '0;
+      issue_kill_q  <= '0;
     end else begin
-      for (int p = 0; p < NUM_PORTS; p++) begin
-        issue_valid_q[p] <= iq_byp_uop_pl[p].valid && !is_flushed(
-            iq_byp_uop_pl[p].uop.ctl.rob, rcv_all_restore_rs.valid, rcv_all_restore_rs.flush_rob);
-      end
+      issue_valid_q <= issue_valid_d;
+      issue_kill_q  <= kill_d;
     end
   end
 
   always_ff @(posedge clk) begin
     for (int p = 0; p < NUM_PORTS; p++) begin
       if (iq_byp_uop_pl[p].valid) begin
-        issue_uop_q[p].ctl <= iq_byp_uop_pl[p].uop.ctl;
+        issue_uop_q[p].ctl  <= iq_byp_uop_pl[p].uop.ctl;
         issue_uop_q[p].opnd <= operand_pl[p];
       end
     end
   end
 
-  assign byp_exe_valid_ex = issue_valid_q;
-  assign byp_exe_uop_ex   = issue_uop_q;
+  assign byp_exe_valid_ex  = issue_valid_q;
+  assign byp_exe_uop_ex    = issue_uop_q;
+  assign byp_exe_kill_ex   = issue_kill_q;
+  assign byp_all_cancel_is = cancel_q;
 
 endmodule

@@ -394,6 +394,7 @@ module spk_dispatch
           iq_uop_ds[s].opnd[i].tag = uop_ds[s].src[i].tag;
           iq_uop_ds[s].opnd[i].ready = 1'b1;
           iq_uop_ds[s].opnd[i].captured = 1'b1;
+          iq_uop_ds[s].opnd[i].ldep = '0;
           iq_uop_ds[s].opnd[i].value = value_ds[s][i];
         end else begin
           iq_uop_ds[s].opnd[i] = rdy_dsp_opnd_ds[s][i];

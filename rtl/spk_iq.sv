@@ -20,6 +20,9 @@ module spk_iq
     input  result_t [NUM_INT_BUSES-1:0] byp_all_int_wb,
     input  result_t [ NUM_FP_BUSES-1:0] byp_all_fp_wb,
 
+    // Registered load-miss cancel
+    input logic [NUM_LOAD_PORTS-1:0] byp_all_cancel_is,
+
     // Select conditions
     input logic                                exe_iq_ready_is,
     // A port reads only the room of the files that it writes
@@ -70,12 +73,18 @@ module spk_iq
     endcase
   endfunction
 
+  // Select-to-result latency, with loads scheduled for a hit
+  function automatic int unsigned select_latency(uclass_e uclass);
+    if (uclass == UC_LOAD) return CFG.lat_load;
+    return class_latency(CFG, uclass);
+  endfunction
+
   // Longest fixed latency among the classes of this port
   function automatic int unsigned port_max_latency(port_e port);
     int unsigned longest = 0;
     for (int c = 0; c < 16; c++) begin
-      if (port_accepts(port, uclass_e'(c)) && class_latency(CFG, uclass_e'(c)) > longest) begin
-        longest = class_latency(CFG, uclass_e'(c));
+      if (port_accepts(port, uclass_e'(c)) && select_latency(uclass_e'(c)) > longest) begin
+        longest = select_latency(uclass_e'(c));
       end
     end
     return longest;
@@ -86,15 +95,23 @@ module spk_iq
   localparam int MAX_LAT = int'(port_max_latency(PORT));
   localparam int RES_W = (MAX_LAT > 2) ? MAX_LAT : 2;
   localparam int WAKE_DEPTH = (MAX_LAT > 3) ? MAX_LAT - 1 : 2;
-  localparam bit BROADCAST = PORT inside {PORT_I0, PORT_I1, PORT_I2, PORT_I3, PORT_F0, PORT_F1};
+  localparam bit BROADCAST = PORT != PORT_S0;
 
-  // Buses that carry a tag broadcast: integer 0 to 3 and FP 0 and 1
-  localparam logic [NUM_BUSES-1:0] WAKE_BUSES = {2'b00, 2'b11, 2'b00, 4'b1111};
+  // Load dependence that this port's own broadcast adds, one load per cycle
+  function automatic ldep_t own_ldep(port_e port);
+    ldep_t result = '0;
+    if (port == PORT_L0) result[0][0] = 1'b1;
+    if (port == PORT_L1) result[1][0] = 1'b1;
+    return result;
+  endfunction
+
+  localparam ldep_t OWN_LDEP = own_ldep(PORT);
 
   typedef struct packed {
     logic valid;
     ptag_t tag;
     rob_id_t rob;
+    ldep_t ldep;
   } wake_slot_t;
 
   function automatic logic is_flushed(rob_id_t rob, logic flush, rob_id_t flush_rob);
@@ -112,26 +129,29 @@ module spk_iq
   endfunction
 
   // Entry state
-  logic        [   ENTRIES-1:0]                        entry_valid_q;
-  logic        [   ENTRIES-1:0][ENTRIES-1:0]           entry_older_q;
-  logic        [   ENTRIES-1:0][NUM_SRC-1:0]           src_ready_q;
-  logic        [   ENTRIES-1:0][NUM_SRC-1:0]           src_captured_q;
-  uop_ctl_t [   ENTRIES-1:0]                        entry_info_q;
-  ptag_t       [   ENTRIES-1:0][NUM_SRC-1:0]           src_tag_q;
-  logic        [   ENTRIES-1:0][NUM_SRC-1:0][XLEN-1:0] src_value_q;
+  logic       [   ENTRIES-1:0]                        entry_valid_q;
+  logic       [   ENTRIES-1:0]                        entry_issued_q;
+  logic       [   ENTRIES-1:0][ENTRIES-1:0]           entry_older_q;
+  logic       [   ENTRIES-1:0][NUM_SRC-1:0]           src_ready_q;
+  logic       [   ENTRIES-1:0][NUM_SRC-1:0]           src_captured_q;
+  ldep_t      [   ENTRIES-1:0][NUM_SRC-1:0]           src_ldep_q;
+  uop_ctl_t   [   ENTRIES-1:0]                        entry_info_q;
+  ptag_t      [   ENTRIES-1:0][NUM_SRC-1:0]           src_tag_q;
+  logic       [   ENTRIES-1:0][NUM_SRC-1:0][XLEN-1:0] src_value_q;
 
-  logic                                                exe_ready_q;
-  logic        [     RES_W-1:0]                        bus_busy_q;
-  wake_slot_t  [WAKE_DEPTH-1:0]                        wake_delay_q;
-  logic        [     OCC_W-1:0]                        count_q;
-  logic                                                pl_valid_q;
-  iq_uop_t                                             pl_uop_q;
+  logic                                               exe_ready_q;
+  logic       [     RES_W-1:0]                        bus_busy_q;
+  ldep_t      [     RES_W-1:0]                        bus_ldep_q;
+  wake_slot_t [WAKE_DEPTH-1:0]                        wake_delay_q;
+  logic       [     OCC_W-1:0]                        count_q;
+  logic                                               pl_valid_q;
+  iq_uop_t                                            pl_uop_q;
 
   // Free entries for the two writes
-  logic        [   ENTRIES-1:0]                        free_is;
-  logic        [ IQ_WRITES-1:0][ENTRIES-1:0]           write_hot_is;
-  logic        [ IQ_WRITES-1:0][ENTRIES-1:0]           write_keep_is;
-  logic        [   ENTRIES-1:0]                        write_any_is;
+  logic       [   ENTRIES-1:0]                        free_is;
+  logic       [ IQ_WRITES-1:0][ENTRIES-1:0]           write_hot_is;
+  logic       [ IQ_WRITES-1:0][ENTRIES-1:0]           write_keep_is;
+  logic       [   ENTRIES-1:0]                        write_any_is;
 
   always_comb begin
     free_is = ~entry_valid_q;
@@ -155,22 +175,49 @@ module spk_iq
     end
   end
 
+  // Load shadow of each entry and the sources that the registered cancel clears
+  logic  [ENTRIES-1:0][NUM_SRC-1:0] cancel_src_is;
+  logic  [ENTRIES-1:0]              cancel_entry_is;
+  ldep_t [ENTRIES-1:0]              entry_ldep_is;
+  logic  [ENTRIES-1:0]              shadow_is;
+
+  always_comb begin
+    for (int i = 0; i < ENTRIES; i++) begin
+      entry_ldep_is[i] = '0;
+      for (int s = 0; s < NUM_SRC; s++) begin
+        cancel_src_is[i][s] = ldep_cancelled(src_ldep_q[i][s], byp_all_cancel_is);
+        entry_ldep_is[i] = entry_ldep_is[i] | src_ldep_q[i][s];
+      end
+      cancel_entry_is[i] = |cancel_src_is[i];
+      shadow_is[i] = |ldep_age(entry_ldep_is[i]);
+    end
+  end
+
   // Wakeup by broadcast and capture from the result registers
   logic [ENTRIES-1:0][NUM_SRC-1:0] wake_hit_is;
+  ldep_t [ENTRIES-1:0][NUM_SRC-1:0] wake_ldep_is;
   logic [ENTRIES-1:0][NUM_SRC-1:0] capture_is;
   logic [ENTRIES-1:0][NUM_SRC-1:0][XLEN-1:0] capture_value_is;
 
   always_comb begin
     for (int i = 0; i < ENTRIES; i++) begin
       for (int s = 0; s < NUM_SRC; s++) begin
-        wake_hit_is[i][s] = 1'b0;
+        wake_hit_is[i][s]  = 1'b0;
+        wake_ldep_is[i][s] = '0;
         for (int b = 0; b < NUM_BUSES; b++) begin
-          if (WAKE_BUSES[b] && iq_all_wake_is[b].valid && iq_all_wake_is[b].tag == src_tag_q[i][s]
+          if (iq_all_wake_is[b].valid && iq_all_wake_is[b].tag == src_tag_q[i][s]
               && src_tag_q[i][s].rclass == ((b < NUM_INT_BUSES) ? RC_INT : RC_FP)) begin
-            wake_hit_is[i][s] = 1'b1;
+            wake_hit_is[i][s]  = 1'b1;
+            wake_ldep_is[i][s] = wake_ldep_is[i][s] | iq_all_wake_is[b].ldep;
           end
         end
+      end
+    end
+  end
 
+  always_comb begin
+    for (int i = 0; i < ENTRIES; i++) begin
+      for (int s = 0; s < NUM_SRC; s++) begin
         capture_is[i][s] = 1'b0;
         capture_value_is[i][s] = '0;
         for (int b = 0; b < NUM_INT_BUSES; b++) begin
@@ -225,7 +272,7 @@ module spk_iq
 
   always_comb begin
     for (int i = 0; i < ENTRIES; i++) begin
-      latency_is[i] = LAT_W'(class_latency(CFG, entry_info_q[i].uclass));
+      latency_is[i] = LAT_W'(select_latency(entry_info_q[i].uclass));
       fixed_is[i] = latency_is[i] != '0;
       writes_dst_is[i] = entry_info_q[i].dst.rclass inside {RC_INT, RC_FP};
       serial_is[i] = entry_info_q[i].uclass == UC_SYS;
@@ -244,7 +291,9 @@ module spk_iq
         if (fixed_is[i] && latency_is[i] == LAT_W'(k + 1) && bus_busy_q[k]) bus_ok_is[i] = 1'b0;
       end
 
-      request_is[i] = entry_valid_q[i] && (&src_ready_q[i]) && room_ok_is[i] && bus_ok_is[i]
+      // The registered cancel masks the select of an entry that it returns to waiting
+      request_is[i] = entry_valid_q[i] && !entry_issued_q[i] && !cancel_entry_is[i]
+          && (&src_ready_q[i]) && room_ok_is[i] && bus_ok_is[i]
           && (!serial_is[i] || (entry_info_q[i].rob == rob_all_head_rt && rob_iq_drained_rt)) &&
           (!ordered_is[i] || entry_info_q[i].rob == rob_all_scan_rt) && exe_ready_q;
     end
@@ -271,6 +320,7 @@ module spk_iq
         merged_uop_is[i].opnd[s].tag = src_tag_q[i][s];
         merged_uop_is[i].opnd[s].ready = src_ready_q[i][s];
         merged_uop_is[i].opnd[s].captured = src_captured_q[i][s] || capture_is[i][s];
+        merged_uop_is[i].opnd[s].ldep = src_ldep_q[i][s];
         merged_uop_is[i].opnd[s].value = capture_is[i][s] ? capture_value_is[i][s]
                                                           : src_value_q[i][s];
       end
@@ -285,19 +335,24 @@ module spk_iq
   logic                select_writes_is;
   logic                select_wake_now_is;
   logic                select_kept_is;
+  logic                select_leave_is;
+  ldep_t               select_ldep_is;
 
   always_comb begin
     select_bits_is = '0;
     select_latency_is = '0;
+    select_ldep_is = '0;
     for (int i = 0; i < ENTRIES; i++) begin
       select_bits_is |= {UOP_W{grant_is[i]}} & UOP_W'(merged_uop_is[i]);
       select_latency_is |= {LAT_W{grant_is[i]}} & latency_is[i];
+      select_ldep_is |= {$bits(ldep_t) {grant_is[i]}} & entry_ldep_is[i];
     end
     select_uop_is = iq_uop_t'(select_bits_is);
     select_fixed_is = |(grant_is & fixed_is);
     select_writes_is = |(grant_is & writes_dst_is);
     select_wake_now_is = |(grant_is & wake_now_is);
     select_kept_is = |(grant_is & ~squash_is);
+    select_leave_is = |(grant_is & ~squash_is & ~shadow_is);
   end
 
   // Select report, serial issue and own broadcast
@@ -311,23 +366,35 @@ module spk_iq
     if (select_wake_now_is) begin
       iq_wake_is.valid = 1'b1;
       iq_wake_is.tag   = select_uop_is.ctl.dst;
+      iq_wake_is.ldep  = ldep_age(select_ldep_is);
     end else begin
-      iq_wake_is.valid = wake_delay_q[0].valid;
-      iq_wake_is.tag   = wake_delay_q[0].tag;
+      iq_wake_is.valid = wake_delay_q[0].valid &&
+          !ldep_cancelled(wake_delay_q[0].ldep, byp_all_cancel_is);
+      iq_wake_is.tag = wake_delay_q[0].tag;
+      iq_wake_is.ldep = ldep_age(wake_delay_q[0].ldep) | OWN_LDEP;
     end
   end
 
   // Next entry state
+  // An entry selected inside a load shadow stays, issued, until the shadow
+  // has passed. A cancel in that time returns it to waiting.
+  logic [ENTRIES-1:0] resolve_is;
   logic [ENTRIES-1:0] valid_d;
+  logic [ENTRIES-1:0] issued_d;
+  ldep_t [ENTRIES-1:0][NUM_SRC-1:0] ldep_d;
   logic [ENTRIES-1:0][ENTRIES-1:0] older_d;
   logic [ENTRIES-1:0][NUM_SRC-1:0] ready_d;
   logic [ENTRIES-1:0][NUM_SRC-1:0] captured_d;
   logic [OCC_W-1:0] count_d;
 
   always_comb begin
-    valid_d = (entry_valid_q & ~grant_is & ~squash_is) | write_keep_is[0] | write_keep_is[1];
-    count_d = OCC_W'($countones((entry_valid_q & ~squash_is) | write_keep_is[0] | write_keep_is[1]))
-        - OCC_W'(select_kept_is);
+    resolve_is = entry_issued_q & ~cancel_entry_is & ~shadow_is;
+    valid_d = (entry_valid_q & ~(grant_is & ~shadow_is) & ~resolve_is & ~squash_is) |
+        write_keep_is[0] | write_keep_is[1];
+    issued_d = ((grant_is & shadow_is) | (entry_issued_q & ~cancel_entry_is & ~resolve_is)) &
+        ~squash_is & ~write_any_is;
+    count_d = OCC_W'($countones((entry_valid_q & ~squash_is & ~resolve_is) | write_keep_is[0] |
+                                write_keep_is[1])) - OCC_W'(select_leave_is);
 
     // Rewrite the row of a new entry and clear its column, row first
     for (int i = 0; i < ENTRIES; i++) begin
@@ -347,34 +414,60 @@ module spk_iq
         if (write_hot_is[0][i]) begin
           ready_d[i][s] = dsp_iq_write_ds[0].uop.opnd[s].ready;
           captured_d[i][s] = dsp_iq_write_ds[0].uop.opnd[s].captured;
+          ldep_d[i][s] = dsp_iq_write_ds[0].uop.opnd[s].ldep;
         end else if (write_hot_is[1][i]) begin
           ready_d[i][s] = dsp_iq_write_ds[1].uop.opnd[s].ready;
           captured_d[i][s] = dsp_iq_write_ds[1].uop.opnd[s].captured;
+          ldep_d[i][s] = dsp_iq_write_ds[1].uop.opnd[s].ldep;
+        end else if (cancel_src_is[i][s]) begin
+          ready_d[i][s] = capture_is[i][s];
+          captured_d[i][s] = src_captured_q[i][s] || capture_is[i][s];
+          ldep_d[i][s] = '0;
         end else begin
           ready_d[i][s] = src_ready_q[i][s] || wake_hit_is[i][s] || capture_is[i][s];
           captured_d[i][s] = src_captured_q[i][s] || capture_is[i][s];
+          ldep_d[i][s] = captured_d[i][s] ? '0 : ldep_age(src_ldep_q[i][s]) | wake_ldep_is[i][s];
         end
       end
     end
   end
 
   // Reservation of result-bus cycles and delayed broadcasts
+  // A reservation or broadcast whose micro-op the registered cancel kills is dropped
   logic [RES_W-1:0] bus_busy_d;
+  ldep_t [RES_W-1:0] bus_ldep_d;
   wake_slot_t [WAKE_DEPTH-1:0] wake_delay_d;
 
   always_comb begin
-    bus_busy_d = bus_busy_q >> 1;
     for (int k = 0; k < RES_W; k++) begin
-      if (select_is && select_fixed_is && select_latency_is == LAT_W'(k + 2)) bus_busy_d[k] = 1'b1;
+      if (k + 1 < RES_W) begin
+        bus_busy_d[k] = bus_busy_q[k+1] && !ldep_cancelled(bus_ldep_q[k+1], byp_all_cancel_is);
+        bus_ldep_d[k] = ldep_age(bus_ldep_q[k+1]);
+      end else begin
+        bus_busy_d[k] = 1'b0;
+        bus_ldep_d[k] = '0;
+      end
+      if (select_is && select_fixed_is && select_latency_is == LAT_W'(k + 2)) begin
+        bus_busy_d[k] = 1'b1;
+        bus_ldep_d[k] = ldep_age(select_ldep_is);
+      end
     end
 
-    wake_delay_d = wake_delay_q >> $bits(wake_slot_t);
     for (int d = 0; d < WAKE_DEPTH; d++) begin
+      if (d + 1 < WAKE_DEPTH) begin
+        wake_delay_d[d] = wake_delay_q[d+1];
+        wake_delay_d[d].valid = wake_delay_q[d+1].valid &&
+            !ldep_cancelled(wake_delay_q[d+1].ldep, byp_all_cancel_is);
+        wake_delay_d[d].ldep = ldep_age(wake_delay_q[d+1].ldep);
+      end else begin
+        wake_delay_d[d] = '0;
+      end
       if (BROADCAST && select_fixed_is && select_writes_is
           && select_latency_is == LAT_W'(d + 2)) begin
         wake_delay_d[d].valid = 1'b1;
         wake_delay_d[d].tag   = select_uop_is.ctl.dst;
         wake_delay_d[d].rob   = select_uop_is.ctl.rob;
+        wake_delay_d[d].ldep  = ldep_age(select_ldep_is);
       end
       if (!BROADCAST || is_flushed(
               wake_delay_d[d].rob, rcv_all_restore_rs.valid, rcv_all_restore_rs.flush_rob
@@ -388,21 +481,27 @@ module spk_iq
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       entry_valid_q <= '0;
+      entry_issued_q <= '0;
       entry_older_q <= '0;
       src_ready_q <= '0;
       src_captured_q <= '0;
+      src_ldep_q <= '0;
       exe_ready_q <= 1'b0;
       bus_busy_q <= '0;
+      bus_ldep_q <= '0;
       wake_delay_q <= '0;
       count_q <= '0;
       pl_valid_q <= 1'b0;
     end else begin
       entry_valid_q <= valid_d;
+      entry_issued_q <= issued_d;
       entry_older_q <= older_d;
       src_ready_q <= ready_d;
       src_captured_q <= captured_d;
+      src_ldep_q <= ldep_d;
       exe_ready_q <= exe_iq_ready_is;
       bus_busy_q <= bus_busy_d;
+      bus_ldep_q <= bus_ldep_d;
       wake_delay_q <= wake_delay_d;
       count_q <= count_d;
       pl_valid_q <= select_kept_is;
@@ -436,9 +535,16 @@ module spk_iq
     end
   end
 
-  // PL register
+  // PL register, with the load dependence moved on to the PL cycle
+  iq_uop_t pl_uop_d;
+
+  always_comb begin
+    pl_uop_d = select_uop_is;
+    for (int s = 0; s < NUM_SRC; s++) pl_uop_d.opnd[s].ldep = ldep_age(select_uop_is.opnd[s].ldep);
+  end
+
   always_ff @(posedge clk) begin
-    if (select_is) pl_uop_q <= select_uop_is;
+    if (select_is) pl_uop_q <= pl_uop_d;
   end
 
   assign iq_dsp_count_ds = count_q;

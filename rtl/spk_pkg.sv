@@ -36,6 +36,7 @@ package spk_pkg;
   localparam int NUM_BRANCH_PORTS = 2;
   localparam int NUM_REPORTS = 4;
   localparam int NUM_LOAD_PORTS = 2;
+  localparam int LDEP_AGES = 3;
   localparam int PERF_ADDR_W = 8;
   localparam int PERF_DATA_W = 64;
   localparam int IQ_WRITES = 2;
@@ -212,11 +213,17 @@ package spk_pkg;
     logic [SQ_W-1:0] sq;
   } ren_uop_t;
 
+  // Load dependence of a speculatively woken value
+  // Bit [l][k] is set when the value rests on the hit of the load whose wakeup
+  // left port L<l> k+1 cycles before the cycle in which the bits are held.
+  typedef logic [NUM_LOAD_PORTS-1:0][LDEP_AGES-1:0] ldep_t;
+
   // Operand state in the snoop, the issue queues and the issue registers
   typedef struct packed {
     ptag_t tag;
     logic ready;
     logic captured;
+    ldep_t ldep;
     logic [XLEN-1:0] value;
   } opnd_t;
 
@@ -259,9 +266,11 @@ package spk_pkg;
   } result_t;
 
   // Tag broadcast for the wakeup of fixed-latency consumers
+  // ldep is the load dependence that a woken source holds from the next cycle.
   typedef struct packed {
-    logic valid;
+    logic  valid;
     ptag_t tag;
+    ldep_t ldep;
   } wake_t;
 
   // Events
@@ -449,6 +458,22 @@ package spk_pkg;
       UC_FPU: return cfg.lat_fpu;
       default: return 0;
     endcase
+  endfunction
+
+  // Load dependence one cycle later, with the loads resolved this cycle dropped
+  function automatic ldep_t ldep_age(ldep_t ldep);
+    ldep_t result;
+    for (int l = 0; l < NUM_LOAD_PORTS; l++) begin
+      result[l] = {ldep[l][LDEP_AGES-2:0], 1'b0};
+    end
+    return result;
+  endfunction
+
+  // A load dependence that the registered cancel of this cycle hits
+  function automatic logic ldep_cancelled(ldep_t ldep, logic [NUM_LOAD_PORTS-1:0] cancel);
+    logic hit = 1'b0;
+    for (int l = 0; l < NUM_LOAD_PORTS; l++) hit |= ldep[l][LDEP_AGES-1] && cancel[l];
+    return hit;
   endfunction
 
   // Micro-ops that take a checkpoint of their own

@@ -22,9 +22,10 @@ module spk_ready
     input logic     [DEC_WIDTH-1:0] dsp_all_adv_ds,
 
     // Broadcasts and result registers
-    input wake_t   [    NUM_BUSES-1:0] iq_all_wake_is,
-    input result_t [NUM_INT_BUSES-1:0] byp_all_int_wb,
-    input result_t [ NUM_FP_BUSES-1:0] byp_all_fp_wb,
+    input wake_t   [     NUM_BUSES-1:0] iq_all_wake_is,
+    input result_t [ NUM_INT_BUSES-1:0] byp_all_int_wb,
+    input result_t [  NUM_FP_BUSES-1:0] byp_all_fp_wb,
+    input logic    [NUM_LOAD_PORTS-1:0] byp_all_cancel_is,
 
     // Snoop state of the DS stage
     output opnd_t [DEC_WIDTH-1:0][NUM_SRC-1:0] rdy_dsp_opnd_ds,
@@ -160,6 +161,7 @@ module spk_ready
       .stage_clear      (rcv_all_restore_rs.valid),
       .iq_all_wake_is   (iq_all_wake_is),
       .byp_all_result_wb(result_wb),
+      .byp_all_cancel_is(byp_all_cancel_is),
       .stage_opnd       (rn2_opnd)
   );
 
@@ -172,6 +174,7 @@ module spk_ready
       .stage_clear      (rcv_all_restore_rs.valid),
       .iq_all_wake_is   (iq_all_wake_is),
       .byp_all_result_wb(result_wb),
+      .byp_all_cancel_is(byp_all_cancel_is),
       .stage_opnd       (ar_opnd)
   );
 
@@ -184,6 +187,7 @@ module spk_ready
       .stage_clear      (rcv_all_restore_rs.valid),
       .iq_all_wake_is   (iq_all_wake_is),
       .byp_all_result_wb(result_wb),
+      .byp_all_cancel_is(byp_all_cancel_is),
       .stage_opnd       (rr_opnd)
   );
 
@@ -196,6 +200,7 @@ module spk_ready
       .stage_clear      (rcv_all_restore_rs.valid),
       .iq_all_wake_is   (iq_all_wake_is),
       .byp_all_result_wb(result_wb),
+      .byp_all_cancel_is(byp_all_cancel_is),
       .stage_opnd       (ds_opnd)
   );
 
@@ -207,14 +212,17 @@ module spk_ready
         if ((ds_src_q[s][i].tag.rclass == RC_NONE) || ds_src_q[s][i].zero) begin
           rdy_dsp_opnd_ds[s][i].ready = 1'b1;
           rdy_dsp_opnd_ds[s][i].captured = 1'b1;
+          rdy_dsp_opnd_ds[s][i].ldep = '0;
           rdy_dsp_opnd_ds[s][i].value = '0;
         end else if (ds_src_q[s][i].ready) begin
           rdy_dsp_opnd_ds[s][i].ready = 1'b1;
           rdy_dsp_opnd_ds[s][i].captured = 1'b0;
+          rdy_dsp_opnd_ds[s][i].ldep = '0;
           rdy_dsp_opnd_ds[s][i].value = '0;
         end else begin
           rdy_dsp_opnd_ds[s][i].ready = ds_opnd[s][i].ready;
           rdy_dsp_opnd_ds[s][i].captured = ds_opnd[s][i].captured;
+          rdy_dsp_opnd_ds[s][i].ldep = ds_opnd[s][i].ldep;
           rdy_dsp_opnd_ds[s][i].value = ds_opnd[s][i].captured ? ds_opnd[s][i].value : '0;
         end
       end

@@ -17,18 +17,21 @@ module spk_ready_snoop
     // Broadcasts and result registers
     input wake_t   [NUM_BUSES-1:0] iq_all_wake_is,
     input result_t [NUM_BUSES-1:0] byp_all_result_wb,
+    input logic    [NUM_LOAD_PORTS-1:0] byp_all_cancel_is,
 
     // Snoop state including this cycle
     output opnd_t [DEC_WIDTH-1:0][NUM_SRC-1:0] stage_opnd
 );
 
-  logic [DEC_WIDTH-1:0][NUM_SRC-1:0]           woken_q;
-  logic [DEC_WIDTH-1:0][NUM_SRC-1:0]           captured_q;
-  logic [DEC_WIDTH-1:0][NUM_SRC-1:0][XLEN-1:0] value_q;
-  logic [DEC_WIDTH-1:0][NUM_SRC-1:0]           woken_d;
-  logic [DEC_WIDTH-1:0][NUM_SRC-1:0]           captured_d;
-  logic [DEC_WIDTH-1:0][NUM_SRC-1:0][XLEN-1:0] value_d;
-  logic [DEC_WIDTH-1:0][NUM_SRC-1:0]           value_en;
+  logic  [DEC_WIDTH-1:0][NUM_SRC-1:0]           woken_q;
+  logic  [DEC_WIDTH-1:0][NUM_SRC-1:0]           captured_q;
+  ldep_t [DEC_WIDTH-1:0][NUM_SRC-1:0]           ldep_q;
+  ldep_t [DEC_WIDTH-1:0][NUM_SRC-1:0]           ldep_d;
+  logic  [DEC_WIDTH-1:0][NUM_SRC-1:0][XLEN-1:0] value_q;
+  logic  [DEC_WIDTH-1:0][NUM_SRC-1:0]           woken_d;
+  logic  [DEC_WIDTH-1:0][NUM_SRC-1:0]           captured_d;
+  logic  [DEC_WIDTH-1:0][NUM_SRC-1:0][XLEN-1:0] value_d;
+  logic  [DEC_WIDTH-1:0][NUM_SRC-1:0]           value_en;
 
   // Compare each waiting source with the broadcasts and the result registers
   always_comb begin
@@ -37,36 +40,51 @@ module spk_ready_snoop
         logic watch;
         logic wake_hit;
         logic result_hit;
+        logic cancel_hit;
+        logic kept;
         logic [XLEN-1:0] result_value;
+        ldep_t wake_ldep;
         watch = (stage_src[s][i].tag.rclass != RC_NONE) && !stage_src[s][i].zero &&
             !stage_src[s][i].ready;
         wake_hit = 1'b0;
         result_hit = 1'b0;
         result_value = '0;
+        wake_ldep = '0;
         for (int b = 0; b < NUM_BUSES; b++) begin
           if (iq_all_wake_is[b].valid && (iq_all_wake_is[b].tag == stage_src[s][i].tag)) begin
-            wake_hit = 1'b1;
+            wake_hit  = 1'b1;
+            wake_ldep = wake_ldep | iq_all_wake_is[b].ldep;
           end
           if (byp_all_result_wb[b].valid && (byp_all_result_wb[b].dst == stage_src[s][i].tag)) begin
             result_hit   = 1'b1;
             result_value = result_value | byp_all_result_wb[b].value;
           end
         end
+        // Drop a wakeup that the registered cancel hits
+        cancel_hit = ldep_cancelled(ldep_q[s][i], byp_all_cancel_is);
+        kept = woken_q[s][i] && !cancel_hit;
+
         stage_opnd[s][i].tag = stage_src[s][i].tag;
         stage_opnd[s][i].captured = captured_q[s][i] || (watch && result_hit);
-        stage_opnd[s][i].ready = woken_q[s][i] || captured_q[s][i] ||
-            (watch && (wake_hit || result_hit));
+        stage_opnd[s][i].ready = kept || captured_q[s][i] || (watch && (wake_hit || result_hit));
         stage_opnd[s][i].value = captured_q[s][i] ? value_q[s][i] : result_value;
+        stage_opnd[s][i].ldep = '0;
+        if (!stage_opnd[s][i].captured) begin
+          stage_opnd[s][i].ldep = (kept ? ldep_age(ldep_q[s][i]) : '0) |
+              (watch && wake_hit ? wake_ldep : '0);
+        end
 
         // Take new contents, or keep what this cycle adds
         if (stage_load[s]) begin
           woken_d[s][i] = stage_load_opnd[s][i].ready;
           captured_d[s][i] = stage_load_opnd[s][i].captured;
+          ldep_d[s][i] = stage_load_opnd[s][i].ldep;
           value_d[s][i] = stage_load_opnd[s][i].value;
           value_en[s][i] = stage_load_opnd[s][i].captured;
         end else begin
           woken_d[s][i] = stage_opnd[s][i].ready;
           captured_d[s][i] = stage_opnd[s][i].captured;
+          ldep_d[s][i] = stage_opnd[s][i].ldep;
           value_d[s][i] = result_value;
           value_en[s][i] = watch && result_hit && !captured_q[s][i];
         end
@@ -78,9 +96,11 @@ module spk_ready_snoop
     if (!rst_n) begin
       woken_q    <= '0;
       captured_q <= '0;
+      ldep_q     <= '0;
     end else begin
       woken_q    <= stage_clear ? '0 : woken_d;
       captured_q <= stage_clear ? '0 : captured_d;
+      ldep_q     <= stage_clear ? '0 : ldep_d;
     end
   end
 

@@ -115,6 +115,7 @@ module spk_top
   result_t      [  NUM_FP_BUSES-1:0]                                byp_all_fp_wb;
   logic         [ NUM_INT_BUSES-1:0]                                live_prf_int_keep_wb;
   logic         [  NUM_FP_BUSES-1:0]                                live_prf_fp_keep_wb;
+  logic         [NUM_LOAD_PORTS-1:0]                                byp_all_cancel_is;
   logic         [     MAX_PREGS-1:0]                                live_fl_int_retire_map_rt;
   logic         [     MAX_PREGS-1:0]                                live_fl_fp_retire_map_rt;
 
@@ -246,6 +247,7 @@ module spk_top
       .iq_all_wake_is    (iq_all_wake_is),
       .byp_all_int_wb    (byp_all_int_wb),
       .byp_all_fp_wb     (byp_all_fp_wb),
+      .byp_all_cancel_is (byp_all_cancel_is),
       .rdy_dsp_opnd_ds   (rdy_dsp_opnd_ds),
       .rcv_all_restore_rs(rcv_all_restore_rs)
   );
@@ -348,6 +350,7 @@ module spk_top
         .iq_wake_is         (iq_wake_is[port]),
         .byp_all_int_wb     (byp_all_int_wb),
         .byp_all_fp_wb      (byp_all_fp_wb),
+        .byp_all_cancel_is  (byp_all_cancel_is),
         .exe_iq_ready_is    (exe_spk_ready_is[port]),
         .prf_iq_int_room_wb (spk_exe_int_room_wb),
         .prf_iq_fp_room_wb  (spk_exe_fp_room_wb),
@@ -362,7 +365,10 @@ module spk_top
     );
   end
 
-  // Tag broadcasts by result bus: I0 to I3 on integer buses 0 to 3, F0 and F1 on FP buses 0 and 1
+  // Tag broadcasts by result bus
+  // I0 to I3 broadcast on integer buses 0 to 3 and F0 and F1 on FP buses 0
+  // and 1. L0 and L1 use integer buses 4 and 5 or FP buses 2 and 3 by the
+  // class of the load's destination.
   always_comb begin
     iq_all_wake_is = '0;
     iq_all_wake_is[0] = iq_wake_is[PORT_I0];
@@ -371,6 +377,12 @@ module spk_top
     iq_all_wake_is[3] = iq_wake_is[PORT_I3];
     iq_all_wake_is[NUM_INT_BUSES+0] = iq_wake_is[PORT_F0];
     iq_all_wake_is[NUM_INT_BUSES+1] = iq_wake_is[PORT_F1];
+    for (int l = 0; l < NUM_LOAD_PORTS; l++) begin
+      wake_t load_wake;
+      load_wake = iq_wake_is[int'(PORT_L0)+l];
+      if (load_wake.tag.rclass == RC_FP) iq_all_wake_is[NUM_INT_BUSES+2+l] = load_wake;
+      else iq_all_wake_is[4+l] = load_wake;
+    end
   end
 
   assign iq_rcv_serial_issued_is = iq_serial_issued_is[PORT_I0];
@@ -388,6 +400,9 @@ module spk_top
       .iq_byp_uop_pl     (iq_byp_uop_pl),
       .byp_exe_valid_ex  (spk_exe_valid_ex),
       .byp_exe_uop_ex    (spk_exe_uop_ex),
+      .lsu_byp_cancel_ex (lsu_spk_cancel_ex),
+      .byp_all_cancel_is (byp_all_cancel_is),
+      .byp_exe_kill_ex   (spk_exe_kill_ex),
       .rcv_all_restore_rs(rcv_all_restore_rs)
   );
 
@@ -462,9 +477,6 @@ module spk_top
       .rcv_lsu_precise_rt     (spk_lsu_precise_rt),
       .rcv_iq_order_rt        (rcv_iq_order_rt)
   );
-
-  // Kill nothing while loads wake their dependents by capture only
-  assign spk_exe_kill_ex = '0;
 
   // Answer no counter access until the counter unit is placed
   assign spk_csr_perf_rsp = '0;

@@ -6,22 +6,22 @@ module spk_bypass_chk
     input logic clk,
     input logic rst_n,
 
-    input result_t  [NUM_INT_BUSES-1:0] exe_byp_int_result,
-    input result_t  [ NUM_FP_BUSES-1:0] exe_byp_fp_result,
-    input result_t  [NUM_INT_BUSES-1:0] byp_all_int_wb,
-    input result_t  [ NUM_FP_BUSES-1:0] byp_all_fp_wb,
-    input pl_uop_t  [    NUM_PORTS-1:0] iq_byp_uop_pl,
-    input logic     [    NUM_PORTS-1:0] byp_exe_valid_ex,
-    input iss_uop_t [    NUM_PORTS-1:0] byp_exe_uop_ex,
-    input logic                         flush_valid_rs,
-    input rob_id_t                      flush_rob_rs
+    input result_t  [ NUM_INT_BUSES-1:0] exe_byp_int_result,
+    input result_t  [  NUM_FP_BUSES-1:0] exe_byp_fp_result,
+    input result_t  [ NUM_INT_BUSES-1:0] byp_all_int_wb,
+    input result_t  [  NUM_FP_BUSES-1:0] byp_all_fp_wb,
+    input pl_uop_t  [     NUM_PORTS-1:0] iq_byp_uop_pl,
+    input logic     [     NUM_PORTS-1:0] byp_exe_valid_ex,
+    input iss_uop_t [     NUM_PORTS-1:0] byp_exe_uop_ex,
+    input cancel_t  [NUM_LOAD_PORTS-1:0] lsu_byp_cancel_ex,
+    input logic     [NUM_LOAD_PORTS-1:0] byp_all_cancel_is,
+    input logic     [     NUM_PORTS-1:0] byp_exe_kill_ex,
+    input logic     [     NUM_PORTS-1:0] kill_d,
+    input logic                          flush_valid_rs,
+    input rob_id_t                       flush_rob_rs
 );
 
   localparam int HORIZON = 3;
-
-  // Live buses that the late forward compares, those with a wakeup broadcast
-  localparam logic [NUM_INT_BUSES-1:0] INT_WAKE_BUSES = 6'b00_1111;
-  localparam logic [NUM_FP_BUSES-1:0] FP_WAKE_BUSES = 4'b0011;
 
   function automatic logic is_flushed(rob_id_t rob, logic flush, rob_id_t flush_rob);
     return flush && !rob_older(rob, flush_rob);
@@ -34,13 +34,11 @@ module spk_bypass_chk
       result_t [NUM_FP_BUSES-1:0] fp_held);
     if (captured || tag.rclass == RC_NONE) return 1'b1;
     for (int b = 0; b < NUM_INT_BUSES; b++) begin
-      if (tag.rclass == RC_INT && INT_WAKE_BUSES[b] && int_live[b].valid && int_live[b].dst == tag)
-        return 1'b1;
+      if (tag.rclass == RC_INT && int_live[b].valid && int_live[b].dst == tag) return 1'b1;
       if (tag.rclass == RC_INT && int_held[b].valid && int_held[b].dst == tag) return 1'b1;
     end
     for (int b = 0; b < NUM_FP_BUSES; b++) begin
-      if (tag.rclass == RC_FP && FP_WAKE_BUSES[b] && fp_live[b].valid && fp_live[b].dst == tag)
-        return 1'b1;
+      if (tag.rclass == RC_FP && fp_live[b].valid && fp_live[b].dst == tag) return 1'b1;
       if (tag.rclass == RC_FP && fp_held[b].valid && fp_held[b].dst == tag) return 1'b1;
     end
     return 1'b0;
@@ -65,7 +63,14 @@ module spk_bypass_chk
     return 1'b0;
   endfunction
 
-  // Every issued operand is captured or forwarded
+  // Load dependence of a PL micro-op
+  function automatic ldep_t pl_ldep(opnd_t [NUM_SRC-1:0] opnd);
+    ldep_t ldep = '0;
+    for (int s = 0; s < NUM_SRC; s++) ldep = ldep | opnd[s].ldep;
+    return ldep;
+  endfunction
+
+  // Every issued operand is captured or forwarded, unless the micro-op is killed
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
     for (genvar s = 0; s < NUM_SRC; s++) begin : g_src
       a_operand_found :
@@ -78,9 +83,52 @@ module spk_bypass_chk
           exe_byp_fp_result,
           byp_all_int_wb,
           byp_all_fp_wb
-      ))
+      ) || kill_d[p])
       else $error("%m: operand neither captured nor on a bus");
     end
+  end
+
+  // A kill comes with an issued micro-op that a load wakeup reached
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_kill
+    ldep_t ldep_pl;
+
+    assign ldep_pl = pl_ldep(iq_byp_uop_pl[p].uop.opnd);
+
+    a_kill_valid :
+    assert property (@(posedge clk) disable iff (!rst_n) byp_exe_kill_ex[p] |-> byp_exe_valid_ex[p])
+    else $error("%m: kill without an issued micro-op");
+
+    a_kill_tagged :
+    assert property (@(posedge clk) disable iff (!rst_n) kill_d[p] |-> ldep_pl != '0)
+    else $error("%m: kill of a micro-op without a load dependence");
+
+    // A micro-op whose load missed is always killed
+    for (genvar l = 0; l < NUM_LOAD_PORTS; l++) begin : g_load
+      a_kill_raw :
+      assert property (@(posedge clk) disable iff (!rst_n) iq_byp_uop_pl[p].valid && !is_flushed(
+          iq_byp_uop_pl[p].uop.ctl.rob, flush_valid_rs, flush_rob_rs
+      ) && lsu_byp_cancel_ex[l].valid && ldep_pl[l][LDEP_AGES-2] |=> byp_exe_kill_ex[p])
+      else $error("%m: micro-op woken by a missed load not killed");
+
+      a_kill_registered :
+      assert property (@(posedge clk) disable iff (!rst_n) iq_byp_uop_pl[p].valid && !is_flushed(
+          iq_byp_uop_pl[p].uop.ctl.rob, flush_valid_rs, flush_rob_rs
+      ) && byp_all_cancel_is[l] && ldep_pl[l][LDEP_AGES-1] |=> byp_exe_kill_ex[p])
+      else $error("%m: micro-op woken by a missed load not killed");
+    end
+  end
+
+  // A cancel names the load presented on its port two cycles before, not killed
+  for (genvar l = 0; l < NUM_LOAD_PORTS; l++) begin : g_cancel
+    a_cancel_load :
+    assert property (@(posedge clk) disable iff (!rst_n) lsu_byp_cancel_ex[l].valid |-> $past(
+        byp_exe_valid_ex[int'(PORT_L0)+l], 2
+    ) && !$past(
+        byp_exe_kill_ex[int'(PORT_L0)+l], 2
+    ) && $past(
+        byp_exe_uop_ex[int'(PORT_L0)+l].ctl.rob, 2
+    ) == lsu_byp_cancel_ex[l].rob)
+    else $error("%m: cancel without its load on the port two cycles before");
   end
 
   // No flushed micro-op issued or held as a result after its restore
@@ -116,6 +164,10 @@ bind spk_bypass spk_bypass_chk u_bypass_chk (
     .iq_byp_uop_pl     (iq_byp_uop_pl),
     .byp_exe_valid_ex  (byp_exe_valid_ex),
     .byp_exe_uop_ex    (byp_exe_uop_ex),
+    .lsu_byp_cancel_ex (lsu_byp_cancel_ex),
+    .byp_all_cancel_is (byp_all_cancel_is),
+    .byp_exe_kill_ex   (byp_exe_kill_ex),
+    .kill_d            (kill_d),
     .flush_valid_rs    (rcv_all_restore_rs.valid),
     .flush_rob_rs      (rcv_all_restore_rs.flush_rob)
 );

@@ -34,7 +34,15 @@ module spk_iq_chk
     input logic    [        2:0]              select_latency_is,
     input logic    [  RES_W-1:0]              bus_busy_q,
     input logic                               select_wake_now_is,
-    input logic                               wake_delay_valid_is
+    input logic                               wake_delay_valid_is,
+
+    input logic  [NUM_LOAD_PORTS-1:0]              byp_all_cancel_is,
+    input logic  [       ENTRIES-1:0]              entry_issued_q,
+    input logic  [       ENTRIES-1:0][NUM_SRC-1:0] src_captured_q,
+    input ldep_t [       ENTRIES-1:0][NUM_SRC-1:0] src_ldep_q,
+    input logic  [       ENTRIES-1:0]              shadow_is,
+    input logic  [       ENTRIES-1:0]              squash_is,
+    input logic  [       ENTRIES-1:0]              write_any_is
 );
 
   // Count the writes of one cycle
@@ -93,6 +101,42 @@ module spk_iq_chk
     assert property (@(posedge clk) disable iff (!rst_n)
         grant_is[i] |-> entry_valid_q[i] && (&src_ready_q[i]))
     else $error("%m: grant to an entry that is not ready");
+  end
+
+  // Load shadow: a cancelled source is cleared and its entry not selected
+  for (genvar i = 0; i < ENTRIES; i++) begin : g_shadow
+    for (genvar s = 0; s < NUM_SRC; s++) begin : g_src
+      a_cancel_clears :
+      assert property (@(posedge clk) disable iff (!rst_n) entry_valid_q[i] && ldep_cancelled(
+          src_ldep_q[i][s], byp_all_cancel_is
+      ) && !write_any_is[i] |=> !src_ready_q[i][s] && src_ldep_q[i][s] == '0)
+      else $error("%m: source still ready after the cancel of its load");
+
+      a_ldep_ready :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          entry_valid_q[i] && src_ldep_q[i][s] != '0 |-> src_ready_q[i][s] && !src_captured_q[i][s])
+      else $error("%m: load dependence on a source that is not a speculative wakeup");
+
+      a_cancel_no_grant :
+      assert property (@(posedge clk) disable iff (!rst_n) grant_is[i] |-> !ldep_cancelled(
+          src_ldep_q[i][s], byp_all_cancel_is
+      ))
+      else $error("%m: grant to an entry that the cancel clears");
+    end
+
+    a_issued_no_grant :
+    assert property (@(posedge clk) disable iff (!rst_n) grant_is[i] |-> !entry_issued_q[i])
+    else $error("%m: grant to an entry selected before");
+
+    a_shadow_kept :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        grant_is[i] && shadow_is[i] && !squash_is[i] |=> entry_valid_q[i] && entry_issued_q[i])
+    else $error("%m: entry selected in a load shadow left its queue");
+
+    a_issued_in_shadow :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        entry_issued_q[i] |-> entry_valid_q[i] && src_ldep_q[i] != '0)
+    else $error("%m: entry held after its load shadow");
   end
 
   a_age_order :
@@ -169,5 +213,12 @@ bind spk_iq spk_iq_chk #(
     .select_latency_is  (select_latency_is),
     .bus_busy_q         (bus_busy_q),
     .select_wake_now_is (select_wake_now_is),
-    .wake_delay_valid_is(wake_delay_q[0].valid)
+    .wake_delay_valid_is(wake_delay_q[0].valid),
+    .byp_all_cancel_is  (byp_all_cancel_is),
+    .entry_issued_q     (entry_issued_q),
+    .src_captured_q     (src_captured_q),
+    .src_ldep_q         (src_ldep_q),
+    .shadow_is          (shadow_is),
+    .squash_is          (squash_is),
+    .write_any_is       (write_any_is)
 );

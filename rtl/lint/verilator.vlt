@@ -41,7 +41,5 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/spk_top.sv" -match "*'arb_perf_conflict_
 // combinational loop), and the whole-vector view costs simulation speed only.
 lint_off -rule UNOPTFLAT -file "*" -match "*Circular combinational logic: '*iq_all_wake_is'*"
 
-// Leave the load-miss cancel and the counter request open while loads wake
-// their dependents by capture only and the counter unit is not placed.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/spk_top.sv" -match "*'lsu_spk_cancel_ex'*"
+// Leave the counter request open while the counter unit is not placed.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/spk_top.sv" -match "*'csr_spk_perf_req'*"

@@ -159,10 +159,17 @@ module tb_spk_dispatch;
             tag: '{rclass: RC_NONE, idx: '0},
             ready: 1'b1,
             captured: 1'b1,
+            ldep: '0,
             value: '0
         };
       end else if (src.ready) begin
-        entry.opnd[i] = '{tag: src.tag, ready: 1'b1, captured: 1'b1, value: ds_value[s][i]};
+        entry.opnd[i] = '{
+            tag: src.tag,
+            ready: 1'b1,
+            captured: 1'b1,
+            ldep: '0,
+            value: ds_value[s][i]
+        };
       end else begin
         entry.opnd[i] = rdy_dsp_opnd_ds[s][i];
       end
@@ -469,6 +476,7 @@ module tb_spk_dispatch;
             tag: '{rclass: rclass_e'($urandom_range(1, 2)), idx: PREG_W'($urandom())},
             ready: 1'($urandom()),
             captured: 1'($urandom()),
+            ldep: ldep_t'($urandom()),
             value: {$urandom(), $urandom()}
         };
       end

@@ -23,24 +23,27 @@ module tb_spk_iq;
   always #5 clk = ~clk;
 
   // Design signals
-  iq_write_t [    NUM_PORTS-1:0][IQ_WRITES-1:0] dsp_iq_write_ds;
-  logic      [    NUM_PORTS-1:0][          4:0] iq_dsp_count_ds;
-  wake_t     [    NUM_BUSES-1:0]                iq_all_wake_is;
-  wake_t     [    NUM_PORTS-1:0]                iq_wake_is;
-  select_t   [    NUM_PORTS-1:0]                iq_prf_select_is;
-  pl_uop_t   [    NUM_PORTS-1:0]                iq_byp_uop_pl;
-  logic      [    NUM_PORTS-1:0]                iq_serial_issued_is;
-  logic      [    NUM_PORTS-1:0]                exe_iq_ready_is;
-  logic      [    NUM_BANKS-1:0][   ROOM_W-1:0] int_room_wb;
-  logic      [    NUM_BANKS-1:0][   ROOM_W-1:0] fp_room_wb;
-  rob_id_t                                      rob_all_head_rt;
-  restore_t                                     rcv_all_restore_rs;
-  result_t   [NUM_INT_BUSES-1:0]                exe_int_result;
-  result_t   [ NUM_FP_BUSES-1:0]                exe_fp_result;
-  result_t   [NUM_INT_BUSES-1:0]                byp_all_int_wb;
-  result_t   [ NUM_FP_BUSES-1:0]                byp_all_fp_wb;
-  logic      [    NUM_PORTS-1:0]                byp_exe_valid_ex;
-  iss_uop_t  [    NUM_PORTS-1:0]                byp_exe_uop_ex;
+  iq_write_t [     NUM_PORTS-1:0][IQ_WRITES-1:0] dsp_iq_write_ds;
+  logic      [     NUM_PORTS-1:0][          4:0] iq_dsp_count_ds;
+  wake_t     [     NUM_BUSES-1:0]                iq_all_wake_is;
+  wake_t     [     NUM_PORTS-1:0]                iq_wake_is;
+  select_t   [     NUM_PORTS-1:0]                iq_prf_select_is;
+  pl_uop_t   [     NUM_PORTS-1:0]                iq_byp_uop_pl;
+  logic      [     NUM_PORTS-1:0]                iq_serial_issued_is;
+  logic      [     NUM_PORTS-1:0]                exe_iq_ready_is;
+  logic      [     NUM_BANKS-1:0][   ROOM_W-1:0] int_room_wb;
+  logic      [     NUM_BANKS-1:0][   ROOM_W-1:0] fp_room_wb;
+  rob_id_t                                       rob_all_head_rt;
+  restore_t                                      rcv_all_restore_rs;
+  result_t   [ NUM_INT_BUSES-1:0]                exe_int_result;
+  result_t   [  NUM_FP_BUSES-1:0]                exe_fp_result;
+  result_t   [ NUM_INT_BUSES-1:0]                byp_all_int_wb;
+  result_t   [  NUM_FP_BUSES-1:0]                byp_all_fp_wb;
+  logic      [     NUM_PORTS-1:0]                byp_exe_valid_ex;
+  iss_uop_t  [     NUM_PORTS-1:0]                byp_exe_uop_ex;
+  cancel_t   [NUM_LOAD_PORTS-1:0]                lsu_cancel_ex;
+  logic      [NUM_LOAD_PORTS-1:0]                byp_all_cancel_is;
+  logic      [     NUM_PORTS-1:0]                byp_exe_kill_ex;
 
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_iq
     spk_iq #(
@@ -55,6 +58,7 @@ module tb_spk_iq;
         .iq_wake_is         (iq_wake_is[port]),
         .byp_all_int_wb     (byp_all_int_wb),
         .byp_all_fp_wb      (byp_all_fp_wb),
+        .byp_all_cancel_is  (byp_all_cancel_is),
         .exe_iq_ready_is    (exe_iq_ready_is[port]),
         .prf_iq_int_room_wb (int_room_wb),
         .prf_iq_fp_room_wb  (fp_room_wb),
@@ -78,6 +82,13 @@ module tb_spk_iq;
     iq_all_wake_is[3] = iq_wake_is[PORT_I3];
     iq_all_wake_is[NUM_INT_BUSES+0] = iq_wake_is[PORT_F0];
     iq_all_wake_is[NUM_INT_BUSES+1] = iq_wake_is[PORT_F1];
+    for (int l = 0; l < NUM_LOAD_PORTS; l++) begin
+      if (iq_wake_is[int'(PORT_L0)+l].tag.rclass == RC_FP) begin
+        iq_all_wake_is[NUM_INT_BUSES+2+l] = iq_wake_is[int'(PORT_L0)+l];
+      end else begin
+        iq_all_wake_is[4+l] = iq_wake_is[int'(PORT_L0)+l];
+      end
+    end
   end
 
   spk_bypass #(
@@ -92,6 +103,9 @@ module tb_spk_iq;
       .iq_byp_uop_pl     (iq_byp_uop_pl),
       .byp_exe_valid_ex  (byp_exe_valid_ex),
       .byp_exe_uop_ex    (byp_exe_uop_ex),
+      .lsu_byp_cancel_ex (lsu_cancel_ex),
+      .byp_all_cancel_is (byp_all_cancel_is),
+      .byp_exe_kill_ex   (byp_exe_kill_ex),
       .rcv_all_restore_rs(rcv_all_restore_rs)
   );
 
@@ -117,10 +131,17 @@ module tb_spk_iq;
     int bus;
     int write_cycle;
     int sel_cycle;
-    int bcast_cycle;
     int bus_cycle;
     int flush_cycle;
     int var_ready;
+    bit miss;
+    int ev_cycle;
+    bit [5:0] ev_roots;
+    int ev_poison;
+    bit held;
+    int hold_until;
+    int hold_poison;
+    bit was_killed;
     bit flushed;
     bit completed;
     bit in_recent;
@@ -153,10 +174,17 @@ module tb_spk_iq;
   int sel_prev[NUM_PORTS];
   int bus_seq[NUM_BUSES][WIN];
   int bus_cyc[NUM_BUSES][WIN];
+  int bus_release[NUM_BUSES][WIN];
+  bit bus_dead[NUM_BUSES][WIN];
   int issue_seq[NUM_PORTS][WIN];
   int issue_cyc[NUM_PORTS][WIN];
+  bit issue_kill[NUM_PORTS][WIN];
   int wake_seq[NUM_PORTS][WIN];
   int wake_cyc[NUM_PORTS][WIN];
+  bit [5:0] wake_roots[NUM_PORTS][WIN];
+  int miss_cyc[NUM_LOAD_PORTS][WIN];
+  int cancel_seq[NUM_LOAD_PORTS][WIN];
+  int cancel_cyc[NUM_LOAD_PORTS][WIN];
   int live_seq[NUM_BUSES];
   bit live_zombie[NUM_BUSES];
   int held_seq[NUM_BUSES];
@@ -172,6 +200,7 @@ module tb_spk_iq;
   int dispatch_pct;
   int dep_pct;
   int restore_per_mille;
+  int miss_pct;
   bit draining;
 
   // Coverage counts
@@ -192,6 +221,16 @@ module tb_spk_iq;
   int cov_restore_kept;
   int cov_zombie;
   int cov_full;
+  int cov_load_to_use;
+  int cov_cancel_waiting;
+  int cov_cancel_snoop;
+  int cov_kill;
+  int cov_kill_grandchild;
+  int cov_reissue;
+  int cov_shadow_leave;
+  int cov_cancel_restore;
+  int cov_cancel_squashed;
+  int cov_cancel_sent;
   int selected_total;
   int issued_total;
 
@@ -236,12 +275,13 @@ module tb_spk_iq;
       UC_MUL: return 3;
       UC_F2I: return 2;
       UC_FPU: return 4;
+      UC_LOAD: return 3;
       default: return 0;
     endcase
   endfunction
 
   function automatic bit broadcasts(int port);
-    return port inside {PORT_I0, PORT_I1, PORT_I2, PORT_I3, PORT_F0, PORT_F1};
+    return port != PORT_S0;
   endfunction
 
   // Result bus of a micro-op: integer buses 0 to 5, FP buses at 6 to 9
@@ -273,6 +313,15 @@ module tb_spk_iq;
       if (roll < 70) return UC_ALU;
       if (roll < 80) return UC_MUL;
       if (roll < 90) return UC_F2I;
+      return UC_FPU;
+    end
+    if (mode == 4) begin
+      if (roll < 45) return UC_ALU;
+      if (roll < 70) return UC_LOAD;
+      if (roll < 76) return UC_MUL;
+      if (roll < 82) return UC_F2I;
+      if (roll < 88) return UC_STORE;
+      if (roll < 92) return UC_BRANCH;
       return UC_FPU;
     end
     if (roll < 38) return UC_ALU;
@@ -382,10 +431,17 @@ module tb_spk_iq;
     r.bus = bus_of(r.port, r.dst, r.uclass);
     r.write_cycle = NEVER;
     r.sel_cycle = NEVER;
-    r.bcast_cycle = NEVER;
     r.bus_cycle = NEVER;
     r.flush_cycle = NEVER;
     r.var_ready = NEVER;
+    r.miss = 1'b0;
+    r.ev_cycle = NEVER;
+    r.ev_roots = '0;
+    r.ev_poison = NEVER;
+    r.held = 1'b0;
+    r.hold_until = NEVER;
+    r.hold_poison = NEVER;
+    r.was_killed = 1'b0;
     r.flushed = 1'b0;
     r.completed = 1'b0;
     r.in_recent = 1'b0;
@@ -423,12 +479,47 @@ module tb_spk_iq;
     return 1'b1;
   endfunction
 
+  // Load dependence of a broadcast: bit l*3+a is the load on port l that
+  // broadcast a cycles before the event
+  function automatic bit root_missed(int l, int when);
+    return when >= 0 && miss_cyc[l][when%WIN] == when;
+  endfunction
+
+  function automatic int roots_poison(bit [5:0] roots, int base);
+    int poison = NEVER;
+    for (int l = 0; l < NUM_LOAD_PORTS; l++) begin
+      for (int a = 0; a < LDEP_AGES; a++) begin
+        if (roots[l*LDEP_AGES+a] && root_missed(l, base - a) && base - a + 3 < poison) begin
+          poison = base - a + 3;
+        end
+      end
+    end
+    return poison;
+  endfunction
+
+  // Move a root set from one base cycle to a later one, dropping roots older than two cycles
+  function automatic bit [5:0] roots_move(bit [5:0] roots, int from, int to);
+    bit [5:0] moved = '0;
+    for (int l = 0; l < NUM_LOAD_PORTS; l++) begin
+      for (int a = 0; a < LDEP_AGES; a++) begin
+        int b = a + to - from;
+        if (roots[l*LDEP_AGES+a] && b >= 0 && b < LDEP_AGES) moved[l*LDEP_AGES+b] = 1'b1;
+      end
+    end
+    return moved;
+  endfunction
+
+  function automatic bit source_captured(int prod, int c);
+    return rec[slot(prod)].bus_cycle != NEVER && rec[slot(prod)].bus_cycle + 1 <= c - 1;
+  endfunction
+
   // Source readiness for select in cycle c
   function automatic bit source_ready(int prod, int c);
+    rec_t r;
     if (prod < 0) return 1'b1;
-    if (rec[slot(prod)].bcast_cycle <= c - 1) return 1'b1;
-    if (rec[slot(prod)].bus_cycle != NEVER && rec[slot(prod)].bus_cycle + 1 <= c - 1) return 1'b1;
-    return 1'b0;
+    r = rec[slot(prod)];
+    if (source_captured(prod, c)) return 1'b1;
+    return r.ev_cycle <= c - 1 && c < r.ev_poison;
   endfunction
 
   function automatic bit all_ready(int seq, int c);
@@ -449,7 +540,7 @@ module tb_spk_iq;
     rec_t r = rec[slot(seq)];
     int   when = c + r.lat + 1;
     if (r.lat == 0) return 1'b1;
-    return bus_cyc[r.bus][when%WIN] != when;
+    return bus_cyc[r.bus][when%WIN] != when || c > bus_release[r.bus][when%WIN];
   endfunction
 
   function automatic rob_id_t head_rob();
@@ -467,7 +558,7 @@ module tb_spk_iq;
     foreach (queue[p][n]) begin
       int   seq = queue[p][n];
       rec_t r = rec[slot(seq)];
-      if (r.write_cycle > c - 1 || !all_ready(seq, c)) continue;
+      if (r.held || r.write_cycle > c - 1 || !all_ready(seq, c)) continue;
       any_ready = 1'b1;
       if (!exe_ready_prev[p]) continue;
       if (r.uclass == UC_SYS && r.rob != head) begin
@@ -497,48 +588,108 @@ module tb_spk_iq;
   // Record the effects of a select
   function automatic void take_select(int p, int seq, int c);
     rec_t r = rec[slot(seq)];
-    int   n;
+    int n;
+    int poison;
+    int hold_until;
+    bit killed;
+    bit held;
+    bit grandchild;
+    bit [5:0] roots;
+
+    // Gather the load dependence of the sources, bit l*3+a for the load broadcast in c-1-a
+    roots = '0;
+    grandchild = 1'b0;
+    for (int k = 0; k < NUM_SRC; k++) begin
+      int prod = r.src_prod[k];
+      if (prod < 0 || source_captured(prod, c)) continue;
+      roots |= roots_move(rec[slot(prod)].ev_roots, rec[slot(prod)].ev_cycle, c - 1);
+      if (rec[slot(prod)].uclass != UC_LOAD && rec[slot(prod)].ev_poison != NEVER)
+        grandchild = 1'b1;
+    end
+    poison = roots_poison(roots, c - 1);
+    if (poison <= c) fail($sformatf("model selected seq %0d after its cancel", seq));
+    killed = poison != NEVER;
+    held = 1'b0;
+    hold_until = NEVER;
+    for (int a = LDEP_AGES - 2; a >= 0; a--) begin
+      for (int l = 0; l < NUM_LOAD_PORTS; l++) begin
+        if (roots[l*LDEP_AGES+a]) begin
+          held = 1'b1;
+          hold_until = c - 1 - a + 3;
+        end
+      end
+    end
+
     r.sel_cycle = c;
+    if (r.uclass == UC_LOAD) begin
+      r.miss = !killed && rnd(100) < miss_pct;
+      if (r.miss) miss_cyc[r.port-int'(PORT_L0)][(c+2)%WIN] = c + 2;
+    end
     if (r.lat != 0) begin
       int when = c + r.lat + 1;
-      if (bus_cyc[r.bus][when%WIN] == when)
+      if (bus_cyc[r.bus][when%WIN] == when && c <= bus_release[r.bus][when%WIN])
         fail($sformatf("model bus collision on bus %0d", r.bus));
       bus_seq[r.bus][when%WIN] = seq;
       bus_cyc[r.bus][when%WIN] = when;
-      r.bus_cycle = when;
+      bus_release[r.bus][when%WIN] = poison;
+      bus_dead[r.bus][when%WIN] = killed || r.miss;
+      if (!killed && !r.miss) r.bus_cycle = when;
+
+      // Broadcast unless the cancel drops it first
       if (broadcasts(p) && r.dst.rclass != RC_NONE) begin
-        r.bcast_cycle = c + r.lat - 1;
-        wake_seq[p][(c+r.lat-1)%WIN] = seq;
-        wake_cyc[p][(c+r.lat-1)%WIN] = c + r.lat - 1;
+        int bcast = c + r.lat - 1;
+        bit [5:0] ev = roots_move(roots, c - 1, bcast);
+        if (r.uclass == UC_LOAD) ev[(r.port-int'(PORT_L0))*LDEP_AGES] = 1'b1;
+        if (!(killed && poison <= bcast)) begin
+          r.ev_cycle  = bcast;
+          r.ev_roots  = ev;
+          r.ev_poison = roots_poison(ev, bcast);
+          if (killed && r.ev_poison != poison) fail($sformatf("model poison of seq %0d", seq));
+          wake_seq[p][bcast%WIN]   = seq;
+          wake_cyc[p][bcast%WIN]   = bcast;
+          wake_roots[p][bcast%WIN] = ev;
+        end
       end
     end
-    issue_seq[p][(c+2)%WIN] = seq;
-    issue_cyc[p][(c+2)%WIN] = c + 2;
-    if (r.holds_refs) begin
+    issue_seq[p][(c+2)%WIN]  = seq;
+    issue_cyc[p][(c+2)%WIN]  = c + 2;
+    issue_kill[p][(c+2)%WIN] = killed;
+    if (r.holds_refs && !held) begin
       for (int k = 0; k < NUM_SRC; k++) begin
         if (r.src_prod[k] >= 0) rec[slot(r.src_prod[k])].refs--;
       end
       r.holds_refs = 1'b0;
     end
     if (r.uclass == UC_SYS) cov_serial++;
+    if (killed && grandchild) cov_kill_grandchild++;
+    if (r.was_killed && !killed) cov_reissue++;
+    r.was_killed = r.was_killed || killed;
     for (int k = 0; k < NUM_SRC; k++) begin
       if (r.src_prod[k] >= 0) begin
         rec_t prod = rec[slot(r.src_prod[k])];
         if (prod.lat == 1 && prod.sel_cycle + 1 == c) cov_b2b++;
-        if (prod.bcast_cycle != NEVER && r.write_cycle == prod.bcast_cycle + 1
-            && c == prod.bcast_cycle + 2) begin
+        if (prod.uclass == UC_LOAD && !prod.miss && prod.ev_cycle + 1 == c) cov_load_to_use++;
+        if (prod.ev_cycle != NEVER && r.write_cycle == prod.ev_cycle + 1
+            && c == prod.ev_cycle + 2) begin
           cov_write1++;
         end
-        if (prod.bcast_cycle != NEVER && r.write_cycle == prod.bcast_cycle + 2
-            && c == prod.bcast_cycle + 3) begin
+        if (prod.ev_cycle != NEVER && r.write_cycle == prod.ev_cycle + 2
+            && c == prod.ev_cycle + 3) begin
           cov_write2++;
         end
       end
     end
+
+    // Keep an entry selected in a load shadow until the shadow has passed
+    r.held = held;
+    r.hold_until = hold_until;
+    r.hold_poison = poison;
     rec[slot(seq)] = r;
-    n = -1;
-    foreach (queue[p][i]) if (queue[p][i] == seq) n = i;
-    queue[p].delete(n);
+    if (!held) begin
+      n = -1;
+      foreach (queue[p][i]) if (queue[p][i] == seq) n = i;
+      queue[p].delete(n);
+    end
     selected_total++;
   endfunction
 
@@ -546,6 +697,7 @@ module tb_spk_iq;
   function automatic iq_write_t build_write(int seq, int c);
     iq_write_t w;
     rec_t r = rec[slot(seq)];
+    w = '0;
     w.valid = 1'b1;
     w.uop.ctl.uclass = r.uclass;
     w.uop.ctl.func = r.func;
@@ -564,10 +716,15 @@ module tb_spk_iq;
       end else begin
         rec_t prod = rec[slot(r.src_prod[k])];
         bit   captured = prod.bus_cycle != NEVER && prod.bus_cycle + 1 <= c;
+        bit   woken = prod.ev_cycle <= c && c < prod.ev_poison;
         w.uop.opnd[k].captured = captured;
-        w.uop.opnd[k].ready = captured || prod.bcast_cycle <= c;
+        w.uop.opnd[k].ready = captured || woken;
+        if (woken && !captured) begin
+          w.uop.opnd[k].ldep = ldep_t'(roots_move(prod.ev_roots, prod.ev_cycle, c));
+          if (prod.ev_poison != NEVER) cov_cancel_snoop++;
+        end
         w.uop.opnd[k].value = captured ? r.src_value[k] : rnd64();
-        r.src_captured[k] = captured;
+        r.src_captured[k]   = captured;
       end
     end
     r.write_cycle  = c;
@@ -577,12 +734,13 @@ module tb_spk_iq;
 
   // Choose the stimulus mode of a phase
   function automatic void choose_mode();
-    mode = rnd(4);
+    mode = rnd(5);
     ready_pct = 95;
     room_low_pct = 10;
     dispatch_pct = 90;
     dep_pct = 60;
     restore_per_mille = 4;
+    miss_pct = 10;
     case (mode)
       1: begin
         ready_pct = 60;
@@ -590,10 +748,15 @@ module tb_spk_iq;
       end
       2: restore_per_mille = 30;
       3: dep_pct = 90;
+      4: begin
+        dep_pct = 85;
+        miss_pct = 35;
+        restore_per_mille = 10;
+      end
       default: ;
     endcase
-    $display("[%0d] phase: mode %0d, ready %0d%%, low room %0d%%, dependences %0d%%", cycle, mode,
-             ready_pct, room_low_pct, dep_pct);
+    $display("[%0d] phase: mode %0d, ready %0d%%, low room %0d%%, dependences %0d%%, misses %0d%%",
+             cycle, mode, ready_pct, room_low_pct, dep_pct, miss_pct);
   endfunction
 
   // Drive the inputs of cycle c and predict its outputs
@@ -601,6 +764,7 @@ module tb_spk_iq;
     rob_id_t head = head_rob();
     int writes_port[NUM_PORTS];
     int total;
+    bit cancel_due;
 
     for (int p = 0; p < NUM_PORTS; p++) count_start[p] = queue[p].size();
 
@@ -613,7 +777,13 @@ module tb_spk_iq;
       fp_room_wb[b]  = (!draining && rnd(100) < room_low_pct) ? ROOM_W'(rnd(9)) : ROOM_W'(8);
     end
     restore_now = 1'b0;
-    if (!draining && inflight.size() > 0 && rnd(1000) < restore_per_mille) begin
+    cancel_due  = 1'b0;
+    for (int l = 0; l < NUM_LOAD_PORTS; l++) cancel_due |= cancel_cyc[l][c%WIN] == c;
+    if (!draining && inflight.size() > 0 && (rnd(
+            1000
+        ) < restore_per_mille || (cancel_due && rnd(
+            100
+        ) < 8))) begin
       restore_now = 1'b1;
       restore_seq = inflight[rnd(inflight.size())];
     end
@@ -637,13 +807,33 @@ module tb_spk_iq;
     for (int p = 0; p < NUM_PORTS; p++) begin
       if (issue_cyc[p][c%WIN] == c) begin
         int seq = issue_seq[p][c%WIN];
-        if (!rec[slot(seq)].flushed) begin
+        if (!rec[slot(seq)].flushed && !issue_kill[p][c%WIN]) begin
           if (rec[slot(seq)].uclass == UC_STORE) begin
             rec[slot(seq)].completed = 1'b1;
+          end else if (rec[slot(seq)].uclass == UC_LOAD && rec[slot(seq)].miss) begin
+            cancel_seq[p-int'(PORT_L0)][(c+2)%WIN] = seq;
+            cancel_cyc[p-int'(PORT_L0)][(c+2)%WIN] = c + 2;
+            rec[slot(seq)].var_ready = c + 3 + rnd(8);
+            var_pend.push_back(seq);
           end else if (rec[slot(seq)].lat == 0) begin
-            rec[slot(seq)].var_ready = c + 1 + rnd((rec[slot(seq)].uclass == UC_LOAD) ? 6 : 16);
+            rec[slot(seq)].var_ready = c + 1 + rnd(16);
             var_pend.push_back(seq);
           end
+        end
+      end
+    end
+
+    // Report misses two cycles after the load, and sometimes for a squashed load
+    lsu_cancel_ex = '0;
+    for (int l = 0; l < NUM_LOAD_PORTS; l++) begin
+      if (cancel_cyc[l][c%WIN] == c) begin
+        int seq = cancel_seq[l][c%WIN];
+        if (!rec[slot(seq)].flushed || rnd(2) == 0) begin
+          lsu_cancel_ex[l].valid = 1'b1;
+          lsu_cancel_ex[l].rob   = rec[slot(seq)].rob;
+          cov_cancel_sent++;
+          if (rec[slot(seq)].flushed) cov_cancel_squashed++;
+          if (restore_now) cov_cancel_restore++;
         end
       end
     end
@@ -652,7 +842,7 @@ module tb_spk_iq;
     for (int b = 0; b < NUM_BUSES; b++) begin
       live_seq[b] = -1;
       live_zombie[b] = 1'b0;
-      if (bus_cyc[b][c%WIN] == c) begin
+      if (bus_cyc[b][c%WIN] == c && !bus_dead[b][c%WIN]) begin
         int   seq = bus_seq[b][c%WIN];
         rec_t r = rec[slot(seq)];
         if (!r.flushed) begin
@@ -664,7 +854,7 @@ module tb_spk_iq;
           live_zombie[b] = 1'b1;
         end
       end
-      if (bus_cyc[b][c%WIN] != c && (draining || rnd(4) != 0)) begin
+      if ((bus_cyc[b][c%WIN] != c || bus_dead[b][c%WIN]) && (draining || rnd(4) != 0)) begin
         foreach (var_pend[n]) begin
           if (rec[slot(var_pend[n])].bus == b && rec[slot(var_pend[n])].var_ready <= c) begin
             live_seq[b] = var_pend[n];
@@ -721,6 +911,7 @@ module tb_spk_iq;
     for (int p = 0; p < NUM_PORTS; p++) begin
       int seq;
       bit expect_valid;
+      bit expect_kill;
 
       if (int'(iq_dsp_count_ds[p]) != count_start[p]) begin
         fail($sformatf("port %0d count %0d, expected %0d", p, iq_dsp_count_ds[p], count_start[p]));
@@ -788,15 +979,30 @@ module tb_spk_iq;
              ));
       end else if (expect_valid && iq_wake_is[p].tag != rec[slot(seq)].dst) begin
         fail($sformatf("port %0d broadcast tag", p));
+      end else if (expect_valid && iq_wake_is[p].ldep != ldep_t'(wake_roots[p][c%WIN])) begin
+        fail($sformatf(
+             "port %0d broadcast load dependence %b, expected %b (seq %0d)",
+             p,
+             iq_wake_is[p].ldep,
+             wake_roots[p][c%WIN],
+             seq
+             ));
       end
 
-      // Issue port
+      // Issue port and kill
       expect_valid = 1'b0;
+      expect_kill = 1'b0;
       seq = -1;
       if (issue_cyc[p][c%WIN] == c) begin
         seq = issue_seq[p][c%WIN];
         expect_valid = !rec[slot(seq)].flushed;
+        expect_kill = expect_valid && issue_kill[p][c%WIN];
       end
+      if (byp_exe_kill_ex[p] != expect_kill) begin
+        fail($sformatf(
+             "port %0d kill %0b, expected %0b (seq %0d)", p, byp_exe_kill_ex[p], expect_kill, seq));
+      end
+      if (expect_kill) cov_kill++;
       if (byp_exe_valid_ex[p] != expect_valid) begin
         fail($sformatf(
              "port %0d issue valid %0b, expected %0b (seq %0d)",
@@ -814,7 +1020,7 @@ module tb_spk_iq;
             || byp_exe_uop_ex[p].ctl.lq != r.lq || byp_exe_uop_ex[p].ctl.sq != r.sq) begin
           fail($sformatf("port %0d issued fields differ for seq %0d", p, seq));
         end
-        for (int k = 0; k < NUM_SRC; k++) begin
+        for (int k = 0; k < NUM_SRC && !expect_kill; k++) begin
           if (byp_exe_uop_ex[p].opnd[k] != r.src_value[k]) begin
             fail($sformatf(
                  "port %0d seq %0d operand %0d = %h, expected %h (producer %0d)",
@@ -913,6 +1119,39 @@ module tb_spk_iq;
     foreach (write_seq[n]) queue[write_port[n]].push_back(write_seq[n]);
     if (restore_now) apply_restore(restore_seq, c);
 
+    // Return cancelled entries to waiting and release those whose shadow passed
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int n = queue[p].size() - 1; n >= 0; n--) begin
+        rec_t r = rec[slot(queue[p][n])];
+        if (r.held && r.hold_poison == c) begin
+          rec[slot(queue[p][n])].held = 1'b0;
+        end else if (r.held && r.hold_until == c) begin
+          if (r.holds_refs) begin
+            for (int k = 0; k < NUM_SRC; k++) begin
+              if (r.src_prod[k] >= 0) rec[slot(r.src_prod[k])].refs--;
+            end
+            rec[slot(queue[p][n])].holds_refs = 1'b0;
+          end
+          rec[slot(queue[p][n])].held = 1'b0;
+          queue[p].delete(n);
+          cov_shadow_leave++;
+        end else if (!r.held && r.write_cycle < c) begin
+          for (int k = 0; k < NUM_SRC; k++) begin
+            int prod = r.src_prod[k];
+            if (prod >= 0 && !source_captured(
+                    prod, c
+                ) && rec[slot(
+                    prod
+                )].ev_cycle <= c - 1 && rec[slot(
+                    prod
+                )].ev_poison == c) begin
+              cov_cancel_waiting++;
+            end
+          end
+        end
+      end
+    end
+
     for (int b = 0; b < NUM_BUSES; b++) begin
       held_seq[b] = -1;
       if (live_seq[b] >= 0) begin
@@ -943,6 +1182,11 @@ module tb_spk_iq;
         cycle, selected_total, issued_total, cov_restore, cov_b2b, cov_live, cov_held,
         cov_capture_is, cov_payload, cov_snoop, cov_room_block, cov_bus_block, cov_ready_block,
         cov_serial);
+    $display(
+        "[%0d] load-to-use %0d cancels %0d killed %0d grandchild %0d reissued %0d waiting %0d snoop-cancel %0d shadow-leave %0d restore-cancel %0d squashed-cancel %0d",
+        cycle, cov_load_to_use, cov_cancel_sent, cov_kill, cov_kill_grandchild, cov_reissue,
+        cov_cancel_waiting, cov_cancel_snoop, cov_shadow_leave, cov_cancel_restore,
+        cov_cancel_squashed);
   endfunction
 
   function automatic void require(string name, int count);
@@ -975,13 +1219,24 @@ module tb_spk_iq;
       exe_ready_prev[p] = 1'b0;
       sel_prev[p] = -1;
       for (int w = 0; w < WIN; w++) begin
-        issue_cyc[p][w] = -1;
-        wake_cyc[p][w]  = -1;
+        issue_cyc[p][w]  = -1;
+        issue_kill[p][w] = 1'b0;
+        wake_cyc[p][w]   = -1;
       end
     end
     for (int b = 0; b < NUM_BUSES; b++) begin
       held_seq[b] = -1;
-      for (int w = 0; w < WIN; w++) bus_cyc[b][w] = -1;
+      for (int w = 0; w < WIN; w++) begin
+        bus_cyc[b][w] = -1;
+        bus_release[b][w] = NEVER;
+        bus_dead[b][w] = 1'b0;
+      end
+    end
+    for (int l = 0; l < NUM_LOAD_PORTS; l++) begin
+      for (int w = 0; w < WIN; w++) begin
+        miss_cyc[l][w]   = -1;
+        cancel_cyc[l][w] = -1;
+      end
     end
     draining = 1'b0;
     choose_mode();
@@ -995,6 +1250,7 @@ module tb_spk_iq;
     rcv_all_restore_rs = '0;
     exe_int_result = '0;
     exe_fp_result = '0;
+    lsu_cancel_ex = '0;
     repeat (3) @(posedge clk);
     #2 rst_n = 1'b1;
     void'(create_uop());
@@ -1043,6 +1299,15 @@ module tb_spk_iq;
     require("restore keeping older entries", cov_restore_kept);
     require("flushed result dropped a cycle after its restore", cov_zombie);
     require("full queue", cov_full);
+    require("load consumer selected in the cycle after the load's wakeup", cov_load_to_use);
+    require("cancel of a woken source that was not selected", cov_cancel_waiting);
+    require("cancel of a source woken before its queue write", cov_cancel_snoop);
+    require("micro-op killed on its port", cov_kill);
+    require("grandchild killed through its parent's wakeup", cov_kill_grandchild);
+    require("killed micro-op selected again", cov_reissue);
+    require("entry released when its load shadow passed", cov_shadow_leave);
+    require("cancel in a restore cycle", cov_cancel_restore);
+    require("cancel of a squashed load", cov_cancel_squashed);
 
     if (errors != 0) begin
       $display("TEST FAILED: %0d errors", errors);
