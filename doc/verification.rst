@@ -122,6 +122,17 @@ Top-level tests
    * - ``precise_trap_state``
      - after a trap in precise mode, a register written before the fault
        keeps its value through a later restore of the committed checkpoint
+   * - ``load_miss``
+     - missing loads with a dependent in every stage from RN1 to DS at the
+       cancel, dependents held off their port by a low ready or by an older
+       micro-op, a dependent and a grandchild selected in the load shadow, a
+       load whose address comes from a missing load, misses on both load
+       ports in one cycle, and a cancel in the restore cycle of a mispredict
+       that squashes the load. Each case is counted and must be reached
+   * - ``load_to_use``
+     - chains of hitting loads feeding ALU, store, load and FP micro-ops.
+       Every dependent must be presented exactly ``lat_load`` cycles after
+       its load, and the gaps are printed as a histogram
 
 The corner cases of the requirements are each a directed case: a producer
 writing back while its consumer is in AR or RR, a mispredict in the cycle of

@@ -52,7 +52,9 @@ class spk_tb_knobs;
   int replay_pm = 0;
   int precise_pct = 0;
   int irq_gap = 0;
-  int load_miss_pct = 10;
+  int load_miss_pm = 100;
+  // A hit also waits for bank room, because the room count does not reserve writes for loads yet
+  bit load_hit_room = 1;
   bit throwaway = 0;
   bit allow_mp = 0;
   bit allow_replay = 0;
@@ -117,6 +119,17 @@ class spk_tb_uop;
   longint resolve_cycle;
   longint rn2_cycle;
   longint due;
+
+  // Load miss, kills and the stages seen at the probe points
+  longint cancel_cycle;
+  int kills;
+  longint kill_cycle;
+  longint rn1_first;
+  longint rn1_last;
+  longint rn2_last;
+  longint rr_first;
+  longint rr_last;
+  longint iq_cycle;
   rob_id_t rob;
   logic [LQ_W-1:0] lq;
   logic [SQ_W-1:0] sq;
@@ -146,6 +159,14 @@ class spk_tb_uop;
     resolve_cycle = -1;
     rn2_cycle     = -1;
     ask_cycle     = -1;
+    cancel_cycle  = -1;
+    kill_cycle    = -1;
+    rn1_first     = -1;
+    rn1_last      = -1;
+    rn2_last      = -1;
+    rr_first      = -1;
+    rr_last       = -1;
+    iq_cycle      = -1;
   endfunction
 
   // Check whether the micro-op allocates a destination register

@@ -171,6 +171,7 @@ class spk_tb_env;
         k.commit_bp_pct = 15;
         k.credit_hold_pct = 20;
         k.throwaway = 1;
+        k.load_miss_pm = 100;
         if (test == "redirect_replay") replay_on = 1;
         if (test == "redirect_exc") exc_on = 1;
         if (test == "redirect_irq") irq_on = 1;
@@ -185,6 +186,10 @@ class spk_tb_env;
         if (irq_on) k.irq_gap = 600;
       end
       "b2b_alu", "late_consumer", "steer_uneven", "mispredict_latency": ;
+      "load_miss", "load_to_use": begin
+        k.load_miss_pm = 0;
+        k.allow_mp = test == "load_miss";
+      end
       "replay_repeat": begin
         k.addr_model   = 1;
         k.allow_replay = 1;
@@ -309,7 +314,7 @@ class spk_tb_env;
         log.fail($sformatf("port %0d presented a micro-op three cycles after ready was low", p));
       begin
         spk_tb_uop u;
-        u = model.check_issue(p, vif.spk_exe_uop_ex[p], cycle);
+        u = model.check_issue(p, vif.spk_exe_uop_ex[p], cycle, vif.spk_exe_kill_ex[p]);
         if (u != null) exec.issue(u, p, vif.spk_exe_uop_ex[p], cycle);
       end
     end
@@ -375,6 +380,8 @@ class spk_tb_env;
         if (!vif.probe_fp_keep_wb[b]) m_filtered++;
       end
     end
+
+    note_stages();
 
     // Watchdog
     if (model.kept.size() > 0 && cycle - last_retire > longint'(WATCHDOG_CYCLES)) begin
@@ -1752,12 +1759,15 @@ class spk_tb_env;
         "nonrep_irq": test_nonrep_irq();
         "same_ckpt_tie": test_same_ckpt_tie();
         "precise_trap_state": test_precise_trap_state();
+        "load_miss": test_load_miss();
+        "load_to_use": test_load_to_use();
         default: ;
       endcase
 
     // Final accounting
     if (!aborted && model.kept.size() != 0)
       log.fail($sformatf("%0d micro-ops never retired", model.kept.size()));
+    report_loads();
     $display(
         "RESULT micro-ops kept %0d, retired %0d, squashed %0d, discarded %0d, operands checked %0d, unchecked %0d",
         model.kept_count, model.retired_count, model.squashed_count, discarded,
@@ -1772,4 +1782,6 @@ class spk_tb_env;
       $fatal(1, "%0d errors", log.errors);
     end
   endtask
+
+  `include "spk_tb_test_load.svh"
 endclass

@@ -15,6 +15,10 @@ class spk_tb_exec;
   spk_tb_uop resolve_now[NUM_BRANCH_PORTS];
   bit hold_mark[int];
 
+  // Load misses by load port and cancel cycle, and loads that must miss
+  spk_tb_uop cancel_at[NUM_LOAD_PORTS][longint];
+  bit miss_mark[int];
+
   // Port readiness of the last cycles, newest first
   logic [NUM_PORTS-1:0] ready_hist[4];
   logic [NUM_PORTS-1:0] block_ports;
@@ -54,6 +58,11 @@ class spk_tb_exec;
   longint mispredicts;
   longint resolutions;
   longint exec_faults;
+  longint load_hits;
+  longint load_misses;
+  longint hits_without_room;
+  longint cancels;
+  longint cancel_pairs;
 
   function new(virtual spk_tb_if vif_h, spk_tb_knobs knobs, spk_tb_log log_h, spk_tb_model model_h);
     vif = vif_h;
@@ -64,6 +73,7 @@ class spk_tb_exec;
     block_ports = '0;
     irq_next = k.irq_gap > 0 ? longint'(k.irq_gap) : -1;
     tie_mark = -1;
+    void'($value$plusargs("LOAD_HIT_ROOM=%d", k.load_hit_room));
   endfunction
 
   function int rand_range(int lo, int hi);
@@ -93,38 +103,71 @@ class spk_tb_exec;
     end
 
     lat = int'(class_latency(CFG_SERVER, u.dec.uclass));
-    if (u.is_load() && (u.device || k.drain_wait && u.addr != 0)) begin
-      held_q.push_back(u);
+    if (u.is_load()) begin
+      issue_load(u, cycle);
       return;
     end
-    if (u.is_load()) u.ran = 1'b1;
     if (u.is_store()) begin
       u.due = cycle + longint'(rand_range(0, 4));
       store_q.push_back(u);
     end else if (lat != 0) begin
       u.due = cycle + longint'(lat) - 1;
-      if (u.bus_fp ? fixed_fp[u.bus].exists(u.due) : fixed_int[u.bus].exists(u.due))
-        log.fail($sformatf(
-                 "%s and another fixed-latency result meet on %s bus %0d in cycle %0d",
-                 u.name(),
-                 u.bus_fp ? string'("FP") : string'("int"),
-                 u.bus,
-                 u.due
-                 ));
-      if (u.bus_fp) fixed_fp[u.bus][u.due] = u;
-      else fixed_int[u.bus][u.due] = u;
+      place_fixed(u);
     end else begin
       case (u.dec.uclass)
-        UC_LOAD:
-        if (int'($urandom % 100) < k.load_miss_pct) lat = rand_range(12, 40);
-        else lat = rand_range(3, 5);
-        UC_DIV: lat = rand_range(8, 30);
+        UC_DIV:  lat = rand_range(8, 30);
         default: lat = rand_range(10, 30);
       endcase
       u.due = cycle + longint'(lat) - 1;
       var_q.push_back(u);
-      if (u.is_load()) loads_live.push_back(u);
     end
+  endfunction
+
+  // Book a fixed-latency result on its bus
+  function void place_fixed(spk_tb_uop u);
+    if (u.bus_fp ? fixed_fp[u.bus].exists(u.due) : fixed_int[u.bus].exists(u.due))
+      log.fail($sformatf(
+               "%s and another fixed-latency result meet on %s bus %0d in cycle %0d",
+               u.name(),
+               u.bus_fp ? string'("FP") : string'("int"),
+               u.bus,
+               u.due
+               ));
+    if (u.bus_fp) fixed_fp[u.bus][u.due] = u;
+    else fixed_int[u.bus][u.due] = u;
+  endfunction
+
+  // Hit at the load latency, or report the miss in that cycle and return the data later. A load
+  // that the load-store unit must hold (a device read, or one behind a store of its address)
+  // always misses, because its data cannot come at the hit latency
+  function void issue_load(spk_tb_uop u, longint cycle);
+    longint hit_cycle;
+    bit held;
+    bit miss;
+    hit_cycle = cycle + longint'(CFG_SERVER.lat_load) - 1;
+    held = u.device || k.drain_wait && u.addr != 0;
+    miss = held || miss_mark.exists(u.mark) || int'($urandom % 1000) < k.load_miss_pm;
+    if (!miss) begin
+      u.ran = 1'b1;
+      u.due = hit_cycle;
+      place_fixed(u);
+      loads_live.push_back(u);
+      load_hits++;
+      return;
+    end
+    if (cancel_at[u.port-int'(PORT_L0)].exists(hit_cycle))
+      log.fail($sformatf("two misses reported on load port %0d in cycle %0d", u.port, hit_cycle));
+    cancel_at[u.port-int'(PORT_L0)][hit_cycle] = u;
+    u.cancel_cycle = hit_cycle;
+    load_misses++;
+    if (held) begin
+      held_q.push_back(u);
+      return;
+    end
+    u.ran = 1'b1;
+    u.due = cycle + longint'(rand_range(12, 40));
+    var_q.push_back(u);
+    loads_live.push_back(u);
   endfunction
 
   // Drop work of squashed micro-ops
@@ -143,6 +186,11 @@ class spk_tb_exec;
     store_q = store_q.find(x) with (!x.squashed);
     loads_live = loads_live.find(x) with (!x.squashed && !x.retired);
     held_q = held_q.find(x) with (!x.squashed);
+    foreach (cancel_at[p]) begin
+      longint keys[$];
+      foreach (cancel_at[p][c]) if (cancel_at[p][c].squashed) keys.push_back(c);
+      foreach (keys[i]) cancel_at[p].delete(keys[i]);
+    end
     foreach (resolve_now[p])
     if (resolve_now[p] != null && resolve_now[p].squashed) resolve_now[p] = null;
   endfunction
@@ -155,6 +203,8 @@ class spk_tb_exec;
     r.dst = u.ptag;
     r.value = u.value;
     r.fflags = u.fflags;
+    if (!u.issued)
+      log.fail($sformatf("result presented for %s, which has no issue that was not killed", u.name()));
     u.has_result = 1'b1;
     u.completed = 1'b1;
     u.result_cycle = cycle;
@@ -169,6 +219,7 @@ class spk_tb_exec;
     report_t [NUM_REPORTS-1:0] rep;
     resolve_t [NUM_BRANCH_PORTS-1:0] res;
     violation_t vio;
+    cancel_t [NUM_LOAD_PORTS-1:0] cancel;
     credit_t credit;
     logic [NUM_PORTS-1:0] ready;
     spk_tb_uop keep_q[$];
@@ -178,6 +229,7 @@ class spk_tb_exec;
     rep = '0;
     res = '0;
     vio = '0;
+    cancel = '0;
     mp_now.delete();
     violation_now = null;
 
@@ -211,17 +263,32 @@ class spk_tb_exec;
       end
     end
 
-    // Present fixed-latency results
+    // Present fixed-latency results, with the exception report of a load that hit
     for (int b = 0; b < NUM_INT_BUSES; b++)
     if (fixed_int[b].exists(cycle)) begin
-      int_res[b] = make_result(fixed_int[b][cycle], cycle);
+      if (!hit_refused(fixed_int[b][cycle], cycle)) begin
+        int_res[b] = make_result(fixed_int[b][cycle], cycle);
+        report_load_fault(fixed_int[b][cycle], rep);
+      end
       fixed_int[b].delete(cycle);
     end
     for (int b = 0; b < NUM_FP_BUSES; b++)
     if (fixed_fp[b].exists(cycle)) begin
-      fp_res[b] = make_result(fixed_fp[b][cycle], cycle);
+      if (!hit_refused(fixed_fp[b][cycle], cycle)) begin
+        fp_res[b] = make_result(fixed_fp[b][cycle], cycle);
+        report_load_fault(fixed_fp[b][cycle], rep);
+      end
       fixed_fp[b].delete(cycle);
     end
+
+    // Report load misses
+    for (int p = 0; p < NUM_LOAD_PORTS; p++)
+    if (cancel_at[p].exists(cycle)) begin
+      cancel[p] = '{valid: 1'b1, rob: cancel_at[p][cycle].rob};
+      cancel_at[p].delete(cycle);
+      cancels++;
+    end
+    if (cancel[0].valid && cancel[1].valid) cancel_pairs++;
 
     // Present variable-latency results where the bus is free and the bank has room
     foreach (var_q[i]) begin
@@ -374,10 +441,37 @@ class spk_tb_exec;
     vif.exe_spk_report_ex = rep;
     vif.bru_spk_resolve_ex = res;
     vif.lsu_spk_violation_ex = vio;
+    vif.lsu_spk_cancel_ex = cancel;
     vif.lsu_spk_credit_rt = credit;
     vif.exe_spk_ready_is = ready;
     vif.irq_spk_pending = irq;
     vif.lsu_spk_nonrep_rt = nonrep;
+  endfunction
+
+  // Turn a hit into a miss when its bank has no room and hits must wait for room
+  function bit hit_refused(spk_tb_uop u, longint cycle);
+    if (!u.is_load() || !k.load_hit_room || room_for(u)) return 1'b0;
+    cancel_at[u.port-int'(PORT_L0)][cycle] = u;
+    u.cancel_cycle = cycle;
+    u.due = cycle + longint'(rand_range(12, 40));
+    var_q.push_back(u);
+    load_hits--;
+    load_misses++;
+    hits_without_room++;
+    return 1'b1;
+  endfunction
+
+  function void report_load_fault(spk_tb_uop u, inout report_t [NUM_REPORTS-1:0] rep);
+    if (!u.is_load() || !u.exec_fault) return;
+    rep[u.port-int'(PORT_L0)] = '{
+        valid: 1'b1,
+        rob: u.rob,
+        complete: 1'b0,
+        exc_valid: 1'b1,
+        exc_cause: u.exec_cause
+    };
+    u.fault_reported = 1'b1;
+    exec_faults++;
   endfunction
 
   function bit room_for(spk_tb_uop u);
@@ -460,6 +554,7 @@ class spk_tb_exec;
     fixed = 0;
     foreach (fixed_int[b]) fixed += fixed_int[b].size();
     foreach (fixed_fp[b]) fixed += fixed_fp[b].size();
+    foreach (cancel_at[p]) fixed += cancel_at[p].size();
     return fixed == 0 && var_q.size() == 0 && store_q.size() == 0 && held_q.size() == 0 &&
         device_uop == null;
   endfunction

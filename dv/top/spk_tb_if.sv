@@ -56,5 +56,11 @@ interface spk_tb_if (
   close_t                                        probe_close_rn2;
   retire_t    [       RET_WIDTH-1:0]             probe_retire_rt;
   logic                                          probe_precise_rt;
+  logic       [       DEC_WIDTH-1:0]             probe_head_valid_rn1;
+  logic       [       DEC_WIDTH-1:0][FTAG_W-1:0] probe_head_ftag_rn1;
+  logic       [       DEC_WIDTH-1:0]             probe_group_valid_rr;
+  logic       [       DEC_WIDTH-1:0][FTAG_W-1:0] probe_group_ftag_rr;
+  logic       [NUM_PORTS*IQ_WRITES-1:0]          probe_write_valid_ds;
+  logic       [NUM_PORTS*IQ_WRITES-1:0][FTAG_W-1:0] probe_write_ftag_ds;
 
 endinterface

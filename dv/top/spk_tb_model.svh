@@ -36,6 +36,9 @@ class spk_tb_model;
   longint squashed_count;
   longint kept_count;
   longint dropped_at_flush;
+  longint killed_count;
+  longint kills_with_valid_operands;
+  spk_tb_uop killed_log[$];
 
   function new(spk_tb_log log_h);
     log = log_h;
@@ -212,9 +215,11 @@ class spk_tb_model;
     return 1'b0;
   endfunction
 
-  // Check an issued micro-op against the model
-  function spk_tb_uop check_issue(int port, iss_uop_t iss, longint cycle);
+  // Check an issued micro-op against the model. A killed micro-op is checked like any other
+  // except for its operands, and it must be presented again without the kill exactly once
+  function spk_tb_uop check_issue(int port, iss_uop_t iss, longint cycle, bit kill);
     spk_tb_uop u;
+    bit operands_valid;
     if (!by_ftag.exists(tag_t'(iss.ctl.ftag))) begin
       log.fail($sformatf("port %0d issued unknown ftag %0d", port, iss.ctl.ftag));
       return null;
@@ -229,7 +234,12 @@ class spk_tb_model;
     end
     if (u.issued) begin
       log.fail($sformatf(
-               "port %0d issued %s a second time (first at %0d)", port, u.name(), u.issue_cycle));
+               "port %0d %s %s a second time (first at %0d)",
+               port,
+               kill ? string'("presented and killed") : string'("issued"),
+               u.name(),
+               u.issue_cycle
+               ));
       return null;
     end
     if (!port_accepts(port_e'(port), u.dec.uclass))
@@ -244,22 +254,48 @@ class spk_tb_model;
     if (u.is_store() && iss.ctl.sq != u.sq)
       log.fail($sformatf("%s carries SQ %0d, expected %0d", u.name(), iss.ctl.sq, u.sq));
 
-    // Compare operands with their producers
+    // Compare operands with their producers, except on a killed presentation
+    operands_valid = 1'b1;
     for (int i = 0; i < NUM_SRC; i++) begin
       spk_tb_uop p;
       logic [XLEN-1:0] expected;
       p = u.prod[i];
       if (p == null) expected = '0;
       else if (p.reset_state) begin
-        src_unchecked++;
+        if (!kill) src_unchecked++;
         continue;
       end else if (!p.has_result || p.result_cycle >= cycle) begin
-        log.fail(
-            $sformatf(
-            "%s source %0d issued before its producer %s presented a result", u.name(), i, p.name()
-            ));
+        operands_valid = 1'b0;
+        if (kill) continue;
+        if (p.cancel_cycle >= 0 && p.cancel_cycle < cycle)
+          log.fail($sformatf(
+                   "%s issued without a kill, source %0d from %s whose miss was reported at %0d",
+                   u.name(),
+                   i,
+                   p.name(),
+                   p.cancel_cycle
+                   ));
+        else if (p.kills > 0)
+          log.fail($sformatf(
+                   "%s issued without a kill, source %0d from %s, killed at %0d and not issued again",
+                   u.name(),
+                   i,
+                   p.name(),
+                   p.kill_cycle
+                   ));
+        else
+          log.fail($sformatf(
+                   "%s source %0d issued before its producer %s presented a result",
+                   u.name(),
+                   i,
+                   p.name()
+                   ));
         continue;
       end else expected = p.value;
+      if (kill) begin
+        if (iss.opnd[i] !== expected) operands_valid = 1'b0;
+        continue;
+      end
       checked_operands++;
       if (iss.opnd[i] !== expected)
         log.fail($sformatf(
@@ -298,6 +334,17 @@ class spk_tb_model;
       else holder_fp[iss.ctl.dst.idx] = u;
     end
     u.ptag = iss.ctl.dst;
+
+    // Record a kill and wait for the micro-op again
+    if (kill) begin
+      if (u.kills == 0) killed_log.push_back(u);
+      u.kills++;
+      u.kill_cycle = cycle;
+      u.port = port;
+      killed_count++;
+      if (operands_valid) kills_with_valid_operands++;
+      return null;
+    end
 
     // Serializing micro-ops issue only as the oldest, after every older commit record was taken
     if (u.dec.uclass == UC_SYS && index_of(u) + taken_now > 0)

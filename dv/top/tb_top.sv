@@ -55,6 +55,20 @@ module tb_top;
   assign tb_if.probe_retire_rt   = u_dut.rob_all_retire_rt;
   assign tb_if.probe_precise_rt  = u_dut.rcv_all_precise_rt;
 
+  // Decode-queue head, RR register and queue writes, for the stage of each micro-op
+  for (genvar s = 0; s < DEC_WIDTH; s++) begin : g_stage_probe
+    assign tb_if.probe_head_valid_rn1[s] = u_dut.dq_rat_head_rn1[s].valid;
+    assign tb_if.probe_head_ftag_rn1[s]  = u_dut.dq_rat_head_rn1[s].ftag;
+    assign tb_if.probe_group_valid_rr[s] = u_dut.arb_dsp_group_rr[s].valid;
+    assign tb_if.probe_group_ftag_rr[s]  = u_dut.arb_dsp_group_rr[s].ftag;
+  end
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_write_probe
+    for (genvar w = 0; w < IQ_WRITES; w++) begin : g_slot
+      assign tb_if.probe_write_valid_ds[p*IQ_WRITES+w] = u_dut.dsp_iq_write_ds[p][w].valid;
+      assign tb_if.probe_write_ftag_ds[p*IQ_WRITES+w]  = u_dut.dsp_iq_write_ds[p][w].uop.ctl.ftag;
+    end
+  end
+
   // Generate the clock
   initial begin
     clk = 1'b0;
