@@ -448,12 +448,13 @@ class spk_tb_exec;
     vif.lsu_spk_nonrep_rt = nonrep;
   endfunction
 
-  // Turn a hit into a miss when its bank has no room and hits must wait for room
+  // Turn a hit into a miss when its bank has no room and hits must wait for room. The data is
+  // ready, so it returns as soon as the room allows
   function bit hit_refused(spk_tb_uop u, longint cycle);
     if (!u.is_load() || !k.load_hit_room || room_for(u)) return 1'b0;
     cancel_at[u.port-int'(PORT_L0)][cycle] = u;
     u.cancel_cycle = cycle;
-    u.due = cycle + longint'(rand_range(12, 40));
+    u.due = cycle + 1;
     var_q.push_back(u);
     load_hits--;
     load_misses++;
