@@ -204,7 +204,8 @@ class spk_tb_exec;
     r.value = u.value;
     r.fflags = u.fflags;
     if (!u.issued)
-      log.fail($sformatf("result presented for %s, which has no issue that was not killed", u.name()));
+      log.fail($sformatf("result presented for %s, which has no issue that was not killed", u.name()
+               ));
     u.has_result = 1'b1;
     u.completed = 1'b1;
     u.result_cycle = cycle;

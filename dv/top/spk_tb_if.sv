@@ -5,6 +5,8 @@ interface spk_tb_if (
 );
   import spk_pkg::*;
 
+  localparam int WRITE_PROBES = NUM_PORTS * IQ_WRITES;
+
   logic                                          rst_n;
 
   // Decode
@@ -60,7 +62,7 @@ interface spk_tb_if (
   logic       [       DEC_WIDTH-1:0][FTAG_W-1:0] probe_head_ftag_rn1;
   logic       [       DEC_WIDTH-1:0]             probe_group_valid_rr;
   logic       [       DEC_WIDTH-1:0][FTAG_W-1:0] probe_group_ftag_rr;
-  logic       [NUM_PORTS*IQ_WRITES-1:0]          probe_write_valid_ds;
-  logic       [NUM_PORTS*IQ_WRITES-1:0][FTAG_W-1:0] probe_write_ftag_ds;
+  logic       [    WRITE_PROBES-1:0]             probe_write_valid_ds;
+  logic       [    WRITE_PROBES-1:0][FTAG_W-1:0] probe_write_ftag_ds;
 
 endinterface

@@ -248,7 +248,8 @@ class spk_tb_model;
       log.fail($sformatf("port %0d: class, function or immediate of %s changed", port, u.name()));
     if (iss.ctl.rob != u.rob)
       log.fail($sformatf(
-               "port %0d: %s carries rob %0d.%0d", port, u.name(), iss.ctl.rob.wrap, iss.ctl.rob.idx));
+               "port %0d: %s carries rob %0d.%0d", port, u.name(), iss.ctl.rob.wrap, iss.ctl.rob.idx
+               ));
     if (u.is_load() && iss.ctl.lq != u.lq)
       log.fail($sformatf("%s carries LQ %0d, expected %0d", u.name(), iss.ctl.lq, u.lq));
     if (u.is_store() && iss.ctl.sq != u.sq)

@@ -58,7 +58,9 @@
                bus,
                u.name(),
                cycle - 1,
-               u.kills > 0 ? $sformatf(" (killed at %0d)", u.kill_cycle) : string'("")
+               u.kills > 0 ? $sformatf(
+                   " (killed at %0d)", u.kill_cycle
+               ) : string'("")
                ));
   endfunction
 
@@ -240,7 +242,8 @@
           end
 
         // Load whose address comes from the missing load
-        if (d.is_load() && s == 0 && d.kills > 0) count_case("load address from a missing load, killed");
+        if (d.is_load() && s == 0 && d.kills > 0)
+          count_case("load address from a missing load, killed");
       end
 
       // Cancel in the restore cycle of a mispredict that squashes the load
@@ -264,7 +267,8 @@
     string needed[$];
     int rounds;
     rounds = 6;
-    log.note("load_miss: missing loads with dependents in every stage, held off, in the shadow, two deep, as an address, on both ports and in a restore cycle");
+    log.note(
+        "load_miss: missing loads with dependents in every stage, held off, in the shadow, two deep, as an address, on both ports and in a restore cycle");
     stream.script_only = 1;
     stream.simple_wrong_path = 1;
     for (int r = 0; r < rounds && !aborted; r++) begin
@@ -300,18 +304,19 @@
     };
     foreach (load_case[name]) $display("RESULT load_miss case %-70s %0d", name, load_case[name]);
     foreach (needed[i])
-    if (case_count(needed[i]) == 0) log.fail($sformatf("load_miss case not reached: %s", needed[i]));
+      if (case_count(needed[i]) == 0)
+        log.fail($sformatf("load_miss case not reached: %s", needed[i]));
   endtask
 
   // Chains in which every hitting load feeds an ALU, a store, a load or an FP micro-op
   task test_load_to_use();
-    int hist[8];
+    int hist  [8];
     int links;
     int bad;
     int lat;
     lat = int'(CFG_SERVER.lat_load);
-    log.note($sformatf("load_to_use: dependents of hitting loads, expected %0d cycles after the load",
-                       lat));
+    log.note($sformatf(
+             "load_to_use: dependents of hitting loads, expected %0d cycles after the load", lat));
     stream.script_only = 1;
     stream.simple_wrong_path = 1;
     for (int b = 0; b < 60; b++) begin
@@ -354,8 +359,10 @@
         if (gap != longint'(lat)) begin
           bad++;
           if (bad <= 5)
-            log.fail($sformatf(
-                     "%s issued %0d cycles after its load %s, expected %0d", c.name(), gap, p.name(), lat));
+            log.fail(
+                $sformatf(
+                "%s issued %0d cycles after its load %s, expected %0d", c.name(), gap, p.name(), lat
+                ));
         end
       end
     end
@@ -382,7 +389,8 @@
       if (!u.issued && !u.squashed) begin
         lost++;
         if (lost <= 5)
-          log.fail($sformatf("%s was killed at %0d and never issued again", u.name(), u.kill_cycle));
+          log.fail($sformatf("%s was killed at %0d and never issued again", u.name(), u.kill_cycle
+                   ));
       end
     end
     $display(
