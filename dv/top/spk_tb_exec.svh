@@ -74,6 +74,7 @@ class spk_tb_exec;
     irq_next = k.irq_gap > 0 ? longint'(k.irq_gap) : -1;
     tie_mark = -1;
     void'($value$plusargs("LOAD_HIT_ROOM=%d", k.load_hit_room));
+    void'($value$plusargs("LOAD_MISS_PM=%d", k.load_miss_pm));
   endfunction
 
   function int rand_range(int lo, int hi);

@@ -201,6 +201,22 @@
     wait_retired(base + 9, 3000);
   endtask
 
+  // Pairs of loads on both ports with random outcomes, feeding micro-ops that read a hit and a
+  // miss together, and back-to-back misses on one port
+  task miss_mixed(int base);
+    for (int n = 0; n < 6; n++) begin
+      if ($urandom % 2 != 0) exec.miss_mark[base+2*n] = 1;
+      if ($urandom % 2 != 0) exec.miss_mark[base+2*n+1] = 1;
+      push(item(UC_LOAD, xr(2), none(), xr(8), base + 2 * n));
+      push(item(UC_LOAD, xr(2), none(), xr(9), base + 2 * n + 1));
+      push(item(UC_ALU, xr(8), xr(9), xr(20), base + 50));
+      push(item(UC_ALU, xr(20), xr(8), xr(21), base + 51));
+      push(item(UC_STORE, xr(9), xr(20), none(), base + 52), n % 2 == 1);
+    end
+    push(item(UC_ALU, xr(2), none(), xr(28), base + 99), 1);
+    wait_retired(base + 99, 3000);
+  endtask
+
   // Classify what each cancel met
   function void tally_load_miss();
     longint pairs;
@@ -246,6 +262,27 @@
           count_case("load address from a missing load, killed");
       end
 
+      // A hit and a miss presented within a cycle of each other, read by one micro-op
+      if (!d.squashed)
+        for (int a = 0; a < NUM_SRC; a++)
+        for (int b = 0; b < NUM_SRC; b++) begin
+          spk_tb_uop hit;
+          spk_tb_uop miss;
+          hit  = d.prod[a];
+          miss = d.prod[b];
+          if (hit != null && miss != null && hit.is_load() && miss.is_load() && hit.issued &&
+              miss.issued && hit.cancel_cycle < 0 && miss.cancel_cycle >= 0 &&
+              hit.issue_cycle - miss.issue_cycle <= 1 && miss.issue_cycle - hit.issue_cycle <= 1)
+            count_case("one micro-op reading a hit and a miss of the same shadow");
+        end
+
+      // Misses on one port in consecutive cycles
+      if (d.is_load() && d.cancel_cycle >= 0 && d.issued)
+        foreach (marked[j])
+        if (marked[j].is_load() && marked[j].cancel_cycle >= 0 && marked[j].issued &&
+            marked[j].port == d.port && marked[j].issue_cycle == d.issue_cycle + 1)
+          count_case("misses on one port in consecutive cycles");
+
       // Cancel in the restore cycle of a mispredict that squashes the load
       if (d.is_load() && d.cancel_cycle >= 0 && d.squashed)
         foreach (marked[j])
@@ -277,6 +314,7 @@
       miss_shadow(5000 + 10 * r);
       miss_pair(6000 + 10 * r);
       miss_restore(7000 + 10 * r);
+      miss_mixed(20000 + 100 * r);
       log.note($sformatf(
                "round %0d: %0d cancels, %0d kills, %0d operands checked",
                r,
@@ -300,7 +338,9 @@
         "grandchild in the queue when its child was selected in the shadow",
         "load address from a missing load, killed",
         "cancels on both load ports in one cycle",
-        "cancel in the restore cycle of a mispredict that squashes the load"
+        "cancel in the restore cycle of a mispredict that squashes the load",
+        "one micro-op reading a hit and a miss of the same shadow",
+        "misses on one port in consecutive cycles"
     };
     foreach (load_case[name]) $display("RESULT load_miss case %-70s %0d", name, load_case[name]);
     foreach (needed[i])
