@@ -13,7 +13,8 @@ Timing conventions
 Every input except the result buses is registered at the block boundary, and
 every output comes from a flop. The result buses arrive late in their cycle
 and only feed the result registers and the late-forward mux of the issue
-registers. In the tables below, *cycle t* is the cycle in which a value is
+registers. The load-miss cancel is registered too, and also passes one gate
+level into the kill flops. In the tables below, *cycle t* is the cycle in which a value is
 presented on the port.
 
 A micro-op is identified by its ROB id (``rob_id_t``), a ROB index of 0 to 223
@@ -126,7 +127,7 @@ Classes and ports:
    * - ``UC_LOAD``
      - L0, L1
      - int 4, 5 (integer destination) or FP 2, 3 (FP destination)
-     - variable
+     - ``lat_load`` (3) on a hit, variable on a miss
    * - ``UC_STORE``
      - S0
      - none (completes by report)
@@ -233,7 +234,7 @@ there is none), the 64-bit value and fflags. Every executed micro-op except a
 store presents exactly one result, also when it has no destination, and that
 result completes it. A fixed-latency micro-op presented on its port in cycle
 t presents its result in cycle t + latency - 1. A variable-latency result
-(divide, FP divide and square root, load) may come at any later cycle, but
+(divide, FP divide and square root, load miss) may come at any later cycle, but
 only while the room count of its destination bank is at least the bus's rank
 (see Bank room). A result arriving in the cycle the flush output is valid, or
 later, must not belong to a flushed micro-op.
@@ -259,14 +260,53 @@ Load-miss cancel and kill
      - logic
      - the micro-op presented on port p in this cycle is cancelled
 
-A load presented on L0 or L1 in cycle t either hits, and presents its result
-in cycle t + ``lat_load`` - 1 (cycle t+2 with ``CFG_SERVER``), or misses, and
-then asserts the cancel of its port in that same cycle with its ROB id
-instead of a result. A missing load presents its result later as a
-variable-latency result under the bank-room rule. When ``spk_exe_kill_ex[p]``
-is high together with ``spk_exe_valid_ex[p]``, the execution unit must drop
-that micro-op: it presents no result, resolution or report for it. The block
-presents the micro-op again once its operands are valid.
+Loads are scheduled for a hit. A load presented on L0 or L1 in cycle t
+either hits, and presents its result in cycle t + ``lat_load`` - 1 (cycle t+2
+with ``CFG_SERVER``), or misses, and then asserts the cancel of its port in
+cycle t+2 with its ROB id instead of a result. Every load that is presented
+and not killed does exactly one of the two. The data of a missing load comes
+later, at the earliest in cycle t+3, as a variable-latency result under the
+bank-room rule.
+
+A load broadcasts its wakeup in the cycle it is presented, so a dependent
+single-cycle micro-op reaches its port three cycles after the load and takes
+the load's data from the bus through the late forward:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Load
+     - Dependent
+   * - t-2
+     - selected
+     -
+   * - t
+     - presented on L0 or L1
+     -
+   * - t+1
+     -
+     - selected
+   * - t+2
+     - result on its bus, or cancel
+     - payload read and late forward
+   * - t+3
+     -
+     - presented on its port (killed if the load missed)
+
+A micro-op selected before the block can act on the cancel (in cycle t+1 or
+t+2 for a load presented in t) depends on the hit, directly or through other
+micro-ops that the load's wakeup reached. When the load misses, such a
+micro-op is presented in cycle t+3 or t+4 with ``spk_exe_kill_ex[p]`` high,
+and micro-ops selected later wait for the data. The kill is high only
+together with ``spk_exe_valid_ex[p]``.
+
+The execution unit must drop a killed micro-op as if it had not been
+presented. It presents no result, branch resolution or report for it, and a
+killed load or store makes no memory access and asserts no cancel. The block
+presents the micro-op again once its operands are valid, at the earliest in
+the second cycle after the miss data is presented. Stores, branches and FP
+micro-ops follow the same rule as integer ones.
 
 Bank room
 ---------
@@ -502,3 +542,15 @@ Requests that meet
      - see Recovery and the decode queue
    * - commit not ready while a region is complete
      - retire waits. Nothing else stalls until the ROB or a queue fills
+   * - load-miss cancel in a restore cycle
+     - the restore flushes as usual, and the cancel applies to every
+       micro-op the restore keeps. The kills it causes, in the next two
+       cycles, name only micro-ops that the restore keeps
+   * - kill of a micro-op presented in a restore cycle that squashes it
+     - the execution unit drops the micro-op, for either reason
+   * - cancel for a load that a restore squashed after it was presented
+     - allowed but not needed. The load-store unit may assert the cancel or
+       leave it low, and the block ends in the same state, because every
+       micro-op that the load woke is younger than the load and squashed too
+   * - cancel for a killed load, or miss data in the cycle of its cancel
+     - not allowed

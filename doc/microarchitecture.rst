@@ -137,8 +137,12 @@ stages is younger than any restore point.
      - registered occupancy of queue p (0 to 16)
    * - ``iq_all_wake_is[b]``
      - tag broadcast for bus b: valid in cycle w means the result arrives on
-       bus b in cycle w+2. Single-cycle producers broadcast in their select
-       cycle. Load buses carry no broadcast (loads wake by capture)
+       bus b in cycle w+2 (for a load, if it hits). Single-cycle producers
+       broadcast in their select cycle, loads in the cycle they are on their
+       port. ``ldep`` is the load dependence that a woken source takes
+   * - ``byp_all_cancel_is[l]``
+     - the cancel of load port l, registered: the load presented on port l
+       three cycles before missed
    * - ``iq_prf_select_is[p]``
      - a fixed-latency micro-op with a destination was selected on port p
        (destination and latency), for the room count
@@ -218,6 +222,63 @@ if its class were alone in the group. Each queue takes its arrivals in slot
 order, and the first micro-op that does not fit waits in DS with every
 younger one.
 
+Wakeup and load speculation
+---------------------------
+
+A fixed-latency producer of latency L selected in cycle s broadcasts its
+destination tag in cycle s+L-1, so that a consumer selected in s+L finds the
+result on the live bus in its PL stage. Loads are scheduled for a hit
+(``lat_load``), so a load broadcasts in the cycle it is on its port. Until
+the load's hit is known, every value woken by that broadcast, directly or
+through other micro-ops, carries a load dependence (``ldep_t``). Bit [l][k]
+names the load that broadcast from port l k+1 cycles ago, so the port and the
+cycle identify the load and no ROB id is compared. The bits move up one place
+each cycle, and a load leaves the field after three cycles, when its cancel
+has been acted on.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Where
+     - Held for
+   * - snoop registers of RN2, AR, RR and DS (``spk_ready_snoop``)
+     - each source woken by a broadcast
+   * - issue-queue sources (``spk_iq``)
+     - each source woken by a broadcast
+   * - tag broadcast (``wake_t``)
+     - the union of the producer's sources, plus the load itself on L0 and L1
+   * - delayed broadcasts and result-bus reservations (``spk_iq``)
+     - the selected micro-op
+   * - PL register (``spk_iq``)
+     - each source, one place on
+
+A miss is reported in cycle t+2 for a load on its port in cycle t, and
+``spk_bypass`` registers it (``byp_all_cancel_is``). In t+3 the registered
+cancel acts on every holder of the oldest bit of its port. Sources in the
+queues and in the snoop registers lose their ready bit, entries with such a
+source are not selected, and delayed broadcasts and bus reservations of the
+micro-ops it kills are dropped. The miss data wakes those sources later by
+capture. A micro-op selected in t+1 is in PL during the cancel cycle, and one
+selected in t+2 is in PL in t+3. The kill flop of each port is loaded from
+the cancel input for the first and from the registered cancel for the
+second, so ``spk_exe_kill_ex`` arrives with the micro-op on its port.
+
+An entry selected while its load dependence has a bit that the next cycle
+still holds stays in its queue, marked issued and not selectable, until that
+bit has aged out, and is then freed. A cancel in that time returns it to
+waiting. The queue occupancy counts it throughout, so dispatch never writes
+into an entry that may be needed again.
+
+The wakeup-select loop (16-entry age-matrix select, grant mux of the tag,
+broadcast to nine queues over ten slots, compare, ready flop) is the long
+path of the block, and the speculation adds only inputs that settle early in
+the cycle. The issued bit and the registered cancel come from flops and join
+the ready bits in the select request. The load dependence passes the same grant mux as the tag and
+is stored next to the ready bit after the compare. Load broadcasts raise the
+compare slots from six to ten. The cancel input reaches only the kill flops,
+through one AND-OR level, well inside the input budget of
+``syn/constraints.sdc``.
+
 Write queue room
 ----------------
 
@@ -237,4 +298,8 @@ which also selects fixed-latency work, so without the reduction a room of r
 could commit r + 1 writers. A select on a port of rank r takes a
 fixed-latency candidate for bank b only while room(b) is at least r. A
 select flushed after it was counted stays scheduled until its result would
-have arrived, so the count never leaks.
+have arrived, so the count never leaks. Loads count as fixed-latency selects
+at ``lat_load``, and a missed load or a killed micro-op is treated like a
+flushed select: its result stays scheduled until the cycle it was due and
+then leaves the count. A killed micro-op frees its result-bus reservation in
+the cycle of the registered cancel.
