@@ -75,9 +75,11 @@ missed performance target or timing budget.
      - Every speculatively woken source carries the load's tag in the
        queues and in the snoop registers. A cancel clears every source with
        the tag, selected or not.
-     - Not built yet. Loads wake their consumers by capture only, so no
-       speculative wakeup exists to cancel. The directed load-miss tests come
-       with the speculative wakeup
+     - ``load_miss`` (a dependent in each stage from RN1 to DS at the cancel,
+       dependents held off their port, a grandchild killed), ``load_to_use``,
+       the misses in ``redirect_storm``, and the ``spk_iq`` unit test
+       (cancel of a source woken but not selected, or woken before its queue
+       write, kill in the shadow, a grandchild, a cancel in a restore cycle)
    * - 6
      - With more than six wrong-path entries in the decode queue, decode
        ready is low in the restore cycle, so the first correct-path

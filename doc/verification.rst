@@ -63,8 +63,11 @@ at the top level.
      - write order with a full queue, youngest-match forwarding, the room
        count, three or more writes to one bank while its queue is full
    * - ``spk_iq``
-     - wakeup-select in consecutive cycles, speculative load wakeup and
-       cancel, select withheld by bank room and port ready
+     - wakeup-select in consecutive cycles, load wakeup at the hit latency, a
+       cancel of a source woken but not selected and of one woken before its
+       queue write, a kill in the load shadow also through a child's
+       wakeup, reissue after a kill, a cancel in a restore cycle and one for
+       a squashed load, select withheld by bank room and port ready
    * - ``spk_rob``
      - region retire, exception priority, fflags accumulation, previous
        mappings freed at retire, commit backpressure

@@ -66,6 +66,9 @@ is in `rtl/` (file list `rtl/spk.f`) and its bound assertion checkers in
 - Nine 16-entry issue queues holding operand values, with one-cycle
   wakeup-select, late forward from the result buses and result registers,
   rank-based write-queue room withholding and steering by queue rank.
+- Load consumers woken for the hit latency (load to use in three cycles),
+  with a load-miss cancel that clears every source the load woke, directly
+  or through other micro-ops, and a kill output for those already issued.
 - A 224-entry ROB with region retire, six a cycle, exception priority by age,
   fflags accumulation and a two-record commit queue.
 - Recovery from mispredicts, memory-order replays, exceptions with precise
@@ -141,10 +144,6 @@ Each line is a missed target, a failing check or a feature not built yet.
 - `spk_dispatch` synthesized alone for ASAP7 at the slow corner, with 600 ps
   kept at each side of its ports, misses 3.0 ns by 168 ps, because the
   steering fill lengthens DS. This was a unit run, not `make synth`.
-- Speculative load wakeup with cancel (review finding 5) is not built. Loads,
-  divides and FP divides wake their consumers by capture, so a load's
-  consumer issues two cycles later than the architecture intends. The kill
-  output and the load-miss cancel input are absent from `spk_top`.
 - The event counters (`spk_perf`), their register read port and the register
   header for software are not built, so the counter port is absent.
 - The cosim test (`make test TEST=cosim PROG=sw/bsearch.S`) is not built. Spike
