@@ -133,6 +133,9 @@ Top-level tests
      - chains of hitting loads feeding ALU, store, load and FP micro-ops.
        Every dependent must be presented exactly ``lat_load`` cycles after
        its load, and the gaps are printed as a histogram
+   * - ``load_stress``
+     - mispredict traffic under backpressure with 30% of loads missing, and
+       load hits presented at the hit latency whatever the bank room
 
 The corner cases of the requirements are each a directed case: a producer
 writing back while its consumer is in AR or RR, a mispredict in the cycle of

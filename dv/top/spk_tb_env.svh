@@ -186,6 +186,7 @@ class spk_tb_env;
         if (irq_on) k.irq_gap = 600;
       end
       "b2b_alu", "late_consumer", "steer_uneven", "mispredict_latency": ;
+      "load_stress":                                                    configure_load_stress();
       "load_miss", "load_to_use": begin
         k.load_miss_pm = 0;
         k.allow_mp = test == "load_miss";
@@ -1761,6 +1762,7 @@ class spk_tb_env;
         "precise_trap_state": test_precise_trap_state();
         "load_miss": test_load_miss();
         "load_to_use": test_load_to_use();
+        "load_stress": test_redirect();
         default: ;
       endcase
 

@@ -300,6 +300,24 @@
     return 1'b0;
   endfunction
 
+  // Redirect traffic with three loads in ten missing, and hits that take no account of bank room
+  function void configure_load_stress();
+    k.cycles = 30000;
+    k.full_width = 0;
+    k.gap_pct = 5;
+    k.sp_pct = 0;
+    k.mp_pm = 150;
+    k.wp_mp_pm = 250;
+    k.w_sys = 3;
+    k.w_load = 260;
+    k.port_bp_pct = 10;
+    k.commit_bp_pct = 15;
+    k.credit_hold_pct = 20;
+    k.throwaway = 1;
+    k.load_miss_pm = 300;
+    k.load_hit_room = 0;
+  endfunction
+
   task test_load_miss();
     string needed[$];
     int rounds;
