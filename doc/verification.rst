@@ -63,8 +63,11 @@ at the top level.
      - write order with a full queue, youngest-match forwarding, the room
        count, three or more writes to one bank while its queue is full
    * - ``spk_iq``
-     - wakeup-select in consecutive cycles, speculative load wakeup and
-       cancel, select withheld by bank room and port ready
+     - wakeup-select in consecutive cycles, load wakeup at the hit latency, a
+       cancel of a source woken but not selected and of one woken before its
+       queue write, a kill in the load shadow also through a child's
+       wakeup, reissue after a kill, a cancel in a restore cycle and one for
+       a squashed load, select withheld by bank room and port ready
    * - ``spk_rob``
      - region retire, exception priority, fflags accumulation, previous
        mappings freed at retire, commit backpressure
@@ -145,6 +148,20 @@ Top-level tests
      - reset in mid-traffic with counter accesses in flight and presented
        while reset is asserted, then a read or a write of a counter in the
        first cycle after reset
+   * - ``load_miss``
+     - missing loads with a dependent in every stage from RN1 to DS at the
+       cancel, dependents held off their port by a low ready or by an older
+       micro-op, a dependent and a grandchild selected in the load shadow, a
+       load whose address comes from a missing load, misses on both load
+       ports in one cycle, and a cancel in the restore cycle of a mispredict
+       that squashes the load. Each case is counted and must be reached
+   * - ``load_to_use``
+     - chains of hitting loads feeding ALU, store, load and FP micro-ops.
+       Every dependent must be presented exactly ``lat_load`` cycles after
+       its load, and the gaps are printed as a histogram
+   * - ``load_stress``
+     - mispredict traffic under backpressure with 30% of loads missing, and
+       load hits presented at the hit latency whatever the bank room
 
 Reset is asserted alone, in mid-traffic, and followed by a decode group in
 the first cycle after it ends.
