@@ -12,9 +12,9 @@ package spk_tb_pkg;
   localparam int WATCHDOG_CYCLES = 2000;
 
   // Execution latencies of rand_stream, where every unit returns at its stated latency. Loads
-  // hit at LOAD_HIT_LATENCY, and divides, which have no latency in the configuration, return
-  // at a fixed midpoint of the range that the other tests draw from.
-  localparam int LOAD_HIT_LATENCY = 4;
+  // hit at the load hit latency of the configuration, and divides, which have no latency in the
+  // configuration, return at a fixed midpoint of the range that the other tests draw from.
+  localparam int LOAD_HIT_LATENCY = int'(CFG_SERVER.lat_load);
   localparam int DIV_LATENCY = 20;
   localparam int FDIV_LATENCY = 20;
   localparam int STORE_LATENCY = 1;
