@@ -366,14 +366,14 @@ module spk_dispatch
       order = FILL_W'(class_order_ds[s]);
       target_ds[s] = fixed_target_ds[s];
       for (int g = 0; g < NUM_STEER; g++) begin
-        if (STEER_FILL[g] && queued_ds[s] && steer_ds[s] == steer_e'(g)) begin
-          logic use_spare;
-          use_spare = order < spare_total_ds[g];
-          for (int p = 0; p < NUM_PORTS; p++) begin
-            logic [FILL_W-1:0] start;
-            logic [FILL_W-1:0] amount;
-            start = use_spare ? spare_before_ds[g][p] : room_before_ds[g][p];
-            amount = FILL_W'(use_spare ? spare_ds[p] : room_ds[p]);
+        logic use_spare;
+        use_spare = order < spare_total_ds[g];
+        for (int p = 0; p < NUM_PORTS; p++) begin
+          logic [FILL_W-1:0] start;
+          logic [FILL_W-1:0] amount;
+          start  = use_spare ? spare_before_ds[g][p] : room_before_ds[g][p];
+          amount = FILL_W'(use_spare ? spare_ds[p] : room_ds[p]);
+          if (STEER_FILL[g] && queued_ds[s] && steer_ds[s] == steer_e'(g)) begin
             target_ds[s][p] = STEER_PORTS[g][p] && order >= start && order < start + amount;
           end
         end

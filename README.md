@@ -122,34 +122,51 @@ Each figure below names the make target that measured it.
 
 | Figure | Target | Result | Measured by |
 | --- | --- | --- | --- |
-| micro-ops per cycle through rename | at least 5.4 | 3.93, missed | `make test TEST=rand_stream SEED=11` |
-| micro-ops per cycle through retire | at least 5.4 | 3.93, missed | `make test TEST=rand_stream SEED=11` |
-| bank-conflict stalls | under 1% of rename cycles | 0.83% | `make test TEST=rand_stream SEED=11` |
-| bank-conflict stalls with uniform register choice | for information | 0.84% | `make test TEST=rand_stream SEED=11` |
+| micro-ops per cycle through rename | at least 5.4 | 3.90, missed | `make test TEST=rand_stream SEED=11` |
+| micro-ops per cycle through retire | at least 5.4 | 3.90, missed | `make test TEST=rand_stream SEED=11` |
+| bank-conflict stalls | under 1% of rename cycles | 0.77% | `make test TEST=rand_stream SEED=11` |
+| bank-conflict stalls with uniform register choice | for information | 0.97% | `make test TEST=rand_stream SEED=11` |
 | filtered writes | for information | 9.2% of writes with a destination | `make test TEST=rand_stream SEED=11` |
 | bank-conflict stalls, every slot reading one register | none | none in 20,045 cycles | `make test TEST=same_reg SEED=11` |
 | mispredict to first correct-path micro-op in RN1 | 2 cycles with 200 in flight | 2 cycles with 238 to 240 in flight | `make test TEST=mispredict_latency SEED=1` |
 | dependent single-cycle ALU micro-ops | consecutive cycles | 359 of 359 pairs one cycle apart | `make test TEST=b2b_alu SEED=1` |
 | mutants caught | 30, at most 2 waived | 30 of 30 caught, none waived | `make mutants` |
 | `spk_prf_bank` layout | routed, no DRC, no negative slack | every net routed, 0 router DRC, setup +611 ps and hold +69 ps at the slow corner, setup +1208 ps and hold +35 ps at the fast corner, 26,344 cells | `make pnr UNIT=spk_prf_bank`, on the bank before its room count was changed |
-| whole-block synthesis at 333 MHz | no negative slack | not measured: the run was started, and technology mapping of the flat block had not finished after more than an hour | `make synth` |
+| unit synthesis at 333 MHz | no negative slack | no negative setup or hold slack at either corner in the units measured so far (see the table below), the worst being `spk_dispatch` at +347 ps | `make synth` |
+| whole-block synthesis at 333 MHz | no negative slack | not measured: the flat run and the hierarchical run (`SYNTH_HIERARCHICAL=1`, every module kept) were started, and neither had finished technology mapping (the hierarchical run after more than two hours) | the stock flow on `spk_top` |
 
 `rand_stream` counts a micro-op as renamed when it enters RN2, and measures
 over 50,000 cycles with the scoreboard on.
+
+Each unit below was synthesized alone by `make synth UNIT=<unit>` with the
+budgets of `syn/constraints.sdc`, and timed by OpenSTA at the slow (WC) and
+fast (BC) corners before placement. Slack is in picoseconds at a 3000 ps
+clock.
+
+| Unit | Cells | Flops | Setup WC | Setup BC | Hold WC | Hold BC | Worst setup path at WC |
+| --- | --- | --- | --- | --- | --- | --- | --- |
+UNIT_ROWS
 
 ## Known issues
 
 Each line is a missed target, a failing check or a feature not built yet.
 
-- Throughput on `rand_stream` is 3.93 micro-ops a cycle through rename and
+- Throughput on `rand_stream` is 3.90 micro-ops a cycle through rename and
   retire, against 5.4. One round of changes (leftover queue write slots
   filled by ALU and FP micro-ops, and a tighter bank room count) raised it
-  from 3.72. Of the rename slots now lost, 65% wait for ROB entries and 22%
-  for checkpoint slots. Micro-ops stay about 52 cycles from rename to retire,
+  from 3.72 to 3.93, before the dispatch ranks changed. At 3.93, 65% of the
+  rename slots lost waited for ROB entries and 22% for checkpoint slots. Micro-ops stay about 52 cycles from rename to retire,
   most of it waiting on loads and FP chains.
-- `spk_dispatch` synthesized alone for ASAP7 at the slow corner, with 600 ps
-  kept at each side of its ports, misses 3.0 ns by 168 ps, because the
-  steering fill lengthens DS. This was a unit run, not `make synth`.
+- `make synth` has timed only some of the units so far (see Results).
+  UNITS_MISSING were not synthesized after the last change to the RTL,
+  because the flow maps the largest units in about an hour each on a shared
+  machine.
+- `spk_dispatch` ranks the queues on the occupancy of the previous cycle plus
+  its own writes, so the ranks miss the issues of that cycle. This was done to
+  meet 3.0 ns (it missed by 168 ps with the live occupancy, and now has
+  +347 ps at the slow corner in `make synth UNIT=spk_dispatch`). The balance
+  is a little worse, and `rand_stream` moved from 3.93 to 3.90 micro-ops a
+  cycle.
 - Speculative load wakeup with cancel (review finding 5) is not built. Loads,
   divides and FP divides wake their consumers by capture, so a load's
   consumer issues two cycles later than the architecture intends. The kill
@@ -173,8 +190,13 @@ Each line is a missed target, a failing check or a feature not built yet.
 - The rule that the load-store unit holds back a younger store's completion
   and violation while a device read is in progress is in the interface guide,
   but no test drives it.
-- `make synth` of the whole block has not produced a timing figure yet (see
-  Results).
+- The whole block has not been synthesized. The hierarchical run of the
+  stock flow on `spk_top` (`SYNTH_HIERARCHICAL=1`, every module kept) was
+  still in technology mapping, at the issue queues, after more than two
+  hours. The unit runs of `make synth` take every port but the result buses
+  as registered, so a path that crosses units in one cycle (the RN1 freelist
+  offer into rename, the wakeup broadcast from one queue into the others) is
+  not timed end to end.
 - `bash .ci/run` takes about 20 minutes (lint 1.5, test 7, elab 2, mutants
   9), against the 10 minutes aimed at.
 - Verilator's `UNOPTFLAT` warning on `iq_all_wake_is` is waived. Yosys finds
