@@ -132,7 +132,7 @@ Each figure below names the make target that measured it.
 | dependent single-cycle ALU micro-ops | consecutive cycles | 359 of 359 pairs one cycle apart | `make test TEST=b2b_alu SEED=1` |
 | mutants caught | 30, at most 2 waived | 30 of 30 caught, none waived | `make mutants` |
 | `spk_prf_bank` layout | routed, no DRC, no negative slack | every net routed, 0 router DRC, setup +611 ps and hold +69 ps at the slow corner, setup +1208 ps and hold +35 ps at the fast corner, 26,344 cells | `make pnr UNIT=spk_prf_bank`, on the bank before its room count was changed |
-| unit synthesis at 333 MHz | no negative slack | no negative setup or hold slack at either corner in the units measured so far (see the table below), the worst being `spk_dispatch` at +347 ps | `make synth` |
+| unit synthesis at 333 MHz | no negative slack | no negative setup or hold slack at either corner in the units measured so far (see the table below), the worst being `spk_dispatch` at +229 ps | `make synth` |
 | whole-block synthesis at 333 MHz | no negative slack | not measured: the flat run and the hierarchical run (`SYNTH_HIERARCHICAL=1`, every module kept) were started, and neither had finished technology mapping (the hierarchical run after more than two hours) | the stock flow on `spk_top` |
 
 `rand_stream` counts a micro-op as renamed when it enters RN2, and measures
@@ -145,7 +145,22 @@ clock.
 
 | Unit | Cells | Flops | Setup WC | Setup BC | Hold WC | Hold BC | Worst setup path at WC |
 | --- | --- | --- | --- | --- | --- | --- | --- |
-UNIT_ROWS
+| `spk_decode_queue` | 26,180 | 2,204 | +1775.8 | +2104.3 | +72.2 | +41.4 | `dq_count_q[3]$_DFF_PN0_/QN` to `dq_rat_head_rn1[245]` |
+| `spk_rat` | 153,504 | 18,677 | +987.1 | +1412.3 | +60.6 | +33.1 | `dq_rat_head_rn1[451]` to `rat_rdy_src_rn1[95]` |
+| `spk_prf_int` | 236,780 | 19,200 | +867.0 | +1345.9 | +92.7 | +44.7 | `arb_prf_read_rr[58]` to `prf_dsp_value_rr[2]` |
+| `spk_prf_fp` | 206,874 | 17,152 | +934.3 | +1385.9 | +91.1 | +43.4 | `arb_prf_read_rr[66]` to `prf_dsp_value_rr[103]` |
+| `spk_dispatch` | 52,928 | 2,661 | +229.4 | +1048.3 | +31.1 | +36.3 | `iq_dsp_count_ds[4]` to `dsp_iq_write_ds[2063]` |
+| `spk_iq_i0` | 78,338 | 6,191 | +929.4 | +1389.2 | +31.1 | +36.6 | `rob_all_head_rt[5]` to `iq_wake_is[1]` |
+| `spk_iq_l0` | 79,274 | 6,160 | +992.2 | +1419.2 | +31.1 | +36.6 | `rob_all_scan_rt[7]` to `iq_prf_select_is[13]` |
+| `spk_iq_f1` | 78,918 | 6,213 | +940.8 | +1394.7 | +31.1 | +36.6 | `rob_all_head_rt[2]` to `iq_wake_is[1]` |
+| `spk_recover` | 2,318 | 127 | +1250.2 | +1537.1 | +31.1 | +38.5 | `rob_rcv_slot_rs[12]` to `rcv_all_restore_rs[7]` |
+
+The five worst setup paths over these units are all in `spk_dispatch`, at
++229 ps, from the full bit of the I0 queue count (`iq_dsp_count_ds[4]`) to
+the payload bits of the queue writes (`dsp_iq_write_ds`). The issue queue is
+synthesized for the parameter sets that differ in what they hold and
+broadcast (I0, L0 and F1 above). I1 and I2 differ from I0 only in their
+bank-room rank, L1 from L0, and F0 from F1.
 
 ## Known issues
 
@@ -155,16 +170,18 @@ Each line is a missed target, a failing check or a feature not built yet.
   retire, against 5.4. One round of changes (leftover queue write slots
   filled by ALU and FP micro-ops, and a tighter bank room count) raised it
   from 3.72 to 3.93, before the dispatch ranks changed. At 3.93, 65% of the
-  rename slots lost waited for ROB entries and 22% for checkpoint slots. Micro-ops stay about 52 cycles from rename to retire,
-  most of it waiting on loads and FP chains.
+  rename slots lost waited for ROB entries and 22% for checkpoint slots.
+  Micro-ops stay about 52 cycles from rename to retire, most of it waiting
+  on loads and FP chains.
 - `make synth` has timed only some of the units so far (see Results).
-  UNITS_MISSING were not synthesized after the last change to the RTL,
-  because the flow maps the largest units in about an hour each on a shared
-  machine.
+  `spk_freelist`, `spk_live`, `spk_ready`, `spk_arb`, `spk_bypass`,
+  `spk_rob`, `spk_iq_i3` and `spk_iq_s0` have no figure for the current
+  RTL, because the flow maps the largest units in about an hour each on a
+  shared machine.
 - `spk_dispatch` ranks the queues on the occupancy of the previous cycle plus
   its own writes, so the ranks miss the issues of that cycle. This was done to
   meet 3.0 ns (it missed by 168 ps with the live occupancy, and now has
-  +347 ps at the slow corner in `make synth UNIT=spk_dispatch`). The balance
+  +229 ps at the slow corner in `make synth UNIT=spk_dispatch`). The balance
   is a little worse, and `rand_stream` moved from 3.93 to 3.90 micro-ops a
   cycle.
 - Speculative load wakeup with cancel (review finding 5) is not built. Loads,
