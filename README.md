@@ -155,7 +155,8 @@ Each figure below names the make target that measured it.
 | cosim replay of `sw/bsearch.S` with random wrong paths | every instruction retired in log order, every operand as the log implies | 5,292 of 5,292 instructions in log order, 6,803 operands, 682 addresses and 86 store values checked against the log, 30,358 wrong-path micro-ops squashed, fflags 01001 as in the log | `make test TEST=cosim PROG=sw/bsearch.S SEED=1` |
 | mutants caught | 30, at most 2 waived | 30 of 30 caught, none waived | `make mutants` |
 | `spk_prf_bank` layout | routed, no DRC, no negative slack | every net routed, 0 router DRC, setup +611 ps and hold +69 ps at the slow corner, setup +1208 ps and hold +35 ps at the fast corner, 26,344 cells | `make pnr UNIT=spk_prf_bank`, on the bank before its room count was changed |
-| whole-block synthesis at 333 MHz | no negative slack | not measured: the run was started, and technology mapping of the flat block had not finished after more than an hour | `make synth` |
+| unit synthesis at 333 MHz | no negative slack | no negative setup or hold slack at either corner in the units measured so far (see the table below), the worst being `spk_dispatch` at +229 ps | `make synth` |
+| whole-block synthesis at 333 MHz | no negative slack | not measured: the flat run and the hierarchical run (`SYNTH_HIERARCHICAL=1`, every module kept) were started, and neither had finished technology mapping (the hierarchical run after more than two hours) | the stock flow on `spk_top` |
 
 `rand_stream` counts a micro-op as renamed when it enters RN2, and measures
 over 50,000 cycles with the scoreboard on. Every port accepts every cycle,
@@ -164,6 +165,30 @@ miss, and one integer source in five names the stack pointer. The other
 sources take their producer at a distance drawn from one fixed distribution.
 The verification plan (`doc/verification.rst`, Throughput measurement) gives
 the conditions, the calibration and the ideal machine.
+
+Each unit below was synthesized alone by `make synth UNIT=<unit>` with the
+budgets of `syn/constraints.sdc`, and timed by OpenSTA at the slow (WC) and
+fast (BC) corners before placement. Slack is in picoseconds at a 3000 ps
+clock.
+
+| Unit | Cells | Flops | Setup WC | Setup BC | Hold WC | Hold BC | Worst setup path at WC |
+| --- | --- | --- | --- | --- | --- | --- | --- |
+| `spk_decode_queue` | 26,180 | 2,204 | +1775.8 | +2104.3 | +72.2 | +41.4 | `dq_count_q[3]$_DFF_PN0_/QN` to `dq_rat_head_rn1[245]` |
+| `spk_rat` | 153,504 | 18,677 | +987.1 | +1412.3 | +60.6 | +33.1 | `dq_rat_head_rn1[451]` to `rat_rdy_src_rn1[95]` |
+| `spk_prf_int` | 236,780 | 19,200 | +867.0 | +1345.9 | +92.7 | +44.7 | `arb_prf_read_rr[58]` to `prf_dsp_value_rr[2]` |
+| `spk_prf_fp` | 206,874 | 17,152 | +934.3 | +1385.9 | +91.1 | +43.4 | `arb_prf_read_rr[66]` to `prf_dsp_value_rr[103]` |
+| `spk_dispatch` | 52,928 | 2,661 | +229.4 | +1048.3 | +31.1 | +36.3 | `iq_dsp_count_ds[4]` to `dsp_iq_write_ds[2063]` |
+| `spk_iq_i0` | 78,338 | 6,191 | +929.4 | +1389.2 | +31.1 | +36.6 | `rob_all_head_rt[5]` to `iq_wake_is[1]` |
+| `spk_iq_l0` | 79,274 | 6,160 | +992.2 | +1419.2 | +31.1 | +36.6 | `rob_all_scan_rt[7]` to `iq_prf_select_is[13]` |
+| `spk_iq_f1` | 78,918 | 6,213 | +940.8 | +1394.7 | +31.1 | +36.6 | `rob_all_head_rt[2]` to `iq_wake_is[1]` |
+| `spk_recover` | 2,318 | 127 | +1250.2 | +1537.1 | +31.1 | +38.5 | `rob_rcv_slot_rs[12]` to `rcv_all_restore_rs[7]` |
+
+The five worst setup paths over these units are all in `spk_dispatch`, at
++229 ps, from the full bit of the I0 queue count (`iq_dsp_count_ds[4]`) to
+the payload bits of the queue writes (`dsp_iq_write_ds`). The issue queue is
+synthesized for the parameter sets that differ in what they hold and
+broadcast (I0, L0 and F1 above). I1 and I2 differ from I0 only in their
+bank-room rank, L1 from L0, and F0 from F1.
 
 ## Known issues
 
@@ -190,17 +215,22 @@ Each line is a missed target, a failing check or a feature not built yet.
   from result to retire and raised the rate from 4.89 to 4.93 on the same
   stream, which is the only change made to the ROB and checkpoint logic for
   this figure so far.
-- `spk_dispatch` synthesized alone for ASAP7 at the slow corner, with 600 ps
-  kept at each side of its ports, misses 3.0 ns by 168 ps, because the
-  steering fill lengthens DS. This was a unit run, not `make synth`.
+- `make synth` has timed only some of the units so far (see Results).
+  `spk_freelist`, `spk_live`, `spk_ready`, `spk_arb`, `spk_bypass`,
+  `spk_rob`, `spk_iq_i3` and `spk_iq_s0` have no figure for the current
+  RTL, because the flow maps the largest units in about an hour each on a
+  shared machine.
+- `spk_dispatch` ranks the queues on the occupancy of the previous cycle plus
+  its own writes, so the ranks miss the issues of that cycle. This was done to
+  meet 3.0 ns (it missed by 168 ps with the live occupancy, and now has
+  +229 ps at the slow corner in `make synth UNIT=spk_dispatch`). The balance
+  is a little worse, and `rand_stream` moved from 3.93 to 3.90 micro-ops a
+  cycle.
 - The cosim test takes its commit log from QEMU's user-mode emulator, not
   from Spike (`spike --log-commits`) as the requirements ask, because Spike
   is not served as a package here. QEMU reports only the accumulated fflags,
   so the test checks the flags accumulated on the commit port exactly but
   cannot see a flag that an instruction raises again.
-- No top-level test compares the event counters with an independent count
-  yet. `spk_perf_chk` checks the register port and the counter arithmetic
-  only.
 - `make formal PROP=reg_conserve` and the coverage target are not built. No
   property has been proved with SymbiYosys.
 - A violation report with `precise` set restores the committed checkpoint at
@@ -211,8 +241,13 @@ Each line is a missed target, a failing check or a feature not built yet.
 - The rule that the load-store unit holds back a younger store's completion
   and violation while a device read is in progress is in the interface guide,
   but no test drives it.
-- `make synth` of the whole block has not produced a timing figure yet (see
-  Results).
+- The whole block has not been synthesized. The hierarchical run of the
+  stock flow on `spk_top` (`SYNTH_HIERARCHICAL=1`, every module kept) was
+  still in technology mapping, at the issue queues, after more than two
+  hours. The unit runs of `make synth` take every port but the result buses
+  as registered, so a path that crosses units in one cycle (the RN1 freelist
+  offer into rename, the wakeup broadcast from one queue into the others) is
+  not timed end to end.
 - `wq_full_burst` fails. Under the strongest burst of kept writes to one bank
   that the testbench can make, the room count holds the bank's write queue at
   4 of its 8 entries, so three or more writes never fill it at the top level.
