@@ -53,8 +53,8 @@ class spk_tb_knobs;
   int precise_pct = 0;
   int irq_gap = 0;
   int load_miss_pm = 100;
-  // A hit also waits for bank room, because the room count does not reserve writes for loads yet
-  bit load_hit_room = 1;
+  // Make a hit wait for bank room too, as a load-store unit that checks room at the hit may
+  bit load_hit_room = 0;
   bit throwaway = 0;
   bit allow_mp = 0;
   bit allow_replay = 0;

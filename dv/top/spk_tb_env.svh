@@ -313,6 +313,9 @@ class spk_tb_env;
       if (!vif.spk_exe_valid_ex[p]) continue;
       if (!exec.ready_hist[2][p])
         log.fail($sformatf("port %0d presented a micro-op three cycles after ready was low", p));
+      if (vif.spk_exe_kill_ex[p] && !exec.cancel_before(cycle))
+        log.fail($sformatf("port %0d killed a micro-op without a cancel one or two cycles before", p
+                 ));
       begin
         spk_tb_uop u;
         u = model.check_issue(p, vif.spk_exe_uop_ex[p], cycle, vif.spk_exe_kill_ex[p]);

@@ -63,6 +63,7 @@ class spk_tb_exec;
   longint hits_without_room;
   longint cancels;
   longint cancel_pairs;
+  longint last_cancel_cycle[$];
 
   function new(virtual spk_tb_if vif_h, spk_tb_knobs knobs, spk_tb_log log_h, spk_tb_model model_h);
     vif = vif_h;
@@ -291,6 +292,10 @@ class spk_tb_exec;
       cancels++;
     end
     if (cancel[0].valid && cancel[1].valid) cancel_pairs++;
+    if (cancel[0].valid || cancel[1].valid) begin
+      last_cancel_cycle.push_back(cycle);
+      if (last_cancel_cycle.size() > 2) void'(last_cancel_cycle.pop_front());
+    end
 
     // Present variable-latency results where the bus is free and the bank has room
     foreach (var_q[i]) begin
@@ -448,6 +453,13 @@ class spk_tb_exec;
     vif.exe_spk_ready_is = ready;
     vif.irq_spk_pending = irq;
     vif.lsu_spk_nonrep_rt = nonrep;
+  endfunction
+
+  // Check whether a cancel was presented one or two cycles before
+  function bit cancel_before(longint cycle);
+    foreach (last_cancel_cycle[i])
+    if (last_cancel_cycle[i] == cycle - 1 || last_cancel_cycle[i] == cycle - 2) return 1'b1;
+    return 1'b0;
   endfunction
 
   // Turn a hit into a miss when its bank has no room and hits must wait for room. The data is
