@@ -107,7 +107,8 @@ stages is younger than any restore point.
    * - ``rat_rob_close_rn2``
      - a checkpoint taken on the youngest micro-op already in the ROB, while
        RN1 takes nothing and RN2 is empty. The ROB marks its youngest entry as
-       the end of the region
+       the end of the region, and the freelist and the reference masks copy
+       their current counts and column into the slot
    * - ``rob_rat_close_req_rt``
      - retire waits on the open region (registered). Rename places a
        checkpoint on the youngest micro-op it takes, or takes
@@ -176,6 +177,86 @@ stages is younger than any restore point.
        decided from registered state only
    * - ``rcv_all_precise_rt``
      - precise mode is on: no write is filtered, micro-ops retire one by one
+   * - ``rat_perf_stall_rn2``
+     - why RN1 left an offered micro-op behind in the previous cycle
+       (registered, at most one reason set), for the event counters
+   * - ``arb_perf_conflict_ar``
+     - a bank conflict holds back at least one AR slot this cycle
+
+Testbench probe points
+----------------------
+
+The top-level testbench reads these internal signals of ``spk_top`` and
+never drives them: ``arb_perf_conflict_ar``, ``byp_all_int_wb``,
+``byp_all_fp_wb``, ``live_prf_int_keep_wb``, ``live_prf_fp_keep_wb``,
+``rat_all_group_rn2``, ``arb_rat_stall_rn2``, ``rat_rob_close_rn2``,
+``rob_all_retire_rt``, ``rcv_all_precise_rt``, ``arb_prf_int_read_rr``,
+``arb_prf_fp_read_rr``, ``dq_rat_head_rn1``, ``rat_dq_take_rn1``,
+``rob_rat_free_rn1``, ``fl_rat_avail_rn1``, ``rat_rcv_committed_rt``,
+``rob_rat_close_req_rt``, ``rcv_all_restore_rs`` and
+``rat_perf_stall_rn2``. A change to one of them must keep its meaning in the
+table above.
+
+Event counters
+--------------
+
+``spk_perf`` registers its event inputs and the register access at the
+block boundary, so both reach the counters one cycle after they were
+presented and are applied there together. Each counter then loads the
+written value, or zero on a clear, and adds the events of the same cycle
+unless the freeze applies to it. The read data is selected from the counters
+as they stand before that update and registered, which gives a read latency
+of two cycles. The rename stall reason already arrives registered from
+``spk_rat`` and joins the event register stage without another flop. The
+freeze is taken from the registered access itself when it writes ``CTRL``,
+so that a freeze applies to the events of its own cycle.
+
+Testbench probe points
+----------------------
+
+The top-level testbench reads the signals below through read-only probe
+points of its interface (``probe_*`` in ``dv/top/spk_tb_if.sv``), each
+assigned in ``dv/top/tb_top.sv`` from the net of the same name in
+``spk_top``. Only signals of the table above are probed, so a change to one of
+them must keep its meaning here.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Probe point
+     - Signal
+     - Used for
+   * - ``probe_head_rn1``, ``probe_take_rn1``
+     - ``dq_rat_head_rn1``, ``rat_dq_take_rn1``
+     - micro-ops that enter RN2 at the end of the cycle
+   * - ``probe_group_rn2``, ``probe_stall_rn2``
+     - ``rat_all_group_rn2``, ``arb_rat_stall_rn2``
+     - rename timing, checkpoints taken, RN2 firing
+   * - ``probe_close_rn2``
+     - ``rat_rob_close_rn2``
+     - region ends taken while rename is idle
+   * - ``probe_conflict_ar``, ``probe_adv_ar``
+     - ``arb_perf_conflict_ar``, ``arb_all_adv_ar``
+     - bank-conflict stalls, AR advance
+   * - ``probe_group_rr``
+     - ``arb_dsp_group_rr``
+     - micro-ops in RR
+   * - ``probe_int_wb``, ``probe_fp_wb``, ``probe_int_keep_wb``,
+       ``probe_fp_keep_wb``
+     - ``byp_all_int_wb``, ``byp_all_fp_wb``, ``live_prf_int_keep_wb``,
+       ``live_prf_fp_keep_wb``
+     - results in WB and the filter decision
+   * - ``probe_retire_rt``, ``probe_precise_rt``
+     - ``rob_all_retire_rt``, ``rcv_all_precise_rt``
+     - retire slots and precise mode
+   * - ``probe_restore_rs``, ``probe_committed_rt``
+     - ``rcv_all_restore_rs``, ``rat_rcv_committed_rt``
+     - restore point, committed checkpoint slot
+
+The AR register is not a net of ``spk_top``, so the testbench rebuilds it. A
+group that fires from RN2 in cycle t is in AR in cycle t+1. Slot s leaves AR
+at the end of a cycle in which ``arb_all_adv_ar[s]`` is high, and is in the RR
+register in the next cycle. A restore empties AR.
 
 Checkpoints
 -----------
@@ -199,8 +280,10 @@ open region. A region retires, up to six micro-ops a cycle across at most two
 region ends, only when every micro-op in it has completed without an
 exception. A scan pointer walks ahead of the head over completed,
 exception-free entries (up to eight a cycle) and marks the last region end it
-has passed. Retire runs up to that mark, or up to the scan pointer in precise
-mode. The exception report to recovery names the oldest exception of the head
+has passed. The scan also passes an entry whose result is in the WB registers
+or whose completion report arrives in that cycle, so a micro-op whose result
+bus is driven in cycle c can retire in cycle c+2. Retire runs up to that mark,
+or up to the scan pointer in precise mode. The exception report to recovery names the oldest exception of the head
 region once every older micro-op of the region has completed, and in precise
 mode only when the faulting micro-op is at the head. Micro-ops without execution (``UC_NOP`` and those with a
 decode-time exception) are marked complete when the ROB allocates them.
@@ -208,12 +291,16 @@ decode-time exception) are marked complete when the ROB allocates them.
 Steering
 --------
 
-DS ranks the capable queues of each steering class once a cycle by
-registered occupancy, lower port first on a tie. A queue takes at most two
-writes a cycle, one while it holds 15 entries and none when it is full.
-Branch, serializing, multiply, divide, FP-to-integer, load, store and FP
-divide micro-ops send the k-th micro-op of their class in the DS group to the
-queue of rank k/2 (the last rank once k/2 passes it). ALU and FP arithmetic
+DS ranks the capable queues of each steering class once a cycle by the
+occupancy that each queue reported in the previous cycle plus the writes DS
+made to it in that cycle, lower port first on a tie. The live occupancy
+arrives too late in the cycle for the steering behind it, so the ranks miss
+the issues of the previous cycle. A queue takes at most two writes a cycle,
+one while it holds 15 entries and none when it is full, judged on the live
+occupancy. Branch, serializing, multiply, divide, FP-to-integer, load, store
+and FP divide micro-ops place the queues that are full now after the others,
+and send the k-th micro-op of their class in the DS group to the queue of
+rank k/2 (the last rank once k/2 passes it). ALU and FP arithmetic
 micro-ops then fill the write slots that are left. The queues of the class
 are taken in rank order, each offering its free write slots less those given
 to the other classes, and the k-th micro-op goes to the queue holding the

@@ -92,8 +92,15 @@ Top-level tests
        sources ready at rename, one branch per eight micro-ops, no
        mispredicts, execution models always ready
    * - ``redirect_storm``
-     - mispredicts, memory-order replays, exceptions and interrupts under
-       traffic and backpressure
+     - mispredicts, memory-order replays (plain ones bound to a live
+       checkpoint or to the committed checkpoint, and precise ones),
+       exceptions, traps in precise mode, interrupts and serializing
+       micro-ops together over 30,000 cycles, with random port backpressure,
+       commit backpressure and LSQ credit holds. Loads return in 3 to 5
+       cycles, or in 12 to 40 cycles for one load in ten, as variable-latency
+       results without a load-miss cancel. The test prints the restores won
+       by each event kind and fails when a kind or a kind of backpressure is
+       missing
    * - ``cosim``
      - a program built with ``gcc-riscv64-unknown-elf``, replayed from an
        ISA simulator's commit log with random wrong paths (``PROG=``)
@@ -125,6 +132,22 @@ Top-level tests
    * - ``precise_trap_state``
      - after a trap in precise mode, a register written before the fault
        keeps its value through a later restore of the committed checkpoint
+   * - ``wb_ar_rr``, ``mp_ckpt_stall``, ``replay_committed``,
+       ``filter_ckpt``, ``wq_full_burst``
+     - the corner cases below
+   * - ``perf_counters``
+     - every event counter against the testbench's own count, under
+       mispredicts, replays, precise requests, exceptions, interrupts,
+       serializing micro-ops and load-miss cancels, with random reads,
+       presets, freezes and clears, some of them in the cycle of the event
+       they count. It begins with accesses whose outcome is worked out by hand
+       from the interface guide, and ends with a window of writers of each
+       register class behind a held divide, so that rename runs out of
+       registers
+   * - ``perf_reset``
+     - reset in mid-traffic with counter accesses in flight and presented
+       while reset is asserted, then a read or a write of a counter in the
+       first cycle after reset
    * - ``load_miss``
      - missing loads with a dependent in every stage from RN1 to DS at the
        cancel, dependents held off their port by a low ready or by an older
@@ -140,13 +163,189 @@ Top-level tests
      - mispredict traffic under backpressure with 30% of loads missing, and
        load hits presented at the hit latency whatever the bank room
 
-The corner cases of the requirements are each a directed case: a producer
-writing back while its consumer is in AR or RR, a mispredict in the cycle of
-a checkpoint allocation and a bank stall, a replay bound to the committed
-checkpoint, a filtered write to a register named by a checkpoint taken that
-cycle, and three or more writes to one bank with its queue full. Reset is
-asserted alone, in mid-traffic, and followed by a decode group in the first
-cycle after it ends.
+Reset is asserted alone, in mid-traffic, and followed by a decode group in
+the first cycle after it ends.
+
+Corner cases
+------------
+
+Each corner case of the requirements has a directed test that counts the
+case, prints the count and fails when it is zero. The stage of a micro-op is
+found through the probe points listed in the microarchitecture guide, and
+every operand is checked against the reference model as in any other test.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Test
+     - How it is reached and checked
+   * - a producer writes back while its consumer is in AR, and while it is
+       in RR
+     - ``wb_ar_rr``
+     - A divide (integer or FP) is held until its consumer fires from RN2 or
+       advances from AR, so its result is in the WB registers while the
+       consumer is in AR or in the RR register. Both stages must be seen.
+   * - a mispredict arrives in the cycle of a checkpoint allocation and a
+       bank stall
+     - ``mp_ckpt_stall``
+     - Groups read three registers of one bank and carry a branch, so RN2
+       holds a checkpoint while a conflict holds back an AR slot. A winning
+       mispredict must be presented in such a cycle. The 60 rounds outnumber
+       the 33 checkpoint slots, so a slot lost by the restore stops rename.
+   * - a replay is bound to the committed checkpoint
+     - ``replay_committed``
+     - A store is held until the branch before its load has retired (or
+       retires in that cycle). The replay must restore the committed
+       checkpoint, and the restore must name the committed slot.
+   * - a suppressed write hits a register named by a checkpoint taken that
+       cycle
+     - ``filter_ckpt``
+     - A held divide writes x5 in the cycle in which RN2 takes a branch's
+       checkpoint and, in a younger slot, maps x5 anew (and in the cycle
+       after, in other rounds). Only that checkpoint names the register. The
+       write must be kept, and after the branch's mispredict restores the
+       checkpoint a consumer reads x5 from the file.
+   * - three or more writes target one bank while its write queue is full
+     - ``wq_full_burst``
+     - Writers of one bank, renamed one a group, wait on a held load and wake
+       together, while held loads and divides of the same bank write as soon
+       as the room allows their ranks. The queue of each bank is modelled from
+       the kept writes in WB. Three or more writes must fill a queue to 8 entries in one cycle.
+       A cycle that would leave more than 8 entries, or a room output above
+       the entries left, fails the test.
+
+Cosim test
+----------
+
+``make test TEST=cosim PROG=sw/bsearch.S`` replays the retired instructions
+of a program through the block. The requirements name Spike's commit log
+(``spike --log-commits``) as the source. Spike is not served as a Debian
+package, so QEMU's user-mode emulator (``qemu-riscv64`` from ``qemu-user``)
+stands in for it. Debian builds it without its instruction-log plugin, so
+``scripts/cosim_log.py`` runs the program with ``-one-insn-per-tb -d
+in_asm,cpu,fpu,nochain``, which dumps every register before each
+instruction. The script builds the program with ``riscv64-unknown-elf-gcc``
+and writes ``build/cosim/<program>.commits`` in the layout of Spike's log:
+program counter, encoding, destination register and value, fflags when they
+change, and the memory address and store data. It decodes the destination
+from the encoding and fails when the dumps show any other register change.
+
+The testbench (``dv/top/spk_tb_cosim.svh``) then works as follows:
+
+* Each instruction is decoded into one micro-op by the rule in the interface
+  guide (Decoding RV64GC). The decoded destination and memory operand must
+  match the log.
+* Decode fetches blocks of 64 bytes (``FOFS_W`` halfword offsets) and ends a
+  group at a block boundary or a taken branch. Each block, and each restart
+  after a redirect, takes one of the 64 fetch-target queue entries
+  (``FTQ_W``), and the fetch tag carries the entry index and the halfword
+  offset, as the interface guide states. An entry is free again once no
+  micro-op in flight names it, and fetch holds while fewer than seven
+  entries are free. The testbench keeps the block address of every entry
+  and checks that each issued tag maps back to the instruction's program
+  counter.
+* With a fixed seed, 20% of the conditional branches and JALRs (``+MP_PCT``)
+  are marked as mispredicted. Their resolution reports a mispredict, and
+  decode offers random micro-ops until the restore.
+* A correct-path micro-op returns the log's result, loads included, and a
+  wrong-path micro-op a random value. Every source operand of a correct-path
+  micro-op is checked against the register value that the log implies, as
+  are load and store addresses (base plus immediate) and store data. The
+  reference model also checks every operand against its producer, wrong
+  paths included.
+* The retire order must be the log order, with no wrong-path micro-op
+  retiring and the exact count of the log. After every commit record, the
+  fflags accumulated on the commit port must equal the log's.
+
+Before the program, 63 micro-ops write every register with a random value,
+so a program must write a register before it reads it, and the test fails
+otherwise. QEMU reports only the accumulated flags (``fcsr``), so each FP
+micro-op is given the flags it newly set, and a flag that a later
+instruction raises again is not seen per micro-op. The accumulated value is
+exact.
+
+The test fails when the toolchain or QEMU is missing, when the program exits
+with a non-zero code (``sw/bsearch.S`` checks its own answers), and when the
+log is empty, cannot be parsed, or is shorter than the count on the
+program's ``cosim-min-retired`` line. It prints the instructions retired, the
+micro-ops retired and issued, the wrong-path micro-ops squashed and the
+operands checked.
+
+``make test`` also checks the conversion itself. It runs
+``dv/tests/cases/cosim_basic.S``, a few instructions of each kind, through
+the script and compares the result line by line with
+``dv/tests/cases/cosim_basic.commits``, whose values were worked out from the
+ISA semantics and whose encodings come from the assembler listing.
+``make test TEST=commit_log`` runs this check alone.
+
+Throughput measurement
+----------------------
+
+``rand_stream`` measures the rename and retire rates over 50,000 cycles,
+after 1,000 cycles of warmup, on one stream that is fixed before the run and
+never adapts to the rate it measures. A micro-op counts as renamed when it
+enters RN2.
+
+The execution models are always ready. Every port accepts every cycle, and
+every unit returns at its stated latency: the configuration's latencies for
+ALU, multiply, FP-to-integer and FP micro-ops, ``LOAD_HIT_LATENCY`` (4
+cycles) for every load, and ``DIV_LATENCY`` and ``FDIV_LATENCY`` (20 cycles)
+for divides, which have no latency in the configuration. A store reports its
+completion in its EX cycle (``STORE_LATENCY`` of 1). The constants are in
+``dv/top/spk_tb_pkg.sv``. No load misses in this test. Misses, their
+latencies of 12 to 40 cycles and load latencies drawn from 3 to 5 are left to
+``redirect_storm`` and the other tests. A load or divide result still waits
+for the room of its destination bank, as every variable-latency writer must.
+The commit port is always ready, LSQ entries are returned as soon as a
+commit record names them, and there are no mispredicts, replays, exceptions
+or interrupts.
+
+The register model is the following:
+
+* After a prologue that writes every register, one integer source in five
+  names the stack pointer (``x2``), which no later micro-op writes.
+* Every other source draws a distance d, uniform from 1 to ``DEP_SPAN``
+  (150) micro-ops, and names the destination of the youngest micro-op of its
+  class at least d micro-ops back. Its producer is the youngest writer of
+  that register, which can be nearer than d.
+* Destinations are uniform over the class's registers.
+
+The stream draws from its own generator, seeded by ``+SEED``, so it is the
+same micro-op for micro-op whatever the block's timing, and two revisions of
+the block can be compared on it.
+
+``DEP_SPAN`` was calibrated once, so that 40% of sources are ready at rename
+when the stream is renamed at 5.4 micro-ops a cycle through this pipeline's
+depth. The calibration runs the stream through the dataflow model below with
+its rename capped at 5.4 a cycle, and every run prints the result (39.8% for
+seed 11). A source is ready at rename when its producer's result reached the
+WB registers by the consumer's RN1 cycle. The rate target counts as met only
+when the rate is at least 5.4 and the ready share that the run measures on
+the block lies between 38% and 42%. You can rerun the calibration with
+``+DEP_SPAN=<n>``.
+
+The test also prints the stream's dataflow bound, from an independent model
+in ``dv/top/spk_tb_ideal.svh``. It is an ideal machine with six-wide rename
+and retire, a 224-entry window, the same execution latencies, 6 cycles from
+RN2 to the first EX cycle, 2 cycles from the result bus to the retire slots,
+and no bank, port, queue, checkpoint, LSQ or region limit. If the bound is
+below 5.4, the stream caps the rate, and the stream model must be fixed.
+
+The lost rename slots of every measured cycle (six minus the slots RN1
+takes) are charged to one reason. When RN1 is held by a stalled RN2 group,
+the reason is a bank conflict if AR reports one that cycle, and dispatch
+backpressure otherwise. Otherwise the first slot that RN1 does not take
+names it, checked in this order: decode queue empty, ROB full, no checkpoint
+slot, no free register, no LSQ credit, and other. The test also prints the
+average cycles that a retired micro-op spends from RN2 to its issue port,
+from issue to its result bus, and from the result bus to its retire slot,
+and the issue delay: how many cycles a micro-op issues after the earliest
+cycle that the pipeline depth and its producers' issue cycles and stated
+latencies allow.
+``+RATE_DETAIL`` adds these times by micro-op class for the block and for the
+ideal machine, and the issue delay by the class of the producer that set the
+earliest cycle.
 
 Invariants
 ----------
@@ -161,6 +360,125 @@ every test:
 * No write queue overflows, and no issue port receives a micro-op that it
   could not accept.
 * Every valid/ready output holds its payload until it is taken.
+
+Register conservation
+~~~~~~~~~~~~~~~~~~~~~
+
+``rtl/check/spk_conserve_chk.sv`` is bound into ``spk_top`` and reaches the
+units through their instance names. It checks the first invariant above
+every cycle, at full size, for the integer and the FP file. For each
+physical register it adds up:
+
+* its bit in the freelist's free vector,
+* the entries of the speculative map that name it,
+* the RN2 slots whose destination it is (picked in RN1 and not yet written
+  to the map),
+* the live ROB entries, from the head to the tail, whose previous mapping it
+  is.
+
+The sum must be exactly 1 (``a_owned_once``), and every name must be below
+the size of its file (``a_names_in_range``). Every quantity is a flop, and
+each hand-over happens at one clock edge: the freelist clears a register in
+the cycle RN1 takes it, which is the cycle it enters RN2, and frees a
+previous mapping in the cycle it retires, which is the cycle the ROB head
+passes it. A restore rewrites the map, the free vector, the ROB tail and RN2
+at the same edge, so no stage needs an offset. The checker also asserts that
+no live checkpoint other than the committed one names a free register
+(``a_ckpt_not_free``). The committed checkpoint is left out, because a
+region that retires over several cycles frees registers that it still
+names, and so are slots that the RN2 group or a pending idle close has taken
+but not yet written.
+
+Because the top-level testbench compiles every file of ``rtl/check``, the
+checker runs in every top-level test.
+
+Counter port
+~~~~~~~~~~~~
+
+``rtl/check/spk_perf_chk.sv`` is bound into ``spk_perf``. It asserts that
+every access gets exactly one response two cycles later and that no
+response is presented in reset, that writes, idle cycles and unlisted
+register numbers return zero, that a read returns the counter as it stood
+before the access, and that each counter steps by its increment, holds when
+frozen, and takes a written or cleared value plus the events of the same
+cycle. It also asserts that ``spk_rat`` gives at most one rename stall
+reason. The counts themselves are compared with the testbench's own count
+by the top-level counter tests, written from the interface guide.
+
+Planted fault
+~~~~~~~~~~~~~
+
+To show that the checker can fail, a fault is planted in a copy of the
+tree, never in ``rtl/``. The copy's freelist drops the previous mapping
+returned by retire slot 5, so every sixth register of a full retire group
+leaks:
+
+.. code-block:: sh
+
+   mkdir -p build/fault
+   cp -r Makefile scripts rtl dv build/fault/
+   sed -i "s/PREG_W'(p)) retire_free/PREG_W'(p) \&\& k != RET_WIDTH - 1) retire_free/" \
+       build/fault/rtl/spk_freelist_file.sv
+   cd build/fault && make test TEST=redirect_storm SEED=3
+
+The run stops in the first cycles of traffic (cycle 305 of the test) on
+``g_file[0].a_owned_once`` of ``u_conserve_chk``, which reports that
+integer register 6 is neither free, mapped, in RN2 nor held by any ROB
+entry. No other checker or scoreboard check had failed by then. The same
+three top-level tests pass with the checker on the unmodified RTL:
+``make test TEST=redirect_storm SEED=3``, ``make test TEST=rand_stream
+SEED=11`` and ``make test TEST=precise_trap_state SEED=1``.
+
+Filtered reads
+~~~~~~~~~~~~~~
+
+The filtered-read check is made by the testbench (``dv/top/spk_tb_filter.svh``)
+from probe points. Every result in the result registers that names a
+destination marks its register as filtered when its bit of
+``live_prf_int_keep_wb`` or ``live_prf_fp_keep_wb`` is low, and as written
+when it is high. A bank read port of ``arb_prf_int_read_rr`` or
+``arb_prf_fp_read_rr`` that reads a marked register fails the test with
+``filtered register read``, the register, and the cycle and ROB id of the
+filtered write. Reset clears every mark. Each test prints the number of bank
+reads it checked, and a test that saw no bank read fails.
+
+``python3 scripts/filter_fault.py`` shows that the check can fail. It copies
+``rtl/`` to ``build/filter_fault``, plants a filter in the copy of
+``spk_top`` that also drops every integer write on result bus 0 to a
+register of bank 5, which a map still names, and runs ``rand_stream``
+(``SEED=1``, 3,000 cycles) on the copy. The script passes only when the test
+fails with a filtered register read. On the current design the test fails at
+cycle 105 with a read of integer register p45, whose write was filtered at
+cycle 92, four cycles before the scoreboard sees the wrong operand.
+
+Event counters
+--------------
+
+The testbench keeps its own copy of every counter of the interface guide
+(``dv/top/spk_tb_perf.svh``). Each cycle it counts the events from the ports
+and the probe points named in the counter's definition, and it classifies
+a lost rename cycle by the four reasons in their order from
+``dq_rat_head_rn1``, ``rat_dq_take_rn1``, ``rcv_all_restore_rs``,
+``rat_all_group_rn2``, ``arb_rat_stall_rn2``, ``rob_rat_free_rn1``,
+``fl_rat_avail_rn1`` and its own count of free checkpoint slots. That count
+follows the slots that RN2 groups and region closes take, the restores and
+``rat_rcv_committed_rt``, and the checkpoints that slots 0 to n need include
+the forced ones: the 32nd micro-op of a region, a micro-op that is followed
+by a ``UC_SYS`` micro-op in the decode-queue head (it closes the region
+before it), and the youngest slot while a close request is pending. An access presented in
+cycle t is applied to the copy before the events of cycle t, and its
+response must arrive in cycle t+2 with the copy's value. Any other response,
+or a response while reset is asserted, fails the test. Where the stall reason
+of ``rat_perf_stall_rn2`` differs from the testbench's, the first ten cycles
+are printed to explain a mismatch, but the reason is never used as an
+expected value.
+
+``rand_stream`` clears the counters through ``CTRL`` in the first cycle of
+its measurement window and freezes them in the first cycle after it. At the
+end of the run it reads them through the register port, prints micro-ops
+per cycle, the bank-conflict stall rate and the share of filtered writes
+from them (the lines starting with ``RESULT counters``), and fails when a
+counter differs from the testbench's count of the same window.
 
 Cover points
 ------------
@@ -204,7 +522,7 @@ Measured figures
    * - cycles from a mispredict to the first correct-path micro-op in RN1,
        with 200 micro-ops in flight
      - 2
-     - ``make test TEST=redirect_storm SEED=3``
+     - ``make test TEST=mispredict_latency SEED=1``
      - not measured yet
    * - dependent single-cycle micro-ops issued in consecutive cycles
      - yes

@@ -15,6 +15,8 @@ class spk_tb_env;
   spk_tb_model model;
   spk_tb_stream stream;
   spk_tb_exec exec;
+  spk_tb_perf perf;
+  spk_tb_filter filter;
   longint cycle;
   longint unsigned ftag_base;
   bit replay_on;
@@ -84,10 +86,8 @@ class spk_tb_env;
   longint m_entered_rn2;
   longint m_dec_ready_low;
   longint m_inflight;
-  bit adapt_near;
-  longint win_total;
-  longint win_ready;
   longint all_conflict;
+  spk_tb_rate rate;
 
   // Coverage of the recovery corners
   longint flush_kind_count[8];
@@ -106,6 +106,8 @@ class spk_tb_env;
     k = new();
     ftag_base = 1;
     watch_pos = '1;
+    perf = new(vif, log);
+    filter = new(vif, log);
   endfunction
 
   // Start a fresh model of an empty block
@@ -151,8 +153,13 @@ class spk_tb_env;
     k.test = test;
     case (test)
       "rand_stream": begin
-        k.cycles   = 50000;
-        adapt_near = 1;
+        k.cycles = 50000;
+        k.load_miss_pct = 0;
+        k.stated_lat = 1;
+        k.own_stream_rng = 1;
+        k.dep_span = DEP_SPAN;
+        if ($value$plusargs("DEP_SPAN=%d", k.dep_span))
+          log.note($sformatf("dependence distances from 1 to %0d micro-ops", k.dep_span));
       end
       "same_reg": begin
         k.cycles   = 20000;
@@ -175,6 +182,12 @@ class spk_tb_env;
         if (test == "redirect_replay") replay_on = 1;
         if (test == "redirect_exc") exc_on = 1;
         if (test == "redirect_irq") irq_on = 1;
+        if (test == "redirect_storm") begin
+          replay_on = 1;
+          exc_on = 1;
+          irq_on = 1;
+          corner_on = 1;
+        end
         if (replay_on) begin
           k.replay_pm   = 60;
           k.precise_pct = 20;
@@ -218,6 +231,19 @@ class spk_tb_env;
         k.allow_exc    = 1;
         k.allow_irq    = 1;
       end
+      "cosim": begin
+        k.wp_mp_pm = 100;
+        k.w_sys = 2;
+        k.allow_mp = 1;
+        k.port_bp_pct = 5;
+        k.commit_bp_pct = 5;
+      end
+      "wb_ar_rr", "wq_full_burst": ;
+      "mp_ckpt_stall", "filter_ckpt": k.allow_mp = 1;
+      "replay_committed": begin
+        k.addr_model   = 1;
+        k.allow_replay = 1;
+      end
       "reset_mid", "reset_first": begin
         k.cycles = 3000;
         k.full_width = 0;
@@ -225,6 +251,7 @@ class spk_tb_env;
         k.port_bp_pct = 5;
         k.commit_bp_pct = 5;
       end
+      "perf_counters", "perf_reset": perf_configure();
       default:                                                          return 0;
     endcase
     return 1;
@@ -259,14 +286,19 @@ class spk_tb_env;
       if (dec_ready || vif.spk_exe_valid_ex != '0 || cm_valid || fl.valid || tr.valid)
         log.fail("a port is active while reset is asserted");
       drive_idle();
+      filter.step(cycle);
+      perf.step(cycle, model);
       return;
     end
     model.bury(cycle);
     model.taken_now = 0;
 
     // Follow retire, checkpoints and region closes at the probe points
+    if (rate != null) rate.before_retire();
     model.note_retire(vif.probe_retire_rt, vif.probe_precise_rt);
+    if (rate != null) rate.after_retire(cycle, measure);
     note_rename();
+    if (rate != null && measure) rate.sample(cycle);
 
     // Check the range of the bank room counts
     for (int b = 0; b < NUM_BANKS; b++)
@@ -324,6 +356,7 @@ class spk_tb_env;
     end
 
     // Drive results, reports, resolutions and credits
+    corner_observe();
     exec.drive(cycle);
     if (exec.mp_now.size() > 1) cov_two_mp++;
     if (exec.mp_now.size() > 0 && mp_ckpt_stall()) cov_mp_ckpt_stall++;
@@ -357,7 +390,6 @@ class spk_tb_env;
 
     if (measure && !dec_ready) m_dec_ready_low++;
     if (measure) m_inflight += longint'(model.kept.size());
-    adapt_dependences();
 
     // Keep the inputs and precise mode of this cycle for the next requests
     for (int i = 2; i > 0; i--) begin
@@ -399,6 +431,10 @@ class spk_tb_env;
       aborted = 1;
     end
     if (log.errors >= log.max_errors) aborted = 1;
+
+    // Check filtered registers and follow the event counters
+    filter.step(cycle);
+    perf.step(cycle, model);
   endfunction
 
   // Time rename by the first cycle of each micro-op in RN2, and mark region ends
@@ -436,22 +472,11 @@ class spk_tb_env;
       p = u.prod[i];
       if (p == null || p.reset_state) continue;
       ready = p.retired || p.has_result && p.result_cycle <= u.rn2_cycle - 2;
-      win_total++;
-      if (ready) win_ready++;
       if (!counted) continue;
       m_src_total++;
       if (ready) m_src_ready++;
       if (ren.src[i].ready) m_src_ready_rtl++;
     end
-  endfunction
-
-  // Steer the share of short dependences so that 40% of sources are ready at rename
-  function void adapt_dependences();
-    if (!adapt_near || cycle % 500 != 0 || win_total < 200) return;
-    if (win_ready * 100 > win_total * 41 && k.near_pct < 90) k.near_pct += 2;
-    if (win_ready * 100 < win_total * 39 && k.near_pct > 0) k.near_pct -= 2;
-    win_total = 0;
-    win_ready = 0;
   endfunction
 
   // RN2 holds a checkpoint-taking micro-op while a bank conflict holds AR
@@ -523,6 +548,7 @@ class spk_tb_env;
 
     // Check the outcome of the violation presented two cycles earlier
     if (viol_live != null && viol_expect_cycle == cycle) check_violation(fl, cut);
+    storm_count_flush(fl, cut);
 
     // Check the restore point of each kind
     case (fl.kind)
@@ -861,19 +887,35 @@ class spk_tb_env;
   //--------------------------------------------------------------------------
 
   task test_rand_stream();
+    localparam real TARGET_RATE = 5.4;
+    localparam int IDEAL_WARMUP = 5000;
     real rename_rate;
     real retire_rate;
     real stall_rate;
     real filtered;
     real ready_share;
-    int near_at_end;
+    bit ready_in_band;
     longint uniform_conflict;
     longint uniform_cycles;
+    spk_tb_ideal ideal_free;
+    spk_tb_ideal ideal_capped;
 
-    log.note(
-        "rand_stream: 50000 cycles at full width, stack pointer in one integer source in five");
+    log.note($sformatf(
+             "rand_stream: %0d cycles at full width, stack pointer in one integer source in five",
+             k.cycles
+             ));
+    log.note($sformatf(
+             "rand_stream: dependence distances 1 to %0d, loads hit in %0d cycles, no misses",
+             k.dep_span,
+             LOAD_HIT_LATENCY
+             ));
+    rate = new(vif, model);
+    ideal_free = new(0.0, IDEAL_WARMUP);
+    ideal_capped = new(TARGET_RATE, IDEAL_WARMUP);
+    stream.ideal = '{ideal_free, ideal_capped};
     run_cycles(1000);
     measure = 1;
+    perf_window_open();
     for (int i = 1000; i < k.cycles && !aborted; i += 5000) begin
       run_cycles(5000);
       log.note($sformatf(
@@ -884,16 +926,19 @@ class spk_tb_env;
                ));
     end
     measure = 0;
+    stream.ideal.delete();
+    perf_window_close();
     rename_rate = real'(m_entered_rn2) / real'(m_cycles);
     retire_rate = real'(m_retired) / real'(m_cycles);
     stall_rate = 100.0 * real'(m_conflict) / real'(m_cycles);
     filtered = m_writes > 0 ? 100.0 * real'(m_filtered) / real'(m_writes) : 0.0;
     ready_share = m_src_total > 0 ? 100.0 * real'(m_src_ready) / real'(m_src_total) : 0.0;
-    near_at_end = k.near_pct;
+    ready_in_band = ready_share >= 38.0 && ready_share <= 42.0;
 
     // Uniform register choice, for information
     log.note("rand_stream: 10000 cycles with uniform registers and no stack-pointer share");
     stream.sp_pct = 0;
+    stream.dep_span = 0;
     uniform_conflict = all_conflict;
     uniform_cycles = cycle;
     run_cycles(10000);
@@ -903,26 +948,34 @@ class spk_tb_env;
 
     $display("RESULT window                     %0d cycles", m_cycles);
     $display("RESULT micro-ops per cycle rename %0.3f (entering RN2) %s", rename_rate, verdict(
-             rename_rate >= 5.4, "target 5.4"));
-    $display("RESULT micro-ops per cycle retire %0.3f %s", retire_rate, verdict(retire_rate >= 5.4,
-                                                                                "target 5.4"));
+             rename_rate >= TARGET_RATE && ready_in_band, "target 5.4 with 38% to 42% ready"));
+    $display("RESULT micro-ops per cycle retire %0.3f %s", retire_rate, verdict(
+             retire_rate >= TARGET_RATE && ready_in_band, "target 5.4 with 38% to 42% ready"));
+    $display(
+        "RESULT sources ready at rename    %0.1f%% by the model, %0.1f%% marked ready by RN1 %s",
+        ready_share, m_src_total > 0 ? 100.0 * real'(m_src_ready_rtl) / real'(m_src_total) : 0.0,
+        ready_in_band ? "(within 38% to 42%)" : "(outside 38% to 42%)");
+    $display(
+        "RESULT dataflow bound of the stream %0.3f a cycle through rename, %0.3f through retire %s",
+        ideal_free.rename_rate(), ideal_free.retire_rate(),
+        ideal_free.rename_rate() >= TARGET_RATE ? "(above 5.4)" : "(below 5.4: the stream, not the design, caps the rate)");
+    $display("RESULT stream renamed at 5.4      %0.1f%% of sources ready at rename (calibration)",
+             ideal_capped.ready_share());
     $display("RESULT bank-conflict stall rate   %0.3f%% of rename cycles %s", stall_rate, verdict(
              stall_rate < 1.0, "target under 1%"));
     $display("RESULT uniform-register stall rate %0.3f%% of %0d cycles (for information)",
              uniform_cycles > 0 ? 100.0 * real'(uniform_conflict) / real'(uniform_cycles) : 0.0,
              uniform_cycles);
-    $display("RESULT short-dependence share     %0d%% of sources at the end of the window",
-             near_at_end);
     $display("RESULT filtered writes            %0.2f%% of %0d writes with a destination",
              filtered, m_writes);
-    $display("RESULT sources ready at rename    %0.1f%% by the model, %0.1f%% marked ready by RN1",
-             ready_share,
-             m_src_total > 0 ? 100.0 * real'(m_src_ready_rtl) / real'(m_src_total) : 0.0);
     $display(
         "RESULT decode port                %0.3f micro-ops taken per cycle, ready low in %0.2f%% of cycles",
         real'(m_renamed) / real'(m_cycles), 100.0 * real'(m_dec_ready_low) / real'(m_cycles));
     $display("RESULT micro-ops in flight         %0.1f on average, decode queue included",
              real'(m_inflight) / real'(m_cycles));
+    rate.print();
+    if ($test$plusargs("RATE_DETAIL")) ideal_free.print_classes("ideal");
+    perf_window_report();
   endtask
 
   task test_same_reg();
@@ -976,6 +1029,7 @@ class spk_tb_env;
       need(flush_kind_count[RK_TRAP], "trap flush");
     end
     if (irq_on) need(flush_kind_count[RK_INTERRUPT], "interrupt flush");
+    if (k.test == "redirect_storm") storm_report();
   endtask
 
   task test_b2b_alu();
@@ -1721,6 +1775,8 @@ class spk_tb_env;
         exec.exec_faults, precise_cycles);
   endfunction
 
+  `include "spk_tb_test_corner.svh"
+
   task run();
     string test;
     bit known;
@@ -1758,11 +1814,23 @@ class spk_tb_env;
         "mispredict_latency": test_mispredict_latency();
         "reset_mid": test_reset(0);
         "reset_first": test_reset(1);
+        "wb_ar_rr": test_wb_ar_rr();
+        "mp_ckpt_stall": test_mp_ckpt_stall();
+        "replay_committed": test_replay_committed();
+        "filter_ckpt": test_filter_ckpt();
+        "wq_full_burst": test_wq_full_burst();
         "replay_repeat": test_replay_repeat();
         "precise_drain": test_precise_drain();
         "nonrep_irq": test_nonrep_irq();
         "same_ckpt_tie": test_same_ckpt_tie();
         "precise_trap_state": test_precise_trap_state();
+        "perf_counters": test_perf_counters();
+        "perf_reset": test_perf_reset();
+        "cosim": begin
+          spk_tb_cosim_test cosim_test;
+          cosim_test = new(this);
+          cosim_test.run();
+        end
         "load_miss": test_load_miss();
         "load_to_use": test_load_to_use();
         "load_stress": test_redirect();
@@ -1779,6 +1847,8 @@ class spk_tb_env;
         model.checked_operands, model.src_unchecked);
     $display("RESULT %0d cycles, %0d results, %0d resolutions, %0d mispredicts", cycle,
              exec.results, exec.resolutions, exec.mispredicts);
+    filter.report();
+    perf.report();
     if (log.errors == 0) begin
       $display("TEST PASSED");
       $finish;
@@ -1788,5 +1858,6 @@ class spk_tb_env;
     end
   endtask
 
+  `include "spk_tb_test_perf.svh"
   `include "spk_tb_test_load.svh"
 endclass

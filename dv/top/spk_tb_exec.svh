@@ -5,6 +5,7 @@ class spk_tb_exec;
   spk_tb_knobs k;
   spk_tb_log log;
   spk_tb_model model;
+  spk_tb_cosim cosim;
 
   // Fixed-latency results by bus and cycle
   spk_tb_uop fixed_int[NUM_INT_BUSES][longint];
@@ -88,6 +89,7 @@ class spk_tb_exec;
     u.value  = {$urandom, $urandom};
     u.fflags = u.dec.uclass inside {UC_FPU, UC_FDIV, UC_F2I} ? FFLAGS_W'($urandom) : '0;
     u.ptag   = iss.ctl.dst;
+    if (cosim != null) cosim.execute(u, iss);
     if (port <= int'(PORT_I3)) begin
       u.bus_fp = 1'b0;
       u.bus = port;
@@ -110,7 +112,7 @@ class spk_tb_exec;
       return;
     end
     if (u.is_store()) begin
-      u.due = cycle + longint'(rand_range(0, 4));
+      u.due = cycle + longint'(k.stated_lat ? STORE_LATENCY - 1 : rand_range(0, 4));
       store_q.push_back(u);
     end else if (lat != 0) begin
       u.due = cycle + longint'(lat) - 1;
@@ -120,6 +122,7 @@ class spk_tb_exec;
         UC_DIV:  lat = rand_range(8, 30);
         default: lat = rand_range(10, 30);
       endcase
+      if (k.stated_lat) lat = stated_latency(u.dec.uclass);
       u.due = cycle + longint'(lat) - 1;
       var_q.push_back(u);
     end

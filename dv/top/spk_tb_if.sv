@@ -58,11 +58,37 @@ interface spk_tb_if (
   close_t                                        probe_close_rn2;
   retire_t    [       RET_WIDTH-1:0]             probe_retire_rt;
   logic                                          probe_precise_rt;
-  logic       [       DEC_WIDTH-1:0]             probe_head_valid_rn1;
   logic       [       DEC_WIDTH-1:0][FTAG_W-1:0] probe_head_ftag_rn1;
   logic       [       DEC_WIDTH-1:0]             probe_group_valid_rr;
   logic       [       DEC_WIDTH-1:0][FTAG_W-1:0] probe_group_ftag_rr;
   logic       [    WRITE_PROBES-1:0]             probe_write_valid_ds;
   logic       [    WRITE_PROBES-1:0][FTAG_W-1:0] probe_write_ftag_ds;
+
+  // RN1 prefix terms, for the account of lost rename slots
+  logic       [       DEC_WIDTH-1:0]             probe_head_valid_rn1;
+  logic       [         COUNT_W-1:0]             probe_take_rn1;
+  logic                                          probe_open_rn1;
+  logic       [       DEC_WIDTH-1:0]             probe_fl_avail_rn1;
+  logic       [             ROB_W:0]             probe_rob_free_rn1;
+  logic       [              LQ_W:0]             probe_lq_free_rn1;
+  logic       [              SQ_W:0]             probe_sq_free_rn1;
+  logic       [       DEC_WIDTH-1:0]             probe_load_rn1;
+  logic       [       DEC_WIDTH-1:0]             probe_store_rn1;
+  logic       [       DEC_WIDTH-1:0]             probe_ckpt_need_rn1;
+  logic       [                 2:0]             probe_ckpt_limit_rn1;
+  logic                                          probe_close_req_rt;
+
+  // Stage, restore and checkpoint probes of the corner-case tests
+  dec_uop_t   [       DEC_WIDTH-1:0]             probe_head_rn1;
+  logic       [       DEC_WIDTH-1:0]             probe_adv_ar;
+  ren_uop_t   [       DEC_WIDTH-1:0]             probe_group_rr;
+  restore_t                                      probe_restore_rs;
+  logic       [          CKPT_W-1:0]             probe_committed_rt;
+
+  // Bank reads and the RN1 decision, for the filter invariant and the counters
+  bank_read_t [       NUM_BANKS-1:0][BANK_READ_PORTS-1:0] probe_int_read_rr;
+  bank_read_t [       NUM_BANKS-1:0][BANK_READ_PORTS-1:0] probe_fp_read_rr;
+  logic       [       DEC_WIDTH-1:0]             probe_preg_avail_rn1;
+  perf_stall_t                                   probe_stall_reason_rn2;
 
 endinterface

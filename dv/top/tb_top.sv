@@ -55,9 +55,40 @@ module tb_top;
   assign tb_if.probe_retire_rt   = u_dut.rob_all_retire_rt;
   assign tb_if.probe_precise_rt  = u_dut.rcv_all_precise_rt;
 
+  // RN1 prefix terms, for the account of lost rename slots
+  for (genvar s = 0; s < DEC_WIDTH; s++) begin : g_probe_head
+    assign tb_if.probe_head_valid_rn1[s] = u_dut.dq_rat_head_rn1[s].valid;
+  end
+  assign tb_if.probe_take_rn1       = u_dut.rat_dq_take_rn1;
+  assign tb_if.probe_open_rn1       = u_dut.u_rat.rn1_open_rn1;
+  assign tb_if.probe_fl_avail_rn1   = u_dut.fl_rat_avail_rn1;
+  assign tb_if.probe_rob_free_rn1   = u_dut.rob_rat_free_rn1;
+  assign tb_if.probe_lq_free_rn1    = u_dut.dsp_rat_lq_free_rn1;
+  assign tb_if.probe_sq_free_rn1    = u_dut.dsp_rat_sq_free_rn1;
+  assign tb_if.probe_load_rn1       = u_dut.u_rat.head_load_rn1;
+  assign tb_if.probe_store_rn1      = u_dut.u_rat.head_store_rn1;
+  assign tb_if.probe_ckpt_need_rn1  = u_dut.u_rat.head_need_rn1;
+  assign tb_if.probe_ckpt_limit_rn1 = 3'(u_dut.u_rat.ckpt_limit_rn1);
+  assign tb_if.probe_close_req_rt   = u_dut.rob_rat_close_req_rt;
+
+  // Decode-queue head, AR advance, RR register, restore and committed slot, for the stage of a
+  // micro-op and the restore point of the corner-case tests
+  assign tb_if.probe_head_rn1     = u_dut.dq_rat_head_rn1;
+  assign tb_if.probe_adv_ar       = u_dut.arb_all_adv_ar;
+  assign tb_if.probe_group_rr     = u_dut.arb_dsp_group_rr;
+  assign tb_if.probe_restore_rs   = u_dut.rcv_all_restore_rs;
+  assign tb_if.probe_committed_rt = u_dut.rat_rcv_committed_rt;
+
+  // Bank reads, the RN1 take decision and its inputs, and the restore command
+  assign tb_if.probe_int_read_rr    = u_dut.arb_prf_int_read_rr;
+  assign tb_if.probe_fp_read_rr     = u_dut.arb_prf_fp_read_rr;
+  assign tb_if.probe_preg_avail_rn1 = u_dut.fl_rat_avail_rn1;
+
+  // Stall reason that spk_rat gives the counters, only to explain a mismatch
+  assign tb_if.probe_stall_reason_rn2 = u_dut.rat_perf_stall_rn2;
+
   // Decode-queue head, RR register and queue writes, for the stage of each micro-op
   for (genvar s = 0; s < DEC_WIDTH; s++) begin : g_stage_probe
-    assign tb_if.probe_head_valid_rn1[s] = u_dut.dq_rat_head_rn1[s].valid;
     assign tb_if.probe_head_ftag_rn1[s]  = u_dut.dq_rat_head_rn1[s].ftag;
     assign tb_if.probe_group_valid_rr[s] = u_dut.arb_dsp_group_rr[s].valid;
     assign tb_if.probe_group_ftag_rr[s]  = u_dut.arb_dsp_group_rr[s].ftag;

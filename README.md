@@ -74,11 +74,18 @@ is in `rtl/` (file list `rtl/spk.f`) and its bound assertion checkers in
 - Recovery from mispredicts, memory-order replays, exceptions with precise
   mode, interrupts and serializing micro-ops, with the oldest restore point
   winning and mispredicts winning ties.
+- Eighteen 64-bit event counters (cycles, micro-ops renamed and retired,
+  bank conflicts, writes and filtered writes, lost rename cycles by reason,
+  each recovery kind, load-miss cancels and precise-mode cycles), which
+  software reads, presets, clears and freezes through a register port. The
+  register numbers are in `sw/include/spk_perf.h`.
 
 ## Running
 
 You need Verilator 5.052, slang and Yosys 0.69 with `read_slang` on your
-`PATH`, and make, g++ and python3. CI runs exactly this:
+`PATH`, and make, g++ and python3. The cosim test also needs the Debian
+packages `gcc-riscv64-unknown-elf`, `binutils-riscv64-unknown-elf` and
+`qemu-user`. CI runs exactly this:
 
 ```
 bash .ci/run
@@ -97,18 +104,36 @@ failing if any of them fails:
 One top-level test runs with `make test TEST=rand_stream SEED=11`, and one
 unit testbench with `make unit UNIT=spk_rat SEED=11`.
 
+`make test TEST=cosim PROG=sw/bsearch.S` builds `sw/bsearch.S` (a binary
+search with its own answer check), runs it in QEMU's riscv64 user-mode
+emulator and replays its commit log through the block with random wrong
+paths. The requirements name Spike for this log, but Spike is not served as
+a package here, so QEMU, the nearest ISA simulator that is, stands in for
+it. `scripts/cosim_log.py` turns QEMU's register dumps into a log in the
+layout of `spike --log-commits`, in `build/cosim`. The test is described in
+`doc/verification.rst` (Cosim test).
+
 Two targets run outside CI, because they take too long. They need
 OpenROAD-flow-scripts with the ASAP7 platform, with `FLOW_HOME` set to its
 `flow` folder:
 
 | Command | Result |
 | --- | --- |
-| `make synth` | synthesis of the whole block, cell count, and worst slack at 333 MHz from OpenSTA at the slow and fast corners, in `build/syn` |
+| `make synth` | synthesis of every unit alone (or of the units named in `UNIT`), three at a time, with cell and flop counts, worst setup and hold slack at 333 MHz from OpenSTA at the slow and fast corners, and the five worst setup paths of each unit, in `build/syn/summary.txt` |
 | `make pnr UNIT=spk_prf_bank` | the stock flow on one unit from `syn/config.mk` and `syn/constraints.sdc`, reporting unrouted nets, router DRC and slack at both corners |
 
-The whole block is past the size that the flow routes in reasonable time, so
-`make pnr` places and routes unit by unit, and `make synth` times the whole
-block.
+The whole block is past the size that the flow routes or maps in reasonable
+time, so `make pnr` places and routes unit by unit and `make synth`
+synthesizes unit by unit, each from `syn/config.mk` and
+`syn/constraints.sdc`. The constraints give every port a budget by its group.
+The result buses arrive 1800 ps into the cycle, and every other port is
+taken to be registered at the unit boundary, with 600 ps outside on each
+side. A path that crosses two units in one cycle (the RN1 freelist offer into
+rename, or a wakeup broadcast into another queue) is therefore timed only in
+part by the unit runs. `make synth UNIT="spk_dispatch spk_iq_l0"` runs the
+named units only. The issue queue runs as `spk_iq_i0`, `spk_iq_i3`,
+`spk_iq_l0`, `spk_iq_s0` and `spk_iq_f1`, and the register file as
+`spk_prf_int` and `spk_prf_fp`.
 
 ## Results
 
@@ -116,54 +141,71 @@ Each figure below names the make target that measured it.
 
 | Figure | Target | Result | Measured by |
 | --- | --- | --- | --- |
-| micro-ops per cycle through rename | at least 5.4 | 3.93, missed | `make test TEST=rand_stream SEED=11` |
-| micro-ops per cycle through retire | at least 5.4 | 3.93, missed | `make test TEST=rand_stream SEED=11` |
-| bank-conflict stalls | under 1% of rename cycles | 0.83% | `make test TEST=rand_stream SEED=11` |
-| bank-conflict stalls with uniform register choice | for information | 0.84% | `make test TEST=rand_stream SEED=11` |
-| filtered writes | for information | 9.2% of writes with a destination | `make test TEST=rand_stream SEED=11` |
-| bank-conflict stalls, every slot reading one register | none | none in 20,045 cycles | `make test TEST=same_reg SEED=11` |
+| micro-ops per cycle through rename | at least 5.4, with 38% to 42% of sources ready at rename | 4.93, missed | `make test TEST=rand_stream SEED=11` |
+| micro-ops per cycle through retire | at least 5.4, with 38% to 42% of sources ready at rename | 4.93, missed | `make test TEST=rand_stream SEED=11` |
+| sources ready at rename | 38% to 42% | 35.5%, outside the band | `make test TEST=rand_stream SEED=11` |
+| dataflow bound of the stream (ideal machine) | at least 5.4 | 5.75 | `make test TEST=rand_stream SEED=11` |
+| sources ready at rename with the stream renamed at 5.4 (calibration) | 40% | 39.8% | `make test TEST=rand_stream SEED=11` |
+| bank-conflict stalls | under 1% of rename cycles | 0.75% | `make test TEST=rand_stream SEED=11` |
+| bank-conflict stalls with uniform register choice | for information | 1.70% | `make test TEST=rand_stream SEED=11` |
+| filtered writes | for information | 9.4% of writes with a destination | `make test TEST=rand_stream SEED=11` |
+| bank-conflict stalls, every slot reading one register | none | none in 20,053 cycles | `make test TEST=same_reg SEED=11` |
 | mispredict to first correct-path micro-op in RN1 | 2 cycles with 200 in flight | 2 cycles with 238 to 240 in flight | `make test TEST=mispredict_latency SEED=1` |
 | dependent single-cycle ALU micro-ops | consecutive cycles | 359 of 359 pairs one cycle apart | `make test TEST=b2b_alu SEED=1` |
+| cosim replay of `sw/bsearch.S` with random wrong paths | every instruction retired in log order, every operand as the log implies | 5,292 of 5,292 instructions in log order, 6,803 operands, 682 addresses and 86 store values checked against the log, 30,358 wrong-path micro-ops squashed, fflags 01001 as in the log | `make test TEST=cosim PROG=sw/bsearch.S SEED=1` |
 | mutants caught | 30, at most 2 waived | 30 of 30 caught, none waived | `make mutants` |
 | `spk_prf_bank` layout | routed, no DRC, no negative slack | every net routed, 0 router DRC, setup +611 ps and hold +69 ps at the slow corner, setup +1208 ps and hold +35 ps at the fast corner, 26,344 cells | `make pnr UNIT=spk_prf_bank`, on the bank before its room count was changed |
 | whole-block synthesis at 333 MHz | no negative slack | not measured: the run was started, and technology mapping of the flat block had not finished after more than an hour | `make synth` |
 
 `rand_stream` counts a micro-op as renamed when it enters RN2, and measures
-over 50,000 cycles with the scoreboard on.
+over 50,000 cycles with the scoreboard on. Every port accepts every cycle,
+every unit returns at its stated latency, loads hit in 4 cycles and never
+miss, and one integer source in five names the stack pointer. The other
+sources take their producer at a distance drawn from one fixed distribution.
+The verification plan (`doc/verification.rst`, Throughput measurement) gives
+the conditions, the calibration and the ideal machine.
 
 ## Known issues
 
 Each line is a missed target, a failing check or a feature not built yet.
 
-- Throughput on `rand_stream` is 3.93 micro-ops a cycle through rename and
-  retire, against 5.4. One round of changes (leftover queue write slots
-  filled by ALU and FP micro-ops, and a tighter bank room count) raised it
-  from 3.72. Of the rename slots now lost, 65% wait for ROB entries and 22%
-  for checkpoint slots. Micro-ops stay about 52 cycles from rename to retire,
-  most of it waiting on loads and FP chains.
+- Throughput on `rand_stream` is 4.93 micro-ops a cycle through rename and
+  retire, against 5.4, and 35.5% of sources are ready at rename, against
+  38% to 42%. The stream's dataflow bound is 5.75, so the block and not the
+  stream is the limit. Of the rename slots, 17.9% are lost: 46% of them to a
+  full ROB, 38% to no free checkpoint slot, 7% to dispatch backpressure, 4%
+  to LSQ credits and 4% to bank conflicts. A retired micro-op spends 10.9
+  cycles from RN2 to issue, 1.4 from issue to its result and 27.9 from its
+  result to retire. The ROB and the checkpoints fill because issue comes
+  late. Against the ideal machine on the same stream, every class waits
+  longer from RN2 to issue: 1.7 cycles for loads, 1.5 for JAL micro-ops,
+  which have no sources, 2.7 for ALU micro-ops and 3.3 for FP micro-ops
+  (`+RATE_DETAIL`). On average a micro-op issues 1.18 cycles after the
+  earliest cycle that the pipeline depth and its producers' latencies allow:
+  3.5 cycles for consumers of loads, which wake by capture until speculative
+  load wakeup is built, 4 to 5 for consumers of divides, 1.1 for micro-ops
+  whose sources were ready, and 0.4 to 0.6 behind the other fixed-latency
+  units. The same delay holds the ready share under the band.
+  Letting the retire scan pass results in their WB cycle took one cycle
+  from result to retire and raised the rate from 4.89 to 4.93 on the same
+  stream, which is the only change made to the ROB and checkpoint logic for
+  this figure so far.
 - `spk_dispatch` synthesized alone for ASAP7 at the slow corner, with 600 ps
   kept at each side of its ports, misses 3.0 ns by 168 ps, because the
   steering fill lengthens DS. This was a unit run, not `make synth`.
-- The event counters (`spk_perf`), their register read port and the register
-  header for software are not built, so the counter port is absent.
-- The cosim test (`make test TEST=cosim PROG=sw/bsearch.S`) is not built. Spike
-  is not served as a package here, and no other ISA simulator has been set
-  up in its place.
+- The cosim test takes its commit log from QEMU's user-mode emulator, not
+  from Spike (`spike --log-commits`) as the requirements ask, because Spike
+  is not served as a package here. QEMU reports only the accumulated fflags,
+  so the test checks the flags accumulated on the commit port exactly but
+  cannot see a flag that an instruction raises again.
+- No top-level test compares the event counters with an independent count
+  yet. `spk_perf_chk` checks the register port and the counter arithmetic
+  only.
 - `make formal PROP=reg_conserve` and the coverage target are not built. No
   property has been proved with SymbiYosys.
-- Register conservation is asserted inside the freelist and checked from the
-  ports in every top-level test (no register is handed to a new micro-op
-  while an older one owns it). No bound assertion spans the freelist, the
-  maps and the ROB yet.
 - A violation report with `precise` set restores the committed checkpoint at
   once when no region is part-way through retire, and is a plain replay
   otherwise. The architecture waits until the load's region is the oldest.
-- The freelist and the reference masks do not see the checkpoint that rename
-  takes while idle (`rat_rob_close_rn2`). Instead, every checkpoint slot not
-  in use copies the current state each cycle, which costs power.
-- The split read of three sources in one bank holds two 64-bit values for
-  every slot of each file in `spk_prf` (1,536 flops), where one pair per file
-  would do.
 - The ROB holds about 20,800 flops against the 16,000 of the budget, mostly
   for the 40-bit fetch tags that the trap output needs.
 - The rule that the load-store unit holds back a younger store's completion
@@ -171,6 +213,10 @@ Each line is a missed target, a failing check or a feature not built yet.
   but no test drives it.
 - `make synth` of the whole block has not produced a timing figure yet (see
   Results).
+- `wq_full_burst` fails. Under the strongest burst of kept writes to one bank
+  that the testbench can make, the room count holds the bank's write queue at
+  4 of its 8 entries, so three or more writes never fill it at the top level.
+  Only the `spk_prf_bank` unit test reaches that case.
 - `bash .ci/run` takes about 20 minutes (lint 1.5, test 7, elab 2, mutants
   9), against the 10 minutes aimed at.
 - Verilator's `UNOPTFLAT` warning on `iq_all_wake_is` is waived. Yosys finds
