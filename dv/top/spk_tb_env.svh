@@ -154,7 +154,7 @@ class spk_tb_env;
     case (test)
       "rand_stream": begin
         k.cycles = 50000;
-        k.load_miss_pct = 0;
+        k.load_miss_pm = 0;
         k.stated_lat = 1;
         k.own_stream_rng = 1;
         k.dep_span = DEP_SPAN;
