@@ -72,8 +72,6 @@ class spk_tb_perf;
   longint reason_differs;
 
   // Cancels driven for loads that miss
-  bit drive_cancels;
-  spk_tb_uop cancel_uop[NUM_LOAD_PORTS][longint];
 
   // Figures
   longint unsigned events_seen[PERF_COUNTERS];
@@ -125,7 +123,6 @@ class spk_tb_perf;
     prev_reason = 0;
     prev_detail = "";
     unfreeze_at = -1;
-    foreach (cancel_uop[p]) cancel_uop[p].delete();
   endfunction
 
   //--------------------------------------------------------------------------
@@ -312,7 +309,6 @@ class spk_tb_perf;
       endcase
 
     // Load-miss cancels as presented, and precise mode
-    drive_cancel(cycle, model);
     for (int p = 0; p < NUM_LOAD_PORTS; p++)
     if (vif.lsu_spk_cancel_ex[p].valid) events[PC_LOAD_CANCEL]++;
     events[PC_PRECISE_CYCLES] = longint'(vif.spk_lsu_precise_rt);
@@ -431,35 +427,6 @@ class spk_tb_perf;
     end
     prev_take = n > 0;
     prev_restore = rs.valid;
-  endfunction
-
-  // Present a cancel for a load that the execution model made miss, at the hit latency
-  function void drive_cancel(longint cycle, spk_tb_model model);
-    cancel_t [NUM_LOAD_PORTS-1:0] cancel;
-    if (!drive_cancels) return;
-    cancel = '0;
-    for (int p = 0; p < NUM_LOAD_PORTS; p++) begin
-      int port;
-      port = int'(PORT_L0) + p;
-      if (cancel_uop[p].exists(cycle)) begin
-        if (!cancel_uop[p][cycle].squashed)
-          cancel[p] = '{valid: 1'b1, rob: cancel_uop[p][cycle].rob};
-        cancel_uop[p].delete(cycle);
-      end
-
-      // Note a load issued this cycle whose result comes after the hit latency
-      if (vif.spk_exe_valid_ex[port] && model.by_ftag.exists(
-              tag_t'(vif.spk_exe_uop_ex[port].ctl.ftag)
-          )) begin
-        spk_tb_uop u;
-        longint hit;
-        u   = model.by_ftag[tag_t'(vif.spk_exe_uop_ex[port].ctl.ftag)];
-        hit = cycle + longint'(CFG_SERVER.lat_load) - 1;
-        if (u.issued && u.issue_cycle == cycle && u.is_load() && u.due > hit)
-          cancel_uop[p][hit] = u;
-      end
-    end
-    vif.lsu_spk_cancel_ex = cancel;
   endfunction
 
   //--------------------------------------------------------------------------

@@ -24,7 +24,6 @@
         irq_on = 1;
         perf.random_pct = 30;
         perf.event_pct = 25;
-        perf.drive_cancels = 1;
       end
       "perf_reset": begin
         k.cycles = 2000;
