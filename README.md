@@ -154,6 +154,9 @@ clock.
 | `spk_iq_l0` | 79,274 | 6,160 | +992.2 | +1419.2 | +31.1 | +36.6 | `rob_all_scan_rt[7]` to `iq_prf_select_is[13]` |
 | `spk_iq_f1` | 78,918 | 6,213 | +940.8 | +1394.7 | +31.1 | +36.6 | `rob_all_head_rt[2]` to `iq_wake_is[1]` |
 | `spk_recover` | 2,318 | 127 | +1250.2 | +1537.1 | +31.1 | +38.5 | `rob_rcv_slot_rs[12]` to `rcv_all_restore_rs[7]` |
+| `spk_arb` | 16,967 | 2,543 | +1362.5 | +1588.7 | +61.6 | +37.6 | `dsp_arb_stall_rr` to `arb_rat_stall_rn2` |
+| `spk_live` | 172,904 | 14,982 | +998.1 | +1422.8 | +82.4 | +39.7 | `byp_all_fp_wb[70]` to `live_prf_fp_keep_wb[0]` |
+| `spk_bypass` | 48,343 | 3,672 | +742.5 | +978.3 | +31.1 | +38.5 | `exe_byp_int_result[355]` to `byp_exe_uop_ex[449]$_DFFE_PP_/D` |
 
 The five worst setup paths over these units are all in `spk_dispatch`, at
 +229 ps, from the full bit of the I0 queue count (`iq_dsp_count_ds[4]`) to
@@ -174,9 +177,8 @@ Each line is a missed target, a failing check or a feature not built yet.
   Micro-ops stay about 52 cycles from rename to retire, most of it waiting
   on loads and FP chains.
 - `make synth` has timed only some of the units so far (see Results).
-  `spk_freelist`, `spk_live`, `spk_ready`, `spk_arb`, `spk_bypass`,
-  `spk_rob`, `spk_iq_i3` and `spk_iq_s0` have no figure for the current
-  RTL, because the flow maps the largest units in about an hour each on a
+  `spk_freelist`, `spk_ready`, `spk_rob`, `spk_iq_i3` and `spk_iq_s0` have
+  no figure for the current RTL, because the flow maps the largest units in about an hour each on a
   shared machine.
 - `spk_dispatch` ranks the queues on the occupancy of the previous cycle plus
   its own writes, so the ranks miss the issues of that cycle. This was done to
