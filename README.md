@@ -178,8 +178,8 @@ Each line is a missed target, a failing check or a feature not built yet.
   on loads and FP chains.
 - `make synth` has timed only some of the units so far (see Results).
   `spk_freelist`, `spk_ready`, `spk_rob`, `spk_iq_i3` and `spk_iq_s0` have
-  no figure for the current RTL, because the flow maps the largest units in about an hour each on a
-  shared machine.
+  no figure for the current RTL, because the flow maps the largest units in
+  about an hour each on a shared machine.
 - `spk_dispatch` ranks the queues on the occupancy of the previous cycle plus
   its own writes, so the ranks miss the issues of that cycle. This was done to
   meet 3.0 ns (it missed by 168 ps with the live occupancy, and now has
