@@ -289,14 +289,15 @@ enters RN2.
 
 The execution models are always ready. Every port accepts every cycle, and
 every unit returns at its stated latency: the configuration's latencies for
-ALU, multiply, FP-to-integer and FP micro-ops, ``LOAD_HIT_LATENCY`` (4
-cycles) for every load, and ``DIV_LATENCY`` and ``FDIV_LATENCY`` (20 cycles)
+ALU, multiply, FP-to-integer and FP micro-ops, the load hit latency
+``lat_load`` (3, so a load on its port in cycle t presents its result in
+t+2) for every load, and ``DIV_LATENCY`` and ``FDIV_LATENCY`` (20 cycles)
 for divides, which have no latency in the configuration. A store reports its
 completion in its EX cycle (``STORE_LATENCY`` of 1). The constants are in
-``dv/top/spk_tb_pkg.sv``. No load misses in this test. Misses, their
-latencies of 12 to 40 cycles and load latencies drawn from 3 to 5 are left to
-``redirect_storm`` and the other tests. A load or divide result still waits
-for the room of its destination bank, as every variable-latency writer must.
+``dv/top/spk_tb_pkg.sv``. No load misses in this test. Misses and their
+latencies of 12 to 40 cycles are left to ``redirect_storm``, ``load_miss``
+and the other tests. A divide result still waits for the room of its
+destination bank, as every variable-latency writer must.
 The commit port is always ready, LSQ entries are returned as soon as a
 commit record names them, and there are no mispredicts, replays, exceptions
 or interrupts.
@@ -306,7 +307,7 @@ The register model is the following:
 * After a prologue that writes every register, one integer source in five
   names the stack pointer (``x2``), which no later micro-op writes.
 * Every other source draws a distance d, uniform from 1 to ``DEP_SPAN``
-  (150) micro-ops, and names the destination of the youngest micro-op of its
+  (140) micro-ops, and names the destination of the youngest micro-op of its
   class at least d micro-ops back. Its producer is the youngest writer of
   that register, which can be nearer than d.
 * Destinations are uniform over the class's registers.
@@ -318,8 +319,9 @@ the block can be compared on it.
 ``DEP_SPAN`` was calibrated once, so that 40% of sources are ready at rename
 when the stream is renamed at 5.4 micro-ops a cycle through this pipeline's
 depth. The calibration runs the stream through the dataflow model below with
-its rename capped at 5.4 a cycle, and every run prints the result (39.8% for
-seed 11). A source is ready at rename when its producer's result reached the
+its rename capped at 5.4 a cycle, and every run prints the result (39.9% for
+seed 11). It was redone once when the load hit latency of the stream became
+the configuration's three cycles, which moved the span from 150 to 140. A source is ready at rename when its producer's result reached the
 WB registers by the consumer's RN1 cycle. The rate target counts as met only
 when the rate is at least 5.4 and the ready share that the run measures on
 the block lies between 38% and 42%. You can rerun the calibration with

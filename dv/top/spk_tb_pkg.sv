@@ -20,7 +20,7 @@ package spk_tb_pkg;
   localparam int STORE_LATENCY = 1;
 
   // Dependence distances of rand_stream, uniform from 1 to DEP_SPAN micro-ops
-  localparam int DEP_SPAN = 150;
+  localparam int DEP_SPAN = 140;
 
   typedef longint unsigned tag_t;
 
