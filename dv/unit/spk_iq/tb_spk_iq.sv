@@ -16,6 +16,9 @@ module tb_spk_iq;
   localparam int DRAIN_CYCLES = 400;
   localparam int REPORT_CYCLES = 2000;
   localparam int MAX_ERRORS = 10;
+  localparam int REPLAY_PCT = 40;
+  localparam int ORDER_MIN = 20;
+  localparam int ORDER_SPAN = 120;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -34,6 +37,8 @@ module tb_spk_iq;
   logic      [     NUM_BANKS-1:0][   ROOM_W-1:0] int_room_wb;
   logic      [     NUM_BANKS-1:0][   ROOM_W-1:0] fp_room_wb;
   rob_id_t                                       rob_all_head_rt;
+  rob_id_t                                       rob_all_scan_rt;
+  logic                                          rcv_iq_order_rt;
   restore_t                                      rcv_all_restore_rs;
   result_t   [ NUM_INT_BUSES-1:0]                exe_int_result;
   result_t   [  NUM_FP_BUSES-1:0]                exe_fp_result;
@@ -64,8 +69,8 @@ module tb_spk_iq;
         .prf_iq_fp_room_wb  (fp_room_wb),
         .rob_all_head_rt    (rob_all_head_rt),
         .rob_iq_drained_rt  (1'b1),
-        .rob_all_scan_rt    ('0),
-        .rcv_iq_order_rt    (1'b0),
+        .rob_all_scan_rt    (rob_all_scan_rt),
+        .rcv_iq_order_rt    (rcv_iq_order_rt),
         .iq_prf_select_is   (iq_prf_select_is[port]),
         .iq_byp_uop_pl      (iq_byp_uop_pl[port]),
         .iq_serial_issued_is(iq_serial_issued_is[port]),
@@ -192,6 +197,10 @@ module tb_spk_iq;
   int write_seq[$];
   bit restore_now;
   int restore_seq;
+  bit order_now;
+  bit order_prev;
+  int order_until;
+  rob_id_t scan_prev;
 
   // Stimulus mode
   int mode;
@@ -231,6 +240,9 @@ module tb_spk_iq;
   int cov_cancel_restore;
   int cov_cancel_squashed;
   int cov_cancel_sent;
+  int cov_order_wait;
+  int cov_order_load;
+  int cov_order_other;
   int selected_total;
   int issued_total;
 
@@ -554,6 +566,7 @@ module tb_spk_iq;
     bit room_blocked = 1'b0;
     bit bus_blocked = 1'b0;
     bit serial_blocked = 1'b0;
+    bit order_blocked = 1'b0;
     bit any_ready = 1'b0;
     foreach (queue[p][n]) begin
       int   seq = queue[p][n];
@@ -573,14 +586,25 @@ module tb_spk_iq;
         bus_blocked = 1'b1;
         continue;
       end
+
+      // Hold back a load in order mode unless it is the oldest incomplete micro-op
+      if (order_now && r.uclass == UC_LOAD && r.rob != head) begin
+        order_blocked = 1'b1;
+        continue;
+      end
+      if (order_now && r.uclass == UC_LOAD) cov_order_load++;
+      if (order_now && r.uclass != UC_LOAD && r.rob != head) cov_order_other++;
+
       if (room_blocked) cov_room_block++;
       if (bus_blocked) cov_bus_block++;
       if (serial_blocked) cov_serial_wait++;
+      if (order_blocked) cov_order_wait++;
       return seq;
     end
     if (room_blocked) cov_room_block++;
     if (bus_blocked) cov_bus_block++;
     if (serial_blocked) cov_serial_wait++;
+    if (order_blocked) cov_order_wait++;
     if (any_ready && !exe_ready_prev[p]) cov_ready_block++;
     return -1;
   endfunction
@@ -788,6 +812,12 @@ module tb_spk_iq;
       restore_seq = inflight[rnd(inflight.size())];
     end
     rob_all_head_rt = head;
+
+    // Drive order mode and the scan pointer, which is the oldest incomplete micro-op
+    order_now = !draining && c <= order_until;
+    rcv_iq_order_rt = order_now;
+    rob_all_scan_rt = head;
+
     exe_iq_ready_is = '0;
     for (int p = 0; p < NUM_PORTS; p++) exe_iq_ready_is[p] = exe_ready_now[p];
     rcv_all_restore_rs = '0;
@@ -795,6 +825,12 @@ module tb_spk_iq;
     if (restore_now) begin
       rcv_all_restore_rs.valid = 1'b1;
       rcv_all_restore_rs.flush_rob = rec[slot(restore_seq)].rob;
+    end
+
+    // Treat some restores as memory-order replays, which turn order mode on from the next cycle
+    if (restore_now && rnd(100) < REPLAY_PCT) begin
+      rcv_all_restore_rs.kind = RK_REPLAY;
+      order_until = c + ORDER_MIN + rnd(ORDER_SPAN);
     end
 
     // Predict the selects
@@ -941,6 +977,17 @@ module tb_spk_iq;
                r.rob
                ));
         end
+      end
+
+      // Check that a load selected in order mode was at the scan pointer
+      if (iq_byp_uop_pl[p].valid && order_prev && iq_byp_uop_pl[p].uop.ctl.uclass == UC_LOAD
+          && iq_byp_uop_pl[p].uop.ctl.rob != scan_prev) begin
+        fail($sformatf(
+             "port %0d load rob %0h selected in order mode, scan at %0h",
+             p,
+             iq_byp_uop_pl[p].uop.ctl.rob,
+             scan_prev
+             ));
       end
 
       // Select report, serial issue and broadcast of this cycle
@@ -1166,6 +1213,8 @@ module tb_spk_iq;
       exe_ready_prev[p] = exe_ready_now[p];
       sel_prev[p] = sel_now[p];
     end
+    order_prev = order_now;
+    scan_prev  = rob_all_scan_rt;
 
     free_tags(c);
     if (!draining) begin
@@ -1187,6 +1236,8 @@ module tb_spk_iq;
         cycle, cov_load_to_use, cov_cancel_sent, cov_kill, cov_kill_grandchild, cov_reissue,
         cov_cancel_waiting, cov_cancel_snoop, cov_shadow_leave, cov_cancel_restore,
         cov_cancel_squashed);
+    $display("[%0d] order mode: load waiting %0d, load at scan %0d, younger non-load %0d", cycle,
+             cov_order_wait, cov_order_load, cov_order_other);
   endfunction
 
   function automatic void require(string name, int count);
@@ -1247,6 +1298,12 @@ module tb_spk_iq;
     int_room_wb = '0;
     fp_room_wb = '0;
     rob_all_head_rt = '0;
+    rob_all_scan_rt = '0;
+    rcv_iq_order_rt = 1'b0;
+    order_now = 1'b0;
+    order_prev = 1'b0;
+    order_until = -1;
+    scan_prev = '0;
     rcv_all_restore_rs = '0;
     exe_int_result = '0;
     exe_fp_result = '0;
@@ -1308,6 +1365,9 @@ module tb_spk_iq;
     require("entry released when its load shadow passed", cov_shadow_leave);
     require("cancel in a restore cycle", cov_cancel_restore);
     require("cancel of a squashed load", cov_cancel_squashed);
+    require("load held back in order mode", cov_order_wait);
+    require("load at the scan pointer selected in order mode", cov_order_load);
+    require("non-load younger than the scan pointer selected in order mode", cov_order_other);
 
     if (errors != 0) begin
       $display("TEST FAILED: %0d errors", errors);
