@@ -280,10 +280,8 @@ open region. A region retires, up to six micro-ops a cycle across at most two
 region ends, only when every micro-op in it has completed without an
 exception. A scan pointer walks ahead of the head over completed,
 exception-free entries (up to eight a cycle) and marks the last region end it
-has passed. The scan also passes an entry whose result is in the WB registers
-or whose completion report arrives in that cycle, so a micro-op whose result
-bus is driven in cycle c can retire in cycle c+2. Retire runs up to that mark,
-or up to the scan pointer in precise mode. The exception report to recovery names the oldest exception of the head
+has passed. Retire runs up to that mark, or up to the scan pointer in precise
+mode. The exception report to recovery names the oldest exception of the head
 region once every older micro-op of the region has completed, and in precise
 mode only when the faulting micro-op is at the head. Micro-ops without execution (``UC_NOP`` and those with a
 decode-time exception) are marked complete when the ROB allocates them.

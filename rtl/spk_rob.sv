@@ -389,8 +389,6 @@ module spk_rob
   logic [SCAN_WIDTH-1:0] scan_done;
   logic [SCAN_WIDTH-1:0] scan_exc;
   logic [SCAN_WIDTH-1:0] scan_mark;
-  logic [SCAN_WIDTH-1:0] scan_done_now;
-  logic [SCAN_WIDTH-1:0] scan_exc_now;
   dist_t scan_avail;
   logic [SCAN_CNT_W-1:0] scan_count;
   logic [SCAN_CNT_W-1:0] scan_end;
@@ -413,29 +411,6 @@ module spk_rob
     end
   end
 
-  // Pass entries whose result or report arrives in this cycle, a cycle before their done flag
-  // is set. A report with an exception stops the scan here, and its cause is offered once the
-  // flag is stored. A violation comes with the store's completion report at the latest, and
-  // its restore lands in the cycle that the scan first passes the store, which cuts the scan
-  // and the limit back, so the load's region still cannot start to retire.
-  always_comb begin
-    for (int k = 0; k < SCAN_WIDTH; k++) begin
-      logic [ROB_W-1:0] index;
-      index = rob_add(scan_q, k, ENTRIES).idx;
-      scan_done_now[k] = scan_done[k];
-      scan_exc_now[k] = scan_exc[k];
-      for (int i = 0; i < NUM_RESULTS; i++) begin
-        if (result_hit_wb[i] && (result_wb[i].rob.idx == index)) scan_done_now[k] = 1'b1;
-      end
-      for (int j = 0; j < NUM_REPORTS; j++) begin
-        if (report_hit_rt[j] && (report_q[j].rob.idx == index)) begin
-          if (report_q[j].complete) scan_done_now[k] = 1'b1;
-          if (report_q[j].exc_valid) scan_exc_now[k] = 1'b1;
-        end
-      end
-    end
-  end
-
   // Count the passable prefix and the last region end in it
   always_comb begin
     scan_avail = id_dist(scan_q, tail_q);
@@ -444,7 +419,7 @@ module spk_rob
     scan_end = '0;
     scan_end_found = 1'b0;
     for (int k = 0; k < SCAN_WIDTH; k++) begin
-      if (scan_run && (dist_t'(k) < scan_avail) && scan_done_now[k] && !scan_exc_now[k]) begin
+      if (scan_run && (dist_t'(k) < scan_avail) && scan_done[k] && !scan_exc[k]) begin
         scan_count = SCAN_CNT_W'(k + 1);
         if (scan_mark[k]) begin
           scan_end_found = 1'b1;

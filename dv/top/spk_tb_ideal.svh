@@ -5,7 +5,7 @@ class spk_tb_ideal;
   localparam int RENAME_TO_EXECUTE = 6;
 
   // Cycles from the last EX cycle (result bus) to the retire slots
-  localparam int EXECUTE_TO_RETIRE = 2;
+  localparam int EXECUTE_TO_RETIRE = 3;
 
   // Cycles from a retire to the rename of the micro-op that reuses its entry
   localparam int WINDOW_REUSE = 2;
