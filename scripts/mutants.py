@@ -117,7 +117,10 @@ def main():
             return 1
     passing = {line.split("#")[0].strip() for line in open(PASSING)} - {""}
     rows = read_rows()
-    top_seeds = dict(run_tests.read_top_tests()) if os.path.exists("dv/top/tests.txt") else {}
+    top_seeds = {}
+    if os.path.exists("dv/top/tests.txt"):
+        for test in run_tests.read_top_tests():
+            top_seeds.setdefault(test[0], test[1])
     waived = [row for row in rows if row["waiver"]]
     status = 0
     if len(waived) > MAX_WAIVED:
