@@ -5,7 +5,8 @@ The architecture plan was reviewed before design work by reviewers who had
 no part in it and worked from the requirements and the plan alone. Each
 finding below comes with the concrete case that fails, and the plan was
 changed to the fix shown. Findings 12 to 17 were found later by working
-recovery cases through the same plan.
+recovery cases through the same plan, and finding 18 by a top-level test
+after a change to the retire timing.
 
 A finding is closed when the test or run in the last column passes. Where
 that column says "not built yet", no test covers the case so far, and the
@@ -211,3 +212,15 @@ missed performance target or timing budget.
      - On equal restore points the mispredict wins, and the restart is the
        branch's correct successor.
      - ``same_ckpt_tie`` and the ``spk_recover`` unit test. Both pass
+   * - 18
+     - A region retires in the cycle its last result arrives, and its
+       checkpoint becomes the committed one at the end of that cycle. In the
+       same cycle a violation names a load of the next region, and recovery
+       compares the load's bound slot with the committed slot of the cycle
+       before, so it restores that slot as a live checkpoint. The LQ tail
+       comes back one short, and a register is left both free and mapped.
+     - critical
+     - A region starts to retire only in the cycle after its last result,
+       so the committed slot that recovery reads is never one cycle late.
+     - ``redirect_replay`` at seeds 2 and 3, with the register conservation
+       checker. Both pass

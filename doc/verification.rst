@@ -510,39 +510,46 @@ Measured figures
      - Measured by
      - Result
    * - micro-ops per cycle through rename and retire, 50,000 cycles
-     - at least 5.4
+     - at least 5.4, with 38% to 42% of sources ready at rename
      - ``make test TEST=rand_stream SEED=11``
-     - not measured yet
+     - 5.04 with 37.3% ready, missed
    * - rename cycles with a bank-conflict stall
      - under 1%, and 0 when every slot reads one register
-     - ``make test TEST=rand_stream SEED=11``
-     - not measured yet
+     - ``make test TEST=rand_stream SEED=11``, ``make test TEST=same_reg
+       SEED=11``
+     - 0.90%, and 0 in 20,037 cycles
    * - share of filtered writes
      - printed for information
      - ``make test TEST=rand_stream SEED=11``
-     - not measured yet
+     - 9.35%
    * - cycles from a mispredict to the first correct-path micro-op in RN1,
        with 200 micro-ops in flight
      - 2
      - ``make test TEST=mispredict_latency SEED=1``
-     - not measured yet
+     - 2, with 238 to 240 in flight
    * - dependent single-cycle micro-ops issued in consecutive cycles
      - yes
-     - ``make test TEST=rand_stream SEED=11``
-     - not measured yet
+     - ``make test TEST=b2b_alu SEED=1``
+     - 359 of 359 pairs
+   * - load to use of a hitting load
+     - dependent presented 3 cycles after the load
+     - ``make test TEST=load_to_use SEED=1``
+     - 300 of 300 pairs
    * - mutants killed
      - 30 drawn, at most two waived survivors
      - ``make mutants``
-     - not measured yet
+     - @MUTANTS@
    * - worst setup slack of the whole block at 333 MHz, slow corner
      - 0 ps or more
      - ``make synth`` (outside CI)
-     - not measured yet
+     - not measured for the whole block. Every unit measured alone has
+       positive slack (see the README)
    * - routed unit: unrouted nets, router DRC, setup and hold slack at both
        corners
      - none, none, 0 ps or more
      - ``make pnr UNIT=spk_prf_bank`` (outside CI)
-     - not measured yet
+     - none, none, +611 ps setup and +35 ps hold at worst, on the bank
+       before its room count was changed
 
 Static checks
 -------------

@@ -141,27 +141,29 @@ Each figure below names the make target that measured it.
 
 | Figure | Target | Result | Measured by |
 | --- | --- | --- | --- |
-| micro-ops per cycle through rename | at least 5.4, with 38% to 42% of sources ready at rename | 4.93, missed | `make test TEST=rand_stream SEED=11` |
-| micro-ops per cycle through retire | at least 5.4, with 38% to 42% of sources ready at rename | 4.93, missed | `make test TEST=rand_stream SEED=11` |
-| sources ready at rename | 38% to 42% | 35.5%, outside the band | `make test TEST=rand_stream SEED=11` |
-| dataflow bound of the stream (ideal machine) | at least 5.4 | 5.75 | `make test TEST=rand_stream SEED=11` |
-| sources ready at rename with the stream renamed at 5.4 (calibration) | 40% | 39.8% | `make test TEST=rand_stream SEED=11` |
-| bank-conflict stalls | under 1% of rename cycles | 0.75% | `make test TEST=rand_stream SEED=11` |
-| bank-conflict stalls with uniform register choice | for information | 1.70% | `make test TEST=rand_stream SEED=11` |
-| filtered writes | for information | 9.4% of writes with a destination | `make test TEST=rand_stream SEED=11` |
-| bank-conflict stalls, every slot reading one register | none | none in 20,053 cycles | `make test TEST=same_reg SEED=11` |
+| micro-ops per cycle through rename | at least 5.4, with 38% to 42% of sources ready at rename | 5.04, missed | `make test TEST=rand_stream SEED=11` |
+| micro-ops per cycle through retire | at least 5.4, with 38% to 42% of sources ready at rename | 5.04, missed | `make test TEST=rand_stream SEED=11` |
+| sources ready at rename | 38% to 42% | 37.3%, outside the band | `make test TEST=rand_stream SEED=11` |
+| dataflow bound of the stream (ideal machine) | at least 5.4 | 5.73 | `make test TEST=rand_stream SEED=11` |
+| sources ready at rename with the stream renamed at 5.4 (calibration) | 40% | 39.9% | `make test TEST=rand_stream SEED=11` |
+| bank-conflict stalls | under 1% of rename cycles | 0.90% | `make test TEST=rand_stream SEED=11` |
+| bank-conflict stalls with uniform register choice | for information | 2.16% | `make test TEST=rand_stream SEED=11` |
+| filtered writes | for information | 9.35% of writes with a destination | `make test TEST=rand_stream SEED=11` |
+| bank-conflict stalls, every slot reading one register | none | none in 20,037 cycles | `make test TEST=same_reg SEED=11` |
 | mispredict to first correct-path micro-op in RN1 | 2 cycles with 200 in flight | 2 cycles with 238 to 240 in flight | `make test TEST=mispredict_latency SEED=1` |
 | dependent single-cycle ALU micro-ops | consecutive cycles | 359 of 359 pairs one cycle apart | `make test TEST=b2b_alu SEED=1` |
+| load to use of a hitting load | dependent presented 3 cycles after the load | 300 of 300 pairs 3 cycles apart | `make test TEST=load_to_use SEED=1` |
 | cosim replay of `sw/bsearch.S` with random wrong paths | every instruction retired in log order, every operand as the log implies | 5,292 of 5,292 instructions in log order, 6,803 operands, 682 addresses and 86 store values checked against the log, 30,358 wrong-path micro-ops squashed, fflags 01001 as in the log | `make test TEST=cosim PROG=sw/bsearch.S SEED=1` |
-| mutants caught | 30, at most 2 waived | 30 of 30 caught, none waived | `make mutants` |
+| mutants caught | 30, at most 2 waived | @MUTANTS@ | `make mutants` |
 | `spk_prf_bank` layout | routed, no DRC, no negative slack | every net routed, 0 router DRC, setup +611 ps and hold +69 ps at the slow corner, setup +1208 ps and hold +35 ps at the fast corner, 26,344 cells | `make pnr UNIT=spk_prf_bank`, on the bank before its room count was changed |
 | unit synthesis at 333 MHz | no negative slack | no negative setup or hold slack at either corner in the units measured so far (see the table below), the worst being `spk_dispatch` at +229 ps | `make synth` |
-| whole-block synthesis at 333 MHz | no negative slack | not measured: the flat run and the hierarchical run (`SYNTH_HIERARCHICAL=1`, every module kept) were started, and neither had finished technology mapping (the hierarchical run after more than two hours) | the stock flow on `spk_top` |
+| whole-block synthesis at 333 MHz | no negative slack | not measured: the flat run and the hierarchical run (`SYNTH_HIERARCHICAL=1`, every module kept) were started, and neither finished technology mapping (the hierarchical run was stopped after 2 h 55 min, at the sixth of the nine issue queues) | the stock flow on `spk_top` |
 
 `rand_stream` counts a micro-op as renamed when it enters RN2, and measures
 over 50,000 cycles with the scoreboard on. Every port accepts every cycle,
-every unit returns at its stated latency, loads hit in 4 cycles and never
-miss, and one integer source in five names the stack pointer. The other
+every unit returns at its stated latency, loads hit at the load hit latency
+(result two cycles after the load is on its port) and never miss, and one
+integer source in five names the stack pointer. The other
 sources take their producer at a distance drawn from one fixed distribution.
 The verification plan (`doc/verification.rst`, Throughput measurement) gives
 the conditions, the calibration and the ideal machine.
@@ -191,33 +193,29 @@ The five worst setup paths over these units are all in `spk_dispatch`, at
 the payload bits of the queue writes (`dsp_iq_write_ds`). The issue queue is
 synthesized for the parameter sets that differ in what they hold and
 broadcast (I0, L0 and F1 above). I1 and I2 differ from I0 only in their
-bank-room rank, L1 from L0, and F0 from F1.
+bank-room rank, L1 from L0, and F0 from F1. The `spk_iq` and `spk_bypass`
+figures were taken before speculative load wakeup was added to them, and
+`spk_rob` was last synthesized with 40-bit fetch tags.
 
 ## Known issues
 
 Each line is a missed target, a failing check or a feature not built yet.
 
-- Throughput on `rand_stream` is 4.93 micro-ops a cycle through rename and
-  retire, against 5.4, and 35.5% of sources are ready at rename, against
-  38% to 42%. The stream's dataflow bound is 5.75, so the block and not the
-  stream is the limit. Of the rename slots, 17.9% are lost: 46% of them to a
-  full ROB, 38% to no free checkpoint slot, 7% to dispatch backpressure, 4%
-  to LSQ credits and 4% to bank conflicts. A retired micro-op spends 10.9
-  cycles from RN2 to issue, 1.4 from issue to its result and 27.9 from its
-  result to retire. The ROB and the checkpoints fill because issue comes
-  late. Against the ideal machine on the same stream, every class waits
-  longer from RN2 to issue: 1.7 cycles for loads, 1.5 for JAL micro-ops,
-  which have no sources, 2.7 for ALU micro-ops and 3.3 for FP micro-ops
-  (`+RATE_DETAIL`). On average a micro-op issues 1.18 cycles after the
-  earliest cycle that the pipeline depth and its producers' latencies allow:
-  3.5 cycles for consumers of loads, which wake by capture until speculative
-  load wakeup is built, 4 to 5 for consumers of divides, 1.1 for micro-ops
-  whose sources were ready, and 0.4 to 0.6 behind the other fixed-latency
-  units. The same delay holds the ready share under the band.
-  Letting the retire scan pass results in their WB cycle took one cycle
-  from result to retire and raised the rate from 4.89 to 4.93 on the same
-  stream, which is the only change made to the ROB and checkpoint logic for
-  this figure so far.
+- Throughput on `rand_stream` is 5.04 micro-ops a cycle through rename and
+  retire, against 5.4, and 37.3% of sources are ready at rename, against
+  38% to 42%. The stream's dataflow bound is 5.73, so the block and not the
+  stream is the limit. Two rounds of design changes were made for this
+  figure: steering fill with a tighter bank room count (3.72 to 3.93 on the
+  stream of that time), then speculative load wakeup. A third change,
+  letting a region retire in the cycle of its last result, gave about 0.04
+  more but let a replay choose a checkpoint that was being committed in the
+  same cycle, and was taken out again. Of the rename
+  slots, 16.1% are lost: 40% of them to a full ROB, 40% to no free
+  checkpoint slot, 9% to dispatch backpressure, 5.5% to bank conflicts and
+  5% to LSQ credits. A micro-op spends 9.5 cycles from RN2 to its port, 1.2
+  from its port to its result and 28.3 from its result to retire, and
+  issues on average 0.76 cycles after the earliest cycle that the pipeline
+  depth and its producers' latencies allow.
 - `make synth` has timed only some of the units so far (see Results).
   `spk_freelist`, `spk_ready`, `spk_rob`, `spk_iq_i3` and `spk_iq_s0` have
   no figure for the current RTL, because the flow maps the largest units in
@@ -226,8 +224,8 @@ Each line is a missed target, a failing check or a feature not built yet.
   its own writes, so the ranks miss the issues of that cycle. This was done to
   meet 3.0 ns (it missed by 168 ps with the live occupancy, and now has
   +229 ps at the slow corner in `make synth UNIT=spk_dispatch`). The balance
-  is a little worse, and `rand_stream` moved from 3.93 to 3.90 micro-ops a
-  cycle.
+  is a little worse: before speculative load wakeup, `rand_stream` moved
+  from 3.93 to 3.90 micro-ops a cycle with this change.
 - The cosim test takes its commit log from QEMU's user-mode emulator, not
   from Spike (`spike --log-commits`) as the requirements ask, because Spike
   is not served as a package here. QEMU reports only the accumulated fflags,
@@ -238,8 +236,13 @@ Each line is a missed target, a failing check or a feature not built yet.
 - A violation report with `precise` set restores the committed checkpoint at
   once when no region is part-way through retire, and is a plain replay
   otherwise. The architecture waits until the load's region is the oldest.
-- The ROB holds about 20,800 flops against the 16,000 of the budget, mostly
-  for the 40-bit fetch tags that the trap output needs.
+- The ROB has not been synthesized since the fetch tag shrank from 40 to 11
+  bits. It held about 20,800 flops against the 16,000 of the budget, and the
+  narrower tag removes 29 bits from each of its 224 entries (6,496 flops),
+  which puts it near 14,300 by count, not by a synthesis run.
+- The late forward into the issue registers now compares all ten result
+  buses, because load results feed dependents through it. That path has no
+  synthesis figure yet.
 - The rule that the load-store unit holds back a younger store's completion
   and violation while a device read is in progress is in the interface guide,
   but no test drives it.
@@ -250,11 +253,21 @@ Each line is a missed target, a failing check or a feature not built yet.
   as registered, so a path that crosses units in one cycle (the RN1 freelist
   offer into rename, the wakeup broadcast from one queue into the others) is
   not timed end to end.
+- The cosim program never fills the 64-entry fetch-target queue, so the
+  fetch hold of the cosim decode model is untested, and the cosim run has no
+  exception, trap or interrupt.
+- `redirect_replay` counts as replays to the committed checkpoint some
+  restores of a live checkpoint whose branch retires in the flush cycle
+  (12 against 7 in one `redirect_storm` run). `replay_committed` counts the
+  case exactly.
+- The filtered-read check takes the block's own filter decision at WB as
+  given. A wrong decision is caught by the operand scoreboard instead.
+- `load_miss` infers the AR and DS stage of a dependent at the cancel from
+  the RN2, RR and queue-write probes, because those stages have no probe.
 - `wq_full_burst` fails. Under the strongest burst of kept writes to one bank
   that the testbench can make, the room count holds the bank's write queue at
   4 of its 8 entries, so three or more writes never fill it at the top level.
   Only the `spk_prf_bank` unit test reaches that case.
-- `bash .ci/run` takes about 20 minutes (lint 1.5, test 7, elab 2, mutants
-  9), against the 10 minutes aimed at.
+- `bash .ci/run` takes @CITIME@, against the 10 minutes aimed at.
 - Verilator's `UNOPTFLAT` warning on `iq_all_wake_is` is waived. Yosys finds
   no loop there, because every queue selects from registered ready bits.
