@@ -505,7 +505,13 @@ module spk_rob
           serial_slot = ret_mark[k].slot;
           serial_rob  = head_plus[k];
         end
-        if (ret_ends == 2'd2 || ret_payload[k].kind == KIND_SERIAL) ret_stop = 1'b1;
+        // Stop at a region end in precise mode. Precise mode ends when that region commits,
+        // and a younger region retired in the same cycle would be left part-way outside it,
+        // under a committed checkpoint that still names the registers it freed.
+        if (ret_ends == 2'd2 || ret_payload[k].kind == KIND_SERIAL ||
+            (rcv_all_precise_rt && ret_mark[k].valid)) begin
+          ret_stop = 1'b1;
+        end
       end else begin
         ret_stop = 1'b1;
       end
