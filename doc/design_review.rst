@@ -5,8 +5,8 @@ The architecture plan was reviewed before design work by reviewers who had
 no part in it and worked from the requirements and the plan alone. Each
 finding below comes with the concrete case that fails, and the plan was
 changed to the fix shown. Findings 12 to 17 were found later by working
-recovery cases through the same plan, and finding 18 by a top-level test
-after a change to the retire timing.
+recovery cases through the same plan, and findings 18 and 19 by the
+register conservation checker in top-level tests.
 
 A finding is closed when the test or run in the last column passes. Where
 that column says "not built yet", no test covers the case so far, and the
@@ -224,3 +224,14 @@ missed performance target or timing budget.
        so the committed slot that recovery reads is never one cycle late.
      - ``redirect_replay`` at seeds 2 and 3, with the register conservation
        checker. Both pass
+   * - 19
+     - In precise mode a retire group passes the end of the first region
+       after the restore, whose commit ends precise mode, and goes on into
+       the next region. That region is then part-way retired outside precise
+       mode. A later exception restores the committed checkpoint, which still
+       names a previous mapping that the partial retire freed, so a register
+       is both free and mapped.
+     - critical
+     - In precise mode a retire group ends at the first region end.
+     - ``perf_counters`` at seed 5 and ``redirect_storm`` at seed 7, with the
+       register conservation checker

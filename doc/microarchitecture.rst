@@ -281,7 +281,10 @@ region ends, only when every micro-op in it has completed without an
 exception. A scan pointer walks ahead of the head over completed,
 exception-free entries (up to eight a cycle) and marks the last region end it
 has passed. Retire runs up to that mark, or up to the scan pointer in precise
-mode. The exception report to recovery names the oldest exception of the head
+mode. In precise mode a retire group also ends at the first region end,
+because the commit of that region can end precise mode, and micro-ops of the
+next region retired in the same cycle would be left part-way retired under a
+committed checkpoint that still names the registers they freed. The exception report to recovery names the oldest exception of the head
 region once every older micro-op of the region has completed, and in precise
 mode only when the faulting micro-op is at the head. Micro-ops without execution (``UC_NOP`` and those with a
 decode-time exception) are marked complete when the ROB allocates them.
