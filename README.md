@@ -154,7 +154,7 @@ Each figure below names the make target that measured it.
 | dependent single-cycle ALU micro-ops | consecutive cycles | 359 of 359 pairs one cycle apart | `make test TEST=b2b_alu SEED=1` |
 | load to use of a hitting load | dependent presented 3 cycles after the load | 300 of 300 pairs 3 cycles apart | `make test TEST=load_to_use SEED=1` |
 | cosim replay of `sw/bsearch.S` with random wrong paths | every instruction retired in log order, every operand as the log implies | 5,292 of 5,292 instructions in log order, 6,803 operands, 682 addresses and 86 store values checked against the log, 30,358 wrong-path micro-ops squashed, fflags 01001 as in the log | `make test TEST=cosim PROG=sw/bsearch.S SEED=1` |
-| mutants caught | 30, at most 2 waived | @MUTANTS@ | `make mutants` |
+| mutants caught | 30, at most 2 waived | 32 of 34 caught, 2 waived as equivalent (reset values that no test can see) | `make mutants` |
 | `spk_prf_bank` layout | routed, no DRC, no negative slack | every net routed, 0 router DRC, setup +611 ps and hold +69 ps at the slow corner, setup +1208 ps and hold +35 ps at the fast corner, 26,344 cells | `make pnr UNIT=spk_prf_bank`, on the bank before its room count was changed |
 | unit synthesis at 333 MHz | no negative slack | no negative setup or hold slack at either corner in the units measured so far (see the table below), the worst being `spk_dispatch` at +229 ps | `make synth` |
 | whole-block synthesis at 333 MHz | no negative slack | not measured: the flat run and the hierarchical run (`SYNTH_HIERARCHICAL=1`, every module kept) were started, and neither finished technology mapping (the hierarchical run was stopped after 2 h 55 min, at the sixth of the nine issue queues) | the stock flow on `spk_top` |
@@ -268,6 +268,6 @@ Each line is a missed target, a failing check or a feature not built yet.
   that the testbench can make, the room count holds the bank's write queue at
   4 of its 8 entries, so three or more writes never fill it at the top level.
   Only the `spk_prf_bank` unit test reaches that case.
-- `bash .ci/run` takes @CITIME@, against the 10 minutes aimed at.
+- `bash .ci/run` takes about 37 minutes on a loaded machine (lint 2, test 7, elab 2, mutants 26), against the 10 minutes aimed at.
 - Verilator's `UNOPTFLAT` warning on `iq_all_wake_is` is waived. Yosys finds
   no loop there, because every queue selects from registered ready bits.
