@@ -197,8 +197,13 @@ module spk_bypass
   // registered one hits. The cancel input reaches the kill flop through one
   // AND-OR level, the only input besides the result buses that is not
   // registered first.
-  logic [NUM_PORTS-1:0] issue_valid_d;
-  logic [NUM_PORTS-1:0] kill_d;
+  logic [NUM_LOAD_PORTS-1:0] cancel_in;
+  logic [     NUM_PORTS-1:0] issue_valid_d;
+  logic [     NUM_PORTS-1:0] kill_d;
+
+  always_comb begin
+    for (int l = 0; l < NUM_LOAD_PORTS; l++) cancel_in[l] = lsu_byp_cancel_ex[l].valid;
+  end
 
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
@@ -206,11 +211,7 @@ module spk_bypass
       logic  hit;
       ldep = '0;
       for (int s = 0; s < NUM_SRC; s++) ldep = ldep | iq_byp_uop_pl[p].uop.opnd[s].ldep;
-      hit = 1'b0;
-      for (int l = 0; l < NUM_LOAD_PORTS; l++) begin
-        hit |= (lsu_byp_cancel_ex[l].valid && ldep[l][LDEP_AGES-2]) ||
-            (cancel_q[l] && ldep[l][LDEP_AGES-1]);
-      end
+      hit = ldep_cancelled(ldep_age(ldep), cancel_in) || ldep_cancelled(ldep, cancel_q);
       issue_valid_d[p] = iq_byp_uop_pl[p].valid && !is_flushed(
           iq_byp_uop_pl[p].uop.ctl.rob, rcv_all_restore_rs.valid, rcv_all_restore_rs.flush_rob);
       kill_d[p] = issue_valid_d[p] && hit;
