@@ -96,6 +96,25 @@ module spk_freelist_file
     return (slot >= head) || (slot < tail);
   endfunction
 
+  // Counts after the masked slots of a group
+  function automatic counts_t group_counts(
+      input counts_t base, input logic [DEC_WIDTH-1:0][NUM_BANKS-1:0] gain,
+      input logic [DEC_WIDTH-1:0][NUM_BANKS-1:0] loss, input logic [DEC_WIDTH-1:0] slots);
+    counts_t counts;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      logic [ORDINAL_W-1:0] gained;
+      logic [ORDINAL_W-1:0] lost;
+      gained = '0;
+      lost   = '0;
+      for (int s = 0; s < DEC_WIDTH; s++) begin
+        gained = gained + ORDINAL_W'(gain[s][b] && slots[s]);
+        lost   = lost + ORDINAL_W'(loss[s][b] && slots[s]);
+      end
+      counts[b] = base[b] + MAPPED_W'(gained) - MAPPED_W'(lost);
+    end
+    return counts;
+  endfunction
+
   localparam regs_t RESET_FREE = reset_free();
   localparam counts_t RESET_COUNTS = reset_counts();
   localparam logic [NUM_BANKS-1:0][ROW_W:0] RESET_PICKS = reset_picks();
@@ -148,7 +167,9 @@ module spk_freelist_file
   counts_t                                         restore_counts;
 
   // Mapped counts in RN2
-  counts_t [         DEC_WIDTH-1:0]                counts_after;
+  logic    [         DEC_WIDTH-1:0][NUM_BANKS-1:0] gain_rn2;
+  logic    [         DEC_WIDTH-1:0][NUM_BANKS-1:0] loss_rn2;
+  counts_t                                         counts_final;
   counts_t [MAX_CKPT_PER_GROUP-1:0]                copy_counts;
   logic                                            close_write;
 
@@ -317,24 +338,27 @@ module spk_freelist_file
     end
   end
 
-  // Apply the group to the mapped counts slot by slot
+  // Mark the bank that each slot maps and unmaps
   always_comb begin
-    counts_t counts;
-    counts = count_q;
     for (int s = 0; s < DEC_WIDTH; s++) begin
-      if (rat_all_group_rn2[s].valid && (rat_all_group_rn2[s].dst.rclass == FILE_CLASS)) begin
-        counts[preg_bank(rat_all_group_rn2[s].dst.idx)] =
-            counts[preg_bank(rat_all_group_rn2[s].dst.idx)] + 1'b1;
-        counts[preg_bank(rat_all_group_rn2[s].prev)] =
-            counts[preg_bank(rat_all_group_rn2[s].prev)] - 1'b1;
+      logic maps;
+      maps = rat_all_group_rn2[s].valid && (rat_all_group_rn2[s].dst.rclass == FILE_CLASS);
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        gain_rn2[s][b] = maps && (preg_bank(rat_all_group_rn2[s].dst.idx) == BANK_W'(b));
+        loss_rn2[s][b] = maps && (preg_bank(rat_all_group_rn2[s].prev) == BANK_W'(b));
       end
-      counts_after[s] = counts;
     end
   end
 
-  // Take the counts after each checkpoint of the group
+  // Take the counts after each checkpoint of the group and after the last slot.
+  // Each bank adds two population counts, so no count waits on an older slot's.
   always_comb begin
-    for (int k = 0; k < MAX_CKPT_PER_GROUP; k++) copy_counts[k] = counts_after[pick_index_rn2[k]];
+    for (int k = 0; k < MAX_CKPT_PER_GROUP; k++) begin
+      logic [DEC_WIDTH-1:0] through;
+      for (int s = 0; s < DEC_WIDTH; s++) through[s] = (s <= int'(pick_index_rn2[k]));
+      copy_counts[k] = group_counts(count_q, gain_rn2, loss_rn2, through);
+    end
+    counts_final = group_counts(count_q, gain_rn2, loss_rn2, '1);
   end
 
   // Update the mapped counts
@@ -350,7 +374,7 @@ module spk_freelist_file
       count_d  = rcv_all_restore_rs.retire_map ? retire_map_counts : restore_counts;
     end else if (group_fire_rn2) begin
       count_en = 1'b1;
-      count_d  = counts_after[DEC_WIDTH-1];
+      count_d  = counts_final;
     end
   end
 
