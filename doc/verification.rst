@@ -162,9 +162,68 @@ Top-level tests
    * - ``load_stress``
      - mispredict traffic under backpressure with 30% of loads missing, and
        load hits presented at the hit latency whatever the bank room
+   * - ``nonrep_store``
+     - a store younger than a device read finds a violation on a load bound
+       to the committed checkpoint while the read is in progress, in each of
+       eight rounds. Odd rounds also raise an interrupt when the read starts.
+       See Device reads below
+   * - ``nonrep_random``
+     - the traffic of ``redirect_storm`` over 20,000 cycles, with one load in
+       25 a device read and, after half of them, a store and a load before
+       the next branch. See Device reads below
+   * - ``precise_entry``
+     - precise-mode entry and exit as the interface guide states them. Even
+       rounds ask for precise mode while an older region waits on a held
+       divide: the committed checkpoint must be restored at once (flush kind
+       ``RK_EXCEPTION``) and flush that region, ``spk_lsu_precise_rt`` must be
+       high in the cycle after the flush and stay high until the first
+       checkpoint renamed after the entry retires, and must fall within two
+       cycles after it. Odd rounds retire the first of two writers of x5
+       alone in precise mode, in the middle of a region, and raise an
+       interrupt before the second completes. The interrupt must be taken
+       within four cycles, and the second writer, run again after it, must
+       read the first writer's value through the retirement map
 
 Reset is asserted alone, in mid-traffic, and followed by a decode group in
 the first cycle after it ends.
+
+Device reads
+------------
+
+The load-store model performs a device read only in precise mode, as the
+oldest micro-op. A device load misses when it is presented, and asks for
+precise mode with a violation report (``precise`` set) while precise mode is
+off. The read starts once every older micro-op has been named by a taken
+commit record and ``spk_lsu_precise_rt`` is high. The retire slots run ahead
+of the commit port, and the retire of the first checkpoint after the entry
+ends precise mode, so a read started from the retire slots could run outside
+precise mode and be flushed by a later precise request. ``lsu_spk_nonrep_rt``
+is high from the cycle the read starts until the commit port names the load,
+and the data returns after ``device_cycles`` (20 in ``nonrep_store``, 16 in
+``nonrep_random``).
+
+While the input is high, a store that finds a violation on a load bound to
+the committed checkpoint is held back: the model presents neither its
+completion nor the violation. A load is bound to the committed checkpoint
+when no region end lies between the oldest unretired micro-op and the load.
+In the first cycle with the input low, the oldest held store is completed,
+together with its violation unless the load was flushed in the meantime.
+In ``nonrep_random`` stores wait while an older device load has not started,
+and a store completing during a read reports a violation on a load bound to
+the committed checkpoint in 60% of cases.
+
+``nonrep_store`` and ``nonrep_random`` check the following, and print the
+counts:
+
+* Every device read, counted by stream position, is performed exactly once,
+  and the load retires without being flushed after its read started.
+* No interrupt is taken while the input is high (checked in every test).
+* Every held store is reported, and every violation reported after a hold
+  flushes its load two cycles later, by a replay or by an older request of
+  the same cycle. A load that a restore squashes in the cycle of the report
+  counts apart, because the block ignores a request for a squashed micro-op.
+* Stores are held back at least once per round in ``nonrep_store`` and at
+  least 20 times in ``nonrep_random``.
 
 Corner cases
 ------------
@@ -271,6 +330,15 @@ log is empty, cannot be parsed, or is shorter than the count on the
 program's ``cosim-min-retired`` line. It prints the instructions retired, the
 micro-ops retired and issued, the wrong-path micro-ops squashed and the
 operands checked.
+
+``dv/tests/cases/cosim_ftq.S`` (seed 2 in ``dv/top/tests.txt``) fills the
+fetch-target queue. Each round starts with a chain of six dependent divides,
+which holds retire, and then spins in a three-instruction loop whose taken
+branch opens a new entry in every iteration. The program states
+``cosim-min-fetch-hold: 1``, and the test fails when fetch never held for a
+full queue. While fetch holds, a decode model that reused a live entry would
+fail the check of each issued tag against its program counter, or find no
+free entry and fail at once.
 
 ``make test`` also checks the conversion itself. It runs
 ``dv/tests/cases/cosim_basic.S``, a few instructions of each kind, through

@@ -66,6 +66,10 @@ class spk_tb_knobs;
   bit drain_wait = 0;
   bit irq_on_access = 0;
   int device_cycles = 12;
+  int device_pm = 0;
+  int nonrep_viol_pct = 0;
+  int store_lat_max = 4;
+  bit device_store_wait = 0;
 endclass
 
 // Static micro-op at one fetch position

@@ -16,6 +16,28 @@ class spk_tb_cosim_test;
     commit_fflags = '0;
   endfunction
 
+  // Read a count that the program states in a comment line ("cosim-<key>: <count>"), or -1
+  function int program_count(string prog, string key);
+    int fd;
+    int count;
+    string line;
+    string tag;
+    tag = {"cosim-", key, ":"};
+    count = -1;
+    fd = $fopen(prog, "r");
+    if (fd == 0) return -1;
+    while (count < 0 && $fgets(
+        line, fd
+    ) > 0)
+    for (int i = 0; i + tag.len() <= line.len(); i++)
+    if (line.substr(i, i + tag.len() - 1) == tag) begin
+      if ($sscanf(line.substr(i + tag.len(), line.len() - 1), "%d", count) != 1) count = -1;
+      break;
+    end
+    $fclose(fd);
+    return count;
+  endfunction
+
   // Follow the retire order against the log, one commit record at a time
   function void follow_retire();
     int count;
@@ -74,6 +96,7 @@ class spk_tb_cosim_test;
     int total;
     longint limit;
     longint start;
+    int min_hold;
 
     if (!$value$plusargs("MP_PCT=%d", mp_pct)) mp_pct = 20;
     if (!$value$plusargs("PROG=%s", prog)) prog = "(no PROG)";
@@ -152,5 +175,14 @@ class spk_tb_cosim_test;
              cosim.entries[$].fflags_acc);
     if (env.exec.mispredicts == 0 || wrong_kept == 0)
       env.log.fail("no wrong path was taken, so the run checked no squash");
+
+    // A program written to fill the fetch-target queue states how often fetch must hold
+    min_hold = program_count(prog, "min-fetch-hold");
+    if (min_hold > 0 && stream.full_cycles < longint'(min_hold))
+      env.log.fail($sformatf(
+                   "fetch held for a full fetch-target queue in %0d cycles, the program states at least %0d",
+                   stream.full_cycles,
+                   min_hold
+                   ));
   endtask
 endclass

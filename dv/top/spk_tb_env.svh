@@ -238,8 +238,8 @@ class spk_tb_env;
         k.port_bp_pct = 5;
         k.commit_bp_pct = 5;
       end
-      "wb_ar_rr", "wq_full_burst": ;
-      "mp_ckpt_stall", "filter_ckpt": k.allow_mp = 1;
+      "wb_ar_rr", "wq_full_burst":                                      ;
+      "mp_ckpt_stall", "filter_ckpt":                                   k.allow_mp = 1;
       "replay_committed": begin
         k.addr_model   = 1;
         k.allow_replay = 1;
@@ -251,7 +251,14 @@ class spk_tb_env;
         k.port_bp_pct = 5;
         k.commit_bp_pct = 5;
       end
-      "perf_counters", "perf_reset": perf_configure();
+      "perf_counters", "perf_reset":                                    perf_configure();
+      "nonrep_store", "nonrep_random":                                  configure_nonrep(test);
+      "precise_entry": begin
+        k.allow_replay  = 1;
+        k.allow_exc     = 1;
+        k.allow_irq     = 1;
+        k.device_cycles = 4;
+      end
       default:                                                          return 0;
     endcase
     return 1;
@@ -351,6 +358,13 @@ class spk_tb_env;
       begin
         spk_tb_uop u;
         u = model.check_issue(p, vif.spk_exe_uop_ex[p], cycle, vif.spk_exe_kill_ex[p]);
+        if (trace)
+          log.note($sformatf(
+                   "port %0d presents ftag %0d%s",
+                   p,
+                   vif.spk_exe_uop_ex[p].ctl.ftag,
+                   vif.spk_exe_kill_ex[p] ? string'(" with a kill") : ""
+                   ));
         if (u != null) exec.issue(u, p, vif.spk_exe_uop_ex[p], cycle);
       end
     end
@@ -1834,6 +1848,9 @@ class spk_tb_env;
         "load_miss": test_load_miss();
         "load_to_use": test_load_to_use();
         "load_stress": test_redirect();
+        "nonrep_store": test_nonrep_store();
+        "nonrep_random": test_nonrep_random();
+        "precise_entry": test_precise_entry();
         default: ;
       endcase
 
@@ -1860,4 +1877,5 @@ class spk_tb_env;
 
   `include "spk_tb_test_perf.svh"
   `include "spk_tb_test_load.svh"
+  `include "spk_tb_test_nonrep.svh"
 endclass

@@ -112,7 +112,7 @@ class spk_tb_exec;
       return;
     end
     if (u.is_store()) begin
-      u.due = cycle + longint'(k.stated_lat ? STORE_LATENCY - 1 : rand_range(0, 4));
+      u.due = cycle + longint'(k.stated_lat ? STORE_LATENCY - 1 : rand_range(0, k.store_lat_max));
       store_q.push_back(u);
     end else if (lat != 0) begin
       u.due = cycle + longint'(lat) - 1;
@@ -191,6 +191,7 @@ class spk_tb_exec;
     store_q = store_q.find(x) with (!x.squashed);
     loads_live = loads_live.find(x) with (!x.squashed && !x.retired);
     held_q = held_q.find(x) with (!x.squashed);
+    drop_held_stores();
     foreach (cancel_at[p]) begin
       longint keys[$];
       foreach (cancel_at[p][c]) if (cancel_at[p][c].squashed) keys.push_back(c);
@@ -241,6 +242,7 @@ class spk_tb_exec;
 
     // Lower the non-repeatable flag once the commit port has named the device load
     if (device_done != null && (device_done.squashed || model.index_of(device_done) < 0)) begin
+      if (device_done.squashed) device_flushed++;
       device_done = null;
       nonrep = 1'b0;
       nonrep_fall.push_back(cycle);
@@ -251,6 +253,7 @@ class spk_tb_exec;
       spk_tb_uop u;
       u = device_uop;
       if (u.squashed) begin
+        device_flushed++;
         device_uop = null;
         nonrep = 1'b0;
         nonrep_fall.push_back(cycle);
@@ -338,55 +341,46 @@ class spk_tb_exec;
     end
     var_q = keep_q;
 
-    // Complete one store a cycle, and maybe report a younger load that must replay
-    foreach (store_q[i]) begin
-      spk_tb_uop s;
-      s = store_q[i];
-      if (s.due > cycle || hold_mark.exists(s.mark)) continue;
-      rep[2] = '{
-          valid: 1'b1,
-          rob: s.rob,
-          complete: 1'b1,
-          exc_valid: s.exec_fault,
-          exc_cause: s.exec_cause
-      };
-      s.completed = 1'b1;
-      s.result_cycle = cycle;
-      if (s.exec_fault) begin
-        s.fault_reported = 1'b1;
-        exec_faults++;
-      end
-      store_q.delete(i);
-      if (k.addr_model && s.addr != 0) begin
-        spk_tb_uop hit;
-        hit = null;
-        foreach (loads_live[j])
-        if (!loads_live[j].squashed && loads_live[j].ran && loads_live[j].addr == s.addr &&
-            loads_live[j].kseq > s.kseq && (hit == null || loads_live[j].kseq < hit.kseq))
-          hit = loads_live[j];
-        if (hit != null) begin
-          violation_now = hit;
-          violation_precise = 1'b0;
-          vio = '{valid: 1'b1, rob: hit.rob, precise: 1'b0};
-          violations++;
-          if (violations_at.exists(hit.mark)) violations_at[hit.mark]++;
-          else violations_at[hit.mark] = 1;
+    // Start a device read, then complete one store a cycle and maybe report a younger load that
+    // must replay. A store held back during a device read goes first once the input is low
+    start_device(cycle);
+    if (!release_store(cycle, rep, vio))
+      foreach (store_q[i]) begin
+        spk_tb_uop s;
+        spk_tb_uop target;
+        bit precise;
+        s = store_q[i];
+        if (s.due > cycle || hold_mark.exists(s.mark) || behind_device(s)) continue;
+        store_q.delete(i);
+        target  = null;
+        precise = 1'b0;
+        if (k.addr_model && s.addr != 0) begin
+          foreach (loads_live[j])
+          if (!loads_live[j].squashed && loads_live[j].ran && loads_live[j].addr == s.addr &&
+              loads_live[j].kseq > s.kseq && (target == null || loads_live[j].kseq < target.kseq))
+            target = loads_live[j];
         end
-      end
-      if (k.replay_pm > 0 && int'($urandom % 1000) < k.replay_pm) begin
-        spk_tb_uop younger[$];
-        loads_live = loads_live.find(x) with (!x.squashed && !x.retired);
-        younger = loads_live.find(x) with (x.kseq > s.kseq);
-        if (younger.size() > 0) begin
-          violation_now = younger[$urandom%younger.size()];
-          violation_precise = int'($urandom % 100) < k.precise_pct;
-          vio = '{valid: 1'b1, rob: violation_now.rob, precise: violation_precise};
-          violations++;
-          if (violation_precise) precise_violations++;
+        if (k.replay_pm > 0 && int'($urandom % 1000) < k.replay_pm) begin
+          spk_tb_uop younger[$];
+          loads_live = loads_live.find(x) with (!x.squashed && !x.retired);
+          younger = loads_live.find(x) with (x.kseq > s.kseq);
+          if (younger.size() > 0) begin
+            target  = younger[$urandom%younger.size()];
+            precise = int'($urandom % 100) < k.precise_pct;
+          end
         end
+        if (k.nonrep_viol_pct > 0 && nonrep && int'($urandom % 100) < k.nonrep_viol_pct) begin
+          spk_tb_uop bound;
+          bound = committed_target(s);
+          if (bound != null) begin
+            target  = bound;
+            precise = 1'b0;
+          end
+        end
+        if (!hold_store(s, target, precise, cycle))
+          complete_store(s, target, precise, cycle, rep, vio);
+        break;
       end
-      break;
-    end
 
     // Resolve branches issued this cycle
     for (int p = 0; p < NUM_BRANCH_PORTS; p++)
@@ -510,9 +504,9 @@ class spk_tb_exec;
     return 1'b0;
   endfunction
 
-  // Start or hold the waiting loads. A device load runs only as the oldest micro-op in precise
-  // mode, and a load behind a store of its address only after the store was named on the commit
-  // port. Either asks for precise mode while it is off
+  // Start or hold the waiting loads. A load behind a store of its address runs only after the
+  // store was named on the commit port, and a device load only as start_device allows. Either
+  // asks for precise mode while it is off
   function void serve_held(longint cycle, inout violation_t vio);
     spk_tb_uop keep_q[$];
     foreach (held_q[i]) begin
@@ -520,23 +514,7 @@ class spk_tb_exec;
       bit start;
       u = held_q[i];
       if (u.squashed) continue;
-      start = 0;
-      if (u.device)
-        start = device_uop == null && device_done == null && vif.spk_lsu_precise_rt && model.index_of(
-            u
-        ) == model.rtl_retired;
-      else start = !store_pending(u);
-      if (start && u.device) begin
-        u.ran = 1'b1;
-        device_uop = u;
-        device_end = cycle + longint'(k.device_cycles);
-        nonrep = 1'b1;
-        nonrep_rise.push_back(cycle);
-        if (k.irq_on_access) irq = 1'b1;
-        if (device_access.exists(u.mark)) device_access[u.mark]++;
-        else device_access[u.mark] = 1;
-        continue;
-      end
+      start = !u.device && !store_pending(u);
       if (start) begin
         u.ran = 1'b1;
         u.due = cycle + 3;
@@ -574,6 +552,8 @@ class spk_tb_exec;
     foreach (fixed_fp[b]) fixed += fixed_fp[b].size();
     foreach (cancel_at[p]) fixed += cancel_at[p].size();
     return fixed == 0 && var_q.size() == 0 && store_q.size() == 0 && held_q.size() == 0 &&
-        device_uop == null;
+        device_uop == null && nonrep_store_q.size() == 0;
   endfunction
+
+  `include "spk_tb_exec_nonrep.svh"
 endclass

@@ -272,11 +272,31 @@ class spk_tb_stream;
       end else if (it.uop.uclass inside {UC_LOAD, UC_STORE} && chance_pm(k.exec_fault_pm)) begin
         it.exec_fault = 1'b1;
         it.cause = CAUSE_W'(draw());
+      end else if (k.device_pm > 0 && path == 0 && it.uop.uclass == UC_LOAD && chance_pm(
+              k.device_pm
+          )) begin
+        add_device_followers(it);
       end
     end
     content[pos] = it;
     if (path == 0) foreach (ideal[i]) ideal[i].add(it.uop, stated_latency(it.uop.uclass));
     return it;
+  endfunction
+
+  // Mark a device load, and follow it in half the cases with a store and a load before the next
+  // branch, so that the store can find a violation on a load bound to the committed checkpoint
+  function void add_device_followers(spk_tb_item it);
+    it.device = 1'b1;
+    if (chance_pm(500)) begin
+      spk_tb_item store;
+      spk_tb_item load;
+      store = new();
+      store.uop = make_uop(UC_STORE);
+      load = new();
+      load.uop = make_uop(UC_LOAD);
+      script.push_front(load);
+      script.push_front(store);
+    end
   endfunction
 
   // Number the fetched micro-ops in order

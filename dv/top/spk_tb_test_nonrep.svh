@@ -1,0 +1,450 @@
+// Device reads, held-back store violations and precise mode
+
+  // Knobs of the device-read and precise-mode tests
+  function void configure_nonrep(string test);
+    case (test)
+      "nonrep_store": begin
+        k.addr_model    = 1;
+        k.allow_replay  = 1;
+        k.allow_exc     = 1;
+        k.allow_irq     = 1;
+        k.device_cycles = 20;
+      end
+      "nonrep_random": begin
+        k.cycles = 20000;
+        k.full_width = 0;
+        k.gap_pct = 5;
+        k.sp_pct = 0;
+        k.mp_pm = 150;
+        k.wp_mp_pm = 250;
+        k.w_sys = 3;
+        k.port_bp_pct = 10;
+        k.commit_bp_pct = 15;
+        k.credit_hold_pct = 20;
+        k.throwaway = 1;
+        k.replay_pm = 60;
+        k.precise_pct = 20;
+        k.dec_fault_pm = 3;
+        k.exec_fault_pm = 6;
+        k.irq_gap = 600;
+        k.device_pm = 40;
+        k.device_cycles = 16;
+        k.nonrep_viol_pct = 60;
+        k.device_store_wait = 1;
+        k.store_lat_max = 24;
+      end
+      default: ;
+    endcase
+  endfunction
+
+  function spk_tb_uop live_mark(int mark);
+    foreach (marked[i]) if (marked[i].mark == mark && !marked[i].squashed) return marked[i];
+    return null;
+  endfunction
+
+  // Check every device read and every store held back during one. Each read is performed
+  // exactly once and retires, and each held violation is reported once the input is low and
+  // flushes its load two cycles later
+  function void check_device_reads(int min_holds);
+    int retired;
+    int replays;
+    int by_kind[8];
+    int squashed_before;
+    retired = 0;
+    replays = 0;
+    squashed_before = 0;
+    foreach (by_kind[i]) by_kind[i] = 0;
+    foreach (exec.device_pos_access[pos])
+    if (exec.device_pos_access[pos] != 1)
+      log.fail($sformatf(
+               "device read at stream position %0h performed %0d times",
+               pos,
+               exec.device_pos_access[pos]
+               ));
+    foreach (exec.device_started[i]) begin
+      spk_tb_uop u;
+      u = exec.device_started[i];
+      if (u.squashed)
+        log.fail($sformatf(
+                 "device read %s flushed at %0d after its access started", u.name(), u.squash_cycle
+                 ));
+      else if (!u.retired) log.fail($sformatf("device read %s did not retire", u.name()));
+      else retired++;
+    end
+    if (exec.nonrep_store_q.size() > 0)
+      log.fail($sformatf(
+               "%0d stores held back during a device read were never reported",
+               exec.nonrep_store_q.size()
+               ));
+    foreach (exec.nonrep_replayed[i]) begin
+      spk_tb_uop load;
+      longint at;
+      int hit;
+      load = exec.nonrep_replayed[i];
+      at = exec.nonrep_replay_cycle[i];
+      hit = -1;
+      foreach (flush_cycle_log[j]) if (flush_cycle_log[j] == at + 2) hit = j;
+      // A restore in the cycle of the report can squash the load first, and the report is then
+      // ignored
+      if (load.squashed && load.squash_cycle == at + 1) begin
+        squashed_before++;
+        continue;
+      end
+      if (hit < 0 || !load.squashed || load.squash_cycle != at + 2)
+        log.fail($sformatf(
+                 "held-back violation on %s reported at %0d did not flush the load two cycles later",
+                 load.name(),
+                 at
+                 ));
+      else begin
+        replays++;
+        by_kind[flush_kind_log[hit]]++;
+      end
+    end
+    $display(
+        "RESULT device reads %0d started, %0d retired, %0d flushed after the start, %0d interrupts blocked by the input",
+        exec.device_started.size(), retired, exec.device_flushed, nonrep_blocked_irq);
+    $display(
+        "RESULT stores held back %0d, violations reported after the hold and replayed %0d (load flushed before the report %0d, in its restore cycle %0d), flushes replay %0d, interrupt %0d, trap %0d, exception %0d",
+        exec.nonrep_holds, replays, exec.nonrep_dropped, squashed_before, by_kind[RK_REPLAY],
+        by_kind[RK_INTERRUPT], by_kind[RK_TRAP], by_kind[RK_EXCEPTION]);
+    if (exec.device_started.size() == 0) log.fail("coverage: no device read started");
+    if (exec.nonrep_holds < min_holds)
+      log.fail($sformatf(
+               "coverage: %0d stores held back during a device read, at least %0d expected",
+               exec.nonrep_holds,
+               min_holds
+               ));
+    if (replays == 0) log.fail("coverage: no held-back violation was reported and replayed");
+  endfunction
+
+  // A store younger than a device read finds a violation on a load bound to the committed
+  // checkpoint while the access is in progress. Odd rounds also raise an interrupt at the start
+  // of the access
+  task test_nonrep_store();
+    int rounds;
+    int reached;
+    rounds  = 8;
+    reached = 0;
+    log.note({"nonrep_store: a store finds a violation during a device read, on a load bound to ",
+              "the committed checkpoint"});
+    stream.script_only = 1;
+    stream.simple_wrong_path = 1;
+    for (int r = 0; r < rounds && !aborted; r++) begin
+      longint unsigned addr;
+      spk_tb_item it;
+      longint holds;
+      int rises;
+      int waited;
+      addr  = 64'h5000 + 64'(r) * 64;
+      holds = exec.nonrep_holds;
+      rises = exec.nonrep_rise.size();
+      k.irq_on_access = r % 2 != 0;
+      exec.hold_mark[2100+r] = 1;
+      stream.script.push_back(item(UC_BRANCH, xr(2), xr(2), none(), 0));
+      stream.script.push_back(item(UC_ALU, xr(2), none(), xr(12), 0));
+      it = item(UC_LOAD, xr(11), none(), xr(15), 2000 + r);
+      it.device = 1;
+      stream.script.push_back(it);
+      stream.script.push_back(mem(UC_STORE, xr(10), xr(7), none(), addr, 2100 + r));
+      stream.script.push_back(mem(UC_LOAD, xr(11), none(), xr(8), addr, 2200 + r));
+      stream.script.push_back(item(UC_ALU, xr(8), xr(15), xr(16), 0));
+      it = item(UC_BRANCH, xr(2), xr(16), none(), 2300 + r);
+      it.end_group = 1;
+      it.gap_after = 20;
+      stream.script.push_back(it);
+
+      // Let the store complete once the access is under way and its load has run, or once the
+      // access is over
+      waited = 0;
+      while (!aborted && waited < 3000 && !mark_retired(2300 + r)) begin
+        spk_tb_uop load;
+        tick();
+        waited++;
+        load = live_mark(2200 + r);
+        if (exec.hold_mark.exists(2100 + r) && exec.nonrep_rise.size() > rises &&
+            (!exec.nonrep || load != null && load.ran)) begin
+          exec.hold_mark.delete(2100 + r);
+          if (trace)
+            log.note($sformatf(
+                     {"round %0d: store released, access %s, load %s ran %0d issued %0d, in RN2 ",
+                      "at %0d, queue write at %0d, port %0d, room int %h fp %h"},
+                     r,
+                     exec.nonrep ? string'("in progress") : string'("over"),
+                     load == null ? string'("none") : load.name(),
+                     load != null && load.ran,
+                     load != null ? load.issue_cycle : -1,
+                     load != null ? load.rn2_cycle : -1,
+                     load != null ? load.iq_cycle : -1,
+                     load != null ? load.port : -1,
+                     vif.spk_exe_int_room_wb,
+                     vif.spk_exe_fp_room_wb
+                     ));
+        end
+      end
+      if (!mark_retired(2300 + r)) log.fail($sformatf("round %0d did not retire", r));
+      exec.hold_mark.delete(2100 + r);
+      if (exec.nonrep_holds > holds) reached++;
+      log.note($sformatf(
+               "round %0d%s: %0d stores held back during the device read",
+               r,
+               k.irq_on_access ? string'(" (interrupt pending)") : "",
+               exec.nonrep_holds - holds
+               ));
+      run_cycles(20);
+    end
+
+    // Keep micro-ops in flight after the last access, because an interrupt is taken only while
+    // the ROB is not empty
+    for (int n = 0; n < 24; n++) begin
+      spk_tb_item it;
+      it = item(UC_ALU, xr(2), none(), xr(17), n == 23 ? 2390 : 0);
+      it.gap_after = 4;
+      stream.script.push_back(it);
+    end
+    wait_retired(2390, 3000);
+    drain(3000);
+
+    // Check each round's read and the interrupts around it
+    for (int r = 0; r < rounds; r++) begin
+      int count;
+      count = exec.device_access.exists(2000 + r) ? exec.device_access[2000+r] : 0;
+      if (count != 1)
+        log.fail($sformatf("round %0d: device read performed %0d times, expected once", r, count));
+    end
+    foreach (exec.nonrep_rise[i]) begin
+      longint fall;
+      fall = i < exec.nonrep_fall.size() ? exec.nonrep_fall[i] : cycle;
+      foreach (irq_trap_cycles[j])
+      if (irq_trap_cycles[j] >= exec.nonrep_rise[i] + 2 && irq_trap_cycles[j] < fall)
+        log.fail($sformatf(
+                 "interrupt trap at %0d while lsu_spk_nonrep_rt was high from %0d to %0d",
+                 irq_trap_cycles[j],
+                 exec.nonrep_rise[i],
+                 fall - 1
+                 ));
+    end
+    $display("RESULT nonrep_store: %0d of %0d rounds held a store back, %0d interrupts taken",
+             reached, rounds, interrupt_cycles.size());
+    if (reached != rounds)
+      log.fail($sformatf("only %0d of %0d rounds held a store back", reached, rounds));
+    if (interrupt_cycles.size() < rounds / 2)
+      log.fail($sformatf(
+               "%0d interrupts taken, expected one after each of the %0d accesses with one pending",
+               interrupt_cycles.size(),
+               rounds / 2
+               ));
+    check_device_reads(rounds);
+  endtask
+
+  // Random traffic with device reads, and stores that report violations on loads bound to the
+  // committed checkpoint while a read is in progress
+  task test_nonrep_random();
+    log.note("nonrep_random: device reads among mispredicts, replays, exceptions and interrupts");
+    for (int i = 0; i < k.cycles && !aborted; i += 5000) begin
+      run_cycles(5000);
+      log.note($sformatf(
+               "progress: %0d retired, %0d flushes, %0d device reads, %0d stores held back",
+               model.retired_count,
+               flush_count(),
+               exec.device_started.size(),
+               exec.nonrep_holds
+               ));
+    end
+    drain(8000);
+    print_recovery();
+    check_device_reads(20);
+  endtask
+
+  // Precise-mode entry and exit as the interface guide states them. Even rounds ask for precise
+  // mode while an older region waits on a held divide, so the committed checkpoint must be
+  // restored at once, and precise mode must then last until the first checkpoint taken after the
+  // entry retires. Odd rounds retire the first of two writers of x5 alone in precise mode and take
+  // an interrupt before the second, so the retirement map must hold the first writer's value
+  task test_precise_entry();
+    int rounds;
+    int at_once;
+    int exits;
+    int mid_region;
+    int handler_reads;
+    bit precise_at[longint];
+    rounds = 8;
+    at_once = 0;
+    exits = 0;
+    mid_region = 0;
+    handler_reads = 0;
+    log.note("precise_entry: precise requests behind a held region, an exit at a checkpoint, an interrupt between two writers");
+    stream.script_only = 1;
+    stream.simple_wrong_path = 1;
+    for (int r = 0; r < rounds && !aborted; r++) begin
+      bit exit_round;
+      spk_tb_item it;
+      int flushes;
+      longint start;
+      longint entry;
+      longint exit_retire;
+      longint irq_raise;
+      longint irq_flush;
+      spk_tb_uop first_writer;
+      exit_round = r % 2 == 0;
+      start = cycle;
+      flushes = flush_cycle_log.size();
+      entry = -1;
+      exit_retire = -1;
+      irq_raise = -1;
+      irq_flush = -1;
+      first_writer = null;
+
+      // Commit a checkpoint, then build the round behind it
+      it = item(UC_BRANCH, xr(2), xr(2), none(), 0);
+      it.end_group = 1;
+      it.gap_after = 20;
+      stream.script.push_back(it);
+      if (exit_round) begin
+        exec.hold_mark[3000+r] = 1;
+        stream.script.push_back(item(UC_DIV, xr(2), xr(2), xr(20), 3000 + r));
+        stream.script.push_back(item(UC_BRANCH, xr(2), xr(2), none(), 3050 + r));
+        stream.script.push_back(item(UC_ALU, xr(2), none(), xr(21), 0));
+      end else begin
+        exec.hold_mark[3100+r] = 1;
+        exec.hold_mark[3200+r] = 1;
+        stream.script.push_back(item(UC_DIV, xr(2), xr(2), xr(5), 3100 + r));
+        stream.script.push_back(item(UC_DIV, xr(5), xr(2), xr(5), 3200 + r));
+        stream.script.push_back(item(UC_ALU, xr(5), none(), xr(6), 0));
+      end
+      it = item(UC_LOAD, xr(11), none(), xr(15), 3300 + r);
+      it.device = 1;
+      stream.script.push_back(it);
+      stream.script.push_back(item(UC_ALU, xr(15), none(), xr(16), 0));
+      it = item(UC_BRANCH, xr(2), xr(16), none(), 3400 + r);
+      it.end_group = 1;
+      it.gap_after = 20;
+      stream.script.push_back(it);
+
+      for (int waited = 0; waited < 4000 && !aborted && !mark_retired(3400 + r); waited++) begin
+        spk_tb_uop u;
+        tick();
+        precise_at[cycle] = vif.spk_lsu_precise_rt;
+
+        // Find the first entry of the round and check what it flushed
+        for (; flushes < flush_cycle_log.size(); flushes++) begin
+          if (flush_kind_log[flushes] == RK_EXCEPTION && entry < 0) begin
+            entry = flush_cycle_log[flushes];
+            if (exit_round) begin
+              foreach (marked[i])
+              if (marked[i].mark == 3000 + r && marked[i].squash_cycle == entry) begin
+                at_once++;
+                log.note($sformatf(
+                         "round %0d: entry at %0d flushed the older region of %s", r, entry,
+                         marked[i].name()));
+              end
+            end
+          end
+          if (flush_kind_log[flushes] == RK_INTERRUPT && irq_raise >= 0 && irq_flush < 0)
+            irq_flush = flush_cycle_log[flushes];
+        end
+        if (entry >= 0 && cycle == entry + 1 && !vif.spk_lsu_precise_rt)
+          log.fail($sformatf(
+                   "round %0d: precise mode is off in the cycle after its entry at %0d", r, entry));
+
+        if (exit_round) begin
+          // Release the older region once precise mode is on, then watch the checkpoint retire
+          if (exec.hold_mark.exists(3000 + r) && (entry >= 0 && cycle > entry + 20 ||
+                                                    cycle > start + 400))
+            exec.hold_mark.delete(3000 + r);
+          u = live_mark(3050 + r);
+          if (entry >= 0 && exit_retire < 0 && u != null && u.rtl_retired && u.accept_cycle > entry)
+            exit_retire = cycle;
+        end else begin
+          // Let the first writer run once the second is renamed in precise mode
+          u = live_mark(3200 + r);
+          if (entry >= 0 && exec.hold_mark.exists(3100 + r) && u != null && u.rn2_cycle >= 0 &&
+              u.accept_cycle > entry && cycle > u.rn2_cycle + 4)
+            exec.hold_mark.delete(3100 + r);
+          if (first_writer == null) begin
+            spk_tb_uop w;
+            w = live_mark(3100 + r);
+            if (entry >= 0 && w != null && w.accept_cycle > entry && w.rtl_retired)
+              first_writer = w;
+          end
+
+          // Raise the interrupt after the first writer retired and before the second completes
+          if (first_writer != null && irq_raise < 0 && u != null && !u.completed) begin
+            exec.irq = 1'b1;
+            irq_raise = cycle;
+            if (first_writer.region_end)
+              log.fail($sformatf("round %0d: the first writer ends a region", r));
+          end
+          if (irq_flush >= 0 && exec.hold_mark.exists(3200 + r)) begin
+            exec.hold_mark.delete(3200 + r);
+            mid_region++;
+          end
+          if (irq_raise >= 0 && irq_flush < 0 && cycle > irq_raise + 4 && exec.irq)
+            log.fail($sformatf(
+                     "round %0d: interrupt raised at %0d in precise mode not taken by %0d", r,
+                     irq_raise, cycle));
+          if (irq_raise < 0 && cycle > start + 1500) begin
+            exec.hold_mark.delete(3100 + r);
+            exec.hold_mark.delete(3200 + r);
+          end
+        end
+      end
+      exec.hold_mark.delete(3000 + r);
+      exec.hold_mark.delete(3100 + r);
+      exec.hold_mark.delete(3200 + r);
+      exec.irq = 1'b0;
+      if (!mark_retired(3400 + r)) log.fail($sformatf("round %0d did not retire", r));
+      if (entry < 0) log.fail($sformatf("round %0d: precise mode was never entered", r));
+
+      // Precise mode lasts from the entry until the first checkpoint after it retires
+      if (exit_round && entry >= 0) begin
+        longint low;
+        low = -1;
+        if (exit_retire < 0) log.fail($sformatf("round %0d: the checkpoint after the entry never retired", r));
+        else begin
+          for (longint c = entry + 1; c <= exit_retire; c++)
+          if (precise_at.exists(c) && !precise_at[c] && low < 0) low = c;
+          if (low >= 0)
+            log.fail($sformatf(
+                     "round %0d: precise mode off at %0d, before the checkpoint after the entry at %0d retired at %0d",
+                     r, low, entry, exit_retire));
+          else if (precise_at[exit_retire+1] && precise_at[exit_retire+2])
+            log.fail($sformatf(
+                     "round %0d: precise mode still on two cycles after the checkpoint retired at %0d",
+                     r, exit_retire));
+          else exits++;
+        end
+      end
+
+      // The handler's second writer reads x5 from the first, through the retirement map
+      if (!exit_round) begin
+        if (irq_flush < 0)
+          log.fail($sformatf("round %0d: no interrupt between the two writers", r));
+        foreach (marked[i])
+        if (marked[i].mark == 3200 + r && marked[i].issued && irq_flush >= 0 &&
+            marked[i].issue_cycle > irq_flush) begin
+          if (marked[i].prod[0] == null || marked[i].prod[0].mark != 3100 + r ||
+              !marked[i].prod[0].retired)
+            log.fail($sformatf("round %0d: %s does not read x5 from the retired first writer", r,
+                               marked[i].name()));
+          else handler_reads++;
+        end
+      end
+      log.note($sformatf(
+               "round %0d (%s): entry at %0d, checkpoint retired at %0d, interrupt raised at %0d and taken at %0d",
+               r, exit_round ? string'("exit") : string'("interrupt"), entry, exit_retire,
+               irq_raise, irq_flush));
+      run_cycles(20);
+    end
+    drain(3000);
+    $display(
+        "RESULT precise_entry: %0d entries flushed an older held region, %0d exits at the checkpoint, %0d interrupts between two writers, %0d handler reads of the first writer",
+        at_once, exits, mid_region, handler_reads);
+    if (at_once != rounds / 2)
+      log.fail($sformatf("%0d of %0d entries restored the committed checkpoint at once", at_once,
+                         rounds / 2));
+    if (exits != rounds / 2) log.fail($sformatf("%0d of %0d exits checked", exits, rounds / 2));
+    if (handler_reads < rounds / 2)
+      log.fail($sformatf(
+               "%0d of %0d handler reads of the first writer", handler_reads, rounds / 2));
+  endtask
