@@ -333,8 +333,10 @@ operands checked.
 
 ``dv/tests/cases/cosim_ftq.S`` (seed 2 in ``dv/top/tests.txt``) fills the
 fetch-target queue. Each round starts with a chain of six dependent divides,
-which holds retire, and then spins in a three-instruction loop whose taken
-branch opens a new entry in every iteration. The program states
+which holds retire, and then runs 90 jumps and 10 taken branches, each over
+one instruction. Each of them opens a new entry, and the jumps take no
+checkpoint, so the queue fills before rename runs out of checkpoint slots.
+The program states
 ``cosim-min-fetch-hold: 1``, and the test fails when fetch never held for a
 full queue. While fetch holds, a decode model that reused a live entry would
 fail the check of each issued tag against its program counter, or find no
