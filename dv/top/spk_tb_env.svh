@@ -466,6 +466,14 @@ class spk_tb_env;
           log.fail($sformatf("%s entered RN2 without a checkpoint", u.name()));
         if (measure) m_entered_rn2++;
         count_ready(u, vif.probe_group_rn2[s], measure);
+        if (trace && u.is_load())
+          log.note($sformatf(
+                   "%s in RN2, source p%0d ready %b, destination p%0d",
+                   u.name(),
+                   vif.probe_group_rn2[s].src[0].tag.idx,
+                   vif.probe_group_rn2[s].src[0].ready,
+                   vif.probe_group_rn2[s].dst.idx
+                   ));
       end
     end
 
