@@ -225,6 +225,12 @@ counts:
 * Stores are held back at least once per round in ``nonrep_store`` and at
   least 20 times in ``nonrep_random``.
 
+To show that the checks can fail, the hold was taken out of a scratch copy
+of the model (``hold_store`` returning at once). With seed 1, ``nonrep_store``
+then fails in rounds 1 to 7 and ``nonrep_random`` on several device reads,
+each performed twice, because the violation restores the retirement map and
+flushes the read.
+
 Corner cases
 ------------
 
