@@ -162,6 +162,9 @@
         tick();
         waited++;
         load = live_mark(2200 + r);
+        if (trace)
+          log.note($sformatf(
+                   "room int %h, port ready %b", vif.spk_exe_int_room_wb, vif.exe_spk_ready_is));
         if (exec.hold_mark.exists(2100 + r) && exec.nonrep_rise.size() > rises &&
             (!exec.nonrep || load != null && load.ran)) begin
           exec.hold_mark.delete(2100 + r);
