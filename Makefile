@@ -6,6 +6,7 @@ TEST ?=
 SEED ?= 11
 UNIT ?=
 PROG ?=
+PROP ?=
 BUILD := build
 VERILATOR ?= verilator
 VFLAGS := --binary --timing -j 4 --assert -Wno-fatal -Wno-lint -Wno-style -Wno-UNOPTFLAT \
@@ -14,7 +15,7 @@ LINT_FLAGS := --lint-only -Wall rtl/lint/verilator.vlt -f rtl/spk.f --top-module
 CHECKERS := $(sort $(wildcard rtl/check/*.sv))
 export VERILATOR VFLAGS
 
-.PHONY: test unit lint elab mutants synth pnr clean
+.PHONY: test unit lint elab formal mutants synth pnr clean
 
 # Run every unit test and every top-level test, or one top-level test
 test:
@@ -45,6 +46,10 @@ lint:
 # Elaborate in Yosys and check for latches, loops and bad drivers
 elab:
 	@bash scripts/elab.sh
+
+# Prove one formal property, or all of them, after a random run of the harnesses
+formal:
+	@bash dv/formal/run.sh $(PROP)
 
 # Apply each drawn mutant to a copy of rtl/ and run its test
 mutants:

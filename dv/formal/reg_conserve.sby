@@ -1,0 +1,21 @@
+[options]
+mode bmc
+depth 4
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -D FORMAL --top fv_reg_conserve spk_pkg.sv spk_rat_ckpt.sv spk_rat.sv spk_freelist_file.sv spk_freelist.sv spk_live_ring.sv spk_ckpt_pick.sv spk_formal_env.sv fv_reg_conserve.sv
+prep -top fv_reg_conserve
+
+[files]
+../../rtl/spk_pkg.sv
+../../rtl/spk_rat_ckpt.sv
+../../rtl/spk_rat.sv
+../../rtl/spk_freelist_file.sv
+../../rtl/spk_freelist.sv
+../../rtl/spk_live_ring.sv
+../../rtl/spk_ckpt_pick.sv
+spk_formal_env.sv
+fv_reg_conserve.sv

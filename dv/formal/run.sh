@@ -1,0 +1,81 @@
+#!/usr/bin/env bash
+# Run the formal properties and their random Verilator run
+set -u
+
+root=$(cd "$(dirname "$0")/../.." && pwd)
+build="$root/build/formal"
+all_props=(reg_conserve filter_safe arb_order)
+props=("$@")
+[ ${#props[@]} -eq 0 ] && props=("${all_props[@]}")
+limit=${FORMAL_TIMEOUT:-600}
+failed=0
+mkdir -p "$build"
+cd "$root"
+
+# Check the names first, so that a typing error fails at once
+for prop in "${props[@]}"; do
+  if [ ! -f "$root/dv/formal/$prop.sby" ]; then
+    echo "formal: $prop FAIL (no dv/formal/$prop.sby)"
+    exit 1
+  fi
+done
+
+# Run the harnesses under random stimulus, where the same assertions are concurrent SVA
+echo "formal: building the harnesses in Verilator"
+if ! ${VERILATOR:-verilator} --binary --timing -j 4 --assert -Wno-fatal -Wno-lint -Wno-style \
+    -Wno-UNOPTFLAT -O2 -CFLAGS -O1 -f "$root/dv/formal/sim.f" --top-module tb_formal \
+    --Mdir "$build/sim" -o sim > "$build/sim_build.log" 2>&1; then
+  tail -n 20 "$build/sim_build.log"
+  echo "formal: random run FAIL (build)"
+  exit 1
+fi
+timeout "$limit" "$build/sim/sim" +SEED=${SEED:-1} +CYCLES=${CYCLES:-20000} \
+    +verilator+rand+reset+2 +verilator+seed+${SEED:-1} > "$build/sim.log" 2>&1
+grep -E "^tb_formal|TEST|Assertion|Error" "$build/sim.log"
+if grep -q "^TEST PASSED" "$build/sim.log"; then
+  echo "formal: random run PASS"
+else
+  echo "formal: random run FAIL"
+  failed=1
+fi
+
+# Describe a property from its .sby file
+describe() {
+  local sby_file="$root/dv/formal/$1.sby"
+  local mode depth engine
+  mode=$(awk '$1 == "mode" { print $2 }' "$sby_file")
+  depth=$(awk '$1 == "depth" { print $2 }' "$sby_file")
+  engine=$(awk '/^\[engines\]/ { getline; print; exit }' "$sby_file")
+  if [ "$mode" = "bmc" ]; then
+    echo "bounded, depth $depth, $engine"
+  else
+    echo "unbounded, induction depth $depth, $engine"
+  fi
+}
+
+# Prove the properties with SymbiYosys, one process each, in parallel
+start=$(date +%s)
+for prop in "${props[@]}"; do
+  echo "formal: $prop started ($(describe "$prop"))"
+  (cd "$root/dv/formal" && timeout "$limit" sby -f -d "$build/$prop" "$prop.sby" \
+      > "$build/$prop.log" 2>&1; echo $? > "$build/$prop.code") &
+done
+wait
+
+# Report each property
+for prop in "${props[@]}"; do
+  grep -E "Checking assertions in step|Trying induction in step|Assert failed|DONE" \
+      "$build/$prop.log" | sed -e "s/^SBY [0-9:]* \[[^]]*\] /  $prop: /"
+  code=$(cat "$build/$prop.code" 2>/dev/null || echo 1)
+  status=$(awk '{ print $1 }' "$build/$prop/status" 2>/dev/null)
+  if [ "$code" = "0" ] && [ "$status" = "PASS" ]; then
+    echo "formal: $prop PASS ($(describe "$prop"))"
+  else
+    [ "$code" = "124" ] && status="TIMEOUT"
+    echo "formal: $prop FAIL (${status:-ERROR}, see build/formal/$prop.log)"
+    failed=1
+  fi
+done
+echo "formal: proofs took $(($(date +%s) - start)) s"
+
+exit $failed

@@ -1,0 +1,180 @@
+// Random run of the formal harnesses
+
+module tb_formal;
+  import spk_pkg::*;
+
+  logic                                         clk = 1'b0;
+  logic                                         rst_n = 1'b0;
+  int unsigned                                  cycles = 20000;
+  int unsigned                                  seed = 1;
+  int unsigned                                  cycle = 0;
+
+  // Choices for the rename harnesses
+  dec_uop_t    [    DEC_WIDTH-1:0]              head_rn1;
+  logic        [    DEC_WIDTH-1:0][NUM_SRC-1:0] ready_rn1;
+  logic                                         stall_rn2;
+  logic        [              2:0]              retire_rt;
+  logic                                         restore_rs;
+  logic        [              1:0]              restore_kind_rs;
+  logic        [              3:0]              restore_entry_rs;
+  logic                                         precise_rs;
+  logic                                         close_rt;
+
+  // Results for the filter harness
+  result_t     [NUM_INT_BUSES-1:0]              int_wb;
+  result_t     [ NUM_FP_BUSES-1:0]              fp_wb;
+
+  // Choices for the arbiter harness
+  logic        [    DEC_WIDTH-1:0]              arb_valid_rn2;
+  ren_src_t    [    DEC_WIDTH-1:0][NUM_SRC-1:0] arb_src_rn2;
+  logic                                         arb_stall_rr;
+  logic                                         arb_restore_rs;
+
+  fv_reg_conserve u_reg_conserve (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .any_head_rn1        (head_rn1),
+      .any_ready_rn1       (ready_rn1),
+      .any_stall_rn2       (stall_rn2),
+      .any_retire_rt       (retire_rt),
+      .any_restore_rs      (restore_rs),
+      .any_restore_kind_rs (restore_kind_rs),
+      .any_restore_entry_rs(restore_entry_rs),
+      .any_precise_rs      (precise_rs),
+      .any_close_rt        (close_rt)
+  );
+
+  fv_filter_safe u_filter_safe (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .any_head_rn1        (head_rn1),
+      .any_ready_rn1       (ready_rn1),
+      .any_stall_rn2       (stall_rn2),
+      .any_retire_rt       (retire_rt),
+      .any_restore_rs      (restore_rs),
+      .any_restore_kind_rs (restore_kind_rs),
+      .any_restore_entry_rs(restore_entry_rs),
+      .any_precise_rs      (precise_rs),
+      .any_close_rt        (close_rt),
+      .any_int_wb          (int_wb),
+      .any_fp_wb           (fp_wb)
+  );
+
+  fv_arb_order u_arb_order (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .any_valid_rn2 (arb_valid_rn2),
+      .any_src_rn2   (arb_src_rn2),
+      .any_stall_rr  (arb_stall_rr),
+      .any_restore_rs(arb_restore_rs)
+  );
+
+  // Draw a register from a few rows so that banks collide
+  function automatic ren_src_t draw_src();
+    ren_src_t src;
+    src = '0;
+    src.tag.rclass = rclass_e'($urandom_range(2, 0));
+    src.tag.idx = PREG_W'($urandom_range(31, 0));
+    src.ready = $urandom_range(99, 0) < 70;
+    src.zero = $urandom_range(99, 0) < 5;
+    return src;
+  endfunction
+
+  // Draw every choice of the cycle
+  task automatic draw();
+    for (int s = 0; s < DEC_WIDTH; s++) begin
+      head_rn1[s] = dec_uop_t'({$urandom, $urandom, $urandom, $urandom});
+      head_rn1[s].valid = $urandom_range(99, 0) < 85;
+      head_rn1[s].uclass = uclass_e
+          '($urandom_range(99, 0) < 20 ? UC_BRANCH : $urandom_range(99, 0) < 5 ? UC_SYS : UC_ALU);
+      arb_valid_rn2[s] = $urandom_range(99, 0) < 85;
+      for (int i = 0; i < NUM_SRC; i++) begin
+        ready_rn1[s][i]   = $urandom_range(1, 0);
+        arb_src_rn2[s][i] = draw_src();
+      end
+    end
+    for (int i = 0; i < NUM_INT_BUSES; i++) begin
+      int_wb[i] = '0;
+      int_wb[i].valid = $urandom_range(99, 0) < 60;
+      int_wb[i].dst.idx = PREG_W'($urandom_range(15, 0));
+    end
+    for (int i = 0; i < NUM_FP_BUSES; i++) begin
+      fp_wb[i] = '0;
+      fp_wb[i].valid = $urandom_range(99, 0) < 60;
+      fp_wb[i].dst.idx = PREG_W'($urandom_range(15, 0));
+    end
+    stall_rn2 = $urandom_range(99, 0) < 20;
+    retire_rt = 3'($urandom_range(7, 0));
+    restore_rs = $urandom_range(99, 0) < 6;
+    restore_kind_rs = 2'($urandom_range(3, 0));
+    restore_entry_rs = 4'($urandom_range(15, 0));
+    precise_rs = $urandom_range(99, 0) < 30;
+    close_rt = $urandom_range(99, 0) < 10;
+    arb_stall_rr = $urandom_range(99, 0) < 20;
+    arb_restore_rs = $urandom_range(99, 0) < 3;
+  endtask
+
+  initial begin
+    void'($value$plusargs("CYCLES=%d", cycles));
+    void'($value$plusargs("SEED=%d", seed));
+    void'($urandom(seed));
+    $display("tb_formal: %0d cycles, seed %0d", cycles, seed);
+    draw();
+    forever begin
+      #5 clk = 1'b1;
+      #1 draw();
+      #4 clk = 1'b0;
+    end
+  end
+
+  // Count what the random choices reached
+  int unsigned fired = 0;
+  int unsigned retired = 0;
+  int unsigned restores = 0;
+  int unsigned committed_restores = 0;
+  int unsigned map_restores = 0;
+  int unsigned closes = 0;
+  int unsigned arb_stalls = 0;
+  int unsigned arb_splits = 0;
+  int unsigned kept = 0;
+  int unsigned filtered = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      fired += 32'(u_reg_conserve.u_env.fire);
+      retired += 32'(u_reg_conserve.u_env.retire_count);
+      restores += 32'(u_reg_conserve.u_env.restore);
+      committed_restores += 32'(u_reg_conserve.u_env.restore && restore_kind_rs == 2'd1);
+      map_restores += 32'(u_reg_conserve.u_env.restore && restore_kind_rs == 2'd2);
+      closes += 32'(u_reg_conserve.u_env.close_mark);
+      arb_stalls += 32'(u_arb_order.accept && |(u_arb_order.ref_valid_q & ~u_arb_order.ref_adv));
+      arb_splits += 32'(|u_arb_order.ref_split);
+      for (int i = 0; i < NUM_INT_BUSES; i++) begin
+        kept += 32'(u_filter_safe.int_wb[i].valid && u_filter_safe.int_keep_wb[i]);
+        filtered += 32'(u_filter_safe.int_wb[i].valid && !u_filter_safe.int_keep_wb[i]);
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle == 0) rst_n <= 1'b1;
+    if (cycle % 5000 == 0 && cycle != 0) $display("tb_formal: cycle %0d", cycle);
+    if (cycle == cycles) begin
+      $display("tb_formal: %0d groups fired, %0d micro-ops retired", fired, retired);
+      $display("tb_formal: %0d restores, %0d of the committed slot, %0d of the retirement map",
+               restores, committed_restores, map_restores);
+      $display("tb_formal: %0d idle closes, %0d arbiter stalls, %0d split reads", closes,
+               arb_stalls, arb_splits);
+      $display("tb_formal: %0d integer writes kept, %0d filtered", kept, filtered);
+      if (kept == 0 || filtered == 0 || fired == 0 || retired == 0 || committed_restores == 0 || map_restores == 0 ||
+          closes == 0 || arb_stalls == 0 || arb_splits == 0) begin
+        $display("TEST FAILED: a kind of event was never reached");
+        $fatal(1);
+      end
+      $display("TEST PASSED");
+      $finish;
+    end
+  end
+
+endmodule
