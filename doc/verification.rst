@@ -567,6 +567,215 @@ elaborated flat, so these checks cross unit boundaries. Note that
 ``read_slang`` turns an incomplete ``always_comb`` into a feedback path, so
 that case is reported as a combinational loop.
 
+Formal proofs
+-------------
+
+Three properties are checked with SymbiYosys on harnesses in ``dv/formal``
+that instantiate the units at ``CFG_FORMAL`` (16 integer and 16 FP registers,
+8 logical registers per class, 5 checkpoint slots, which are 4 checkpoints
+plus the committed one, and a 16-entry ROB). Every property is written as a
+clocked ``assert property`` of one expression, which SymbiYosys proves and
+Verilator runs as a concurrent assertion.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Command
+     - What it runs
+   * - ``make formal``
+     - the random run of all harnesses in Verilator, then every proof
+   * - ``make formal PROP=reg_conserve``
+     - the random run, then one proof (``reg_conserve``, ``filter_safe`` or
+       ``arb_order``)
+
+Each proof prints the steps it has checked and ends with a line
+``formal: <property> PASS`` or ``formal: <property> FAIL``, which names the
+kind of proof and its depth. A failed proof, a counterexample, a solver
+error, an unknown result or a run past ``FORMAL_TIMEOUT`` (600 s by default)
+is a FAIL, and so is a random run that does not reach ``TEST PASSED``. The
+target fails on any FAIL. The proofs run in parallel, one process each, in
+``build/formal/<property>``, and a counterexample trace is left there as
+``engine_0/trace.vcd``.
+
+Results
+~~~~~~~
+
+The two rename properties run as two tasks each. The ``wide`` task lets
+decode offer full groups of six and checks 4 steps from reset (reset and 3
+cycles). The ``narrow`` task offers at most two micro-ops a group
+(``HEAD_SLOTS=2``) and checks one step more, which is what a register named
+only by a checkpoint needs before it can be written.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Harness and units
+     - Proof
+     - Result
+   * - ``reg_conserve``
+     - ``fv_reg_conserve``: ``spk_rat`` and ``spk_freelist``
+     - bounded with ``smtbmc yices``, ``wide`` to depth 4, ``narrow`` to
+       depth 5
+     - pass
+   * - ``filter_safe``
+     - ``fv_filter_safe``: ``spk_rat``, ``spk_freelist`` and ``spk_live``
+     - bounded with ``smtbmc yices``, ``wide`` to depth 4, ``narrow`` to
+       depth 5
+     - pass
+   * - ``arb_order``
+     - ``fv_arb_order``: ``spk_arb``
+     - bounded with ``smtbmc yices``, depth 4
+     - pass
+
+``make formal`` took 3 minutes 13 seconds on a shared machine, of which the
+five proofs took 107 seconds in parallel and the rest is the Verilator build
+and the random run. None of the proofs is unbounded. k-induction
+(``smtbmc`` in ``prove`` mode) and ``abc pdr`` were tried on ``arb_order``
+and did not finish within 10 minutes. Every harness stalls on the step after
+its depth for more than 5 minutes with yices, bitwuzla and boolector, so
+the depths are the largest that complete. In 4 steps a group is renamed,
+fires from RN2 with up to two checkpoints, retires and is restored. No
+state that takes longer to build up is reached by the proofs, and the
+random run covers long traces with the same assertions.
+
+Environment
+~~~~~~~~~~~
+
+``dv/formal/spk_formal_env.sv`` stands in for decode, the ROB and recovery
+in the two rename harnesses. Each of its inputs is a free choice that it
+turns into a legal one, so the harnesses need no assumption other than
+reset in the first cycle, and the same harness runs under random stimulus.
+It follows the rules of the interface guide and the microarchitecture
+guide:
+
+* The decode head is a prefix of valid slots with any class and
+  destination. Sources are left out, because neither property depends on
+  them.
+* The ROB takes the group in the cycle it fires and keeps each micro-op's
+  destination, previous mapping and checkpoint. ``rob_rat_free_rn1`` counts
+  the RN2 group as allocated.
+* Retire takes up to six micro-ops in order, only whole regions, with at
+  most two region ends a cycle, and one micro-op a cycle in precise mode.
+  A checkpoint commits when its micro-op retires.
+* A restore goes to the checkpoint of a live micro-op that does not retire
+  in that cycle, to the committed checkpoint when no region is part-way
+  through retire and precise mode is off (it may then turn precise mode
+  on), or, in precise mode, to the retirement map. The ROB drops the
+  younger micro-ops in the same cycle.
+* The close request is never raised in precise mode or after a cycle that
+  retired, and no micro-op retires while a close is requested or arriving.
+  The close marks the youngest micro-op as a region end.
+* The retirement map is kept by the environment from the retire stream and
+  fed to the freelist.
+
+The environment also reports two faults of the units under proof as
+assertions: a group that fires into a full ROB (``a_env_rob_room``) and a
+close with no open region in the ROB (``a_env_close_open``). LSQ credits
+are always available, and bank-read stalls come from a free input.
+
+What is proved
+~~~~~~~~~~~~~~
+
+``reg_conserve`` checks, for each file and each physical register, that it
+is exactly one of: free in the freelist, named by one entry of the
+speculative map, the destination of one RN2 slot, or the previous mapping
+of one live ROB entry (``a_owned_once``). It also checks that every name is
+inside the file (``a_names_in_range``) and that no checkpoint slot after the
+committed one, other than slots still to be written by RN2 or an idle close,
+names a free register (``a_ckpt_not_free``). Together these cover
+allocation, retire-free and a one-cycle restore of any live checkpoint,
+because every restore is followed by a cycle in which the first property is
+checked again.
+
+``filter_safe`` checks that every result on the six integer and four FP
+result registers is kept when its register is named by the speculative map,
+the retirement map, a checkpoint in the ring from the committed slot to the
+youngest, or a checkpoint that the RN2 group takes in that cycle. The names
+come from ``spk_rat``, and the checkpoint of the firing group is built in
+the harness from the map and the group, slot by slot. Results never name a
+register that the RN2 group is allocating, because such a register was
+free until RN1.
+
+``arb_order`` presents groups with any ready, x0 and class pattern, with
+registers drawn from banks 0 and 1 and four rows per bank, so that three
+distinct registers can meet in one bank. The arbiter has no size parameter,
+and the other banks use the same logic. The proof checks that:
+
+* a slot advances only while it is valid and RR takes the group, and never
+  while an older valid slot stays (``a_adv_prefix``),
+* the RN2 stall is raised exactly when an AR slot stays
+  (``a_stall_younger``),
+* every source that needs a read in an advancing slot has a route
+  (``a_routes_present``),
+* each bank port that reads serves at least one routed source, and the two
+  ports of a bank never read the same row (``a_ports_shared``),
+* an oldest slot held back in one cycle advances in the next cycle that RR
+  takes the group (``a_oldest_progress``).
+
+What is not proved
+~~~~~~~~~~~~~~~~~~
+
+* Nothing is proved beyond 4 steps from reset with full groups, or 5
+  steps with groups of two.
+* The full invariant across ``spk_rat``, ``spk_freelist`` and the real
+  ``spk_rob`` is not proved. The harness ROB is the environment's model, and
+  the real ROB is covered by ``a_owned_once`` of ``spk_conserve_chk`` in the
+  top-level tests.
+* ``arb_order`` does not prove that a slot is held back only when it needs
+  a third distinct register in a bank together with its older slots, that
+  the grants equal a reference, or that each granted source reads its own
+  row. These rest on counting distinct registers per bank, which the
+  solvers did not close at step 3 within 5 minutes. The harness keeps them
+  as ``a_adv_order``, ``a_routes_ref`` and ``a_routes`` for the random run
+  only (left out under ``FORMAL``), and ``spk_arb_chk`` checks the routes in
+  every test.
+* Idle closes, precise-mode retire and restores of the retirement map are
+  reached in the random run but may need more than 4 steps in the proof.
+
+Random run of the harnesses
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``dv/formal/tb_formal.sv`` drives every choice input of the three harnesses
+with ``$urandom`` for 20,000 cycles (``CYCLES`` and ``SEED`` change it) and
+runs every assertion of the harnesses as a concurrent assertion in
+Verilator, including the ones left out of the proofs. It fails when a kind
+of event is never reached. With seed 1 it fires 12,488 groups, retires
+40,282 micro-ops, makes 247 restores (205 of the committed checkpoint and 5
+of the retirement map) and 90 idle closes, and sees 3,770 arbiter stalls, 82
+split reads, and 43,905 kept and 25,254 filtered integer writes.
+``make formal`` runs it before the proofs.
+
+Planted faults
+~~~~~~~~~~~~~~
+
+Each proof was shown to fail on a fault planted in a copy of ``rtl/`` under
+``build/formal/fault``, never in ``rtl/``, by running ``sby`` on the copy
+with the same ``.sby`` file.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Fault planted in the copy
+     - Result
+   * - ``reg_conserve``
+     - ``spk_freelist_file`` leaves an allocated register in the free vector
+       (``free_d = free_keep;``)
+     - both tasks fail ``g_file[1].a_owned_once`` at step 3
+   * - ``filter_safe``
+     - ``spk_live_file`` leaves the checkpoint columns out of the named
+       vector (``named_d = named_d;``)
+     - ``narrow`` fails ``a_int_kept`` at step 4. ``wide`` passes, because
+       the first write that only a checkpoint names comes at step 4
+   * - ``arb_order``
+     - ``spk_arb`` checks only the slot itself for a bank conflict, not its
+       older slots (loop ``older = slot`` instead of ``older = 0``)
+     - fails ``a_adv_prefix`` and ``a_ports_shared`` at step 3
+
+The random run also fails on the ``filter_safe`` fault, at cycle 36 with
+seed 1 (``a_fp_kept``).
+
 Mutation testing
 ----------------
 

@@ -2,7 +2,9 @@
 
 module fv_filter_safe
   import spk_pkg::*;
-(
+#(
+    parameter int HEAD_SLOTS = DEC_WIDTH
+) (
     input logic clk,
     input logic rst_n,
 
@@ -59,7 +61,8 @@ module fv_filter_safe
 
   // Environment
   spk_formal_env #(
-      .CFG(CFG)
+      .CFG       (CFG),
+      .HEAD_SLOTS(HEAD_SLOTS)
   ) u_env (
       .clk                  (clk),
       .rst_n                (rst_n),
@@ -281,15 +284,15 @@ module fv_filter_safe
 
   // Properties
   a_env_rob_room :
-  assert property (@(posedge clk) !reset_done_q || !env_overflow);
+  assert property (@(posedge clk) !(rst_n && reset_done_q) || !env_overflow);
 
   a_env_close_open :
-  assert property (@(posedge clk) !reset_done_q || !env_close_bad);
+  assert property (@(posedge clk) !(rst_n && reset_done_q) || !env_close_bad);
 
   a_int_kept :
-  assert property (@(posedge clk) !reset_done_q || &int_safe);
+  assert property (@(posedge clk) !(rst_n && reset_done_q) || &int_safe);
 
   a_fp_kept :
-  assert property (@(posedge clk) !reset_done_q || &fp_safe);
+  assert property (@(posedge clk) !(rst_n && reset_done_q) || &fp_safe);
 
 endmodule

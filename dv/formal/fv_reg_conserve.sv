@@ -2,7 +2,9 @@
 
 module fv_reg_conserve
   import spk_pkg::*;
-(
+#(
+    parameter int HEAD_SLOTS = DEC_WIDTH
+) (
     input logic clk,
     input logic rst_n,
 
@@ -51,7 +53,8 @@ module fv_reg_conserve
 
   // Environment
   spk_formal_env #(
-      .CFG(CFG)
+      .CFG       (CFG),
+      .HEAD_SLOTS(HEAD_SLOTS)
   ) u_env (
       .clk                  (clk),
       .rst_n                (rst_n),
@@ -237,20 +240,20 @@ module fv_reg_conserve
 
   // Properties
   a_env_rob_room :
-  assert property (@(posedge clk) !reset_done_q || !env_overflow);
+  assert property (@(posedge clk) !(rst_n && reset_done_q) || !env_overflow);
 
   a_env_close_open :
-  assert property (@(posedge clk) !reset_done_q || !env_close_bad);
+  assert property (@(posedge clk) !(rst_n && reset_done_q) || !env_close_bad);
 
   for (genvar f = 0; f < FILES; f++) begin : g_file
     a_owned_once :
-    assert property (@(posedge clk) !reset_done_q || owned_once[f]);
+    assert property (@(posedge clk) !(rst_n && reset_done_q) || owned_once[f]);
 
     a_names_in_range :
-    assert property (@(posedge clk) !reset_done_q || names_in_range[f]);
+    assert property (@(posedge clk) !(rst_n && reset_done_q) || names_in_range[f]);
 
     a_ckpt_not_free :
-    assert property (@(posedge clk) !reset_done_q || ckpt_held[f]);
+    assert property (@(posedge clk) !(rst_n && reset_done_q) || ckpt_held[f]);
   end
 
 endmodule

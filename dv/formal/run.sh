@@ -39,12 +39,23 @@ else
   failed=1
 fi
 
-# Describe a property from its .sby file
+# List the tasks of a property, or "-" when it has none
+tasks_of() {
+  local list
+  list=$(awk '/^\[tasks\]/ { on = 1; next } /^\[/ { on = 0 } on && NF { print $1 }' \
+      "$root/dv/formal/$1.sby")
+  echo "${list:--}"
+}
+
+# Describe one task from its .sby file
 describe() {
   local sby_file="$root/dv/formal/$1.sby"
+  local task=$2
   local mode depth engine
-  mode=$(awk '$1 == "mode" { print $2 }' "$sby_file")
-  depth=$(awk '$1 == "depth" { print $2 }' "$sby_file")
+  mode=$(awk -v t="$task:" '$1 == "mode" { print $2 } $1 == t && $2 == "mode" { print $3 }' \
+      "$sby_file" | tail -n 1)
+  depth=$(awk -v t="$task:" '$1 == "depth" { print $2 } $1 == t && $2 == "depth" { print $3 }' \
+      "$sby_file" | tail -n 1)
   engine=$(awk '/^\[engines\]/ { getline; print; exit }' "$sby_file")
   if [ "$mode" = "bmc" ]; then
     echo "bounded, depth $depth, $engine"
@@ -53,26 +64,47 @@ describe() {
   fi
 }
 
-# Prove the properties with SymbiYosys, one process each, in parallel
+# Prove every task of the properties with SymbiYosys, one process each, in parallel
 start=$(date +%s)
+runs=()
 for prop in "${props[@]}"; do
-  echo "formal: $prop started ($(describe "$prop"))"
-  (cd "$root/dv/formal" && timeout "$limit" sby -f -d "$build/$prop" "$prop.sby" \
-      > "$build/$prop.log" 2>&1; echo $? > "$build/$prop.code") &
+  for task in $(tasks_of "$prop"); do
+    name=$prop
+    args=()
+    if [ "$task" != "-" ]; then
+      name=${prop}_$task
+      args=("$task")
+    fi
+    runs+=("$prop:$task:$name")
+    echo "formal: $name started ($(describe "$prop" "$task"))"
+    (cd "$root/dv/formal" && timeout "$limit" sby -f -d "$build/$name" "$prop.sby" "${args[@]}" \
+        > "$build/$name.log" 2>&1; echo $? > "$build/$name.code") &
+  done
 done
 wait
 
-# Report each property
-for prop in "${props[@]}"; do
+# Report each task, then each property
+declare -A prop_ok
+for prop in "${props[@]}"; do prop_ok[$prop]=1; done
+for run in "${runs[@]}"; do
+  IFS=: read -r prop task name <<< "$run"
   grep -E "Checking assertions in step|Trying induction in step|Assert failed|DONE" \
-      "$build/$prop.log" | sed -e "s/^SBY [0-9:]* \[[^]]*\] /  $prop: /"
-  code=$(cat "$build/$prop.code" 2>/dev/null || echo 1)
-  status=$(awk '{ print $1 }' "$build/$prop/status" 2>/dev/null)
+      "$build/$name.log" | sed -e "s/^SBY [0-9:]* \[[^]]*\] /  $name: /"
+  code=$(cat "$build/$name.code" 2>/dev/null || echo 1)
+  status=$(awk '{ print $1 }' "$build/$name/status" 2>/dev/null)
   if [ "$code" = "0" ] && [ "$status" = "PASS" ]; then
-    echo "formal: $prop PASS ($(describe "$prop"))"
+    echo "formal: $name PASS ($(describe "$prop" "$task"))"
   else
     [ "$code" = "124" ] && status="TIMEOUT"
-    echo "formal: $prop FAIL (${status:-ERROR}, see build/formal/$prop.log)"
+    echo "formal: $name FAIL (${status:-ERROR}, see build/formal/$name.log)"
+    prop_ok[$prop]=0
+  fi
+done
+for prop in "${props[@]}"; do
+  if [ "${prop_ok[$prop]}" = "1" ]; then
+    echo "formal: $prop PASS"
+  else
+    echo "formal: $prop FAIL"
     failed=1
   fi
 done

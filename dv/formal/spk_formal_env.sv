@@ -6,7 +6,8 @@
 module spk_formal_env
   import spk_pkg::*;
 #(
-    parameter cfg_t CFG = CFG_FORMAL
+    parameter cfg_t CFG        = CFG_FORMAL,
+    parameter int   HEAD_SLOTS = DEC_WIDTH
 ) (
     input logic clk,
     input logic rst_n,
@@ -108,7 +109,8 @@ module spk_formal_env
   always_comb begin
     for (int s = 0; s < DEC_WIDTH; s++) begin
       env_rat_head_rn1[s] = '0;
-      env_rat_head_rn1[s].valid = any_head_rn1[s].valid && (s == 0 || env_rat_head_rn1[s-1].valid);
+      env_rat_head_rn1[s].valid = any_head_rn1[s].valid && (s < HEAD_SLOTS) &&
+          (s == 0 || env_rat_head_rn1[s-1].valid);
       env_rat_head_rn1[s].uclass = (any_head_rn1[s].uclass > UC_SYS) ? UC_ALU :
           any_head_rn1[s].uclass;
       env_rat_head_rn1[s].dst.rclass = (any_head_rn1[s].dst.rclass == RC_FP) ? RC_FP :
