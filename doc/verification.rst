@@ -632,7 +632,8 @@ only by a checkpoint needs before it can be written.
 five proofs took 107 seconds in parallel and the rest is the Verilator build
 and the random run. None of the proofs is unbounded. k-induction
 (``smtbmc`` in ``prove`` mode) and ``abc pdr`` were tried on ``arb_order``
-and did not finish within 10 minutes. Every harness stalls on the step after
+and did not finish within 10 minutes, also with only the ordering properties
+and their lemmas. Every harness stalls on the step after
 its depth for more than 5 minutes with yices, bitwuzla and boolector, so
 the depths are the largest that complete. In 4 steps a group is renamed,
 fires from RN2 with up to two checkpoints, retires and is restored. No
@@ -713,6 +714,11 @@ and the other banks use the same logic. The proof checks that:
 * an oldest slot held back in one cycle advances in the next cycle that RR
   takes the group (``a_oldest_progress``).
 
+It also checks that the AR register holds the valid bits and sources of a
+reference AR register in the harness, which the group loads when it fires
+and the advance empties, and that only the oldest slot has its early reads
+done (``a_early_oldest``).
+
 What is not proved
 ~~~~~~~~~~~~~~~~~~
 
@@ -727,9 +733,10 @@ What is not proved
   the grants equal a reference, or that each granted source reads its own
   row. These rest on counting distinct registers per bank, which the
   solvers did not close at step 3 within 5 minutes. The harness keeps them
-  as ``a_adv_order``, ``a_routes_ref`` and ``a_routes`` for the random run
-  only (left out under ``FORMAL``), and ``spk_arb_chk`` checks the routes in
-  every test.
+  as ``a_adv_order``, ``a_routes_ref``, ``a_routes`` and ``a_state_early``
+  (the early reads against the reference) for the random run only (left
+  out under ``FORMAL``), and ``spk_arb_chk`` checks the routes in every
+  test.
 * Idle closes, precise-mode retire and restores of the retirement map are
   reached in the random run but may need more than 4 steps in the proof.
 

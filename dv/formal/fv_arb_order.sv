@@ -94,7 +94,7 @@ module fv_arb_order
       for (int i = 0; i < NUM_SRC; i++) begin
         need[s][i] = ref_valid_q[s] && ref_src_q[s][i].ready && !ref_src_q[s][i].zero &&
             (ref_src_q[s][i].tag.rclass == RC_INT || ref_src_q[s][i].tag.rclass == RC_FP) &&
-            !(ref_early_q[s] && i < EARLY_SRCS);
+            !(u_arb.ar_early_q[s] && i < EARLY_SRCS);
       end
     end
   end
@@ -279,6 +279,10 @@ module fv_arb_order
   // which the SAT solvers do not close within the time CI allows, so they
   // run only in the random run of the harness.
 `ifndef FORMAL
+  a_state_early :
+  assert property (@(posedge clk) !rst_n || (u_arb.ar_early_q & u_arb.ar_valid_q) ==
+                   (ref_early_q & ref_valid_q));
+
   a_routes :
   assert property (@(posedge clk) !rst_n || routes_ok);
 
@@ -293,13 +297,16 @@ module fv_arb_order
   a_state_valid :
   assert property (@(posedge clk) !rst_n || u_arb.ar_valid_q == ref_valid_q);
 
-  a_state_early :
-  assert property (@(posedge clk) !rst_n || (u_arb.ar_early_q & u_arb.ar_valid_q) ==
-                   (ref_early_q & ref_valid_q));
+
+  a_early_oldest :
+  assert property (@(posedge clk) !rst_n || (u_arb.ar_early_q & ref_valid_q & ~oldest) == '0);
+
+  a_stalled_oldest :
+  assert property (@(posedge clk) !rst_n || !ref_stalled_q || (ref_oldest_q & ~oldest) == '0);
 
   a_stalled_early :
   assert property (@(posedge clk) !rst_n || !ref_stalled_q ||
-                   (ref_oldest_q & ref_valid_q & ref_early_q) == ref_oldest_q);
+                   (ref_oldest_q & ref_valid_q & u_arb.ar_early_q) == ref_oldest_q);
 
   for (genvar s = 0; s < DEC_WIDTH; s++) begin : g_slot
     a_state_idx :
