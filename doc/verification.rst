@@ -588,13 +588,14 @@ Verilator runs as a concurrent assertion.
      - the random run, then one proof (``reg_conserve``, ``filter_safe`` or
        ``arb_order``)
 
-Each proof prints the steps it has checked and ends with a line
-``formal: <property> PASS`` or ``formal: <property> FAIL``, which names the
-kind of proof and its depth. A failed proof, a counterexample, a solver
+Each proof task prints the steps it has checked and a line
+``formal: <task> PASS`` or ``formal: <task> FAIL`` that names the kind of
+proof and its depth, and each property ends with ``formal: <property> PASS``
+only when all of its tasks passed. A failed proof, a counterexample, a solver
 error, an unknown result or a run past ``FORMAL_TIMEOUT`` (600 s by default)
 is a FAIL, and so is a random run that does not reach ``TEST PASSED``. The
-target fails on any FAIL. The proofs run in parallel, one process each, in
-``build/formal/<property>``, and a counterexample trace is left there as
+target fails on any FAIL. The proofs run in parallel, one process per task, in
+``build/formal/<task>``, and a counterexample trace is left there as
 ``engine_0/trace.vcd``.
 
 Results
@@ -628,14 +629,16 @@ only by a checkpoint needs before it can be written.
      - bounded with ``smtbmc yices``, depth 4
      - pass
 
-``make formal`` took 3 minutes 13 seconds on a shared machine, of which the
-five proofs took 107 seconds in parallel and the rest is the Verilator build
-and the random run. None of the proofs is unbounded. k-induction
+``make formal`` took 3 minutes 13 seconds from a clean ``build/formal`` on
+a shared machine, of which the five proof tasks took 107 seconds in
+parallel and the rest is the Verilator build and the random run. With the
+Verilator build already in place it took 84 seconds. None of the proofs is unbounded. k-induction
 (``smtbmc`` in ``prove`` mode) and ``abc pdr`` were tried on ``arb_order``
 and did not finish within 10 minutes, also with only the ordering properties
-and their lemmas. Every harness stalls on the step after
-its depth for more than 5 minutes with yices, bitwuzla and boolector, so
-the depths are the largest that complete. In 4 steps a group is renamed,
+and their lemmas. The next step did not finish in the time that was
+tried: 5 minutes with full groups (yices and bitwuzla), 2 minutes with
+groups of two, and 5 minutes for ``arb_order`` (yices, bitwuzla, boolector
+and ``abc bmc3``). The depths are therefore the largest that complete. In 4 steps a group is renamed,
 fires from RN2 with up to two checkpoints, retires and is restored. No
 state that takes longer to build up is reached by the proofs, and the
 random run covers long traces with the same assertions.
