@@ -156,6 +156,29 @@ module tb_formal;
     end
   end
 
+  // Print the rename state from a chosen cycle on, to read a failure
+  int unsigned trace_from = 32'hffff_ffff;
+
+  initial void'($value$plusargs("TRACE_FROM=%d", trace_from));
+
+  always @(posedge clk) begin
+    if (cycle >= trace_from) begin
+      $display("trace %0d: rob %0d head %0d precise %0b partial %0b fire %0b retire %0d", cycle,
+               u_reg_conserve.u_env.count_q, u_reg_conserve.u_env.head_q,
+               u_reg_conserve.u_env.precise_q, u_reg_conserve.u_env.partial_q,
+               u_reg_conserve.u_env.fire, u_reg_conserve.u_env.retire_count);
+      $display("trace %0d: restore %0b kind %0d slot %0d retire map %0b close %0b/%0d mark %0b",
+               cycle, u_reg_conserve.restore_rs.valid, restore_kind_rs,
+               u_reg_conserve.restore_rs.slot, u_reg_conserve.restore_rs.retire_map,
+               u_reg_conserve.u_rat.rat_close_q.valid, u_reg_conserve.u_rat.rat_close_q.slot,
+               u_reg_conserve.u_env.close_mark);
+      $display("trace %0d: committed %0d young %0d commit %b/%0d,%0d held %b", cycle,
+               u_reg_conserve.u_rat.rat_committed_q, u_reg_conserve.u_rat.rat_young_q,
+               u_reg_conserve.commit_rt.valid, u_reg_conserve.commit_rt.slot[0],
+               u_reg_conserve.commit_rt.slot[1], u_reg_conserve.ckpt_held);
+    end
+  end
+
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (cycle == 0) rst_n <= 1'b1;
