@@ -477,6 +477,27 @@ region to drain must ask this way, because the store can only drain after it
 retires, and outside precise mode its region cannot retire before the load
 completes. ``spk_lsu_precise_rt`` shows whether precise mode is on.
 
+A plain replay (flush kind ``RK_REPLAY``) also puts loads in order, because
+the replayed load and the store that found the violation run again with the
+same timing, and the load could otherwise run ahead of the store for ever.
+A load that the block selects from the cycle after the restore on is
+presented only once every older micro-op has completed without an exception.
+Other classes are not held.
+
+The ordering lasts until the checkpoint that ends the replayed load's region
+retires. No restore, precise-mode entry or precise-mode exit ends it earlier.
+The block counts checkpoints for this, so after a later restore to an older
+point the ordering lasts until as many checkpoints have retired since the
+replay as there were, at the replay, after the committed checkpoint up to and
+including the one that ends the load's region.
+
+For example, when a request with ``precise`` set arrives while a region is
+part-way through retire, its plain replay starts the ordering, and when the
+repeated request restores the committed checkpoint and starts precise mode,
+the ordering is still on. A load younger than the device read of that request is therefore
+presented only after the read has completed, so no younger store can find a
+violation on it during the access.
+
 Exception and completion reports
 --------------------------------
 
