@@ -494,9 +494,9 @@ including the one that ends the load's region.
 For example, when a request with ``precise`` set arrives while a region is
 part-way through retire, its plain replay starts the ordering, and when the
 repeated request restores the committed checkpoint and starts precise mode,
-the ordering is still on. A load younger than the device read of that request is therefore
-presented only after the read has completed, so no younger store can find a
-violation on it during the access.
+the ordering is still on. A load younger than the device read of that
+request is therefore presented only after the read has completed, so no
+younger store can find a violation on it during the access.
 
 Exception and completion reports
 --------------------------------
