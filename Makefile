@@ -14,7 +14,7 @@ LINT_FLAGS := --lint-only -Wall rtl/lint/verilator.vlt -f rtl/spk.f --top-module
 CHECKERS := $(sort $(wildcard rtl/check/*.sv))
 export VERILATOR VFLAGS
 
-.PHONY: test unit lint elab mutants synth pnr clean
+.PHONY: test unit lint elab mutants coverage synth pnr clean
 
 # Run every unit test and every top-level test, or one top-level test
 test:
@@ -28,6 +28,15 @@ unit:
 	  --Mdir $(BUILD)/unit_$(UNIT) -o sim > $(BUILD)/unit_$(UNIT)/build.log 2>&1 || \
 	  { tail -40 $(BUILD)/unit_$(UNIT)/build.log; exit 1; }
 	$(BUILD)/unit_$(UNIT)/sim +SEED=$(SEED) +verilator+rand+reset+2 +verilator+seed+$(SEED)
+
+# Run every test with coverage, then merge and report lines, branches and cover points
+coverage:
+	@rm -rf $(BUILD)/cov/dat $(BUILD)/cov/merged.*
+	@start=$$SECONDS; \
+	python3 scripts/run_tests.py --coverage $(BUILD)/cov; tests=$$?; \
+	python3 scripts/coverage.py $(BUILD)/cov; report=$$?; \
+	echo "coverage: $$((SECONDS - start)) s"; \
+	test $$tests -eq 0 -a $$report -eq 0
 
 # Lint the design alone, then with its checkers bound
 lint:

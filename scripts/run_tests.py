@@ -54,7 +54,7 @@ def unique(items):
     return kept
 
 
-def build(sources, top, mdir, rtl_dir="rtl"):
+def build(sources, top, mdir, rtl_dir="rtl", extra_flags=()):
     """Build one Verilator binary. Returns (ok, message)."""
     os.makedirs(mdir, exist_ok=True)
     if rtl_dir != "rtl":
@@ -65,7 +65,7 @@ def build(sources, top, mdir, rtl_dir="rtl"):
         return False, "missing file " + missing[0]
     with open(os.path.join(mdir, "files.f"), "w") as handle:
         handle.write("\n".join(sources) + "\n")
-    command = [VERILATOR] + VFLAGS + ["-f", os.path.join(mdir, "files.f"),
+    command = [VERILATOR] + VFLAGS + list(extra_flags) + ["-f", os.path.join(mdir, "files.f"),
                                       "--top-module", top, "--Mdir", mdir, "-o", "sim"]
     build_log = os.path.join(mdir, "build.log")
     with open(build_log, "w") as handle:
@@ -217,7 +217,20 @@ def main():
     parser.add_argument("--test", default="")
     parser.add_argument("--seed", default="11")
     parser.add_argument("--prog", default="")
+    parser.add_argument("--coverage", default="",
+                        help="build with coverage into this folder and write one .dat a run")
     args = parser.parse_args()
+
+    # Coverage builds go to their own folder, with the testbench and checker
+    # lines left out of the instrumentation
+    out = args.coverage or "build"
+    cov_flags = ["--coverage-line", "--coverage-user", "dv/coverage/coverage.vlt"] \
+        if args.coverage else []
+
+    def cov_plusargs(label):
+        if not args.coverage:
+            return []
+        return [f"+verilator+coverage+file+{out}/dat/{label.replace(':', '_')}.dat"]
 
     known = read_known_failures()
     results = []  # (label, verdict, message)
@@ -253,6 +266,9 @@ def main():
             fail("top", "dv/top/tests.txt lists no test")
             want_top = False
 
+    if args.coverage:
+        os.makedirs(f"{out}/dat", exist_ok=True)
+
     # Build the top-level testbench first because it takes longest, then each
     # unit testbench, and start the runs of each binary as soon as it is built
     stream = bool(args.test)
@@ -261,14 +277,15 @@ def main():
     builds = {}
     if want_top:
         log("build top")
-        builds[build_pool.submit(build, top_sources(), "tb_top", "build/top")] = "top"
+        builds[build_pool.submit(build, top_sources(), "tb_top", f"{out}/top",
+                                 extra_flags=cov_flags)] = "top"
     for unit in units:
         if not os.path.exists(f"dv/unit/{unit}/tb.f"):
             fail(unit, f"dv/unit/{unit}/tb.f missing")
             continue
         log(f"build {unit}")
         builds[build_pool.submit(build, unit_sources(unit), f"tb_{unit}",
-                                 f"build/unit_{unit}")] = unit
+                                 f"{out}/unit_{unit}", extra_flags=cov_flags)] = unit
 
     runs = {}
     for future in concurrent.futures.as_completed(builds):
@@ -276,11 +293,13 @@ def main():
         ok, message = future.result()
         log(f"{'built' if ok else 'FAIL '} {name}: {message}")
         if name == "top":
-            jobs = [(f"{test}:{seed}", "build/top/sim", top_plusargs(test, seed, prog),
-                     f"build/top/{test}_{seed}.log", prog) for test, seed, prog in top_tests]
+            jobs = [(f"{test}:{seed}", f"{out}/top/sim",
+                     top_plusargs(test, seed, prog) + cov_plusargs(f"{test}:{seed}"),
+                     f"{out}/top/{test}_{seed}.log", prog) for test, seed, prog in top_tests]
         else:
-            jobs = [(name, f"build/unit_{name}/sim", unit_plusargs(args.seed),
-                     f"build/unit_{name}/run_{args.seed}.log", "")]
+            jobs = [(name, f"{out}/unit_{name}/sim",
+                     unit_plusargs(args.seed) + cov_plusargs(name),
+                     f"{out}/unit_{name}/run_{args.seed}.log", "")]
         for label, binary, plusargs, log_path, prog in jobs:
             if ok:
                 if prog:
@@ -295,7 +314,7 @@ def main():
     build_pool.shutdown()
 
     # Check the commit log conversion on the hand-written cases
-    if not args.test or args.test == "commit_log":
+    if (not args.test or args.test == "commit_log") and not args.coverage:
         cases = log_cases()
         if not cases:
             fail("commit_log", "no case with an expected commit log in dv/tests/cases")

@@ -1,0 +1,322 @@
+// Test plan cover points
+
+// The reset only disables the cover properties here, it is not a synchronous flop input
+// verilator lint_off SYNCASYNCNET
+
+// The reset flag starts at zero from its declaration, as simulation-only checker state
+// verilator lint_off PROCASSINIT
+
+module spk_cover_chk
+  import spk_pkg::*;
+#(
+    parameter cfg_t CFG = CFG_SERVER
+) (
+    input logic                                          clk,
+    input logic                                          rst_n,
+    input dec_uop_t    [     DEC_WIDTH-1:0]              dq_rat_head_rn1,
+    input ptag_t       [     DEC_WIDTH-1:0][NUM_SRC-1:0] rat_rdy_src_rn1,
+    input ren_uop_t    [     DEC_WIDTH-1:0]              rat_all_group_rn2,
+    input logic                                          arb_rat_stall_rn2,
+    // Only the checkpoint stall reason and the restore valid are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input perf_stall_t                                   rat_perf_stall_rn2,
+    input restore_t                                      rcv_all_restore_rs,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input ren_uop_t    [     DEC_WIDTH-1:0]              arb_dsp_group_rr,
+    input logic                                          rcv_all_precise_rt,
+    input logic        [     NUM_PORTS-1:0]              spk_exe_valid_ex,
+    input iss_uop_t    [     NUM_PORTS-1:0]              spk_exe_uop_ex,
+    input cancel_t     [NUM_LOAD_PORTS-1:0]              lsu_spk_cancel_ex,
+    input result_t     [ NUM_INT_BUSES-1:0]              byp_all_int_wb,
+    input result_t     [  NUM_FP_BUSES-1:0]              byp_all_fp_wb,
+    input logic        [ NUM_INT_BUSES-1:0]              live_prf_int_keep_wb,
+    input logic        [  NUM_FP_BUSES-1:0]              live_prf_fp_keep_wb
+);
+
+  localparam int STAGES = 5;
+  localparam int STAGE_RN1 = 0;
+  localparam int STAGE_RN2 = 1;
+  localparam int STAGE_AR = 2;
+  localparam int STAGE_RR = 3;
+  localparam int STAGE_DS = 4;
+  localparam int LOAD_TO_CANCEL = 2;
+
+  typedef struct packed {
+    logic valid;
+    rob_id_t rob;
+    ptag_t dst;
+  } issued_load_t;
+
+  // Count only after a clock edge in reset, because the flops hold random
+  // start values until then
+  logic reset_seen = 1'b0;
+  logic checking;
+
+  always @(posedge clk) begin
+    if (!rst_n) reset_seen <= 1'b1;
+  end
+
+  assign checking = rst_n && reset_seen;
+
+  // Look into the units through the spk_top instance names
+  logic [$clog2(CFG.dq_entries+1)-1:0] dq_count_view;
+  logic [DEC_WIDTH-1:0] ar_valid_view;
+  ren_uop_t [DEC_WIDTH-1:0] ar_uop_view;
+  logic [DEC_WIDTH-1:0] ar_fit_view;
+  logic [DEC_WIDTH-1:0] ar_adv_view;
+  logic [DEC_WIDTH-1:0] ar_split_view;
+  logic ar_accept_view;
+  logic [DEC_WIDTH-1:0] ds_valid_view;
+  ren_uop_t [DEC_WIDTH-1:0] ds_uop_view;
+
+  assign dq_count_view  = u_decode_queue.dq_count_q;
+  assign ar_valid_view  = u_arb.ar_valid_q;
+  assign ar_uop_view    = u_arb.ar_uop_q;
+  assign ar_fit_view    = u_arb.slot_fit_ar;
+  assign ar_adv_view    = u_arb.slot_adv_ar;
+  assign ar_split_view  = u_arb.slot_split_ar;
+  assign ar_accept_view = u_arb.rr_accept_ar;
+  assign ds_valid_view  = u_dispatch.valid_ds;
+  assign ds_uop_view    = u_dispatch.uop_ds;
+
+  // Decode queue full in a restore cycle
+  logic dq_full_restore;
+  assign dq_full_restore = rcv_all_restore_rs.valid && (32'(dq_count_view) == CFG.dq_entries);
+
+  // Checkpoints of a firing group
+  logic group_fire_rn2;
+  logic [$clog2(DEC_WIDTH+1)-1:0] group_ckpts_rn2;
+
+  always_comb begin
+    group_fire_rn2  = 1'b0;
+    group_ckpts_rn2 = '0;
+    for (int s = 0; s < DEC_WIDTH; s++) begin
+      group_fire_rn2 |= rat_all_group_rn2[s].valid;
+      if (rat_all_group_rn2[s].valid && rat_all_group_rn2[s].ckpt_valid) group_ckpts_rn2++;
+    end
+    group_fire_rn2 &= !arb_rat_stall_rn2 && !rcv_all_restore_rs.valid;
+  end
+
+  // Bank conflict that holds a younger slot while an older one advances
+  logic conflict_partial_ar;
+  assign conflict_partial_ar = ar_accept_view && |(ar_valid_view & ar_adv_view) &&
+      |(ar_valid_view & ~ar_fit_view);
+
+  // Filtered writes
+  logic write_filtered_wb;
+
+  always_comb begin
+    write_filtered_wb = 1'b0;
+    for (int b = 0; b < NUM_INT_BUSES; b++) begin
+      write_filtered_wb |= byp_all_int_wb[b].valid && byp_all_int_wb[b].dst.rclass == RC_INT &&
+          !live_prf_int_keep_wb[b];
+    end
+    for (int b = 0; b < NUM_FP_BUSES; b++) begin
+      write_filtered_wb |= byp_all_fp_wb[b].valid && byp_all_fp_wb[b].dst.rclass == RC_FP &&
+          !live_prf_fp_keep_wb[b];
+    end
+  end
+
+  // Remember each issued load until its cancel would arrive
+  // A load on its port in cycle t reports a miss in t+2, so a cancel is
+  // matched to the load issued two cycles before with the same ROB id.
+  issued_load_t [NUM_LOAD_PORTS-1:0][LOAD_TO_CANCEL-1:0] issued_q;
+
+  always_ff @(posedge clk) begin
+    for (int l = 0; l < NUM_LOAD_PORTS; l++) begin
+      issued_q[l][0] <= '{
+          valid: spk_exe_valid_ex[int'(PORT_L0)+l],
+          rob: spk_exe_uop_ex[int'(PORT_L0)+l].ctl.rob,
+          dst: spk_exe_uop_ex[int'(PORT_L0)+l].ctl.dst
+      };
+      for (int k = 1; k < LOAD_TO_CANCEL; k++) issued_q[l][k] <= issued_q[l][k-1];
+    end
+  end
+
+  // Find a dependent of each cancelled load in every stage
+  logic [STAGES-1:0] cancel_dependent;
+
+  always_comb begin
+    cancel_dependent = '0;
+    for (int l = 0; l < NUM_LOAD_PORTS; l++) begin
+      issued_load_t load;
+      logic hit;
+      load = issued_q[l][LOAD_TO_CANCEL-1];
+      hit = lsu_spk_cancel_ex[l].valid && load.valid && load.rob == lsu_spk_cancel_ex[l].rob &&
+          load.dst.rclass != RC_NONE;
+      for (int s = 0; s < DEC_WIDTH; s++) begin
+        for (int i = 0; i < NUM_SRC; i++) begin
+          if (hit && dq_rat_head_rn1[s].valid && rat_rdy_src_rn1[s][i] == load.dst)
+            cancel_dependent[STAGE_RN1] = 1'b1;
+          if (hit && rat_all_group_rn2[s].valid && !rat_all_group_rn2[s].src[i].zero &&
+              rat_all_group_rn2[s].src[i].tag == load.dst)
+            cancel_dependent[STAGE_RN2] = 1'b1;
+          if (hit && ar_valid_view[s] && !ar_uop_view[s].src[i].zero &&
+              ar_uop_view[s].src[i].tag == load.dst)
+            cancel_dependent[STAGE_AR] = 1'b1;
+          if (hit && arb_dsp_group_rr[s].valid && !arb_dsp_group_rr[s].src[i].zero &&
+              arb_dsp_group_rr[s].src[i].tag == load.dst)
+            cancel_dependent[STAGE_RR] = 1'b1;
+          if (hit && ds_valid_view[s] && !ds_uop_view[s].src[i].zero &&
+              ds_uop_view[s].src[i].tag == load.dst)
+            cancel_dependent[STAGE_DS] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Recovery requests and the one chosen
+  // The kinds are those of the restore command. A precise replay restores as
+  // an exception, so it counts as one.
+  typedef enum int {
+    KIND_MISPREDICT,
+    KIND_REPLAY,
+    KIND_EXCEPTION,
+    KIND_TRAP,
+    KIND_INTERRUPT,
+    KIND_SERIAL,
+    KINDS
+  } kind_e;
+
+  // A serializing micro-op always wins, so its own request is never read
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [KINDS-1:0] kind_request_rs;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [KINDS-1:0] kind_choice_rs;
+
+  always_comb begin
+    kind_request_rs[KIND_MISPREDICT] = u_recover.request_rs.branch0 || u_recover.request_rs.branch1;
+    kind_request_rs[KIND_REPLAY] = u_recover.request_rs.replay;
+    kind_request_rs[KIND_EXCEPTION] = u_recover.request_rs.exception ||
+        u_recover.request_rs.precise_replay;
+    kind_request_rs[KIND_TRAP] = u_recover.request_rs.trap;
+    kind_request_rs[KIND_INTERRUPT] = u_recover.request_rs.irq;
+    kind_request_rs[KIND_SERIAL] = u_recover.request_rs.serial;
+    kind_choice_rs[KIND_MISPREDICT] = u_recover.choice_rs.branch0 || u_recover.choice_rs.branch1;
+    kind_choice_rs[KIND_REPLAY] = u_recover.choice_rs.replay;
+    kind_choice_rs[KIND_EXCEPTION] = u_recover.choice_rs.exception ||
+        u_recover.choice_rs.precise_replay;
+    kind_choice_rs[KIND_TRAP] = u_recover.choice_rs.trap;
+    kind_choice_rs[KIND_INTERRUPT] = u_recover.choice_rs.irq;
+    kind_choice_rs[KIND_SERIAL] = u_recover.choice_rs.serial;
+  end
+
+  // Interrupt waiting behind a serializing micro-op
+  logic irq_held_serial;
+  assign irq_held_serial = u_recover.irq_pending_rs && u_recover.serial_inflight_rt;
+
+  // Decode queue
+  c_dq_full_restore :
+  cover property (@(posedge clk) disable iff (!checking) dq_full_restore);
+
+  // Checkpoints
+  c_two_ckpt_group :
+  cover property (@(posedge clk) disable iff (!checking) group_fire_rn2 && group_ckpts_rn2 >= 2);
+
+  c_ckpt_stall :
+  cover property (@(posedge clk) disable iff (!checking) rat_perf_stall_rn2.ckpt);
+
+  // Bank arbitration
+  c_conflict_younger :
+  cover property (@(posedge clk) disable iff (!checking) conflict_partial_ar);
+
+  c_three_read_split :
+  cover property (@(posedge clk) disable iff (!checking) |ar_split_view);
+
+  // Load-miss cancel with a dependent in each stage
+  c_cancel_dep_rn1 :
+  cover property (@(posedge clk) disable iff (!checking) cancel_dependent[STAGE_RN1]);
+
+  c_cancel_dep_rn2 :
+  cover property (@(posedge clk) disable iff (!checking) cancel_dependent[STAGE_RN2]);
+
+  c_cancel_dep_ar :
+  cover property (@(posedge clk) disable iff (!checking) cancel_dependent[STAGE_AR]);
+
+  c_cancel_dep_rr :
+  cover property (@(posedge clk) disable iff (!checking) cancel_dependent[STAGE_RR]);
+
+  c_cancel_dep_ds :
+  cover property (@(posedge clk) disable iff (!checking) cancel_dependent[STAGE_DS]);
+
+  // Write filter
+  c_write_filtered :
+  cover property (@(posedge clk) disable iff (!checking) write_filtered_wb);
+
+  // Recovery kind winning against another kind in one cycle
+  // Trap and exception never meet, because one needs precise mode and the
+  // other needs it off. Every other pair that the choice order allows is listed.
+  c_serial_over_irq :
+  cover property (@(posedge clk) disable iff (!checking)
+      kind_choice_rs[KIND_SERIAL] && kind_request_rs[KIND_INTERRUPT]);
+
+  c_serial_over_trap :
+  cover property (@(posedge clk) disable iff (!checking)
+      kind_choice_rs[KIND_SERIAL] && kind_request_rs[KIND_TRAP]);
+
+  c_serial_over_exc :
+  cover property (@(posedge clk) disable iff (!checking)
+      kind_choice_rs[KIND_SERIAL] && kind_request_rs[KIND_EXCEPTION]);
+
+  c_serial_over_replay :
+  cover property (@(posedge clk) disable iff (!checking)
+      kind_choice_rs[KIND_SERIAL] && kind_request_rs[KIND_REPLAY]);
+
+  c_serial_over_mispredict :
+  cover property (@(posedge clk) disable iff (!checking)
+      kind_choice_rs[KIND_SERIAL] && kind_request_rs[KIND_MISPREDICT]);
+
+  c_irq_over_trap :
+  cover property (@(posedge clk) disable iff (!checking)
+      kind_choice_rs[KIND_INTERRUPT] && kind_request_rs[KIND_TRAP]);
+
+  c_irq_over_exc :
+  cover property (@(posedge clk) disable iff (!checking)
+      kind_choice_rs[KIND_INTERRUPT] && kind_request_rs[KIND_EXCEPTION]);
+
+  c_irq_over_replay :
+  cover property (@(posedge clk) disable iff (!checking)
+      kind_choice_rs[KIND_INTERRUPT] && kind_request_rs[KIND_REPLAY]);
+
+  c_irq_over_mispredict :
+  cover property (@(posedge clk) disable iff (!checking)
+      kind_choice_rs[KIND_INTERRUPT] && kind_request_rs[KIND_MISPREDICT]);
+
+  c_trap_over_replay :
+  cover property (@(posedge clk) disable iff (!checking)
+      kind_choice_rs[KIND_TRAP] && kind_request_rs[KIND_REPLAY]);
+
+  c_trap_over_mispredict :
+  cover property (@(posedge clk) disable iff (!checking)
+      kind_choice_rs[KIND_TRAP] && kind_request_rs[KIND_MISPREDICT]);
+
+  c_exc_over_replay :
+  cover property (@(posedge clk) disable iff (!checking)
+      kind_choice_rs[KIND_EXCEPTION] && kind_request_rs[KIND_REPLAY]);
+
+  c_exc_over_mispredict :
+  cover property (@(posedge clk) disable iff (!checking)
+      kind_choice_rs[KIND_EXCEPTION] && kind_request_rs[KIND_MISPREDICT]);
+
+  c_replay_over_mispredict :
+  cover property (@(posedge clk) disable iff (!checking)
+      kind_choice_rs[KIND_REPLAY] && kind_request_rs[KIND_MISPREDICT]);
+
+  c_mispredict_over_replay :
+  cover property (@(posedge clk) disable iff (!checking)
+      kind_choice_rs[KIND_MISPREDICT] && kind_request_rs[KIND_REPLAY]);
+
+  // Precise mode
+  c_precise_enter :
+  cover property (@(posedge clk) disable iff (!checking) $rose(rcv_all_precise_rt));
+
+  c_precise_leave :
+  cover property (@(posedge clk) disable iff (!checking) $fell(rcv_all_precise_rt));
+
+  // Interrupt held off by a serializing micro-op
+  c_irq_held_serial :
+  cover property (@(posedge clk) disable iff (!checking) irq_held_serial);
+
+endmodule
+
+bind spk_top spk_cover_chk #(.CFG(CFG)) u_cover_chk (.*);

@@ -1,0 +1,59 @@
+// Write filter cover point
+
+// The reset only disables the cover property here, it is not a synchronous flop input
+// verilator lint_off SYNCASYNCNET
+
+module spk_live_cover_chk
+  import spk_pkg::*;
+#(
+    parameter cfg_t CFG     = CFG_SERVER,
+    parameter int   ENTRIES = 224,
+    parameter int   WRITERS = NUM_INT_BUSES
+) (
+    input logic                                          clk,
+    input logic                                          rst_n,
+    input logic                                          group_fire_rn2,
+    input logic    [MAX_CKPT_PER_GROUP-1:0]              pick_valid_rn2,
+    input logic    [MAX_CKPT_PER_GROUP-1:0][ CKPT_W-1:0] pick_slot_rn2,
+    input logic    [MAX_CKPT_PER_GROUP-1:0][ENTRIES-1:0] copy_column,
+    input logic    [           ENTRIES-1:0]              spec_d,
+    input logic    [           ENTRIES-1:0]              retire_d,
+    input logic    [    CFG.ckpt_slots-1:0][ENTRIES-1:0] slot_d,
+    input logic    [         MAX_SLOTS-1:0]              ring_idle_rs,
+    input result_t [           WRITERS-1:0]              byp_all_result_wb,
+    input logic    [           WRITERS-1:0]              live_prf_keep_wb
+);
+
+  localparam int SLOTS = CFG.ckpt_slots;
+
+  // Find a kept write whose register only the checkpoint taken this cycle
+  // names from the next cycle on
+  logic kept_for_new_ckpt;
+
+  always_comb begin
+    kept_for_new_ckpt = 1'b0;
+    for (int i = 0; i < WRITERS; i++) begin
+      int p;
+      p = int'(byp_all_result_wb[i].dst.idx);
+      for (int k = 0; k < MAX_CKPT_PER_GROUP; k++) begin
+        logic only_this;
+        only_this = live_prf_keep_wb[i] && p < ENTRIES && group_fire_rn2 && pick_valid_rn2[k] &&
+            copy_column[k][p] && !spec_d[p] && !retire_d[p];
+        for (int j = 0; j < SLOTS; j++) begin
+          if (CKPT_W'(j) != pick_slot_rn2[k] && slot_d[j][p] && !ring_idle_rs[j]) only_this = 1'b0;
+        end
+        kept_for_new_ckpt |= only_this;
+      end
+    end
+  end
+
+  c_kept_for_new_ckpt :
+  cover property (@(posedge clk) disable iff (!rst_n) kept_for_new_ckpt);
+
+endmodule
+
+bind spk_live_file spk_live_cover_chk #(
+    .CFG    (CFG),
+    .ENTRIES(ENTRIES),
+    .WRITERS(WRITERS)
+) u_live_cover_chk (.*);
