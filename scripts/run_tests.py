@@ -224,7 +224,10 @@ def main():
     # Coverage builds go to their own folder, with the testbench and checker
     # lines left out of the instrumentation
     out = args.coverage or "build"
-    cov_flags = ["--coverage-line", "--coverage-user", "dv/coverage/coverage.vlt"] \
+    # Split the functions that register the coverage points, because gcc takes
+    # most of an hour over one function with tens of thousands of calls
+    cov_flags = ["--coverage-line", "--coverage-user", "--output-split-cfuncs", "1000",
+                 "dv/coverage/coverage.vlt"] \
         if args.coverage else []
 
     def cov_plusargs(label):
