@@ -27,6 +27,9 @@ Running the tests
      - one unit testbench
    * - ``make unit UNIT=spk_rat SEED=5``
      - one unit testbench on another seed
+   * - ``make coverage``
+     - every test again on coverage builds, then the line, branch and cover
+       point report described under Coverage
    * - ``make lint``, ``make elab``, ``make mutants``
      - the static checks and the mutation run described below
 
@@ -498,6 +501,108 @@ The cover points below must each be hit at least once over the suite:
 * each recovery kind winning against each other kind in one cycle,
 * precise mode entered and left,
 * an interrupt held off by a serializing micro-op.
+
+Each is written as one or more ``cover property`` statements in bound
+checkers, so that Verilator counts its hits in the coverage data:
+
+* ``rtl/check/spk_cover_chk.sv`` is bound into ``spk_top`` and holds all
+  but two of them,
+* ``rtl/check/spk_prf_bank_cover_chk.sv`` is bound into every
+  ``spk_prf_bank`` and counts the full write queue. Only the
+  ``spk_prf_bank`` unit testbench reaches it, because the room count keeps
+  the top level from filling a queue (``wq_full_burst`` is a known
+  failure),
+* ``rtl/check/spk_live_cover_chk.sv`` is bound into every
+  ``spk_live_file`` and counts a kept write whose register, from the next
+  cycle on, only the checkpoint taken in its cycle names.
+
+``dv/coverage/cover_points.txt`` lists the 31 properties with the case that
+each stands for. A load-miss cancel is matched to the load issued on the
+same port two cycles earlier with the same ROB id, and a dependent is a
+micro-op in the stage with a source that names the load's destination. The
+recovery kinds are those of the restore command, and a precise replay counts
+as an exception because it restores as one. The pairs are those that the
+choice order allows: a serializing micro-op wins over every kind, then an
+interrupt, then a trap or an exception, and a replay and a mispredict win
+over each other by age. A trap and an exception never meet, because a trap
+needs precise mode and an exception needs it off.
+
+One listed pair can never be hit, and ``make coverage`` fails on it until
+the list is settled. A serializing micro-op never meets a trap
+(``c_serial_over_trap``). The ROB registers its exception report, and
+holds it invalid from the cycle in which a serializing micro-op retires, so
+the report is invalid in the next cycle, when the serializing request is
+presented. For the same reason, ``c_serial_over_exc`` is hit only by a
+precise replay.
+
+Coverage
+--------
+
+``make coverage`` builds every unit testbench and the top-level testbench
+again with ``--coverage-line --coverage-user`` into ``build/cov``, runs
+every unit test and every line of ``dv/top/tests.txt`` on the seeds of
+``make test`` (``scripts/run_tests.py --coverage``), and merges the data
+files with ``verilator_coverage``. ``scripts/coverage.py`` reads the merged
+lcov file and reports line and branch coverage of each file of
+``rtl/spk.f``, and the hit count of every cover point. The testbench and
+``rtl/check`` are left out of the instrumentation by
+``dv/coverage/coverage.vlt``, but the cover properties are still counted.
+Lines are the ``DA`` records of the lcov file and branches its ``BRDA``
+records. Verilator keeps a branch point for each hierarchy, so a condition
+on a parameter counts in every instance, and a branch that the top level
+takes still counts as missed in a unit testbench that never takes it.
+
+The target fails when line or branch coverage of the design is under 90%
+after exclusions, when a cover point is at zero or missing from the data,
+when a run leaves no data file, or when a test fails. A test in
+``dv/known_failures.txt`` stops before Verilator writes its data, so its run
+is reported and left out. ``rtl/spk_pkg.sv`` has no coverage points of its
+own. To see the uncovered lines, run ``verilator_coverage --annotate
+build/cov/annotate build/cov/merged.dat`` after the target.
+
+``dv/coverage/exclusions.txt`` holds every exclusion as a file, a line
+range, a piece of text that must be on the first line of the range, and the
+reason. An exclusion whose text no longer matches, or which excludes
+nothing, fails the target. The exclusions are of three kinds:
+
+* functions that only compute a ``localparam``, so they run at elaboration
+  and never in simulation,
+* branches whose only statement is a ``return``, which Verilator 5.052 never
+  counts (a case arm that only returns reads zero even in a function that
+  runs every cycle),
+* conditions on parameters that are constant in ``CFG_SERVER``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Target
+     - Result
+   * - design lines covered
+     - 90%
+     - 100.0% (2,258 of 2,258)
+   * - design branches covered
+     - 90%
+     - 98.4% (11,095 of 11,274)
+   * - cover points hit
+     - all 31
+     - 30, missed ``c_serial_over_trap``, which cannot be hit
+   * - wall-clock time of ``make coverage``
+     - (CI as a whole aims at 30 minutes)
+     - 1,396 s from an empty ``build/cov`` and 285 s with the testbenches
+       already built, with ``JOBS=3`` on a shared 8-core machine
+
+The figures are those of ``make coverage`` on the tests of
+``dv/top/tests.txt``, with the 22 exclusions, which take out 101 lines and
+877 branch points. Every file has all of its lines covered. The lowest
+branch figure is that of ``rtl/spk_ram_2r2w.sv`` (64 of 72, 88.9%). The
+banks in the ``spk_arb`` unit testbench are never written on port 1, and
+those in the ``spk_prf_bank`` unit testbench never read past the last row.
+The top level takes both branches, and they are not excluded. Without any
+exclusion the suite covers 96.1% of the lines and 91.7% of the branches.
+``redirect_storm`` also runs on seeds 1, 5 and 9, which reach three rare
+pairs of recovery kinds (``c_serial_over_exc``, ``c_irq_over_replay`` and
+``c_irq_over_trap``) that seeds 3 and 7 miss.
 
 Measured figures
 ----------------
