@@ -65,8 +65,8 @@ def build(sources, top, mdir, rtl_dir="rtl", extra_flags=()):
         return False, "missing file " + missing[0]
     with open(os.path.join(mdir, "files.f"), "w") as handle:
         handle.write("\n".join(sources) + "\n")
-    command = [VERILATOR] + VFLAGS + list(extra_flags) + ["-f", os.path.join(mdir, "files.f"),
-                                      "--top-module", top, "--Mdir", mdir, "-o", "sim"]
+    command = [VERILATOR] + VFLAGS + list(extra_flags) + [
+        "-f", os.path.join(mdir, "files.f"), "--top-module", top, "--Mdir", mdir, "-o", "sim"]
     build_log = os.path.join(mdir, "build.log")
     with open(build_log, "w") as handle:
         try:
@@ -221,11 +221,10 @@ def main():
                         help="build with coverage into this folder and write one .dat a run")
     args = parser.parse_args()
 
-    # Coverage builds go to their own folder, with the testbench and checker
-    # lines left out of the instrumentation
+    # Build for coverage in a folder of its own. The functions that register
+    # the coverage points are split, because gcc spends most of an hour on one
+    # function with tens of thousands of calls.
     out = args.coverage or "build"
-    # Split the functions that register the coverage points, because gcc takes
-    # most of an hour over one function with tens of thousands of calls
     cov_flags = ["--coverage-line", "--coverage-user", "--output-split-cfuncs", "1000",
                  "dv/coverage/coverage.vlt"] \
         if args.coverage else []
