@@ -259,6 +259,12 @@ class spk_tb_env;
         k.allow_irq     = 1;
         k.device_cycles = 4;
       end
+      "precise_sys_close": begin
+        k.allow_replay  = 1;
+        k.allow_exc     = 1;
+        k.w_sys         = 1;
+        k.device_cycles = 4;
+      end
       default:                                                          return 0;
     endcase
     return 1;
@@ -1859,6 +1865,7 @@ class spk_tb_env;
         "nonrep_store": test_nonrep_store();
         "nonrep_random": test_nonrep_random();
         "precise_entry": test_precise_entry();
+        "precise_sys_close": test_precise_sys_close();
         default: ;
       endcase
 
@@ -1886,4 +1893,5 @@ class spk_tb_env;
   `include "spk_tb_test_perf.svh"
   `include "spk_tb_test_load.svh"
   `include "spk_tb_test_nonrep.svh"
+  `include "spk_tb_test_close.svh"
 endclass
