@@ -5,8 +5,9 @@ The architecture plan was reviewed before design work by reviewers who had
 no part in it and worked from the requirements and the plan alone. Each
 finding below comes with the concrete case that fails, and the plan was
 changed to the fix shown. Findings 12 to 17 were found later by working
-recovery cases through the same plan, and findings 18 and 19 by the
-register conservation checker in top-level tests.
+recovery cases through the same plan, findings 18 and 19 by the
+register conservation checker in top-level tests, and finding 20 by the
+random run of the formal harnesses.
 
 A finding is closed when the test or run in the last column passes. Where
 that column says "not built yet", no test covers the case so far, and the
@@ -235,3 +236,16 @@ missed performance target or timing budget.
      - In precise mode a retire group ends at the first region end.
      - ``perf_counters`` at seed 5 and ``redirect_storm`` at seed 7, with the
        register conservation checker
+   * - 20
+     - In precise mode the last micro-op in the ROB retires in the cycle a
+       ``UC_SYS`` reaches the decode-queue head, and rename takes an idle
+       close on the region it still counts as open. The close reaches an
+       empty ROB and marks no entry, so the slot never commits. The
+       committed checkpoint later jumps over it without dropping its
+       allocation vector, which names the UC_SYS's destination.
+     - critical
+     - Rename skips the idle close in a cycle that retires the last micro-op
+       in the ROB, and renames the UC_SYS in the next cycle without one.
+     - ``precise_sys_close``, with ``a_close_idle`` of ``spk_rob_chk``, and
+       the random run of the formal harnesses at seed 12 over 200,000
+       cycles. Both pass

@@ -183,6 +183,14 @@ Top-level tests
        interrupt before the second completes. The interrupt must be taken
        within four cycles, and the second writer, run again after it, must
        read the first writer's value through the retirement map
+   * - ``precise_sys_close``
+     - a device read enters precise mode, and its dependent ALU micro-op is
+       the last in the ROB. A ``UC_SYS`` writing x17 follows after a gap
+       that grows by one cycle in each of 48 rounds, so that in some round
+       it reaches the decode-queue head in the cycle the last micro-op
+       retires. No idle close may arrive while the ROB is empty, every
+       UC_SYS must retire, and the test fails if no round reaches the case.
+       See Idle close in precise mode below
 
 Reset is asserted alone, in mid-traffic, and followed by a decode group in
 the first cycle after it ends.
@@ -825,22 +833,29 @@ What is not proved
 * Idle closes, precise-mode retire and restores of the retirement map are
   reached in the random run but may need more than 4 steps in the proof.
 
-Open finding
-~~~~~~~~~~~~
+Idle close in precise mode
+~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A longer random run fails ``a_ckpt_not_free`` of ``reg_conserve``:
-``SEED=12 CYCLES=200000 make formal PROP=reg_conserve`` stops at cycle
-95,823 (``+TRACE_FROM=<cycle>`` on ``build/formal/sim/sim`` prints the
-rename state from a cycle on). The default run (seed 1, 20,000 cycles)
-passes, and so do the proofs, which do not reach the case. In precise mode
-a micro-op retires while a ``UC_SYS`` waits at the decode-queue head, so
-``spk_rat`` takes an idle close (slot 1) on the region it still counts as
-open, although the ROB is empty and ``rob_rat_close_req_rt`` is low.
-``spk_rob`` ignores a close on an empty ROB, so no entry ever commits the
-slot. The micro-ops renamed next are bound to that slot, retire one by one
-and free registers that the slot still names. A later restore of that slot,
-for example a replay of a load bound to it, would map free registers. This
-is a known issue of the design, not yet fixed.
+A longer random run used to fail ``a_ckpt_not_free`` of ``reg_conserve``
+at cycle 95,823 of ``SEED=12 CYCLES=200000 make formal PROP=reg_conserve``
+(``+TRACE_FROM=<cycle>`` on ``build/formal/sim/sim`` prints the rename state
+from a cycle on). In precise mode the last micro-op in the ROB retired in
+the cycle a ``UC_SYS`` reached the decode-queue head, and ``spk_rat`` took
+an idle close on the region it still counted as open. The close reached an
+empty ROB and marked no entry, so its slot never committed. The harness
+offers a new decode head in every cycle, so other micro-ops were bound to
+the slot and freed registers that it still named. At the top level the
+UC_SYS stays at the head and is the one micro-op bound to the slot. The
+committed checkpoint later jumps over the slot without dropping its
+allocation vector, which still names the UC_SYS's destination. Before the
+fix, ``precise_sys_close`` reached the case in round 17, and ``a_close_idle``
+of ``spk_rob_chk`` stopped the run.
+
+``spk_rat`` now skips the idle close in a cycle that retires the last
+micro-op in the ROB, and the UC_SYS is renamed in the next cycle without a
+close. The formal environment reports a close on an empty ROB as an
+environment fault (``env_close_bad``), as ``spk_rob_chk`` does. The random
+run at seed 12 over 200,000 cycles and ``precise_sys_close`` pass.
 
 Random run of the harnesses
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -153,6 +153,8 @@ module spk_rat
   logic                                      rn2_busy_rn1;
   logic                                      rn1_open_rn1;
   logic                                      rob_drained_rn1;
+  logic                                      rob_drains_rn1;
+  logic         [  COUNT_W-1:0]              retire_count_rt;
   region_t                                   region_rn1;
   logic                                      sys_wait_rn1;
   group_count_t                              ckpt_limit_rn1;
@@ -417,9 +419,23 @@ module spk_rat
     end
   end
 
+  // Count the micro-ops that retire this cycle
+  always_comb begin
+    retire_count_rt = '0;
+    for (int k = 0; k < RET_WIDTH; k++) begin
+      retire_count_rt += COUNT_W'(rob_all_retire_rt[k].valid);
+    end
+  end
+
+  // Skip the close when this cycle retires the last micro-op in the ROB. Precise retire can
+  // empty the region that a UC_SYS waits on, and the ROB would then find no entry to mark, so
+  // the slot would never commit. The UC_SYS goes ahead in the next cycle without a close.
+  assign rob_drains_rn1 = (ROB_W + 2)'(rob_rat_free_rn1) + (ROB_W + 2)'(retire_count_rt) ==
+      (ROB_W + 2)'(CFG.rob_entries);
+
   // Close the open region on the youngest micro-op in the ROB while idle
   assign close_rn1 = !restore_rs && !rn2_busy_rn1 && take_count_rn1 == '0 &&
-      region_rn1 != '0 && rat_free_q != '0 &&
+      region_rn1 != '0 && rat_free_q != '0 && !rob_drains_rn1 &&
       (rob_rat_close_req_rt || sys_wait_rn1);
 
   // Slot assignment and bound per slot

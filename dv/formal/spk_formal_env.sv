@@ -221,15 +221,13 @@ module spk_formal_env
   assign fire = (|group_valid) && !arb_rat_stall_rn2 && !restore;
   assign rob_rat_free_rn1 = (ROB_W + 1)'(ENTRIES) - (ROB_W + 1)'(count_q) -
       (ROB_W + 1)'(group_count);
-  // Ignore a close on an empty ROB, as spk_rob does. In precise mode the
-  // region that a UC_SYS waits on can retire before its close arrives.
   assign close_mark = rat_rob_close_rn2.valid && !restore && count_q != '0;
 
-  // Report a group that overfills the ROB and a close of a closed region
+  // Report a group that overfills the ROB, and a close on an empty ROB or of a closed region
   assign env_overflow = fire && ((ENTRY_W + 2)'(count_q) + (ENTRY_W + 2)'(group_count) >
       (ENTRY_W + 2)'(ENTRIES));
-  assign env_close_bad = close_mark &&
-      (rel[ENTRY_W'(count_q-1'b1)].ckpt_valid || retire_count != '0);
+  assign env_close_bad = rat_rob_close_rn2.valid && !restore && (count_q == '0 ||
+      rel[ENTRY_W'(count_q-1'b1)].ckpt_valid || retire_count != '0);
 
   // Update the ROB
   always_ff @(posedge clk or negedge rst_n) begin
