@@ -611,8 +611,9 @@ interrupt, then a trap or an exception, and a replay and a mispredict win
 over each other by age. A trap and an exception never meet, because a trap
 needs precise mode and an exception needs it off.
 
-One listed pair can never be hit, and ``make coverage`` fails on it until
-the list is settled. A serializing micro-op never meets a trap
+One listed pair can never be hit. It is marked with ``!`` in the list,
+with its reason, and ``make coverage`` fails if it is ever hit. A
+serializing micro-op never meets a trap
 (``c_serial_over_trap``). The ROB registers its exception report, and
 holds it invalid from the cycle in which a serializing micro-op retires, so
 the report is invalid in the next cycle, when the serializing request is
@@ -669,8 +670,8 @@ nothing, fails the target. The exclusions are of three kinds:
      - 90%
      - 98.4% (11,095 of 11,274)
    * - cover points hit
-     - all 31
-     - 30, missed ``c_serial_over_trap``, which cannot be hit
+     - all 31, or a stated reason
+     - 30, and ``c_serial_over_trap`` is never hit, as its reason states
    * - wall-clock time of ``make coverage``
      - (CI as a whole aims at 30 minutes)
      - 1,396 s from an empty ``build/cov`` and 285 s with the testbenches

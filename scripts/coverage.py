@@ -190,6 +190,16 @@ def main():
                 listed.append((name, meaning.strip()))
     log("cover points:")
     for name, meaning in listed:
+        # A point marked with ! is unreachable by design, and a hit proves its reason wrong
+        if name.startswith("!"):
+            name = name[1:]
+            count = points.get(name, 0)
+            log(f"  {count:>9}  {name}  unreachable: {meaning}")
+            if name not in points:
+                errors.append(f"cover point {name} is not in the coverage data")
+            elif count != 0:
+                errors.append(f"cover point {name} is listed as unreachable but was hit")
+            continue
         if name not in points:
             errors.append(f"cover point {name} is not in the coverage data")
             log(f"  {'missing':>9}  {name}  {meaning}")
@@ -197,7 +207,7 @@ def main():
         log(f"  {points[name]:>9}  {name}  {meaning}")
         if points[name] == 0:
             errors.append(f"cover point {name} was never hit")
-    for name in sorted(set(points) - {name for name, _ in listed}):
+    for name in sorted(set(points) - {name.lstrip("!") for name, _ in listed}):
         log(f"  {points[name]:>9}  {name}  (not in {COVER_POINTS})")
 
     for error in errors:
