@@ -108,7 +108,10 @@ stages is younger than any restore point.
      - a checkpoint taken on the youngest micro-op already in the ROB, while
        RN1 takes nothing and RN2 is empty. The ROB marks its youngest entry as
        the end of the region, and the freelist and the reference masks copy
-       their current counts and column into the slot
+       their current counts and column into the slot. Rename also takes it
+       for a ``UC_SYS`` micro-op waiting in the decode-queue head, but never
+       in a cycle that retires the last micro-op in the ROB, because the ROB
+       would then have no entry to mark
    * - ``rob_rat_close_req_rt``
      - retire waits on the open region (registered). Rename places a
        checkpoint on the youngest micro-op it takes, or takes
