@@ -169,7 +169,10 @@ Top-level tests
      - a store younger than a device read finds a violation on a load bound
        to the committed checkpoint while the read is in progress, in each of
        eight rounds. Odd rounds also raise an interrupt when the read starts.
-       See Device reads below
+       The prologue retires before the first round, because a precise request
+       that meets a region part-way through retire is a plain replay, whose
+       load ordering would hold the load behind the read. See Device reads
+       below
    * - ``nonrep_random``
      - the traffic of ``redirect_storm`` over 20,000 cycles, with one load in
        25 a device read and, after half of them, a store and a load before
@@ -238,7 +241,7 @@ counts:
 
 To show that the checks can fail, the hold was taken out of a scratch copy
 of the model (``hold_store`` returning at once). With seed 1, ``nonrep_store``
-then fails in rounds 1 to 7 and ``nonrep_random`` on several device reads,
+then fails in rounds 1 to 7 (before the prologue was retired first) and ``nonrep_random`` on several device reads,
 each performed twice, because the violation restores the retirement map and
 flushes the read.
 

@@ -130,6 +130,19 @@
               "the committed checkpoint"});
     stream.script_only = 1;
     stream.simple_wrong_path = 1;
+
+    // Retire the prologue first. A precise request that meets a region part-way through retire
+    // is a plain replay, and the load order that follows it would keep the load behind the
+    // access from running.
+    begin
+      spk_tb_item it;
+      it = item(UC_BRANCH, xr(2), xr(2), none(), 1999);
+      it.end_group = 1;
+      stream.script.push_back(it);
+      wait_retired(1999, 3000);
+      run_cycles(20);
+    end
+
     for (int r = 0; r < rounds && !aborted; r++) begin
       longint unsigned addr;
       spk_tb_item it;
