@@ -82,8 +82,8 @@ is in `rtl/` (file list `rtl/spk.f`) and its bound assertion checkers in
 
 ## Running
 
-You need Verilator 5.052, slang and Yosys 0.69 with `read_slang` on your
-`PATH`, and make, g++ and python3. The cosim test also needs the Debian
+You need Verilator 5.052, slang, Yosys 0.69 with `read_slang` and
+SymbiYosys with the yices solver on your `PATH`, and make, g++ and python3. The cosim test also needs the Debian
 packages `gcc-riscv64-unknown-elf`, `binutils-riscv64-unknown-elf` and
 `qemu-user`. CI runs exactly this:
 
@@ -99,6 +99,8 @@ failing if any of them fails:
 | `make lint` | Verilator `-Wall` and slang on `rtl/spk.f`, with and without the checkers |
 | `make test` | every unit testbench and every top-level test, ending with `N passed, N failed` |
 | `make elab` | Yosys elaboration with no latch, loop, undriven or multiply driven net |
+| `make coverage` | the unit and top-level tests again with line and branch coverage, failing under 90% of the design's lines or branches after the reasoned exclusions of `dv/coverage/exclusions.txt`, or on a cover point of `dv/coverage/cover_points.txt` that is never hit |
+| `make formal` | a random Verilator run of the formal harnesses, then SymbiYosys proofs of register conservation, filter safety and bank arbitration order at 16 registers and 4 checkpoints (`make formal PROP=reg_conserve` runs one) |
 | `make mutants` | the drawn one-line RTL faults of every passing unit, each caught by its test |
 
 One top-level test runs with `make test TEST=rand_stream SEED=11`, and one
@@ -231,11 +233,25 @@ Each line is a missed target, a failing check or a feature not built yet.
   is not served as a package here. QEMU reports only the accumulated fflags,
   so the test checks the flags accumulated on the commit port exactly but
   cannot see a flag that an instruction raises again.
-- `make formal PROP=reg_conserve` and the coverage target are not built. No
-  property has been proved with SymbiYosys.
+- The formal proofs of `make formal` are bounded, at 4 steps from reset
+  with full rename groups, 5 with groups of two and 6 with single
+  micro-ops for `reg_conserve` and `filter_safe`, and 4 for `arb_order`.
+  k-induction and `abc pdr` did not finish in 10 minutes. The rename
+  proofs use a model of the ROB, and three arbiter checks that count
+  distinct registers per bank run only in the random run of the harnesses
+  (doc/verification.rst, Formal).
+- The cover point of a serializing micro-op winning over a trap cannot be
+  hit, because the ROB holds its exception report invalid in the cycle that
+  a serializing micro-op retires. It stays in the list, marked unreachable
+  with that reason, and `make coverage` fails if it is ever hit. The
+  full-write-queue cover point is hit only in the `spk_prf_bank` unit test
+  (see `wq_full_burst`).
 - A violation report with `precise` set restores the committed checkpoint at
   once when no region is part-way through retire, and is a plain replay
   otherwise. The architecture waits until the load's region is the oldest.
+  `precise_entry` checks the entry that the interface guide states, the exit
+  at the first checkpoint after the entry, and an interrupt between two
+  writers of one register in precise mode.
 - The ROB has not been synthesized since the fetch tag shrank from 40 to 11
   bits. It held about 20,800 flops against the 16,000 of the budget, and the
   narrower tag removes 29 bits from each of its 224 entries (6,496 flops),
@@ -243,9 +259,6 @@ Each line is a missed target, a failing check or a feature not built yet.
 - The late forward into the issue registers now compares all ten result
   buses, because load results feed dependents through it. That path has no
   synthesis figure yet.
-- The rule that the load-store unit holds back a younger store's completion
-  and violation while a device read is in progress is in the interface guide,
-  but no test drives it.
 - The whole block has not been synthesized. The hierarchical run of the
   stock flow on `spk_top` (`SYNTH_HIERARCHICAL=1`, every module kept) was
   still in technology mapping, at the issue queues, after more than two
@@ -253,9 +266,9 @@ Each line is a missed target, a failing check or a feature not built yet.
   as registered, so a path that crosses units in one cycle (the RN1 freelist
   offer into rename, the wakeup broadcast from one queue into the others) is
   not timed end to end.
-- The cosim program never fills the 64-entry fetch-target queue, so the
-  fetch hold of the cosim decode model is untested, and the cosim run has no
-  exception, trap or interrupt.
+- The cosim runs have no exception, trap or interrupt.
+  `dv/tests/cases/cosim_ftq.S` fills the fetch-target queue and checks the
+  fetch hold of the cosim decode model.
 - `redirect_replay` counts as replays to the committed checkpoint some
   restores of a live checkpoint whose branch retires in the flush cycle
   (12 against 7 in one `redirect_storm` run). `replay_committed` counts the
