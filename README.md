@@ -158,7 +158,7 @@ Each figure below names the make target that measured it.
 | cosim replay of `sw/bsearch.S` with random wrong paths | every instruction retired in log order, every operand as the log implies | 5,292 of 5,292 instructions in log order, 6,803 operands, 682 addresses and 86 store values checked against the log, 30,358 wrong-path micro-ops squashed, fflags 01001 as in the log | `make test TEST=cosim PROG=sw/bsearch.S SEED=1` |
 | mutants caught | 30, at most 2 waived | 32 of 34 caught, 2 waived as equivalent (reset values that no test can see) | `make mutants` |
 | `spk_prf_bank` layout | routed, no DRC, no negative slack | every net routed, 0 router DRC, setup +611 ps and hold +69 ps at the slow corner, setup +1208 ps and hold +35 ps at the fast corner, 26,344 cells | `make pnr UNIT=spk_prf_bank`, on the bank before its room count was changed |
-| unit synthesis at 333 MHz | no negative slack | no negative setup or hold slack at either corner in the units measured so far (see the table below), the worst being `spk_dispatch` at +229 ps | `make synth` |
+| unit synthesis at 333 MHz | no negative slack | no negative setup or hold slack at either corner in any of the 17 unit runs (see the table below), the worst being `spk_dispatch` at +348 ps | `make synth` |
 | whole-block synthesis at 333 MHz | no negative slack | not measured: the flat run and the hierarchical run (`SYNTH_HIERARCHICAL=1`, every module kept) were started, and neither finished technology mapping (the hierarchical run was stopped after 2 h 55 min, at the sixth of the nine issue queues) | the stock flow on `spk_top` |
 
 `rand_stream` counts a micro-op as renamed when it enters RN2, and measures
@@ -177,27 +177,37 @@ clock.
 
 | Unit | Cells | Flops | Setup WC | Setup BC | Hold WC | Hold BC | Worst setup path at WC |
 | --- | --- | --- | --- | --- | --- | --- | --- |
-| `spk_decode_queue` | 26,180 | 2,204 | +1775.8 | +2104.3 | +72.2 | +41.4 | `dq_count_q[3]$_DFF_PN0_/QN` to `dq_rat_head_rn1[245]` |
-| `spk_rat` | 153,504 | 18,677 | +987.1 | +1412.3 | +60.6 | +33.1 | `dq_rat_head_rn1[451]` to `rat_rdy_src_rn1[95]` |
+| `spk_decode_queue` | 19,968 | 1,682 | +1766.6 | +2099.3 | +70.2 | +37.4 | `dq_count_q[2]$_DFF_PN0_/QN` to `dq_rat_head_rn1[225]` |
+| `spk_rat` | 149,888 | 18,507 | +1109.8 | +1468.1 | +51.5 | +33.1 | `dq_rat_head_rn1[181]` to `rat_fl_take_rn1[5]` |
+| `spk_freelist` | 119,340 | 17,008 | +1020.1 | +1428.5 | +77.6 | +36.2 | `rat_fl_req_rn1[9]` to `fl_rat_preg_rn1[47]` |
+| `spk_live` | 172,904 | 14,982 | +998.1 | +1422.8 | +82.4 | +39.7 | `byp_all_fp_wb[70]` to `live_prf_fp_keep_wb[0]` |
+| `spk_ready` | 122,806 | 6,032 | +1054.0 | +1441.6 | +60.6 | +48.0 | `rat_all_group_rn2[367]` to `rdy_rat_ready_rn1[14]` |
+| `spk_arb` | 16,128 | 2,195 | +1290.6 | +1552.4 | +61.0 | +37.4 | `rcv_all_restore_rs[19]` to `arb_rat_stall_rn2` |
 | `spk_prf_int` | 236,780 | 19,200 | +867.0 | +1345.9 | +92.7 | +44.7 | `arb_prf_read_rr[58]` to `prf_dsp_value_rr[2]` |
 | `spk_prf_fp` | 206,874 | 17,152 | +934.3 | +1385.9 | +91.1 | +43.4 | `arb_prf_read_rr[66]` to `prf_dsp_value_rr[103]` |
-| `spk_dispatch` | 52,928 | 2,661 | +229.4 | +1048.3 | +31.1 | +36.3 | `iq_dsp_count_ds[4]` to `dsp_iq_write_ds[2063]` |
-| `spk_iq_i0` | 78,338 | 6,191 | +929.4 | +1389.2 | +31.1 | +36.6 | `rob_all_head_rt[5]` to `iq_wake_is[1]` |
-| `spk_iq_l0` | 79,274 | 6,160 | +992.2 | +1419.2 | +31.1 | +36.6 | `rob_all_scan_rt[7]` to `iq_prf_select_is[13]` |
-| `spk_iq_f1` | 78,918 | 6,213 | +940.8 | +1394.7 | +31.1 | +36.6 | `rob_all_head_rt[2]` to `iq_wake_is[1]` |
-| `spk_recover` | 2,318 | 127 | +1250.2 | +1537.1 | +31.1 | +38.5 | `rob_rcv_slot_rs[12]` to `rcv_all_restore_rs[7]` |
-| `spk_arb` | 16,967 | 2,543 | +1362.5 | +1588.7 | +61.6 | +37.6 | `dsp_arb_stall_rr` to `arb_rat_stall_rn2` |
-| `spk_live` | 172,904 | 14,982 | +998.1 | +1422.8 | +82.4 | +39.7 | `byp_all_fp_wb[70]` to `live_prf_fp_keep_wb[0]` |
-| `spk_bypass` | 48,343 | 3,672 | +742.5 | +978.3 | +31.1 | +38.5 | `exe_byp_int_result[355]` to `byp_exe_uop_ex[449]$_DFFE_PP_/D` |
+| `spk_dispatch` | 51,128 | 2,487 | +347.8 | +1104.1 | +31.1 | +37.1 | `iq_dsp_count_ds[4]` to `dsp_iq_write_ds[2996]` |
+| `spk_iq_i0` | 82,453 | 6,024 | +924.6 | +1379.6 | +31.1 | +37.0 | `prf_iq_int_room_wb[31]` to `iq_wake_is[10]` |
+| `spk_iq_i3` | 81,717 | 6,029 | +932.8 | +1389.5 | +31.1 | +36.5 | `rob_all_scan_rt[7]` to `iq_wake_is[10]` |
+| `spk_iq_l0` | 82,874 | 6,029 | +871.3 | +1366.5 | +31.1 | +34.9 | `rob_all_head_rt[4]` to `iq_wake_is[10]` |
+| `spk_iq_s0` | 80,609 | 5,985 | +1054.3 | +1441.5 | +31.1 | +36.5 | `rob_all_scan_rt[2]` to `iq_prf_select_is[13]` |
+| `spk_iq_f1` | 82,147 | 6,058 | +881.6 | +1362.8 | +31.1 | +36.2 | `rob_all_head_rt[7]` to `iq_wake_is[10]` |
+| `spk_bypass` | 50,505 | 3,422 | +704.8 | +959.1 | +31.1 | +38.5 | `exe_byp_int_result[426]` to `byp_exe_uop_ex[1024]$_DFFE_PP_/D` |
+| `spk_rob` | 205,060 | 14,363 | +812.3 | +1323.1 | +31.1 | +38.0 | `rcv_all_restore_rs[19]` to `rob_rcv_serial_rob_rt[8]` |
+| `spk_recover` | 2,180 | 98 | +1236.7 | +1536.3 | +31.1 | +38.5 | `rob_rcv_slot_rs[12]` to `rcv_all_restore_rs[0]` |
 
-The five worst setup paths over these units are all in `spk_dispatch`, at
-+229 ps, from the full bit of the I0 queue count (`iq_dsp_count_ds[4]`) to
-the payload bits of the queue writes (`dsp_iq_write_ds`). The issue queue is
-synthesized for the parameter sets that differ in what they hold and
-broadcast (I0, L0 and F1 above). I1 and I2 differ from I0 only in their
-bank-room rank, L1 from L0, and F0 from F1. The `spk_iq` and `spk_bypass`
-figures were taken before speculative load wakeup was added to them, and
-`spk_rob` was last synthesized with 40-bit fetch tags.
+Every unit above was synthesized from the current RTL. The five worst setup
+paths over all units are in `spk_dispatch`, at +348 ps to +381 ps, from the
+full bit of the I0 queue count (`iq_dsp_count_ds[4]`) to the payload bits of
+the queue writes (`dsp_iq_write_ds`). The next worst unit is `spk_bypass`,
+at +705 ps through the late forward, which compares all ten result buses.
+`spk_freelist` first missed by 7 ps, from the RN2 group to the mapped counts
+saved with a checkpoint, because each slot's counts waited on the older
+slot's. The counts after any slot are now two population counts per bank,
+which gives +1020 ps, and `b2b_alu`, `mispredict_latency` and `rand_stream`
+kept their figures. The issue queue is synthesized for the five parameter
+sets that differ in what they hold and broadcast. I1 and I2 differ from I0
+only in their bank-room rank, L1 from L0, and F0 from F1. The ROB holds
+14,363 flops, against the 16,000 of its budget.
 
 ## Known issues
 
@@ -218,14 +228,10 @@ Each line is a missed target, a failing check or a feature not built yet.
   from its port to its result and 28.3 from its result to retire, and
   issues on average 0.76 cycles after the earliest cycle that the pipeline
   depth and its producers' latencies allow.
-- `make synth` has timed only some of the units so far (see Results).
-  `spk_freelist`, `spk_ready`, `spk_rob`, `spk_iq_i3` and `spk_iq_s0` have
-  no figure for the current RTL, because the flow maps the largest units in
-  about an hour each on a shared machine.
 - `spk_dispatch` ranks the queues on the occupancy of the previous cycle plus
   its own writes, so the ranks miss the issues of that cycle. This was done to
   meet 3.0 ns (it missed by 168 ps with the live occupancy, and now has
-  +229 ps at the slow corner in `make synth UNIT=spk_dispatch`). The balance
+  +348 ps at the slow corner in `make synth UNIT=spk_dispatch`). The balance
   is a little worse: before speculative load wakeup, `rand_stream` moved
   from 3.93 to 3.90 micro-ops a cycle with this change.
 - The cosim test takes its commit log from QEMU's user-mode emulator, not
@@ -252,17 +258,11 @@ Each line is a missed target, a failing check or a feature not built yet.
   `precise_entry` checks the entry that the interface guide states, the exit
   at the first checkpoint after the entry, and an interrupt between two
   writers of one register in precise mode.
-- The ROB has not been synthesized since the fetch tag shrank from 40 to 11
-  bits. It held about 20,800 flops against the 16,000 of the budget, and the
-  narrower tag removes 29 bits from each of its 224 entries (6,496 flops),
-  which puts it near 14,300 by count, not by a synthesis run.
-- The late forward into the issue registers now compares all ten result
-  buses, because load results feed dependents through it. That path has no
-  synthesis figure yet.
-- The whole block has not been synthesized. The hierarchical run of the
-  stock flow on `spk_top` (`SYNTH_HIERARCHICAL=1`, every module kept) was
-  still in technology mapping, at the issue queues, after more than two
-  hours. The unit runs of `make synth` take every port but the result buses
+- The whole block has not been synthesized, after two attempts with the
+  stock flow on `spk_top`. The flat run did not finish technology mapping in
+  an hour, and the hierarchical run (`SYNTH_HIERARCHICAL=1`, every module
+  kept) was stopped after 2 h 55 min, still mapping the issue queues. Each
+  unit takes 15 to 60 minutes alone. The unit runs of `make synth` take every port but the result buses
   as registered, so a path that crosses units in one cycle (the RN1 freelist
   offer into rename, the wakeup broadcast from one queue into the others) is
   not timed end to end.
