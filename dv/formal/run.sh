@@ -4,7 +4,7 @@ set -u
 
 root=$(cd "$(dirname "$0")/../.." && pwd)
 build="$root/build/formal"
-all_props=(reg_conserve filter_safe arb_order)
+all_props=(reg_conserve filter_safe arb_order fl_conserve)
 props=("$@")
 [ ${#props[@]} -eq 0 ] && props=("${all_props[@]}")
 limit=${FORMAL_TIMEOUT:-600}

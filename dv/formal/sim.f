@@ -12,4 +12,5 @@ dv/formal/spk_formal_env.sv
 dv/formal/fv_reg_conserve.sv
 dv/formal/fv_filter_safe.sv
 dv/formal/fv_arb_order.sv
+dv/formal/fv_fl_conserve.sv
 dv/formal/tb_formal.sv

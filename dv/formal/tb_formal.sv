@@ -30,6 +30,31 @@ module tb_formal;
   logic                                         arb_stall_rr;
   logic                                         arb_restore_rs;
 
+  // Choices for the freelist harnesses
+  logic        [    DEC_WIDTH-1:0]              fl_req_rn1;
+  logic        [    DEC_WIDTH-1:0]              fl_take_rn1;
+  logic        [    DEC_WIDTH-1:0][ CKPT_W-1:0] fl_bound_rn1;
+  logic                                         fl_fire_rn2;
+  logic        [    DEC_WIDTH-1:0]              fl_map_rn2;
+  logic        [    DEC_WIDTH-1:0][ PREG_W-1:0] fl_dst_rn2;
+  logic        [    DEC_WIDTH-1:0][ PREG_W-1:0] fl_prev_rn2;
+  logic        [MAX_CKPT_PER_GROUP-1:0]                        fl_pick_valid_rn2;
+  logic        [MAX_CKPT_PER_GROUP-1:0][           CKPT_W-1:0] fl_pick_slot_rn2;
+  logic        [MAX_CKPT_PER_GROUP-1:0][$clog2(DEC_WIDTH)-1:0] fl_pick_index_rn2;
+  close_t                                       fl_close_rn2;
+  logic        [       CKPT_W-1:0]              fl_ring_committed_rs;
+  logic        [    RET_WIDTH-1:0]              fl_retire_valid_rt;
+  logic        [    RET_WIDTH-1:0]              fl_retire_file_rt;
+  logic        [    RET_WIDTH-1:0][ PREG_W-1:0] fl_retire_dst_rt;
+  logic        [    RET_WIDTH-1:0][ PREG_W-1:0] fl_retire_prev_rt;
+  logic        [              1:0]              fl_commit_valid_rt;
+  logic        [       CKPT_W-1:0]              fl_commit_slot_rt;
+  logic        [       CKPT_W-1:0]              fl_committed_rt;
+  logic        [    MAX_PREGS-1:0]              fl_retire_map_rt;
+  logic                                         fl_restore_rs;
+  logic                                         fl_restore_map_rs;
+  logic        [       CKPT_W-1:0]              fl_restore_slot_rs;
+
   fv_reg_conserve u_reg_conserve (
       .clk                 (clk),
       .rst_n               (rst_n),
@@ -69,6 +94,66 @@ module tb_formal;
       .any_restore_rs(arb_restore_rs)
   );
 
+  fv_fl_conserve #(
+      .FP_FILE(1'b0)
+  ) u_fl_int (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .any_req_rn1          (fl_req_rn1),
+      .any_take_rn1         (fl_take_rn1),
+      .any_bound_rn1        (fl_bound_rn1),
+      .any_fire_rn2         (fl_fire_rn2),
+      .any_map_rn2          (fl_map_rn2),
+      .any_dst_rn2          (fl_dst_rn2),
+      .any_prev_rn2         (fl_prev_rn2),
+      .any_pick_valid_rn2   (fl_pick_valid_rn2),
+      .any_pick_slot_rn2    (fl_pick_slot_rn2),
+      .any_pick_index_rn2   (fl_pick_index_rn2),
+      .any_close_rn2        (fl_close_rn2),
+      .any_ring_committed_rs(fl_ring_committed_rs),
+      .any_retire_valid_rt  (fl_retire_valid_rt),
+      .any_retire_file_rt   (fl_retire_file_rt),
+      .any_retire_dst_rt    (fl_retire_dst_rt),
+      .any_retire_prev_rt   (fl_retire_prev_rt),
+      .any_commit_valid_rt  (fl_commit_valid_rt),
+      .any_commit_slot_rt   (fl_commit_slot_rt),
+      .any_committed_rt     (fl_committed_rt),
+      .any_retire_map_rt    (fl_retire_map_rt),
+      .any_restore_rs       (fl_restore_rs),
+      .any_restore_map_rs   (fl_restore_map_rs),
+      .any_restore_slot_rs  (fl_restore_slot_rs)
+  );
+
+  fv_fl_conserve #(
+      .FP_FILE(1'b1)
+  ) u_fl_fp (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .any_req_rn1          (fl_req_rn1),
+      .any_take_rn1         (fl_take_rn1),
+      .any_bound_rn1        (fl_bound_rn1),
+      .any_fire_rn2         (fl_fire_rn2),
+      .any_map_rn2          (fl_map_rn2),
+      .any_dst_rn2          (fl_dst_rn2),
+      .any_prev_rn2         (fl_prev_rn2),
+      .any_pick_valid_rn2   (fl_pick_valid_rn2),
+      .any_pick_slot_rn2    (fl_pick_slot_rn2),
+      .any_pick_index_rn2   (fl_pick_index_rn2),
+      .any_close_rn2        (fl_close_rn2),
+      .any_ring_committed_rs(fl_ring_committed_rs),
+      .any_retire_valid_rt  (fl_retire_valid_rt),
+      .any_retire_file_rt   (fl_retire_file_rt),
+      .any_retire_dst_rt    (fl_retire_dst_rt),
+      .any_retire_prev_rt   (fl_retire_prev_rt),
+      .any_commit_valid_rt  (fl_commit_valid_rt),
+      .any_commit_slot_rt   (fl_commit_slot_rt),
+      .any_committed_rt     (fl_committed_rt),
+      .any_retire_map_rt    (fl_retire_map_rt),
+      .any_restore_rs       (fl_restore_rs),
+      .any_restore_map_rs   (fl_restore_map_rs),
+      .any_restore_slot_rs  (fl_restore_slot_rs)
+  );
+
   // Draw a register from a few rows so that banks collide
   function automatic ren_src_t draw_src();
     ren_src_t src;
@@ -103,6 +188,35 @@ module tb_formal;
       fp_wb[i].valid = $urandom_range(99, 0) < 60;
       fp_wb[i].dst.idx = PREG_W'($urandom_range(15, 0));
     end
+    for (int s = 0; s < DEC_WIDTH; s++) begin
+      fl_req_rn1[s] = $urandom_range(99, 0) < 60;
+      fl_take_rn1[s] = $urandom_range(99, 0) < 70;
+      fl_bound_rn1[s] = CKPT_W'($urandom_range(7, 0));
+      fl_map_rn2[s] = $urandom_range(1, 0);
+      fl_dst_rn2[s] = PREG_W'($urandom_range(15, 0));
+      fl_prev_rn2[s] = PREG_W'($urandom_range(15, 0));
+    end
+    for (int k = 0; k < RET_WIDTH; k++) begin
+      fl_retire_valid_rt[k] = $urandom_range(99, 0) < 40;
+      fl_retire_file_rt[k] = $urandom_range(99, 0) < 70;
+      fl_retire_dst_rt[k] = PREG_W'($urandom_range(15, 0));
+      fl_retire_prev_rt[k] = PREG_W'($urandom_range(15, 0));
+    end
+    for (int k = 0; k < MAX_CKPT_PER_GROUP; k++) begin
+      fl_pick_valid_rn2[k] = $urandom_range(1, 0);
+      fl_pick_slot_rn2[k] = CKPT_W'($urandom_range(7, 0));
+      fl_pick_index_rn2[k] = $urandom_range(5, 0);
+    end
+    fl_fire_rn2 = $urandom_range(99, 0) < 60;
+    fl_close_rn2 = close_t'($urandom);
+    fl_ring_committed_rs = CKPT_W'($urandom_range(4, 0));
+    fl_commit_valid_rt = 2'($urandom_range(99, 0) < 30 ? $urandom_range(3, 1) : 0);
+    fl_commit_slot_rt = CKPT_W'($urandom_range(4, 0));
+    fl_committed_rt = CKPT_W'($urandom_range(4, 0));
+    fl_retire_map_rt = {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom};
+    fl_restore_rs = $urandom_range(99, 0) < 8;
+    fl_restore_map_rs = $urandom_range(99, 0) < 25;
+    fl_restore_slot_rs = CKPT_W'($urandom_range(4, 0));
     stall_rn2 = $urandom_range(99, 0) < 20;
     retire_rt = 3'($urandom_range(7, 0));
     restore_rs = $urandom_range(99, 0) < 6;
@@ -138,6 +252,8 @@ module tb_formal;
   int unsigned arb_splits = 0;
   int unsigned kept = 0;
   int unsigned filtered = 0;
+  int unsigned fl_grants = 0;
+  int unsigned fl_returns = 0;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -149,6 +265,9 @@ module tb_formal;
       closes += 32'(u_reg_conserve.u_env.close_mark);
       arb_stalls += 32'(u_arb_order.accept && |(u_arb_order.ref_valid_q & ~u_arb_order.ref_adv));
       arb_splits += 32'(|u_arb_order.ref_split);
+      fl_grants += 32'($countones(u_fl_int.grant_rn1));
+      fl_returns += 32'(fl_restore_rs && !fl_restore_map_rs &&
+                        |(u_fl_int.young_q & u_fl_int.held_q & ~u_fl_int.held_d));
       for (int i = 0; i < NUM_INT_BUSES; i++) begin
         kept += 32'(u_filter_safe.int_wb[i].valid && u_filter_safe.int_keep_wb[i]);
         filtered += 32'(u_filter_safe.int_wb[i].valid && !u_filter_safe.int_keep_wb[i]);
@@ -190,8 +309,10 @@ module tb_formal;
       $display("tb_formal: %0d idle closes, %0d arbiter stalls, %0d split reads", closes,
                arb_stalls, arb_splits);
       $display("tb_formal: %0d integer writes kept, %0d filtered", kept, filtered);
+      $display("tb_formal: %0d freelist grants, %0d restores that return registers", fl_grants,
+               fl_returns);
       if (kept == 0 || filtered == 0 || fired == 0 || retired == 0 || committed_restores == 0 || map_restores == 0 ||
-          closes == 0 || arb_stalls == 0 || arb_splits == 0) begin
+          closes == 0 || arb_stalls == 0 || arb_splits == 0 || fl_grants == 0 || fl_returns == 0) begin
         $display("TEST FAILED: a kind of event was never reached");
         $fatal(1);
       end
