@@ -760,7 +760,7 @@ that case is reported as a combinational loop.
 Formal proofs
 -------------
 
-Three properties are checked with SymbiYosys on harnesses in ``dv/formal``
+Four properties are checked with SymbiYosys on harnesses in ``dv/formal``
 that instantiate the units at ``CFG_FORMAL`` (16 integer and 16 FP registers,
 8 logical registers per class, 5 checkpoint slots, which are 4 checkpoints
 plus the committed one, and a 16-entry ROB). Every property is written as a
@@ -775,8 +775,8 @@ Verilator runs as a concurrent assertion.
    * - ``make formal``
      - the random run of all harnesses in Verilator, then every proof
    * - ``make formal PROP=reg_conserve``
-     - the random run, then one proof (``reg_conserve``, ``filter_safe`` or
-       ``arb_order``)
+     - the random run, then one proof (``reg_conserve``, ``filter_safe``,
+       ``arb_order`` or ``fl_conserve``)
 
 Each proof task prints the steps it has checked and a line
 ``formal: <task> PASS`` or ``formal: <task> FAIL`` that names the kind of
@@ -797,6 +797,13 @@ for depth. The ``wide`` task lets decode offer full groups of six and checks
 two micro-ops a group (``HEAD_SLOTS=2``) and checks 5 steps, which is what a
 register named only by a checkpoint needs before it can be written. The
 ``single`` task offers one micro-op a group and checks 6 steps.
+
+``fl_conserve`` is the core of ``reg_conserve`` on ``spk_freelist_file``
+alone, and it is proved for all time by k-induction. It runs as two tasks,
+``int`` and ``fp``, one for each register file at ``CFG_FORMAL`` size (16
+registers, 5 checkpoint slots). The induction closes at depth 2 and fails
+at depth 1. The ``yices`` solver also closes it, in about 3.5 minutes, and
+``abc pdr`` in about 4 minutes, so ``bitwuzla`` is used.
 
 .. list-table::
    :header-rows: 1
@@ -819,11 +826,18 @@ register named only by a checkpoint needs before it can be written. The
      - ``fv_arb_order``: ``spk_arb``
      - bounded with ``smtbmc yices``, depth 4
      - pass
+   * - ``fl_conserve``
+     - ``fv_fl_conserve``: ``spk_freelist_file``
+     - unbounded, k-induction with ``smtbmc bitwuzla`` at depth 2, tasks
+       ``int`` and ``fp``
+     - pass
 
-``make formal`` took 96 seconds with the Verilator build already in place,
-of which the seven proof tasks took 93 seconds in parallel, on a shared
-machine. A clean build adds about 75 seconds. None of the proofs is
-unbounded. k-induction (``smtbmc`` in ``prove`` mode) and ``abc pdr`` were
+``make formal`` took 5 minutes 18 seconds when held to 3 cores
+(``taskset -c 0-2 make formal``) on a shared machine, including a rebuild
+of the random run of about 60 seconds. The nine proof tasks took 247
+seconds in parallel, and ``fl_conserve_fp`` finished last. On a free core
+``fl_conserve_int`` takes 43 seconds. The bounded properties stay bounded.
+k-induction (``smtbmc`` in ``prove`` mode) and ``abc pdr`` were
 tried on ``arb_order`` and did not finish within 10 minutes, also with only
 the ordering properties and their lemmas. The next step did not finish in
 the time that was tried: 5 minutes with full groups (yices and bitwuzla), 2
@@ -874,6 +888,26 @@ close of a youngest micro-op that already ends a region
 (``a_env_close_open``). LSQ credits
 are always available, and bank-read stalls come from a free input.
 
+The freelist harness ``dv/formal/fv_fl_conserve.sv`` has no rename unit and
+no ROB. Every input of ``spk_freelist_file`` is a free choice, and only slot
+numbers are folded into the ring of 5 slots, so it also covers sequences
+that the rename unit never sends, such as retiring a register that is
+already free. The harness keeps its own record of the registers held
+outside the freelist, updated from the interface alone:
+
+* A register that RN1 is granted (requested, offered, taken, and no restore
+  in that cycle) becomes held, and young with the checkpoint slot it is
+  bound to.
+* A retiring micro-op of the file releases its previous mapping, except
+  integer register 0, which x0 holds for good.
+* A commit makes the young registers of the committed slot, and of the
+  first committed checkpoint when two commit, no longer young.
+* A restore to a checkpoint releases the young registers whose slot lies
+  outside the range from the committed slot up to the restored slot.
+* A restore to the retirement map leaves exactly the registers that the map
+  names, with the micro-ops that retire in that cycle applied, held, and
+  none young.
+
 What is proved
 ~~~~~~~~~~~~~~
 
@@ -887,6 +921,18 @@ names a free register (``a_ckpt_not_free``). Together these cover
 allocation, retire-free and a one-cycle restore of any live checkpoint,
 because every restore is followed by a cycle in which the first property is
 checked again.
+
+``fl_conserve`` checks, for every cycle after reset with no bound on the
+number of cycles, that the free vector of the file is exactly the
+complement of the held record (``a_free_exact``), so no register is lost or
+owned twice. It also checks that every register offered in RN1 is inside the
+file and not held (``a_offer_free``) and that no two slots are offered the
+same register (``a_offer_distinct``). The induction rests on four lemmas,
+which are asserted and proved like the properties: each allocation vector
+holds exactly the young registers bound to its slot (``a_alloc_young``), a
+young register is held, bound to a slot inside the ring and never integer
+register 0 (``a_young_tag``), each bank's pick is its lowest free row
+(``a_pick_lowest``), and the bank order is a permutation (``a_order_perm``).
 
 ``filter_safe`` checks that every result on the six integer and four FP
 result registers is kept when its register is named by the speculative map,
@@ -921,8 +967,14 @@ done (``a_early_oldest``).
 What is not proved
 ~~~~~~~~~~~~~~~~~~
 
-* Nothing is proved beyond 4 steps from reset with full groups, 5 steps
-  with groups of two and 6 steps with single micro-ops.
+* ``reg_conserve``, ``filter_safe`` and ``arb_order`` are proved only to
+  4 steps from reset with full groups, 5 steps with groups of two and 6
+  steps with single micro-ops (4 steps for ``arb_order``).
+* ``fl_conserve`` is unbounded but covers the freelist alone. That the
+  speculative map, the RN2 group and the ROB together hold exactly the
+  registers that the freelist counts as held is proved only within the
+  bounds of ``reg_conserve``. The pick order by mapped count is not checked,
+  only that it is a permutation.
 * The full invariant across ``spk_rat``, ``spk_freelist`` and the real
   ``spk_rob`` is not proved. The harness ROB is the environment's model, and
   the real ROB is covered by ``a_owned_once`` of ``spk_conserve_chk`` in the
@@ -966,14 +1018,16 @@ run at seed 12 over 200,000 cycles and ``precise_sys_close`` pass.
 Random run of the harnesses
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``dv/formal/tb_formal.sv`` drives every choice input of the three harnesses
+``dv/formal/tb_formal.sv`` drives every choice input of the harnesses
 with ``$urandom`` for 20,000 cycles (``CYCLES`` and ``SEED`` change it) and
 runs every assertion of the harnesses as a concurrent assertion in
-Verilator, including the ones left out of the proofs. It fails when a kind
-of event is never reached. With seed 1 it fires 12,488 groups, retires
-40,282 micro-ops, makes 247 restores (205 of the committed checkpoint and 5
-of the retirement map) and 90 idle closes, and sees 3,770 arbiter stalls, 82
-split reads, and 43,905 kept and 25,254 filtered integer writes.
+Verilator, including the ones left out of the proofs. The freelist harness
+runs twice, once for each file. The run fails when a kind of event is never
+reached. With seed 1 it fires 12,648 groups, retires 41,147 micro-ops,
+makes 200 restores (159 of the committed checkpoint and 3 of the retirement
+map) and 95 idle closes, and sees 3,693 arbiter stalls, 88 split reads,
+44,125 kept and 25,199 filtered integer writes, 28,886 freelist grants and
+1,015 restores that return registers to the integer freelist.
 ``make formal`` runs it before the proofs.
 
 Planted faults
@@ -1003,6 +1057,14 @@ with the same ``.sby`` file.
      - ``spk_arb`` checks only the slot itself for a bank conflict, not its
        older slots (loop ``older = slot`` instead of ``older = 0``)
      - fails ``a_adv_prefix`` and ``a_ports_shared`` at step 3
+   * - ``fl_conserve``
+     - ``spk_freelist_file`` keeps the allocation vector of the first
+       checkpoint when two checkpoints commit in one cycle (second term of
+       ``commit_slot_free`` set to ``1'b0``)
+     - the induction of ``int`` fails on ``a_alloc_young``. The base case
+       at depth 2 cannot reach the fault, so the task ends UNKNOWN, which
+       is a FAIL. The same harness in ``bmc`` mode to depth 6 fails
+       ``a_alloc_young`` from reset at step 4
 
 The random run also fails on the ``filter_safe`` fault, at cycle 36 with
 seed 1 (``a_fp_kept``).
