@@ -12,27 +12,27 @@ module fv_fl_conserve
     input logic [DEC_WIDTH-1:0]             any_take_rn1,
     input logic [DEC_WIDTH-1:0][CKPT_W-1:0] any_bound_rn1,
 
-    input logic                                                     any_fire_rn2,
-    input logic     [         DEC_WIDTH-1:0]                        any_map_rn2,
-    input logic     [         DEC_WIDTH-1:0][           PREG_W-1:0] any_dst_rn2,
-    input logic     [         DEC_WIDTH-1:0][           PREG_W-1:0] any_prev_rn2,
-    input logic     [MAX_CKPT_PER_GROUP-1:0]                        any_pick_valid_rn2,
-    input logic     [MAX_CKPT_PER_GROUP-1:0][           CKPT_W-1:0] any_pick_slot_rn2,
-    input logic     [MAX_CKPT_PER_GROUP-1:0][$clog2(DEC_WIDTH)-1:0] any_pick_index_rn2,
-    input close_t                                                   any_close_rn2,
-    input logic     [            CKPT_W-1:0]                        any_ring_committed_rs,
+    input logic                                                   any_fire_rn2,
+    input logic   [         DEC_WIDTH-1:0]                        any_map_rn2,
+    input logic   [         DEC_WIDTH-1:0][           PREG_W-1:0] any_dst_rn2,
+    input logic   [         DEC_WIDTH-1:0][           PREG_W-1:0] any_prev_rn2,
+    input logic   [MAX_CKPT_PER_GROUP-1:0]                        any_pick_valid_rn2,
+    input logic   [MAX_CKPT_PER_GROUP-1:0][           CKPT_W-1:0] any_pick_slot_rn2,
+    input logic   [MAX_CKPT_PER_GROUP-1:0][$clog2(DEC_WIDTH)-1:0] any_pick_index_rn2,
+    input close_t                                                 any_close_rn2,
+    input logic   [            CKPT_W-1:0]                        any_ring_committed_rs,
 
     input logic [RET_WIDTH-1:0]             any_retire_valid_rt,
     input logic [RET_WIDTH-1:0]             any_retire_file_rt,
     input logic [RET_WIDTH-1:0][PREG_W-1:0] any_retire_dst_rt,
     input logic [RET_WIDTH-1:0][PREG_W-1:0] any_retire_prev_rt,
-    input logic [         1:0]              any_commit_valid_rt,
-    input logic [  CKPT_W-1:0]              any_commit_slot_rt,
-    input logic [  CKPT_W-1:0]              any_committed_rt,
-    input logic [ MAX_PREGS-1:0]            any_retire_map_rt,
+    input logic [          1:0]             any_commit_valid_rt,
+    input logic [   CKPT_W-1:0]             any_commit_slot_rt,
+    input logic [   CKPT_W-1:0]             any_committed_rt,
+    input logic [MAX_PREGS-1:0]             any_retire_map_rt,
     input logic                             any_restore_rs,
     input logic                             any_restore_map_rs,
-    input logic [  CKPT_W-1:0]              any_restore_slot_rs
+    input logic [   CKPT_W-1:0]             any_restore_slot_rs
 );
 
   localparam cfg_t CFG = CFG_FORMAL;
@@ -54,17 +54,16 @@ module fv_fl_conserve
   endfunction
 
   // Build legal inputs from the free choices
-  rclass_e      [DEC_WIDTH-1:0]                        req_rn1;
-  logic         [DEC_WIDTH-1:0][           PREG_W-1:0] preg_rn1;
-  logic         [DEC_WIDTH-1:0]                        avail_rn1;
-  logic         [DEC_WIDTH-1:0][           CKPT_W-1:0] bound_rn1;
-  ren_uop_t     [DEC_WIDTH-1:0]                        group_rn2;
+  logic         [         DEC_WIDTH-1:0][PREG_W-1:0] preg_rn1;
+  logic         [         DEC_WIDTH-1:0]             avail_rn1;
+  logic         [         DEC_WIDTH-1:0][CKPT_W-1:0] bound_rn1;
+  ren_uop_t     [         DEC_WIDTH-1:0]             group_rn2;
   logic         [MAX_CKPT_PER_GROUP-1:0][CKPT_W-1:0] pick_slot_rn2;
-  close_t                                              close_rn2;
-  retire_t      [RET_WIDTH-1:0]                        retire_rt;
-  ckpt_commit_t                                        commit_rt;
-  logic         [   CKPT_W-1:0]                        committed_rt;
-  restore_t                                            restore_rs;
+  close_t                                            close_rn2;
+  retire_t      [         RET_WIDTH-1:0]             retire_rt;
+  ckpt_commit_t                                      commit_rt;
+  logic         [            CKPT_W-1:0]             committed_rt;
+  restore_t                                          restore_rs;
 
   always_comb begin
     for (int s = 0; s < DEC_WIDTH; s++) begin
@@ -135,14 +134,14 @@ module fv_fl_conserve
 
   // Registers held outside the freelist. A young register was allocated after
   // the committed checkpoint and is returned by a restore of an older slot.
-  logic [ENTRIES-1:0]             held_q;
-  logic [ENTRIES-1:0]             young_q;
-  logic [ENTRIES-1:0][CKPT_W-1:0] tag_q;
-  logic [ENTRIES-1:0]             held_d;
-  logic [ENTRIES-1:0]             young_d;
-  logic [ENTRIES-1:0][CKPT_W-1:0] tag_d;
-  logic [DEC_WIDTH-1:0]           offer_rn1;
-  logic [DEC_WIDTH-1:0]           grant_rn1;
+  logic [  ENTRIES-1:0]             held_q;
+  logic [  ENTRIES-1:0]             young_q;
+  logic [  ENTRIES-1:0][CKPT_W-1:0] tag_q;
+  logic [  ENTRIES-1:0]             held_d;
+  logic [  ENTRIES-1:0]             young_d;
+  logic [  ENTRIES-1:0][CKPT_W-1:0] tag_d;
+  logic [DEC_WIDTH-1:0]             offer_rn1;
+  logic [DEC_WIDTH-1:0]             grant_rn1;
 
   always_comb begin
     for (int s = 0; s < DEC_WIDTH; s++) begin

@@ -30,31 +30,6 @@ module tb_formal;
   logic                                         arb_stall_rr;
   logic                                         arb_restore_rs;
 
-  // Choices for the freelist harnesses
-  logic        [    DEC_WIDTH-1:0]              fl_req_rn1;
-  logic        [    DEC_WIDTH-1:0]              fl_take_rn1;
-  logic        [    DEC_WIDTH-1:0][ CKPT_W-1:0] fl_bound_rn1;
-  logic                                         fl_fire_rn2;
-  logic        [    DEC_WIDTH-1:0]              fl_map_rn2;
-  logic        [    DEC_WIDTH-1:0][ PREG_W-1:0] fl_dst_rn2;
-  logic        [    DEC_WIDTH-1:0][ PREG_W-1:0] fl_prev_rn2;
-  logic        [MAX_CKPT_PER_GROUP-1:0]                        fl_pick_valid_rn2;
-  logic        [MAX_CKPT_PER_GROUP-1:0][           CKPT_W-1:0] fl_pick_slot_rn2;
-  logic        [MAX_CKPT_PER_GROUP-1:0][$clog2(DEC_WIDTH)-1:0] fl_pick_index_rn2;
-  close_t                                       fl_close_rn2;
-  logic        [       CKPT_W-1:0]              fl_ring_committed_rs;
-  logic        [    RET_WIDTH-1:0]              fl_retire_valid_rt;
-  logic        [    RET_WIDTH-1:0]              fl_retire_file_rt;
-  logic        [    RET_WIDTH-1:0][ PREG_W-1:0] fl_retire_dst_rt;
-  logic        [    RET_WIDTH-1:0][ PREG_W-1:0] fl_retire_prev_rt;
-  logic        [              1:0]              fl_commit_valid_rt;
-  logic        [       CKPT_W-1:0]              fl_commit_slot_rt;
-  logic        [       CKPT_W-1:0]              fl_committed_rt;
-  logic        [    MAX_PREGS-1:0]              fl_retire_map_rt;
-  logic                                         fl_restore_rs;
-  logic                                         fl_restore_map_rs;
-  logic        [       CKPT_W-1:0]              fl_restore_slot_rs;
-
   fv_reg_conserve u_reg_conserve (
       .clk                 (clk),
       .rst_n               (rst_n),
@@ -93,6 +68,31 @@ module tb_formal;
       .any_stall_rr  (arb_stall_rr),
       .any_restore_rs(arb_restore_rs)
   );
+
+  // Choices for the freelist harnesses
+  logic   [         DEC_WIDTH-1:0]                        fl_req_rn1;
+  logic   [         DEC_WIDTH-1:0]                        fl_take_rn1;
+  logic   [         DEC_WIDTH-1:0][           CKPT_W-1:0] fl_bound_rn1;
+  logic                                                   fl_fire_rn2;
+  logic   [         DEC_WIDTH-1:0]                        fl_map_rn2;
+  logic   [         DEC_WIDTH-1:0][           PREG_W-1:0] fl_dst_rn2;
+  logic   [         DEC_WIDTH-1:0][           PREG_W-1:0] fl_prev_rn2;
+  logic   [MAX_CKPT_PER_GROUP-1:0]                        fl_pick_valid_rn2;
+  logic   [MAX_CKPT_PER_GROUP-1:0][           CKPT_W-1:0] fl_pick_slot_rn2;
+  logic   [MAX_CKPT_PER_GROUP-1:0][$clog2(DEC_WIDTH)-1:0] fl_pick_index_rn2;
+  close_t                                                 fl_close_rn2;
+  logic   [            CKPT_W-1:0]                        fl_ring_committed_rs;
+  logic   [         RET_WIDTH-1:0]                        fl_retire_valid_rt;
+  logic   [         RET_WIDTH-1:0]                        fl_retire_file_rt;
+  logic   [         RET_WIDTH-1:0][           PREG_W-1:0] fl_retire_dst_rt;
+  logic   [         RET_WIDTH-1:0][           PREG_W-1:0] fl_retire_prev_rt;
+  logic   [                   1:0]                        fl_commit_valid_rt;
+  logic   [            CKPT_W-1:0]                        fl_commit_slot_rt;
+  logic   [            CKPT_W-1:0]                        fl_committed_rt;
+  logic   [         MAX_PREGS-1:0]                        fl_retire_map_rt;
+  logic                                                   fl_restore_rs;
+  logic                                                   fl_restore_map_rs;
+  logic   [            CKPT_W-1:0]                        fl_restore_slot_rs;
 
   fv_fl_conserve #(
       .FP_FILE(1'b0)
@@ -189,22 +189,22 @@ module tb_formal;
       fp_wb[i].dst.idx = PREG_W'($urandom_range(15, 0));
     end
     for (int s = 0; s < DEC_WIDTH; s++) begin
-      fl_req_rn1[s] = $urandom_range(99, 0) < 60;
-      fl_take_rn1[s] = $urandom_range(99, 0) < 70;
+      fl_req_rn1[s]   = $urandom_range(99, 0) < 60;
+      fl_take_rn1[s]  = $urandom_range(99, 0) < 70;
       fl_bound_rn1[s] = CKPT_W'($urandom_range(7, 0));
-      fl_map_rn2[s] = $urandom_range(1, 0);
-      fl_dst_rn2[s] = PREG_W'($urandom_range(15, 0));
-      fl_prev_rn2[s] = PREG_W'($urandom_range(15, 0));
+      fl_map_rn2[s]   = $urandom_range(1, 0);
+      fl_dst_rn2[s]   = PREG_W'($urandom_range(15, 0));
+      fl_prev_rn2[s]  = PREG_W'($urandom_range(15, 0));
     end
     for (int k = 0; k < RET_WIDTH; k++) begin
       fl_retire_valid_rt[k] = $urandom_range(99, 0) < 40;
-      fl_retire_file_rt[k] = $urandom_range(99, 0) < 70;
-      fl_retire_dst_rt[k] = PREG_W'($urandom_range(15, 0));
-      fl_retire_prev_rt[k] = PREG_W'($urandom_range(15, 0));
+      fl_retire_file_rt[k]  = $urandom_range(99, 0) < 70;
+      fl_retire_dst_rt[k]   = PREG_W'($urandom_range(15, 0));
+      fl_retire_prev_rt[k]  = PREG_W'($urandom_range(15, 0));
     end
     for (int k = 0; k < MAX_CKPT_PER_GROUP; k++) begin
       fl_pick_valid_rn2[k] = $urandom_range(1, 0);
-      fl_pick_slot_rn2[k] = CKPT_W'($urandom_range(7, 0));
+      fl_pick_slot_rn2[k]  = CKPT_W'($urandom_range(7, 0));
       fl_pick_index_rn2[k] = $urandom_range(5, 0);
     end
     fl_fire_rn2 = $urandom_range(99, 0) < 60;
@@ -213,7 +213,9 @@ module tb_formal;
     fl_commit_valid_rt = 2'($urandom_range(99, 0) < 30 ? $urandom_range(3, 1) : 0);
     fl_commit_slot_rt = CKPT_W'($urandom_range(4, 0));
     fl_committed_rt = CKPT_W'($urandom_range(4, 0));
-    fl_retire_map_rt = {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom};
+    fl_retire_map_rt = {
+      $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom
+    };
     fl_restore_rs = $urandom_range(99, 0) < 8;
     fl_restore_map_rs = $urandom_range(99, 0) < 25;
     fl_restore_slot_rs = CKPT_W'($urandom_range(4, 0));
