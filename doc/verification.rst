@@ -802,8 +802,9 @@ register named only by a checkpoint needs before it can be written. The
 alone, and it is proved for all time by k-induction. It runs as two tasks,
 ``int`` and ``fp``, one for each register file at ``CFG_FORMAL`` size (16
 registers, 5 checkpoint slots). The induction closes at depth 2 and fails
-at depth 1. The ``yices`` solver also closes it, in about 3.5 minutes, and
-``abc pdr`` in about 4 minutes, so ``bitwuzla`` is used.
+at depth 1. On the ``int`` task ``yices`` also closes it, in about 3.5
+minutes, and ``abc pdr`` in about 4 minutes, while ``boolector`` did not
+finish in 6 minutes, so ``bitwuzla`` is used.
 
 .. list-table::
    :header-rows: 1
@@ -839,7 +840,8 @@ seconds in parallel, and ``fl_conserve_fp`` finished last. On a free core
 ``fl_conserve_int`` takes 43 seconds. The bounded properties stay bounded.
 k-induction (``smtbmc`` in ``prove`` mode) and ``abc pdr`` were
 tried on ``arb_order`` and did not finish within 10 minutes, also with only
-the ordering properties and their lemmas. The next step did not finish in
+the ordering properties and their lemmas, and k-induction at depth 2 with
+``bitwuzla`` did not finish within 8 minutes. The next step did not finish in
 the time that was tried: 5 minutes with full groups (yices and bitwuzla), 2
 minutes with groups of two, 3 minutes for ``filter_safe`` with single
 micro-ops, and 5 minutes for ``arb_order`` (yices, bitwuzla, boolector and
@@ -847,7 +849,7 @@ micro-ops, and 5 minutes for ``arb_order`` (yices, bitwuzla, boolector and
 (about 4 minutes), which is left out of ``make formal`` to keep it short.
 In 4 steps a group is renamed, fires from RN2 with up to two checkpoints,
 retires and is restored. No state that takes longer to build up is reached
-by the proofs, and the random run covers long traces with the same
+by the bounded proofs, and the random run covers long traces with the same
 assertions.
 
 Environment
