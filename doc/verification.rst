@@ -976,7 +976,8 @@ What is not proved
   speculative map, the RN2 group and the ROB together hold exactly the
   registers that the freelist counts as held is proved only within the
   bounds of ``reg_conserve``. The pick order by mapped count is not checked,
-  only that it is a permutation.
+  only that it is a permutation, and nothing checks that a free register is
+  offered when one is left.
 * The full invariant across ``spk_rat``, ``spk_freelist`` and the real
   ``spk_rob`` is not proved. The harness ROB is the environment's model, and
   the real ROB is covered by ``a_owned_once`` of ``spk_conserve_chk`` in the
