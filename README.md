@@ -265,8 +265,8 @@ Each line is a missed target, a failing check or a feature not built yet.
 - The whole block has not been synthesized, after two attempts with the
   stock flow on `spk_top`. The flat run did not finish technology mapping in
   an hour, and the hierarchical run (`SYNTH_HIERARCHICAL=1`, every module
-  kept) was stopped after 2 h 55 min, still mapping the issue queues. Each
-  unit takes 15 to 60 minutes alone. The unit runs of `make synth` take every port but the result buses
+  kept) was stopped after 2 h 55 min, still mapping the issue queues. Alone, each
+  unit took 15 to 60 minutes on a shared machine. The unit runs of `make synth` take every port but the result buses
   as registered, so a path that crosses units in one cycle (the RN1 freelist
   offer into rename, the wakeup broadcast from one queue into the others) is
   not timed end to end.
