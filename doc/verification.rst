@@ -668,17 +668,17 @@ nothing, fails the target. The exclusions are of three kinds:
      - Result
    * - design lines covered
      - 90%
-     - 100.0% (2,258 of 2,258)
+     - 100.0% (2,275 of 2,275)
    * - design branches covered
      - 90%
-     - 98.4% (11,095 of 11,274)
+     - 98.4% (11,169 of 11,348)
    * - cover points hit
      - all 31, or a stated reason
      - 30, and ``c_serial_over_trap`` is never hit, as its reason states
    * - wall-clock time of ``make coverage``
      - (CI as a whole aims at 30 minutes)
-     - 1,396 s from an empty ``build/cov`` and 285 s with the testbenches
-       already built, with ``JOBS=3`` on a shared 8-core machine
+     - 1,302 s to 1,396 s from an empty ``build/cov`` and 285 s with the
+       testbenches already built, with ``JOBS=3`` on a shared 8-core machine
 
 The figures are those of ``make coverage`` on the tests of
 ``dv/top/tests.txt``, with the 22 exclusions, which take out 101 lines and

@@ -157,7 +157,7 @@ Each figure below names the make target that measured it.
 | load to use of a hitting load | dependent presented 3 cycles after the load | 300 of 300 pairs 3 cycles apart | `make test TEST=load_to_use SEED=1` |
 | cosim replay of `sw/bsearch.S` with random wrong paths | every instruction retired in log order, every operand as the log implies | 5,292 of 5,292 instructions in log order, 6,803 operands, 682 addresses and 86 store values checked against the log, 30,358 wrong-path micro-ops squashed, fflags 01001 as in the log | `make test TEST=cosim PROG=sw/bsearch.S SEED=1` |
 | formal proofs at 16 registers and 4 checkpoints | register conservation, filter safety and arbiter order proved | all pass: `fl_conserve` unbounded (k-induction at depth 2), `reg_conserve` and `filter_safe` bounded at 4 to 6 steps, `arb_order` bounded at 4 steps | `make formal` |
-| design lines and branches covered | 90% each, every cover point of the test plan hit | 100.0% of lines (2,278) and 98.3% of branches (11,179 of 11,368) after the reasoned exclusions, 30 of 31 cover points hit and the 31st unreachable by design | `make coverage` |
+| design lines and branches covered | 90% each, every cover point of the test plan hit | 100.0% of lines (2,275) and 98.4% of branches (11,169 of 11,348) after the 22 reasoned exclusions, 30 of 31 cover points hit and the 31st unreachable by design | `make coverage` |
 | mutants caught | 30, at most 2 waived | 32 of 34 caught, 2 waived as equivalent (reset values that no test can see) | `make mutants` |
 | `spk_prf_bank` layout | routed, no DRC, no negative slack | every net routed, 0 router DRC, setup +611 ps and hold +69 ps at the slow corner, setup +1208 ps and hold +35 ps at the fast corner, 26,344 cells | `make pnr UNIT=spk_prf_bank`, on the bank before its room count was changed |
 | unit synthesis at 333 MHz | no negative slack | no negative setup or hold slack at either corner in any of the 17 unit runs (see the table below), the worst being `spk_dispatch` at +348 ps | `make synth` |
