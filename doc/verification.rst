@@ -731,7 +731,7 @@ Measured figures
    * - mutants killed
      - 30 drawn, at most two waived survivors
      - ``make mutants``
-     - 32 of 34 caught, 2 waived as equivalent (reset values that no test can see)
+     - 31 of 33 caught, 2 waived as equivalent (reset values that no test can see)
    * - worst setup slack of the whole block at 333 MHz, slow corner
      - 0 ps or more
      - ``make synth`` (outside CI)

@@ -158,7 +158,7 @@ Each figure below names the make target that measured it.
 | cosim replay of `sw/bsearch.S` with random wrong paths | every instruction retired in log order, every operand as the log implies | 5,292 of 5,292 instructions in log order, 6,803 operands, 682 addresses and 86 store values checked against the log, 30,358 wrong-path micro-ops squashed, fflags 01001 as in the log | `make test TEST=cosim PROG=sw/bsearch.S SEED=1` |
 | formal proofs at 16 registers and 4 checkpoints | register conservation, filter safety and arbiter order proved | all pass: `fl_conserve` unbounded (k-induction at depth 2), `reg_conserve` and `filter_safe` bounded at 4 to 6 steps, `arb_order` bounded at 4 steps | `make formal` |
 | design lines and branches covered | 90% each, every cover point of the test plan hit | 100.0% of lines (2,275) and 98.4% of branches (11,169 of 11,348) after the 22 reasoned exclusions, 30 of 31 cover points hit and the 31st unreachable by design | `make coverage` |
-| mutants caught | 30, at most 2 waived | 32 of 34 caught, 2 waived as equivalent (reset values that no test can see) | `make mutants` |
+| mutants caught | 30, at most 2 waived | 31 of 33 caught, 2 waived as equivalent (reset values that no test can see) | `make mutants` |
 | `spk_prf_bank` layout | routed, no DRC, no negative slack | every net routed, 0 router DRC, setup +611 ps and hold +69 ps at the slow corner, setup +1208 ps and hold +35 ps at the fast corner, 26,344 cells | `make pnr UNIT=spk_prf_bank`, on the bank before its room count was changed |
 | unit synthesis at 333 MHz | no negative slack | no negative setup or hold slack at either corner in any of the 17 unit runs (see the table below), the worst being `spk_dispatch` at +348 ps | `make synth` |
 | whole-block synthesis at 333 MHz | no negative slack | not measured: the flat run and the hierarchical run (`SYNTH_HIERARCHICAL=1`, every module kept) were started, and neither finished technology mapping (the hierarchical run was stopped after 2 h 55 min, at the sixth of the nine issue queues) | the stock flow on `spk_top` |
@@ -285,6 +285,8 @@ Each line is a missed target, a failing check or a feature not built yet.
   that the testbench can make, the room count holds the bank's write queue at
   4 of its 8 entries, so three or more writes never fill it at the top level.
   Only the `spk_prf_bank` unit test reaches that case.
-- `bash .ci/run` takes about 37 minutes on a loaded machine (lint 2, test 7, elab 2, mutants 26), against the 10 minutes aimed at.
+- `bash .ci/run` takes about an hour on a loaded machine (lint 2 minutes,
+  test 9, elab 2, coverage 15 to 22, formal 2 to 5, mutants 28), against
+  the 30 minutes aimed at once coverage and formal run.
 - Verilator's `UNOPTFLAT` warning on `iq_all_wake_is` is waived. Yosys finds
   no loop there, because every queue selects from registered ready bits.
