@@ -373,7 +373,11 @@ through one AND-OR level, well inside the input budget of
 Write queue room
 ----------------
 
-Each bank keeps a room count, registered each cycle:
+The room count of each bank is kept by ``spk_prf_room`` beside the bank's
+storage (``spk_prf_bank``), which reports the entries it holds after each
+cycle's writes. The count takes the selects of every port late in the cycle,
+so it is placed apart from the array, with the schedulers. It is registered
+each cycle:
 
   room = 8 - queued - excess - selected
 

@@ -14,6 +14,7 @@ rtl/spk_ready.sv
 rtl/spk_arb.sv
 rtl/spk_ram_2r2w.sv
 rtl/spk_prf_bank.sv
+rtl/spk_prf_room.sv
 rtl/spk_prf.sv
 rtl/spk_dispatch.sv
 rtl/spk_iq.sv

@@ -48,6 +48,8 @@ module spk_prf
     logic [WRITERS-1:0][XLEN-1:0] write_value_wb;
     logic [NUM_PORTS-1:0] select_valid_is;
     logic [NUM_PORTS-1:0][2:0] select_latency_is;
+    logic [$clog2(CFG.wq_entries + 1)-1:0] queued_wb;
+    logic [$clog2(WRITERS + 1)-1:0] written_wb;
 
     for (genvar port = 0; port < BANK_READ_PORTS; port++) begin : g_read
       assign read_row_rr[port] = arb_prf_read_rr[bank][port].row;
@@ -75,22 +77,34 @@ module spk_prf
     end
 
     spk_prf_bank #(
-        .DEPTH         (ROWS),
+        .DEPTH     (ROWS),
+        .WRITERS   (WRITERS),
+        .WQ_ENTRIES(CFG.wq_entries)
+    ) u_bank (
+        .clk                    (clk),
+        .rst_n                  (rst_n),
+        .prf_bank_read_row_rr   (read_row_rr),
+        .bank_prf_read_value_rr (bank_value_rr[bank]),
+        .prf_bank_write_valid_wb(write_valid_wb),
+        .prf_bank_write_row_wb  (write_row_wb),
+        .prf_bank_write_value_wb(write_value_wb),
+        .bank_room_queued_wb    (queued_wb),
+        .bank_room_written_wb   (written_wb)
+    );
+
+    spk_prf_room #(
         .WRITERS       (WRITERS),
         .WQ_ENTRIES    (CFG.wq_entries),
         .SELECTS       (NUM_PORTS),
         .VARIABLE_RANKS(VARIABLE_RANKS)
-    ) u_bank (
+    ) u_room (
         .clk                       (clk),
         .rst_n                     (rst_n),
-        .prf_bank_read_row_rr      (read_row_rr),
-        .bank_prf_read_value_rr    (bank_value_rr[bank]),
-        .prf_bank_write_valid_wb   (write_valid_wb),
-        .prf_bank_write_row_wb     (write_row_wb),
-        .prf_bank_write_value_wb   (write_value_wb),
-        .prf_bank_select_valid_is  (select_valid_is),
-        .prf_bank_select_latency_is(select_latency_is),
-        .bank_prf_room_wb          (prf_all_room_wb[bank])
+        .bank_room_queued_wb       (queued_wb),
+        .bank_room_written_wb      (written_wb),
+        .prf_room_select_valid_is  (select_valid_is),
+        .prf_room_select_latency_is(select_latency_is),
+        .room_prf_count_wb         (prf_all_room_wb[bank])
     );
   end
 

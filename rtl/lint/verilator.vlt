@@ -38,3 +38,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/spk_top.sv" -match "*'iq_serial_issued_i
 // combinational loop), and the whole-vector view costs simulation speed only.
 lint_off -rule UNOPTFLAT -file "*" -match "*Circular combinational logic: '*iq_all_wake_is'*"
 
+
+// Pass the bank's count of new results to the room count, where only the
+// bound checker reads it to match arrivals against the room's commitments.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/spk_prf_room.sv" -match "*'bank_room_written_wb'*"

@@ -38,23 +38,38 @@ module spk_prf_bank_harness
   logic [SELECTS-1:0][2:0] select_latency;
   logic [ROOM_W-1:0] room;
 
+  logic [$clog2(WQ + 1)-1:0] queued;
+  logic [$clog2(WRITERS + 1)-1:0] written;
+
   spk_prf_bank #(
-      .DEPTH         (DEPTH),
+      .DEPTH     (DEPTH),
+      .WRITERS   (WRITERS),
+      .WQ_ENTRIES(WQ)
+  ) dut (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .prf_bank_read_row_rr   (read_row),
+      .bank_prf_read_value_rr (read_value),
+      .prf_bank_write_valid_wb(write_valid),
+      .prf_bank_write_row_wb  (write_row),
+      .prf_bank_write_value_wb(write_value),
+      .bank_room_queued_wb    (queued),
+      .bank_room_written_wb   (written)
+  );
+
+  spk_prf_room #(
       .WRITERS       (WRITERS),
       .WQ_ENTRIES    (WQ),
       .SELECTS       (SELECTS),
       .VARIABLE_RANKS(VARIABLE_RANKS)
-  ) dut (
+  ) dut_room (
       .clk                       (clk),
       .rst_n                     (rst_n),
-      .prf_bank_read_row_rr      (read_row),
-      .bank_prf_read_value_rr    (read_value),
-      .prf_bank_write_valid_wb   (write_valid),
-      .prf_bank_write_row_wb     (write_row),
-      .prf_bank_write_value_wb   (write_value),
-      .prf_bank_select_valid_is  (select_valid),
-      .prf_bank_select_latency_is(select_latency),
-      .bank_prf_room_wb          (room)
+      .bank_room_queued_wb       (queued),
+      .bank_room_written_wb      (written),
+      .prf_room_select_valid_is  (select_valid),
+      .prf_room_select_latency_is(select_latency),
+      .room_prf_count_wb         (room)
   );
 
   // Reference model: contents in arrival order, queue rows, room
