@@ -940,7 +940,9 @@ class spk_tb_env;
     rate = new(vif, model);
     ideal_free = new(0.0, IDEAL_WARMUP);
     ideal_capped = new(TARGET_RATE, IDEAL_WARMUP);
+    rate.make_bounds(IDEAL_WARMUP);
     stream.ideal = '{ideal_free, ideal_capped};
+    foreach (rate.bounds[i]) stream.ideal.push_back(rate.bounds[i]);
     run_cycles(1000);
     measure = 1;
     perf_window_open();
@@ -987,6 +989,7 @@ class spk_tb_env;
         "RESULT dataflow bound of the stream %0.3f a cycle through rename, %0.3f through retire %s",
         ideal_free.rename_rate(), ideal_free.retire_rate(),
         ideal_free.rename_rate() >= TARGET_RATE ? "(above 5.4)" : "(below 5.4: the stream, not the design, caps the rate)");
+    rate.print_bounds(ideal_free);
     $display("RESULT stream renamed at 5.4      %0.1f%% of sources ready at rename (calibration)",
              ideal_capped.ready_share());
     $display("RESULT bank-conflict stall rate   %0.3f%% of rename cycles %s", stall_rate, verdict(

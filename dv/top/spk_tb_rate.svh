@@ -201,4 +201,53 @@ class spk_tb_rate;
           real'(class_done_retire[c]) / real'(class_count[c])
       );
   endfunction
+
+  // Ideal machines with the block's limits, each alone and then all of them
+  spk_tb_ideal bounds[$];
+
+  function void make_bounds(int warmup);
+    int limit_sets[5];
+    limit_sets = '{
+        spk_tb_ideal::LIMIT_SLOTS,
+        spk_tb_ideal::LIMIT_GROUP,
+        spk_tb_ideal::LIMIT_REGION,
+        spk_tb_ideal::LIMIT_QUEUES,
+        spk_tb_ideal::LIMIT_ALL
+    };
+    bounds.delete();
+    foreach (limit_sets[i]) begin
+      spk_tb_ideal machine;
+      machine = new(0.0, warmup, limit_sets[i]);
+      bounds.push_back(machine);
+    end
+  endfunction
+
+  // Print the bound with every limit, and under +RATE_DETAIL each limit's own bound
+  function void print_bounds(spk_tb_ideal unlimited);
+    spk_tb_ideal all;
+    all = bounds[bounds.size()-1];
+    $display(
+        "RESULT bound with the block's limits %0.3f a cycle through rename, %0.3f through retire %s",
+        all.rename_rate(), all.retire_rate(),
+        all.rename_rate() >= 5.4 ? "(above 5.4)" : "(below 5.4: these limits alone cap the rate)");
+    if (all.sys_count > 0)
+      $display(
+          "RESULT   %0d UC_SYS micro-ops took a checkpoint without the close before them",
+          all.sys_count
+      );
+    if (!$test$plusargs("RATE_DETAIL")) return;
+    $display("RESULT   ideal machine limits     rename  retire  ready  below none  DS waits");
+    $display("RESULT   %-24s %6.3f  %6.3f  %4.1f%%", unlimited.limit_label(),
+             unlimited.rename_rate(), unlimited.retire_rate(), unlimited.ready_share());
+    foreach (bounds[i])
+    $display(
+        "RESULT   %-24s %6.3f  %6.3f  %4.1f%%  %10.3f  %0d",
+        bounds[i].limit_label(),
+        bounds[i].rename_rate(),
+        bounds[i].retire_rate(),
+        bounds[i].ready_share(),
+        unlimited.rename_rate() - bounds[i].rename_rate(),
+        bounds[i].dispatch_stalls
+    );
+  endfunction
 endclass
