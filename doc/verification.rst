@@ -424,6 +424,100 @@ RN2 to the first EX cycle, 3 cycles from the result bus to the retire slots,
 and no bank, port, queue, checkpoint, LSQ or region limit. If the bound is
 below 5.4, the stream caps the rate, and the stream model must be fixed.
 
+The ideal machine can also add four limits of the block, each on its own
+switch. The test feeds the same stream to one instance with each limit alone
+and to one with all four, and prints the bound with all four on every run.
+``+RATE_DETAIL`` adds the bound of each instance. The drop from the dataflow
+bound to a limit's bound is what that limit costs, and the gap between the
+bound with all four and the measured rate is the cost of the rest of the
+block (bank conflicts, write-queue room, free registers, LSQ credits and the
+wakeup of load dependents). The limits follow the interface and
+microarchitecture guides, and wherever the guides leave a choice, the
+machine takes the one that gives the higher rate:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Limit
+     - How the ideal machine applies it
+   * - 33 checkpoint slots
+     - A conditional branch, a ``UC_JALR`` or ``UC_SYS`` micro-op, and a
+       micro-op that brings the open region to 32 take a slot at rename.
+       Checkpoint j waits until checkpoint j-32 has retired and become the
+       committed checkpoint. The freed slot can go to a micro-op that enters
+       RN2 two cycles after that retire, as a freed ROB entry can
+   * - two checkpoints a group
+     - a third checkpoint in one rename cycle moves to the next cycle
+   * - region retire
+     - a region retires in order, up to six micro-ops a cycle, no earlier
+       than three cycles after its last result, with at most two region ends
+       retiring in one cycle. The scan pointer adds no delay
+   * - issue queues
+     - one queue of 16 entries per port. DS steers by the rule of the
+       microarchitecture guide (Steering), with ``UC_JAL`` and ``UC_JALR``
+       counted as branches, writes up to two micro-ops a cycle to a queue
+       with room, and holds the first micro-op that does not fit with every
+       younger one. RN2, AR and RR take a new group only when the next stage
+       has taken the whole group before it. Each port selects its oldest
+       entry whose sources allow it, one a cycle, and the entry leaves the
+       queue in its select cycle
+
+The rules below are left out. Each of them could only lower a bound, or
+never applies in the ideal machine:
+
+* The close that retire requests is not modelled. It can only fire when
+  rename runs dry, which never happens in the ideal machine.
+* A ``UC_SYS`` micro-op takes its checkpoint, but the close before it and
+  its wait for the ROB head are not modelled. ``rand_stream`` has none, and
+  a run that has some prints their count under the bound.
+* An entry selected with a load dependence stays in its queue until the
+  dependence ages out. The ideal machine frees it at select.
+* Selects are never held for bank room, and a divide holds its port for
+  its select cycle only.
+
+The machine processes the stream one rename group at a time. When a group
+closes, its stage cycles follow from the group before, its micro-ops are
+steered and selected in program order, and each port's select cycles are
+reserved oldest first, which is what oldest-first select gives. Retire
+cycles are settled when a region closes, and rename only ever needs the
+retire cycles of regions that are already closed.
+
+``make test`` does not pass ``+RATE_DETAIL``. Once it has built the
+testbench, you can run
+``build/top/sim +TEST=rand_stream +SEED=11 +verilator+rand+reset+2
++verilator+seed+11 +RATE_DETAIL``. The bounds of seed 11 are these:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Limits of the ideal machine
+     - Bound through rename (micro-ops a cycle)
+     - Below the dataflow bound
+   * - none (dataflow bound)
+     - 5.728
+     -
+   * - 33 checkpoint slots
+     - 5.550
+     - 0.178
+   * - two checkpoints a group
+     - 5.685
+     - 0.044
+   * - region retire
+     - 5.646
+     - 0.082
+   * - issue queues
+     - 5.547
+     - 0.181
+   * - all four
+     - 5.320
+     - 0.408
+
+The limits overlap, so their costs alone add up to more than the drop with
+all four (0.485 against 0.408). With all four limits the bound is below 5.4,
+so the rules themselves, and not only their implementation, keep the block
+from the rate target on this stream. Seeds 1, 2 and 3 give 5.335, 5.309 and
+5.331 with all four.
+
 The lost rename slots of every measured cycle (six minus the slots RN1
 takes) are charged to one reason. When RN1 is held by a stalled RN2 group,
 the reason is a bank conflict if AR reports one that cycle, and dispatch
@@ -706,6 +800,11 @@ Measured figures
      - at least 5.4, with 38% to 42% of sources ready at rename
      - ``make test TEST=rand_stream SEED=11``
      - 5.04 with 37.3% ready, missed
+   * - bound of the stream with the checkpoint, region and issue queue
+       limits (ideal machine)
+     - for information
+     - ``make test TEST=rand_stream SEED=11``
+     - 5.32
    * - rename cycles with a bank-conflict stall
      - under 1%, and 0 when every slot reads one register
      - ``make test TEST=rand_stream SEED=11``, ``make test TEST=same_reg

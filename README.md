@@ -147,6 +147,7 @@ Each figure below names the make target that measured it.
 | micro-ops per cycle through retire | at least 5.4, with 38% to 42% of sources ready at rename | 5.04, missed | `make test TEST=rand_stream SEED=11` |
 | sources ready at rename | 38% to 42% | 37.3%, outside the band | `make test TEST=rand_stream SEED=11` |
 | dataflow bound of the stream (ideal machine) | at least 5.4 | 5.73 | `make test TEST=rand_stream SEED=11` |
+| bound of the stream with the checkpoint, region and issue queue limits (ideal machine) | for information | 5.32 | `make test TEST=rand_stream SEED=11` |
 | sources ready at rename with the stream renamed at 5.4 (calibration) | 40% | 39.9% | `make test TEST=rand_stream SEED=11` |
 | bank-conflict stalls | under 1% of rename cycles | 0.90% | `make test TEST=rand_stream SEED=11` |
 | bank-conflict stalls with uniform register choice | for information | 2.16% | `make test TEST=rand_stream SEED=11` |
