@@ -138,9 +138,10 @@ missed performance target or timing budget.
        serial per-slot steering chain does not fit in 3.0 ns.
      - major
      - Steering is parallel, by queue rank (the k-th micro-op of a class
-       goes to the queue of rank k/2, and ALU and FP arithmetic micro-ops
-       fill the write slots the other classes leave), and DS advances a
-       prefix.
+       with few queues goes to the queue of rank k modulo its open queues,
+       and ALU and FP arithmetic micro-ops take the write slots the other
+       classes leave, one per queue in rank order before any second one),
+       and DS advances a prefix.
      - ``steer_uneven`` passes. ``spk_dispatch`` synthesized alone misses
        3.0 ns by 168 ps with 600 ps port budgets, listed as a known issue
    * - 12

@@ -304,14 +304,18 @@ one while it holds 15 entries and none when it is full, judged on the live
 occupancy. Branch, serializing, multiply, divide, FP-to-integer, load, store
 and FP divide micro-ops place the queues that are full now after the others,
 and send the k-th micro-op of their class in the DS group to the queue of
-rank k/2 (the last rank once k/2 passes it). ALU and FP arithmetic
-micro-ops then fill the write slots that are left. The queues of the class
-are taken in rank order, each offering its free write slots less those given
-to the other classes, and the k-th micro-op goes to the queue holding the
-k-th offered slot. One that finds no offered slot takes the slot it would get
-if its class were alone in the group. Each queue takes its arrivals in slot
-order, and the first micro-op that does not fit waits in DS with every
-younger one.
+rank k modulo the number of capable queues that are not full (rank 0 when
+at most one is open). None of these classes has more than two queues. ALU
+and FP arithmetic micro-ops then fill the write slots that are left. The
+queues of the class deal their free write slots, less those given to the
+other classes, one slot per queue in rank order and then the second slots in
+rank order, and the k-th micro-op goes to the queue holding the k-th slot
+dealt. Two micro-ops of one class in a group therefore go to different
+queues whenever both have room, so that both can be selected in the same
+cycle. One that finds no offered slot takes the slot it would get if its
+class were alone in the group, dealt the same way. Each queue takes its
+arrivals in slot order, and the first micro-op that does not fit waits in DS
+with every younger one.
 
 Wakeup and load speculation
 ---------------------------

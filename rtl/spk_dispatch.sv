@@ -103,25 +103,26 @@ module spk_dispatch
     return table_ports;
   endfunction
 
-  function automatic logic [NUM_STEER-1:0][RANK_W-1:0] steer_last_rank_table();
-    logic [NUM_STEER-1:0][NUM_PORTS-1:0] table_ports;
-    logic [NUM_STEER-1:0][RANK_W-1:0] last_rank;
-    logic [RANK_W:0] queues;
-    table_ports = steer_port_table();
-    for (int g = 0; g < NUM_STEER; g++) begin
-      queues = '0;
-      for (int p = 0; p < NUM_PORTS; p++) queues = queues + (RANK_W + 1)'(table_ports[g][p]);
-      last_rank[g] = RANK_W'(queues - 1'b1);
-    end
-    return last_rank;
-  endfunction
-
-  // Capable queues and the last rank of every steering class
+  // Capable queues of every steering class
   localparam logic [NUM_STEER-1:0][NUM_PORTS-1:0] STEER_PORTS = steer_port_table();
-  localparam logic [NUM_STEER-1:0][RANK_W-1:0] STEER_LAST_RANK = steer_last_rank_table();
 
   // Classes that take the write slots left over by the others
   localparam logic [NUM_STEER-1:0] STEER_FILL = NUM_STEER'((1 << STEER_ALU) | (1 << STEER_FPU));
+
+  function automatic int most_fixed_queues();
+    int most;
+    most = 0;
+    for (int g = 0; g < NUM_STEER; g++) begin
+      if (!STEER_FILL[g] && $countones(STEER_PORTS[g]) > most) most = $countones(STEER_PORTS[g]);
+    end
+    return most;
+  endfunction
+
+  // Stop the build if a class with few queues has more than two, because its
+  // micro-ops alternate over two ranks at most
+  if (most_fixed_queues() > 2) begin : g_fixed_queues_check
+    $error("spk_dispatch needs at most two queues for a class that does not fill");
+  end
 
   function automatic logic has_queue(uclass_e uclass, logic exc_valid);
     return !exc_valid && uclass inside {UC_ALU, UC_BRANCH, UC_JAL, UC_JALR, UC_MUL, UC_DIV,
@@ -172,9 +173,14 @@ module spk_dispatch
   logic       [NUM_STEER-1:0][ NUM_PORTS-1:0][RANK_W-1:0] rank_ds;
   logic       [DEC_WIDTH-1:0][ NUM_PORTS-1:0]             fixed_target_ds;
   logic       [NUM_PORTS-1:0][           1:0]             spare_ds;
+  logic       [NUM_STEER-1:0][           1:0]             open_ds;
   logic       [NUM_STEER-1:0][    FILL_W-1:0]             spare_total_ds;
-  logic       [NUM_STEER-1:0][ NUM_PORTS-1:0][FILL_W-1:0] spare_before_ds;
-  logic       [NUM_STEER-1:0][ NUM_PORTS-1:0][FILL_W-1:0] room_before_ds;
+  logic       [NUM_STEER-1:0][    FILL_W-1:0]             spare_first_total_ds;
+  logic       [NUM_STEER-1:0][    FILL_W-1:0]             room_first_total_ds;
+  logic       [NUM_STEER-1:0][ NUM_PORTS-1:0][FILL_W-1:0] spare_first_ds;
+  logic       [NUM_STEER-1:0][ NUM_PORTS-1:0][FILL_W-1:0] spare_second_ds;
+  logic       [NUM_STEER-1:0][ NUM_PORTS-1:0][FILL_W-1:0] room_first_ds;
+  logic       [NUM_STEER-1:0][ NUM_PORTS-1:0][FILL_W-1:0] room_second_ds;
   logic       [DEC_WIDTH-1:0][ NUM_PORTS-1:0]             target_ds;
   logic       [DEC_WIDTH-1:0][ NUM_PORTS-1:0][ CNT_W-1:0] arrival_ds;
   logic       [NUM_PORTS-1:0][           1:0]             room_ds;
@@ -297,27 +303,31 @@ module spk_dispatch
     end
   end
 
-  // Count the free write slots of every queue
+  // Count the free write slots of every queue and the open queues of every class,
+  // saturating at two
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
       if (full_ds[p]) room_ds[p] = 2'd0;
       else if (iq_dsp_count_ds[p] == COUNT_W_IQ'(IQ_ENTRIES - 1)) room_ds[p] = 2'd1;
       else room_ds[p] = 2'd2;
     end
+    for (int g = 0; g < NUM_STEER; g++) begin
+      open_ds[g] = '0;
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (STEER_PORTS[g][p] && !full_ds[p] && open_ds[g] != 2'd2) open_ds[g] = open_ds[g] + 2'd1;
+      end
+    end
   end
 
-  // Send the k-th micro-op of a class with few queues to its queue of rank k/2
+  // Send the k-th micro-op of a class with few queues to rank k modulo its open queues
+  // Full queues rank last, so with one open queue every micro-op aims at rank 0.
   always_comb begin
     for (int s = 0; s < DEC_WIDTH; s++) begin
       want_rank_ds[s] = '0;
       fixed_target_ds[s] = '0;
       for (int g = 0; g < NUM_STEER; g++) begin
         if (steer_ds[s] == steer_e'(g) && !STEER_FILL[g]) begin
-          if ((class_order_ds[s] >> 1) > CNT_W'(STEER_LAST_RANK[g])) begin
-            want_rank_ds[s] = STEER_LAST_RANK[g];
-          end else begin
-            want_rank_ds[s] = RANK_W'(class_order_ds[s] >> 1);
-          end
+          if (open_ds[g] >= 2'd2) want_rank_ds[s] = RANK_W'(class_order_ds[s][0]);
           for (int p = 0; p < NUM_PORTS; p++) begin
             fixed_target_ds[s][p] = queued_ds[s] && STEER_PORTS[g][p] &&
                 rank_ds[g][p] == want_rank_ds[s];
@@ -337,29 +347,41 @@ module spk_dispatch
     end
   end
 
-  // Add up the spare and the free slots of the queues ranked ahead of each queue
-  // Every sum takes the ranks straight from the early comparisons, so the late
+  // Count the queues ranked ahead of each queue that offer a first and a second slot
+  // Every count takes the ranks straight from the early comparisons, so the late
   // room of the queues passes through one small adder tree and no rank order.
   always_comb begin
     for (int g = 0; g < NUM_STEER; g++) begin
+      spare_first_total_ds[g] = '0;
       spare_total_ds[g] = '0;
+      room_first_total_ds[g] = '0;
       for (int p = 0; p < NUM_PORTS; p++) begin
-        if (STEER_PORTS[g][p]) spare_total_ds[g] = spare_total_ds[g] + FILL_W'(spare_ds[p]);
-        spare_before_ds[g][p] = '0;
-        room_before_ds[g][p]  = '0;
+        if (STEER_PORTS[g][p]) begin
+          spare_first_total_ds[g] = spare_first_total_ds[g] + FILL_W'(spare_ds[p] != 2'd0);
+          spare_total_ds[g] = spare_total_ds[g] + FILL_W'(spare_ds[p]);
+          room_first_total_ds[g] = room_first_total_ds[g] + FILL_W'(room_ds[p] != 2'd0);
+        end
+        spare_first_ds[g][p] = '0;
+        spare_second_ds[g][p] = '0;
+        room_first_ds[g][p] = '0;
+        room_second_ds[g][p] = '0;
         for (int q = 0; q < NUM_PORTS; q++) begin
           if (q != p && STEER_PORTS[g][q] && ahead_ds[q][p]) begin
-            spare_before_ds[g][p] = spare_before_ds[g][p] + FILL_W'(spare_ds[q]);
-            room_before_ds[g][p]  = room_before_ds[g][p] + FILL_W'(room_ds[q]);
+            spare_first_ds[g][p] = spare_first_ds[g][p] + FILL_W'(spare_ds[q] != 2'd0);
+            spare_second_ds[g][p] = spare_second_ds[g][p] + FILL_W'(spare_ds[q] == 2'd2);
+            room_first_ds[g][p] = room_first_ds[g][p] + FILL_W'(room_ds[q] != 2'd0);
+            room_second_ds[g][p] = room_second_ds[g][p] + FILL_W'(room_ds[q] == 2'd2);
           end
         end
       end
     end
   end
 
-  // Send the k-th micro-op of a filling class to the queue that holds the k-th spare slot.
-  // One that finds no spare slot takes the free slot it would get alone, so the oldest
-  // micro-op in DS never waits behind slots that younger ones hold.
+  // Deal the spare slots of a filling class one a queue in rank order, then the second ones,
+  // and send its k-th micro-op to the k-th slot dealt. Two micro-ops of the class in one group
+  // then go to different queues and can issue in the same cycle. One that finds no spare slot
+  // takes the free slot it would get alone, so the oldest micro-op in DS never waits behind
+  // slots that younger ones hold.
   always_comb begin
     for (int s = 0; s < DEC_WIDTH; s++) begin
       logic [FILL_W-1:0] order;
@@ -369,12 +391,19 @@ module spk_dispatch
         logic use_spare;
         use_spare = order < spare_total_ds[g];
         for (int p = 0; p < NUM_PORTS; p++) begin
-          logic [FILL_W-1:0] start;
-          logic [FILL_W-1:0] amount;
-          start  = use_spare ? spare_before_ds[g][p] : room_before_ds[g][p];
-          amount = FILL_W'(use_spare ? spare_ds[p] : room_ds[p]);
+          logic first_hit;
+          logic second_hit;
+          if (use_spare) begin
+            first_hit = spare_ds[p] != 2'd0 && order == spare_first_ds[g][p];
+            second_hit = spare_ds[p] == 2'd2 &&
+                order == spare_first_total_ds[g] + spare_second_ds[g][p];
+          end else begin
+            first_hit = room_ds[p] != 2'd0 && order == room_first_ds[g][p];
+            second_hit = room_ds[p] == 2'd2 &&
+                order == room_first_total_ds[g] + room_second_ds[g][p];
+          end
           if (STEER_FILL[g] && queued_ds[s] && steer_ds[s] == steer_e'(g)) begin
-            target_ds[s][p] = STEER_PORTS[g][p] && order >= start && order < start + amount;
+            target_ds[s][p] = STEER_PORTS[g][p] && (first_hit || second_hit);
           end
         end
       end

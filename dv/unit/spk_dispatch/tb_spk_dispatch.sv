@@ -180,9 +180,10 @@ module tb_spk_dispatch;
 
   // Steer the DS group. Queues are sorted by the occupancy seen a cycle earlier plus the writes
   // of that cycle, and room comes from the occupancy now. A class with few queues also sorts the
-  // queues that are full now last, and sends its k-th micro-op to rank k/2. ALU and FP micro-ops
-  // fill the write slots left over in rank order. A filling micro-op with no spare slot left
-  // takes the free slot it would get alone.
+  // queues that are full now last, and sends its k-th micro-op to rank k modulo the queues that
+  // are not full. ALU and FP micro-ops fill the write slots left over: one slot of every queue in
+  // rank order, then the second slots in rank order. A filling micro-op with no spare slot left
+  // takes the free slot it would get alone, dealt the same way.
   function automatic bit fills(uclass_e uclass);
     return uclass inside {UC_ALU, UC_FPU};
   endfunction
@@ -209,13 +210,15 @@ module tb_spk_dispatch;
         int group;
         int k;
         int rank;
+        int open;
         capable(ds_uop[s].uclass, ports);
         ports.sort() with ((occupancy[item] >= IQ_SIZE) * 1024 + rank_occupancy[item] * 16 + item);
         group = steer_group(ds_uop[s].uclass);
         k = order.exists(group) ? order[group] : 0;
         order[group] = k + 1;
-        rank = k / 2;
-        if (rank > ports.size() - 1) rank = ports.size() - 1;
+        open = 0;
+        foreach (ports[r]) if (occupancy[ports[r]] < IQ_SIZE) open++;
+        rank = open > 1 ? k % open : 0;
         target[s] = ports[rank];
         used[target[s]]++;
       end
@@ -234,19 +237,29 @@ module tb_spk_dispatch;
         k = order.exists(group) ? order[group] : 0;
         order[group] = k + 1;
         seen = 0;
-        foreach (ports[r]) begin
-          int spare;
-          spare = room[ports[r]] - used[ports[r]];
-          if (spare < 0) spare = 0;
-          if (target[s] < 0 && k < seen + spare) target[s] = ports[r];
-          seen += spare;
+        for (int pass = 1; pass <= 2; pass++) begin
+          foreach (ports[r]) begin
+            int spare;
+            spare = room[ports[r]] - used[ports[r]];
+            if (spare >= pass) begin
+              if (target[s] < 0 && k == seen) target[s] = ports[r];
+              seen++;
+            end
+          end
         end
 
         // Without a spare slot, take the free slot it would get with no other class
-        seen = 0;
-        foreach (ports[r]) begin
-          if (target[s] < 0 && k < seen + room[ports[r]]) target[s] = ports[r];
-          seen += room[ports[r]];
+        if (k >= seen) begin
+          target[s] = -1;
+          seen = 0;
+          for (int pass = 1; pass <= 2; pass++) begin
+            foreach (ports[r]) begin
+              if (room[ports[r]] >= pass) begin
+                if (target[s] < 0 && k == seen) target[s] = ports[r];
+                seen++;
+              end
+            end
+          end
         end
       end
     end
