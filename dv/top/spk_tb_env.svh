@@ -312,6 +312,7 @@ class spk_tb_env;
     if (rate != null) rate.after_retire(cycle, measure);
     note_rename();
     if (rate != null && measure) rate.sample(cycle);
+    if (rate != null) rate.note_ports(cycle);
 
     // Check the range of the bank room counts
     for (int b = 0; b < NUM_BANKS; b++)

@@ -91,4 +91,7 @@ interface spk_tb_if (
   logic       [       DEC_WIDTH-1:0]             probe_preg_avail_rn1;
   perf_stall_t                                   probe_stall_reason_rn2;
 
+  // Select of every issue queue, for the split of the issue delay
+  logic       [       NUM_PORTS-1:0]             probe_select_is;
+
 endinterface

@@ -101,6 +101,7 @@ class spk_tb_rate;
       if (u.rn2_cycle < 0 || u.issue_cycle < 0 || u.result_cycle < 0) continue;
       timed++;
       note_late(u);
+      split_issue(u);
       class_count[u.dec.uclass]++;
       class_rename_issue[u.dec.uclass] += u.issue_cycle - u.rn2_cycle;
       class_issue_done[u.dec.uclass] += u.result_cycle - u.issue_cycle;
@@ -135,6 +136,128 @@ class spk_tb_rate;
     late_count[binding]++;
     late_sum[binding] += u.issue_cycle - earliest;
     late_total += u.issue_cycle - earliest;
+  endfunction
+
+  // Issue delay split
+  //
+  // Each cycle that a micro-op could have been selected, by the pipeline depth and the stated
+  // latencies of its producers, and was not, is charged to one cause. The ports' selects and
+  // the bank room counts are kept for the last SPLIT_RING cycles.
+  localparam int SPLIT_RING = 4096;
+  localparam int SPLIT_HELD_AR = 0;
+  localparam int SPLIT_HELD_DS = 1;
+  localparam int SPLIT_STEER = 2;
+  localparam int SPLIT_ROOM = 3;
+  localparam int SPLIT_OLDER = 4;
+  localparam int SPLIT_REST = 5;
+  localparam int SPLIT_KINDS = 6;
+
+  logic [NUM_PORTS-1:0] ring_select[SPLIT_RING];
+  logic [NUM_BANKS-1:0][ROOM_W-1:0] ring_int_room[SPLIT_RING];
+  logic [NUM_BANKS-1:0][ROOM_W-1:0] ring_fp_room[SPLIT_RING];
+  longint ring_cycle[SPLIT_RING];
+  longint split_sum[NUM_CLASSES][SPLIT_KINDS];
+  longint split_count[NUM_CLASSES];
+  longint split_unmatched;
+
+  // Keep the selects and room counts of this cycle
+  function void note_ports(longint cycle);
+    int at;
+    at = int'(cycle % SPLIT_RING);
+    ring_select[at] = vif.probe_select_is;
+    ring_int_room[at] = vif.spk_exe_int_room_wb;
+    ring_fp_room[at] = vif.spk_exe_fp_room_wb;
+    ring_cycle[at] = cycle;
+  endfunction
+
+  // Writer rank of a port in each file, as the queues compare it with the room count
+  function int room_rank(int port, bit fp);
+    if (fp) return port == PORT_F0 ? 1 : port == PORT_F1 ? 2 : port == PORT_L0 ? 3 :
+                   port == PORT_L1 ? 4 : 0;
+    return port <= PORT_I3 ? port + 1 : port == PORT_L0 ? 5 : port == PORT_L1 ? 6 : 0;
+  endfunction
+
+  // Charge each lost select cycle of a retired micro-op
+  function void split_issue(spk_tb_uop u);
+    longint earliest;
+    int kind;
+    earliest = u.rn2_cycle + longint'(spk_tb_ideal::RENAME_TO_EXECUTE);
+    for (int i = 0; i < NUM_SRC; i++) begin
+      spk_tb_uop p;
+      p = u.prod[i];
+      if (p == null || p.reset_state || p.issue_cycle < 0) continue;
+      if (p.issue_cycle + longint'(stated_latency(p.dec.uclass)) > earliest)
+        earliest = p.issue_cycle + longint'(stated_latency(p.dec.uclass));
+    end
+    split_count[u.dec.uclass]++;
+
+    // Check that the select probe lines up with the issue
+    if (ring_cycle[int'((u.issue_cycle - 2) % SPLIT_RING)] != u.issue_cycle - 2 ||
+        !ring_select[int'((u.issue_cycle - 2) % SPLIT_RING)][u.port])
+      split_unmatched++;
+
+    for (longint s = earliest - 2; s < u.issue_cycle - 2; s++) begin
+      int at;
+      logic [NUM_PORTS-1:0] chosen;
+      at = int'(s % SPLIT_RING);
+      chosen = ring_select[at];
+      if (u.iq_cycle < 0 || ring_cycle[at] != s) begin
+        kind = SPLIT_REST;
+      end else if (s <= u.iq_cycle) begin
+        kind = (u.rr_last >= 0 && s > u.rr_last) ? SPLIT_HELD_DS : SPLIT_HELD_AR;
+      end else if (chosen[u.port]) begin
+        kind = SPLIT_OLDER;
+        for (int q = 0; q < NUM_PORTS; q++)
+        if (q != u.port && port_accepts(port_e'(q), u.dec.uclass) && !chosen[q])
+          kind = SPLIT_STEER;
+      end else begin
+        bit fp;
+        int bank;
+        int rank;
+        fp = u.ptag.rclass == RC_FP;
+        bank = int'(preg_bank(u.ptag.idx));
+        rank = room_rank(u.port, fp);
+        kind = SPLIT_REST;
+        if (u.ptag.rclass inside {RC_INT, RC_FP} && rank > 0 &&
+            (class_latency(CFG_SERVER, u.dec.uclass) != 0 || u.dec.uclass == UC_LOAD) &&
+            int'(fp ? ring_fp_room[at][bank] : ring_int_room[at][bank]) < rank)
+          kind = SPLIT_ROOM;
+      end
+      split_sum[u.dec.uclass][kind]++;
+    end
+  endfunction
+
+  function void print_split();
+    longint count;
+    longint sum[SPLIT_KINDS];
+    count = 0;
+    foreach (sum[k]) sum[k] = 0;
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      count += split_count[c];
+      for (int k = 0; k < SPLIT_KINDS; k++) sum[k] += split_sum[c][k];
+    end
+    if (count == 0) return;
+    $display("RESULT issue delay split, cycles a micro-op (%0d micro-ops, %0d selects off the probe)",
+             count, split_unmatched);
+    $display("RESULT   %-9s %7s %7s %7s %7s %7s %7s %7s", "class", "RN2-RR", "DS", "steer",
+             "room", "older", "rest", "total");
+    for (int c = -1; c < NUM_CLASSES; c++) begin
+      longint n;
+      longint row[SPLIT_KINDS];
+      longint total;
+      if (c >= 0 && split_count[c] == 0) continue;
+      n = c < 0 ? count : split_count[c];
+      total = 0;
+      for (int k = 0; k < SPLIT_KINDS; k++) begin
+        row[k] = c < 0 ? sum[k] : split_sum[c][k];
+        total += row[k];
+      end
+      $display("RESULT   %-9s %7.3f %7.3f %7.3f %7.3f %7.3f %7.3f %7.3f",
+               c < 0 ? "all" : class_label(c), real'(row[SPLIT_HELD_AR]) / real'(n),
+               real'(row[SPLIT_HELD_DS]) / real'(n), real'(row[SPLIT_STEER]) / real'(n),
+               real'(row[SPLIT_ROOM]) / real'(n), real'(row[SPLIT_OLDER]) / real'(n),
+               real'(row[SPLIT_REST]) / real'(n), real'(total) / real'(n));
+    end
   endfunction
 
   function string loss_name(loss_e why);
@@ -174,6 +297,7 @@ class spk_tb_rate;
     $display(
         "RESULT cycles completion to retire %0.2f on average, %0d at least (result bus to retire slot)",
         real'(done_retire) / real'(timed), min_done_retire);
+    print_split();
     $display(
         "RESULT issue delay beyond dataflow  %0.2f cycles on average (after the pipeline depth and the producers' latencies)",
         real'(late_total) / real'(timed));

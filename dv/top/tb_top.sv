@@ -100,6 +100,11 @@ module tb_top;
     end
   end
 
+  // Select of every issue queue, for the split of the issue delay
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_select_probe
+    assign tb_if.probe_select_is[p] = u_dut.g_iq[p].u_iq.select_is;
+  end
+
   // Generate the clock
   initial begin
     clk = 1'b0;
