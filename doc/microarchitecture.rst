@@ -255,6 +255,9 @@ them must keep its meaning here.
    * - ``probe_restore_rs``, ``probe_committed_rt``
      - ``rcv_all_restore_rs``, ``rat_rcv_committed_rt``
      - restore point, committed checkpoint slot
+   * - ``probe_select_is``
+     - ``select_is`` inside each issue queue (``g_iq[p].u_iq``)
+     - the split of the issue delay in ``rand_stream``
 
 The AR register is not a net of ``spk_top``, so the testbench rebuilds it. A
 group that fires from RN2 in cycle t is in AR in cycle t+1. Slot s leaves AR
