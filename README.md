@@ -235,7 +235,12 @@ Each line is a missed target, a failing check or a feature not built yet.
   meet 3.0 ns (it missed by 168 ps with the live occupancy, and now has
   +348 ps at the slow corner in `make synth UNIT=spk_dispatch`). The balance
   is a little worse: before speculative load wakeup, `rand_stream` moved
-  from 3.93 to 3.90 micro-ops a cycle with this change.
+  from 3.93 to 3.90 micro-ops a cycle with this change. With steering that
+  deals one write slot per queue before any second one, ranking on the live
+  occupancy was tried in simulation only and made no measurable difference
+  in `make test TEST=rand_stream SEED=11`: 0.150 against 0.152 cycles a
+  micro-op of issue delay charged to steering, and 5.019 against 5.028
+  micro-ops a cycle.
 - The cosim test takes its commit log from QEMU's user-mode emulator, not
   from Spike (`spike --log-commits`) as the requirements ask, because Spike
   is not served as a package here. QEMU reports only the accumulated fflags,
