@@ -160,7 +160,7 @@ Each figure below names the make target that measured it.
 | design lines and branches covered | 90% each, every cover point of the test plan hit | 100.0% of lines (2,275) and 98.4% of branches (11,169 of 11,348) after the 22 reasoned exclusions, 30 of 31 cover points hit and the 31st unreachable by design | `make coverage` |
 | mutants caught | 30, at most 2 waived | 31 of 33 caught, 2 waived as equivalent (reset values that no test can see) | `make mutants` |
 | `spk_prf_bank` layout | routed, no DRC, no negative slack | every net routed, 0 router DRC, setup +611 ps and hold +69 ps at the slow corner, setup +1208 ps and hold +35 ps at the fast corner, 26,344 cells | `make pnr UNIT=spk_prf_bank`, on the bank before its room count was changed |
-| unit synthesis at 333 MHz | no negative slack | no negative setup or hold slack at either corner in any of the 17 unit runs (see the table below), the worst being `spk_dispatch` at +348 ps | `make synth` |
+| unit synthesis at 333 MHz | no negative slack | no negative setup or hold slack at either corner in any of the 17 unit runs (see the table below), the worst being `spk_dispatch` at +351 ps | `make synth` |
 | whole-block synthesis at 333 MHz | no negative slack | not measured: the flat run and the hierarchical run (`SYNTH_HIERARCHICAL=1`, every module kept) were started, and neither finished technology mapping (the hierarchical run was stopped after 2 h 55 min, at the sixth of the nine issue queues) | the stock flow on `spk_top` |
 
 `rand_stream` counts a micro-op as renamed when it enters RN2, and measures
@@ -187,7 +187,7 @@ clock.
 | `spk_arb` | 16,128 | 2,195 | +1290.6 | +1552.4 | +61.0 | +37.4 | `rcv_all_restore_rs[19]` to `arb_rat_stall_rn2` |
 | `spk_prf_int` | 236,780 | 19,200 | +867.0 | +1345.9 | +92.7 | +44.7 | `arb_prf_read_rr[58]` to `prf_dsp_value_rr[2]` |
 | `spk_prf_fp` | 206,874 | 17,152 | +934.3 | +1385.9 | +91.1 | +43.4 | `arb_prf_read_rr[66]` to `prf_dsp_value_rr[103]` |
-| `spk_dispatch` | 51,128 | 2,487 | +347.8 | +1104.1 | +31.1 | +37.1 | `iq_dsp_count_ds[4]` to `dsp_iq_write_ds[2996]` |
+| `spk_dispatch` | 51,656 | 2,487 | +351.3 | +1108.5 | +31.1 | +37.2 | `iq_dsp_count_ds[4]` to `dsp_iq_write_ds[1997]` |
 | `spk_iq_i0` | 82,453 | 6,024 | +924.6 | +1379.6 | +31.1 | +37.0 | `prf_iq_int_room_wb[31]` to `iq_wake_is[10]` |
 | `spk_iq_i3` | 81,717 | 6,029 | +932.8 | +1389.5 | +31.1 | +36.5 | `rob_all_scan_rt[7]` to `iq_wake_is[10]` |
 | `spk_iq_l0` | 82,874 | 6,029 | +871.3 | +1366.5 | +31.1 | +34.9 | `rob_all_head_rt[4]` to `iq_wake_is[10]` |
@@ -198,7 +198,7 @@ clock.
 | `spk_recover` | 2,180 | 98 | +1236.7 | +1536.3 | +31.1 | +38.5 | `rob_rcv_slot_rs[12]` to `rcv_all_restore_rs[0]` |
 
 Every unit above was synthesized from the current RTL. The five worst setup
-paths over all units are in `spk_dispatch`, at +348 ps to +381 ps, from the
+paths over all units are in `spk_dispatch`, at +351 ps to +352 ps, from the
 full bit of the I0 queue count (`iq_dsp_count_ds[4]`) to the payload bits of
 the queue writes (`dsp_iq_write_ds`). The next worst unit is `spk_bypass`,
 at +705 ps through the late forward, which compares all ten result buses.
@@ -233,7 +233,7 @@ Each line is a missed target, a failing check or a feature not built yet.
 - `spk_dispatch` ranks the queues on the occupancy of the previous cycle plus
   its own writes, so the ranks miss the issues of that cycle. This was done to
   meet 3.0 ns (it missed by 168 ps with the live occupancy, and now has
-  +348 ps at the slow corner in `make synth UNIT=spk_dispatch`). The balance
+  +351 ps at the slow corner in `make synth UNIT=spk_dispatch`). The balance
   is a little worse: before speculative load wakeup, `rand_stream` moved
   from 3.93 to 3.90 micro-ops a cycle with this change. With steering that
   deals one write slot per queue before any second one, ranking on the live
