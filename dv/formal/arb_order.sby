@@ -1,6 +1,12 @@
+[tasks]
+prove
+cover
+
 [options]
-mode bmc
-depth 4
+prove: mode prove
+prove: depth 3
+cover: mode cover
+cover: depth 4
 
 [engines]
 smtbmc yices

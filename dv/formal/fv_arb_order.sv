@@ -320,4 +320,37 @@ module fv_arb_order
                      u_arb.ar_uop_q[s].src == ref_src_q[s]);
   end
 
+  // States that the proof depth must reach
+  logic [1:0][NUM_BANKS-1:0] bank_reads;
+
+  always_comb begin
+    for (int f = 0; f < 2; f++) begin
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        int count;
+        count = 0;
+        for (int s = 0; s < DEC_WIDTH; s++) begin
+          for (int i = 0; i < NUM_SRC; i++) begin
+            if (need[s][i] && (ref_src_q[s][i].tag.rclass == RC_FP) == f[0] &&
+                preg_bank(ref_src_q[s][i].tag.idx) == BANK_W'(b)) begin
+              count++;
+            end
+          end
+        end
+        bank_reads[f][b] = count >= 3;
+      end
+    end
+  end
+
+  c_bank_three_reads :
+  cover property (@(posedge clk) rst_n && |bank_reads);
+
+  c_bank_three_regs :
+  cover property (@(posedge clk) rst_n && !fits[DEC_WIDTH-1]);
+
+  c_partial_advance :
+  cover property (@(posedge clk) rst_n && |adv_ar && |(ref_valid_q & ~adv_ar));
+
+  c_split_read :
+  cover property (@(posedge clk) rst_n && |ref_split);
+
 endmodule

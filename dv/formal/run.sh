@@ -20,10 +20,20 @@ for prop in "${props[@]}"; do
   fi
 done
 
+# Size the pool of proof processes. A task holds one solver, and the largest
+# rename task peaks near 1.5 GB, so 2 GB are reserved for each.
+cores=$(nproc)
+mem_gb=$(awk '/^MemAvailable/ { print int($2 / 1048576) }' /proc/meminfo)
+jobs=${FORMAL_JOBS:-$cores}
+[ $((mem_gb / 2)) -lt "$jobs" ] && jobs=$((mem_gb / 2))
+[ "$jobs" -lt 1 ] && jobs=1
+echo "formal: up to $jobs proofs at once ($cores cores, $mem_gb GB free)"
+
 # Run the harnesses under random stimulus, where the same assertions are concurrent SVA
 echo "formal: building the harnesses in Verilator"
-if ! ${VERILATOR:-verilator} --binary --timing -j 4 --assert -Wno-fatal -Wno-lint -Wno-style \
-    -Wno-UNOPTFLAT -O2 -CFLAGS -O1 -f "$root/dv/formal/sim.f" --top-module tb_formal \
+sim_start=$(date +%s)
+if ! ${VERILATOR:-verilator} --binary --timing -j "$jobs" --assert -Wno-fatal -Wno-lint \
+    -Wno-style -Wno-UNOPTFLAT -O2 -CFLAGS -O1 -f "$root/dv/formal/sim.f" --top-module tb_formal \
     --Mdir "$build/sim" -o sim > "$build/sim_build.log" 2>&1; then
   tail -n 20 "$build/sim_build.log"
   echo "formal: random run FAIL (build)"
@@ -33,71 +43,90 @@ timeout "$limit" "$build/sim/sim" +SEED=${SEED:-1} +CYCLES=${CYCLES:-20000} \
     +verilator+rand+reset+2 +verilator+seed+${SEED:-1} > "$build/sim.log" 2>&1
 grep -E "^tb_formal|TEST|Assertion|Error" "$build/sim.log"
 if grep -q "^TEST PASSED" "$build/sim.log"; then
-  echo "formal: random run PASS"
+  echo "formal: random run PASS ($(($(date +%s) - sim_start)) s)"
 else
   echo "formal: random run FAIL"
   failed=1
 fi
 
-# List the tasks of a property, or "-" when it has none
-tasks_of() {
-  local list
-  list=$(awk '/^\[tasks\]/ { on = 1; next } /^\[/ { on = 0 } on && NF { print $1 }' \
-      "$root/dv/formal/$1.sby")
-  echo "${list:--}"
-}
-
-# Describe one task from its .sby file
+# Describe one task from its resolved configuration
 describe() {
-  local sby_file="$root/dv/formal/$1.sby"
-  local task=$2
+  local cfg=$1
   local mode depth engine
-  mode=$(awk -v t="$task:" '$1 == "mode" { print $2 } $1 == t && $2 == "mode" { print $3 }' \
-      "$sby_file" | tail -n 1)
-  depth=$(awk -v t="$task:" '$1 == "depth" { print $2 } $1 == t && $2 == "depth" { print $3 }' \
-      "$sby_file" | tail -n 1)
-  engine=$(awk '/^\[engines\]/ { getline; print; exit }' "$sby_file")
-  if [ "$mode" = "bmc" ]; then
-    echo "bounded, depth $depth, $engine"
-  else
-    echo "unbounded, induction depth $depth, $engine"
-  fi
+  mode=$(awk '$1 == "mode" { print $2 }' "$cfg" | tail -n 1)
+  depth=$(awk '$1 == "depth" { print $2 }' "$cfg" | tail -n 1)
+  engine=$(awk '/^\[engines\]/ { getline; print; exit }' "$cfg")
+  case "$mode" in
+    bmc) echo "bounded, depth $depth, $engine" ;;
+    cover) echo "cover, depth $depth, $engine" ;;
+    *) echo "unbounded, induction depth $depth, $engine" ;;
+  esac
 }
 
-# Prove every task of the properties with SymbiYosys, one process each, in parallel
-start=$(date +%s)
+# List every task, slowest first, so that the pool drains evenly
 runs=()
 for prop in "${props[@]}"; do
-  for task in $(tasks_of "$prop"); do
+  tasks=$(cd "$root/dv/formal" && sby --dumptasks "$prop.sby")
+  [ -z "$tasks" ] && tasks="-"
+  for task in $tasks; do
     name=$prop
-    args=()
-    if [ "$task" != "-" ]; then
-      name=${prop}_$task
-      args=("$task")
-    fi
+    [ "$task" != "-" ] && name=${prop}_$task
     runs+=("$prop:$task:$name")
-    echo "formal: $name started ($(describe "$prop" "$task"))"
-    (cd "$root/dv/formal" && timeout "$limit" sby -f -d "$build/$name" "$prop.sby" "${args[@]}" \
-        > "$build/$name.log" 2>&1; echo $? > "$build/$name.code") &
   done
+done
+
+# Start one task in the background and note its start time
+launch() {
+  local prop=$1 task=$2 name=$3
+  local args=()
+  [ "$task" != "-" ] && args=("$task")
+  (cd "$root/dv/formal" && sby --dumpcfg "$prop.sby" "${args[@]}" > "$build/$name.cfg")
+  echo "formal: $name started ($(describe "$build/$name.cfg"))"
+  (
+    begin=$(date +%s)
+    cd "$root/dv/formal" && timeout "$limit" sby -f -d "$build/$name" "$prop.sby" "${args[@]}" \
+        > "$build/$name.log" 2>&1
+    echo $? > "$build/$name.code"
+    echo $(($(date +%s) - begin)) > "$build/$name.time"
+  ) &
+}
+
+# Prove the tasks with at most $jobs running
+start=$(date +%s)
+for run in "${runs[@]}"; do
+  IFS=: read -r prop task name <<< "$run"
+  rm -f "$build/$name.code" "$build/$name.time"
+  while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do wait -n; done
+  launch "$prop" "$task" "$name"
 done
 wait
 
 # Report each task, then each property
 declare -A prop_ok
 for prop in "${props[@]}"; do prop_ok[$prop]=1; done
+passed=0
+task_failed=0
 for run in "${runs[@]}"; do
   IFS=: read -r prop task name <<< "$run"
-  grep -E "Checking assertions in step|Trying induction in step|Assert failed|DONE" \
-      "$build/$name.log" | sed -e "s/^SBY [0-9:]* \[[^]]*\] /  $name: /"
+  grep -E "Checking assertions in step|Trying induction in step|Assert failed|Reached cover|Unreached cover|DONE" \
+      "$build/$name.log" | sed -e "s/^SBY [0-9:]* \[[^]]*\] /  $name: /" -e "s/ engine_0[^#]*##  *[0-9:]*  / /"
   code=$(cat "$build/$name.code" 2>/dev/null || echo 1)
+  took=$(cat "$build/$name.time" 2>/dev/null || echo "?")
   status=$(awk '{ print $1 }' "$build/$name/status" 2>/dev/null)
+  what=$(describe "$build/$name.cfg")
+  if grep -q "^mode cover" "$build/$name.cfg"; then
+    reached=$(grep -c "Reached cover statement" "$build/$name.log")
+    unreached=$(grep -c "Unreached cover statement" "$build/$name.log")
+    what="$what, $reached covers reached, $unreached unreached"
+  fi
   if [ "$code" = "0" ] && [ "$status" = "PASS" ]; then
-    echo "formal: $name PASS ($(describe "$prop" "$task"))"
+    echo "formal: $name PASS ($what) in $took s"
+    passed=$((passed + 1))
   else
     [ "$code" = "124" ] && status="TIMEOUT"
-    echo "formal: $name FAIL (${status:-ERROR}, see build/formal/$name.log)"
+    echo "formal: $name FAIL (${status:-ERROR}, $what, see build/formal/$name.log) in $took s"
     prop_ok[$prop]=0
+    task_failed=$((task_failed + 1))
   fi
 done
 for prop in "${props[@]}"; do
@@ -108,6 +137,7 @@ for prop in "${props[@]}"; do
     failed=1
   fi
 done
-echo "formal: proofs took $(($(date +%s) - start)) s"
+echo "formal: $passed tasks passed, $task_failed failed, proofs took $(($(date +%s) - start)) s" \
+    "with up to $jobs at once"
 
 exit $failed

@@ -9,6 +9,7 @@ rtl/spk_live_file.sv
 rtl/spk_live.sv
 rtl/spk_arb.sv
 dv/formal/spk_formal_env.sv
+dv/formal/spk_formal_rename.sv
 dv/formal/fv_reg_conserve.sv
 dv/formal/fv_filter_safe.sv
 dv/formal/fv_arb_order.sv

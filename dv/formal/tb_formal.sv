@@ -256,20 +256,38 @@ module tb_formal;
   int unsigned filtered = 0;
   int unsigned fl_grants = 0;
   int unsigned fl_returns = 0;
+  int unsigned all_used = 0;
+  int unsigned all_used_restores = 0;
+  int unsigned reused = 0;
+  int unsigned int_empty = 0;
+  int unsigned named_by_ckpt = 0;
+  int unsigned dropped_at_ckpt = 0;
+  int unsigned three_reads = 0;
+  int unsigned partial_advances = 0;
 
   always @(posedge clk) begin
     if (rst_n) begin
-      fired += 32'(u_reg_conserve.u_env.fire);
-      retired += 32'(u_reg_conserve.u_env.retire_count);
-      restores += 32'(u_reg_conserve.u_env.restore);
-      committed_restores += 32'(u_reg_conserve.u_env.restore && restore_kind_rs == 2'd1);
-      map_restores += 32'(u_reg_conserve.u_env.restore && restore_kind_rs == 2'd2);
-      closes += 32'(u_reg_conserve.u_env.close_mark);
+      fired += 32'(u_reg_conserve.u_rename.u_env.fire);
+      retired += 32'(u_reg_conserve.u_rename.u_env.retire_count);
+      restores += 32'(u_reg_conserve.u_rename.u_env.restore);
+      committed_restores += 32'(u_reg_conserve.u_rename.u_env.restore && restore_kind_rs == 2'd1);
+      map_restores += 32'(u_reg_conserve.u_rename.u_env.restore && restore_kind_rs == 2'd2);
+      closes += 32'(u_reg_conserve.u_rename.u_env.close_mark);
       arb_stalls += 32'(u_arb_order.accept && |(u_arb_order.ref_valid_q & ~u_arb_order.ref_adv));
       arb_splits += 32'(|u_arb_order.ref_split);
       fl_grants += 32'($countones(u_fl_int.grant_rn1));
       fl_returns += 32'(fl_restore_rs && !fl_restore_map_rs &&
                         |(u_fl_int.young_q & u_fl_int.held_q & ~u_fl_int.held_d));
+      all_used += 32'(u_reg_conserve.u_rename.ring_free == '0);
+      all_used_restores += 32'(u_reg_conserve.u_rename.ring_free == '0 &&
+                               u_reg_conserve.u_rename.restore_rs.valid &&
+                               !u_reg_conserve.u_rename.restore_rs.retire_map);
+      reused += 32'(u_reg_conserve.u_rename.reuse_rn1);
+      int_empty += 32'(u_reg_conserve.u_rename.free_regs[0] == '0);
+      named_by_ckpt += 32'(u_filter_safe.write_named_by_ckpt);
+      dropped_at_ckpt += 32'(u_filter_safe.write_dropped_at_ckpt);
+      three_reads += 32'(|u_arb_order.bank_reads);
+      partial_advances += 32'(|u_arb_order.adv_ar && |(u_arb_order.ref_valid_q & ~u_arb_order.adv_ar));
       for (int i = 0; i < NUM_INT_BUSES; i++) begin
         kept += 32'(u_filter_safe.int_wb[i].valid && u_filter_safe.int_keep_wb[i]);
         filtered += 32'(u_filter_safe.int_wb[i].valid && !u_filter_safe.int_keep_wb[i]);
@@ -285,18 +303,18 @@ module tb_formal;
   always @(posedge clk) begin
     if (cycle >= trace_from) begin
       $display("trace %0d: rob %0d head %0d precise %0b partial %0b fire %0b retire %0d", cycle,
-               u_reg_conserve.u_env.count_q, u_reg_conserve.u_env.head_q,
-               u_reg_conserve.u_env.precise_q, u_reg_conserve.u_env.partial_q,
-               u_reg_conserve.u_env.fire, u_reg_conserve.u_env.retire_count);
+               u_reg_conserve.u_rename.u_env.count_q, u_reg_conserve.u_rename.u_env.head_q,
+               u_reg_conserve.u_rename.u_env.precise_q, u_reg_conserve.u_rename.u_env.partial_q,
+               u_reg_conserve.u_rename.u_env.fire, u_reg_conserve.u_rename.u_env.retire_count);
       $display("trace %0d: restore %0b kind %0d slot %0d retire map %0b close %0b/%0d mark %0b",
-               cycle, u_reg_conserve.restore_rs.valid, restore_kind_rs,
-               u_reg_conserve.restore_rs.slot, u_reg_conserve.restore_rs.retire_map,
-               u_reg_conserve.u_rat.rat_close_q.valid, u_reg_conserve.u_rat.rat_close_q.slot,
-               u_reg_conserve.u_env.close_mark);
+               cycle, u_reg_conserve.u_rename.restore_rs.valid, restore_kind_rs,
+               u_reg_conserve.u_rename.restore_rs.slot, u_reg_conserve.u_rename.restore_rs.retire_map,
+               u_reg_conserve.close_rn2.valid, u_reg_conserve.close_rn2.slot,
+               u_reg_conserve.u_rename.u_env.close_mark);
       $display("trace %0d: committed %0d young %0d commit %b/%0d,%0d held %b", cycle,
-               u_reg_conserve.u_rat.rat_committed_q, u_reg_conserve.u_rat.rat_young_q,
-               u_reg_conserve.commit_rt.valid, u_reg_conserve.commit_rt.slot[0],
-               u_reg_conserve.commit_rt.slot[1], u_reg_conserve.ckpt_held);
+               u_reg_conserve.ring_committed, u_reg_conserve.ring_young,
+               u_reg_conserve.u_rename.commit_rt.valid, u_reg_conserve.u_rename.commit_rt.slot[0],
+               u_reg_conserve.u_rename.commit_rt.slot[1], u_reg_conserve.ckpt_held);
     end
   end
 
@@ -313,8 +331,19 @@ module tb_formal;
       $display("tb_formal: %0d integer writes kept, %0d filtered", kept, filtered);
       $display("tb_formal: %0d freelist grants, %0d restores that return registers", fl_grants,
                fl_returns);
+      $display("tb_formal: %0d cycles with every checkpoint in use, %0d restores in them",
+               all_used, all_used_restores);
+      $display("tb_formal: %0d registers handed out again after retire", reused);
+      $display("tb_formal: %0d cycles with the integer freelist empty", int_empty);
+      $display("tb_formal: %0d writes named only by a new checkpoint, %0d dropped as it is taken",
+               named_by_ckpt, dropped_at_ckpt);
+      $display("tb_formal: %0d groups with three reads of a bank, %0d partial advances",
+               three_reads, partial_advances);
       if (kept == 0 || filtered == 0 || fired == 0 || retired == 0 || committed_restores == 0 || map_restores == 0 ||
-          closes == 0 || arb_stalls == 0 || arb_splits == 0 || fl_grants == 0 || fl_returns == 0) begin
+          closes == 0 || arb_stalls == 0 || arb_splits == 0 || fl_grants == 0 || fl_returns == 0 ||
+          all_used == 0 || all_used_restores == 0 || reused == 0 || int_empty == 0 ||
+          named_by_ckpt == 0 || dropped_at_ckpt == 0 || three_reads == 0 ||
+          partial_advances == 0) begin
         $display("TEST FAILED: a kind of event was never reached");
         $fatal(1);
       end

@@ -1,0 +1,250 @@
+// Rename units in their formal environment
+
+module spk_formal_rename
+  import spk_pkg::*;
+#(
+    parameter cfg_t CFG        = CFG_FORMAL,
+    parameter int   HEAD_SLOTS = DEC_WIDTH
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Choices
+    input dec_uop_t [DEC_WIDTH-1:0]              any_head_rn1,
+    input logic     [DEC_WIDTH-1:0][NUM_SRC-1:0] any_ready_rn1,
+    input logic                                  any_stall_rn2,
+    input logic     [          2:0]              any_retire_rt,
+    input logic                                  any_restore_rs,
+    input logic     [          1:0]              any_restore_kind_rs,
+    input logic     [          3:0]              any_restore_entry_rs,
+    input logic                                  any_precise_rs,
+    input logic                                  any_close_rt,
+
+    // Checks start in the first cycle after reset
+    output logic check_en,
+
+    // Unit outputs and ROB model
+    output ren_uop_t     [        DEC_WIDTH-1:0]             group_rn2,
+    output close_t                                           close_rn2,
+    output retire_t      [        RET_WIDTH-1:0]             retire_rt,
+    output ckpt_commit_t                                     commit_rt,
+    output logic         [           CKPT_W-1:0]             committed_rt,
+    output restore_t                                         restore_rs,
+    output logic                                             precise_rt,
+    output logic                                             fire_rn2,
+    output logic         [CFG.rob_entries-1:0]               rob_live,
+    output rclass_e      [CFG.rob_entries-1:0]               rob_class,
+    output logic         [CFG.rob_entries-1:0][  PREG_W-1:0] rob_prev,
+
+    // Rename state for the properties
+    output logic [           1:0][CFG.lregs-1:0][PREG_W-1:0] spec_maps,
+    output logic [           1:0][CFG.lregs-1:0][PREG_W-1:0] retire_maps,
+    output logic [CFG.ckpt_slots-1:0][1:0][CFG.lregs-1:0][PREG_W-1:0] ckpt_maps,
+    output logic [        CKPT_W-1:0]                        ring_committed,
+    output logic [        CKPT_W-1:0]                        ring_young,
+    output logic [        CKPT_W-1:0]                        ring_free,
+    output logic [           1:0][  MAX_PREGS-1:0]           free_regs
+);
+
+  localparam int LREGS = CFG.lregs;
+  localparam int SLOTS = CFG.ckpt_slots;
+  localparam int ROB_ENTRIES = CFG.rob_entries;
+
+  dec_uop_t    [DEC_WIDTH-1:0]              head_rn1;
+  logic        [  COUNT_W-1:0]              take_rn1;
+  rclass_e     [DEC_WIDTH-1:0]              req_rn1;
+  logic        [DEC_WIDTH-1:0][PREG_W-1:0]  preg_rn1;
+  logic        [DEC_WIDTH-1:0]              avail_rn1;
+  logic        [DEC_WIDTH-1:0]              fl_take_rn1;
+  logic        [DEC_WIDTH-1:0][CKPT_W-1:0]  bound_rn1;
+  ptag_t       [DEC_WIDTH-1:0][NUM_SRC-1:0] src_rn1;
+  logic        [      ROB_W:0]              rob_free_rn1;
+  logic                                     close_req_rt;
+  perf_stall_t                              stall_reason_rn2;
+  logic        [MAX_PREGS-1:0]              int_retire_map_rt;
+  logic        [MAX_PREGS-1:0]              fp_retire_map_rt;
+  logic                                     env_overflow;
+  logic                                     env_close_bad;
+
+  // ROB and recovery model
+  spk_formal_env #(
+      .CFG       (CFG),
+      .HEAD_SLOTS(HEAD_SLOTS)
+  ) u_env (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .any_head_rn1         (any_head_rn1),
+      .any_retire_rt        (any_retire_rt),
+      .any_restore_rs       (any_restore_rs),
+      .any_restore_kind_rs  (any_restore_kind_rs),
+      .any_restore_entry_rs (any_restore_entry_rs),
+      .any_precise_rs       (any_precise_rs),
+      .any_close_rt         (any_close_rt),
+      .env_rat_head_rn1     (head_rn1),
+      .rat_all_group_rn2    (group_rn2),
+      .arb_rat_stall_rn2    (any_stall_rn2),
+      .rat_rob_close_rn2    (close_rn2),
+      .rob_rat_free_rn1     (rob_free_rn1),
+      .rob_rat_close_req_rt (close_req_rt),
+      .rob_all_retire_rt    (retire_rt),
+      .rob_all_commit_rt    (commit_rt),
+      .rcv_all_restore_rs   (restore_rs),
+      .rcv_all_precise_rt   (precise_rt),
+      .env_int_retire_map_rt(int_retire_map_rt),
+      .env_fp_retire_map_rt (fp_retire_map_rt),
+      .env_live             (rob_live),
+      .env_dst_class        (rob_class),
+      .env_prev             (rob_prev),
+      .env_overflow         (env_overflow),
+      .env_close_bad        (env_close_bad)
+  );
+
+  // Units under proof
+  spk_rat #(
+      .CFG(CFG)
+  ) u_rat (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .dq_rat_head_rn1     (head_rn1),
+      .rat_dq_take_rn1     (take_rn1),
+      .rat_fl_req_rn1      (req_rn1),
+      .fl_rat_preg_rn1     (preg_rn1),
+      .fl_rat_avail_rn1    (avail_rn1),
+      .rat_fl_take_rn1     (fl_take_rn1),
+      .rat_fl_bound_rn1    (bound_rn1),
+      .rat_rdy_src_rn1     (src_rn1),
+      .rdy_rat_ready_rn1   (any_ready_rn1),
+      .rob_rat_free_rn1    (rob_free_rn1),
+      .dsp_rat_lq_free_rn1 ((LQ_W + 1)'(CFG.lq_entries)),
+      .dsp_rat_sq_free_rn1 ((SQ_W + 1)'(CFG.sq_entries)),
+      .arb_rat_stall_rn2   (any_stall_rn2),
+      .rat_all_group_rn2   (group_rn2),
+      .rob_rat_close_req_rt(close_req_rt),
+      .rat_rob_close_rn2   (close_rn2),
+      .rob_all_retire_rt   (retire_rt),
+      .rob_all_commit_rt   (commit_rt),
+      .rat_rcv_committed_rt(committed_rt),
+      .rat_perf_stall_rn2  (stall_reason_rn2),
+      .rcv_all_restore_rs  (restore_rs)
+  );
+
+  spk_freelist #(
+      .CFG(CFG)
+  ) u_freelist (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .rat_fl_req_rn1           (req_rn1),
+      .fl_rat_preg_rn1          (preg_rn1),
+      .fl_rat_avail_rn1         (avail_rn1),
+      .rat_fl_take_rn1          (fl_take_rn1),
+      .rat_fl_bound_rn1         (bound_rn1),
+      .rat_all_group_rn2        (group_rn2),
+      .arb_rat_stall_rn2        (any_stall_rn2),
+      .rat_fl_close_rn2         (close_rn2),
+      .rob_all_retire_rt        (retire_rt),
+      .rob_all_commit_rt        (commit_rt),
+      .rat_rcv_committed_rt     (committed_rt),
+      .live_fl_int_retire_map_rt(int_retire_map_rt),
+      .live_fl_fp_retire_map_rt (fp_retire_map_rt),
+      .rcv_all_restore_rs       (restore_rs)
+  );
+
+  assign fire_rn2 = u_env.fire;
+
+  // Read the unit state that the properties name. Every reach into the
+  // units is here, so an RTL rename touches one file.
+  assign spec_maps      = u_rat.rat_spec_q;
+  assign retire_maps    = u_rat.rat_retire_q;
+  assign ring_committed = u_rat.rat_committed_q;
+  assign ring_young     = u_rat.rat_young_q;
+  assign ring_free      = u_rat.rat_free_q;
+  assign free_regs[0]   = MAX_PREGS'(u_freelist.u_int.free_q);
+  assign free_regs[1]   = MAX_PREGS'(u_freelist.u_fp.free_q);
+
+  always_comb begin
+    for (int j = 0; j < SLOTS; j++) begin
+      for (int f = 0; f < 2; f++) begin
+        for (int l = 0; l < LREGS; l++) begin
+          ckpt_maps[j][f][l] = u_rat.u_ckpt.ckpt_read_rs[j][f*LREGS+l];
+        end
+      end
+    end
+  end
+
+  // Hold reset in the first cycle only
+  logic first_q = 1'b1;
+
+  always_ff @(posedge clk) first_q <= 1'b0;
+
+  always_comb begin
+    assume (rst_n == !first_q);
+  end
+
+  logic reset_done_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) reset_done_q <= 1'b0;
+    else reset_done_q <= 1'b1;
+  end
+
+  assign check_en = rst_n && reset_done_q;
+
+  // Track registers returned at retire until the freelist hands them out
+  logic [1:0][MAX_PREGS-1:0] retired_free_q;
+  logic [1:0][MAX_PREGS-1:0] handed_rn1;
+  logic                      reuse_rn1;
+
+  always_comb begin
+    handed_rn1 = '0;
+    reuse_rn1  = 1'b0;
+    for (int s = 0; s < DEC_WIDTH; s++) begin
+      if (fl_take_rn1[s] && avail_rn1[s] && !restore_rs.valid && req_rn1[s] != RC_NONE) begin
+        handed_rn1[req_rn1[s]==RC_FP][preg_rn1[s]] = 1'b1;
+        if (retired_free_q[req_rn1[s]==RC_FP][preg_rn1[s]]) reuse_rn1 = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      retired_free_q <= '0;
+    end else begin
+      logic [1:0][MAX_PREGS-1:0] freed;
+      freed = retired_free_q & ~handed_rn1;
+      for (int k = 0; k < RET_WIDTH; k++) begin
+        if (retire_rt[k].valid && retire_rt[k].dst.rclass != RC_NONE) begin
+          freed[retire_rt[k].dst.rclass==RC_FP][retire_rt[k].prev] = 1'b1;
+        end
+      end
+      retired_free_q <= freed;
+    end
+  end
+
+  // Environment faults
+  a_env_rob_room :
+  assert property (@(posedge clk) !check_en || !env_overflow);
+
+  a_env_close_open :
+  assert property (@(posedge clk) !check_en || !env_close_bad);
+
+  // States that the proof depth must reach
+  c_ckpt_all_used :
+  cover property (@(posedge clk) check_en && ring_free == '0);
+
+  c_restore_all_used :
+  cover property (@(posedge clk) check_en && restore_rs.valid && !restore_rs.retire_map &&
+                  ring_free == '0);
+
+  c_restore_retire_map :
+  cover property (@(posedge clk) check_en && restore_rs.valid && restore_rs.retire_map);
+
+  c_retired_reg_reused :
+  cover property (@(posedge clk) check_en && reuse_rn1);
+
+  c_int_free_empty :
+  cover property (@(posedge clk) check_en && free_regs[0] == '0);
+
+  c_fp_free_empty :
+  cover property (@(posedge clk) check_en && free_regs[1] == '0);
+
+endmodule
