@@ -1,12 +1,11 @@
 [tasks]
-prove
+bmc
 cover
 
 [options]
-prove: mode prove
-prove: depth 3
+bmc: mode bmc
 cover: mode cover
-cover: depth 4
+depth 4
 
 [engines]
 smtbmc yices

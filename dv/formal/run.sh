@@ -20,34 +20,31 @@ for prop in "${props[@]}"; do
   fi
 done
 
-# Size the pool of proof processes. A task holds one solver, and the largest
-# rename task peaks near 1.5 GB, so 2 GB are reserved for each.
+# Size the pool from the cores and the free memory. A task runs one solver,
+# which stays under 300 MB on these harnesses, so 1 GB is kept for each.
 cores=$(nproc)
 mem_gb=$(awk '/^MemAvailable/ { print int($2 / 1048576) }' /proc/meminfo)
 jobs=${FORMAL_JOBS:-$cores}
-[ $((mem_gb / 2)) -lt "$jobs" ] && jobs=$((mem_gb / 2))
+[ "$mem_gb" -lt "$jobs" ] && jobs=$mem_gb
 [ "$jobs" -lt 1 ] && jobs=1
 echo "formal: up to $jobs proofs at once ($cores cores, $mem_gb GB free)"
 
-# Run the harnesses under random stimulus, where the same assertions are concurrent SVA
-echo "formal: building the harnesses in Verilator"
-sim_start=$(date +%s)
-if ! ${VERILATOR:-verilator} --binary --timing -j "$jobs" --assert -Wno-fatal -Wno-lint \
-    -Wno-style -Wno-UNOPTFLAT -O2 -CFLAGS -O1 -f "$root/dv/formal/sim.f" --top-module tb_formal \
-    --Mdir "$build/sim" -o sim > "$build/sim_build.log" 2>&1; then
-  tail -n 20 "$build/sim_build.log"
-  echo "formal: random run FAIL (build)"
-  exit 1
-fi
-timeout "$limit" "$build/sim/sim" +SEED=${SEED:-1} +CYCLES=${CYCLES:-20000} \
-    +verilator+rand+reset+2 +verilator+seed+${SEED:-1} > "$build/sim.log" 2>&1
-grep -E "^tb_formal|TEST|Assertion|Error" "$build/sim.log"
-if grep -q "^TEST PASSED" "$build/sim.log"; then
-  echo "formal: random run PASS ($(($(date +%s) - sim_start)) s)"
-else
-  echo "formal: random run FAIL"
-  failed=1
-fi
+# Run the harnesses under random stimulus, where the same assertions are
+# concurrent SVA. The build takes one place in the pool beside the proofs.
+random_run() {
+  local begin
+  begin=$(date +%s)
+  if ! ${VERILATOR:-verilator} --binary --timing -j 2 --assert -Wno-fatal -Wno-lint \
+      -Wno-style -Wno-UNOPTFLAT -O2 -CFLAGS -O1 -f "$root/dv/formal/sim.f" \
+      --top-module tb_formal --Mdir "$build/sim" -o sim > "$build/sim_build.log" 2>&1; then
+    echo build > "$build/sim.code"
+  else
+    timeout "$limit" "$build/sim/sim" +SEED=${SEED:-1} +CYCLES=${CYCLES:-20000} \
+        +verilator+rand+reset+2 +verilator+seed+${SEED:-1} > "$build/sim.log" 2>&1
+    echo $? > "$build/sim.code"
+  fi
+  echo $(($(date +%s) - begin)) > "$build/sim.time"
+}
 
 # Describe one task from its resolved configuration
 describe() {
@@ -63,7 +60,7 @@ describe() {
   esac
 }
 
-# List every task, slowest first, so that the pool drains evenly
+# List every task
 runs=()
 for prop in "${props[@]}"; do
   tasks=$(cd "$root/dv/formal" && sby --dumptasks "$prop.sby")
@@ -93,6 +90,9 @@ launch() {
 
 # Prove the tasks with at most $jobs running
 start=$(date +%s)
+rm -f "$build/sim.code" "$build/sim.time" "$build/sim.log"
+echo "formal: random run started (Verilator build of tb_formal, then ${CYCLES:-20000} cycles)"
+random_run &
 for run in "${runs[@]}"; do
   IFS=: read -r prop task name <<< "$run"
   rm -f "$build/$name.code" "$build/$name.time"
@@ -100,6 +100,21 @@ for run in "${runs[@]}"; do
   launch "$prop" "$task" "$name"
 done
 wait
+
+# Report the random run
+grep -E "^tb_formal|TEST|Assertion|Error" "$build/sim.log" 2>/dev/null
+sim_code=$(cat "$build/sim.code" 2>/dev/null || echo none)
+sim_time=$(cat "$build/sim.time" 2>/dev/null || echo "?")
+if [ "$sim_code" = "build" ]; then
+  tail -n 20 "$build/sim_build.log"
+  echo "formal: random run FAIL (build) in $sim_time s"
+  failed=1
+elif [ "$sim_code" = "0" ] && grep -q "^TEST PASSED" "$build/sim.log"; then
+  echo "formal: random run PASS in $sim_time s"
+else
+  echo "formal: random run FAIL (see build/formal/sim.log) in $sim_time s"
+  failed=1
+fi
 
 # Report each task, then each property
 declare -A prop_ok
@@ -109,7 +124,7 @@ task_failed=0
 for run in "${runs[@]}"; do
   IFS=: read -r prop task name <<< "$run"
   grep -E "Checking assertions in step|Trying induction in step|Assert failed|Reached cover|Unreached cover|DONE" \
-      "$build/$name.log" | sed -e "s/^SBY [0-9:]* \[[^]]*\] /  $name: /" -e "s/ engine_0[^#]*##  *[0-9:]*  / /"
+      "$build/$name.log" | sed -e "s/^SBY *[0-9:]* \[[^]]*\] /  $name: /" -e "s/engine_0[^#]*## *[0-9:]* *//"
   code=$(cat "$build/$name.code" 2>/dev/null || echo 1)
   took=$(cat "$build/$name.time" 2>/dev/null || echo "?")
   status=$(awk '{ print $1 }' "$build/$name/status" 2>/dev/null)

@@ -238,13 +238,21 @@ module spk_formal_rename
   c_restore_retire_map :
   cover property (@(posedge clk) check_en && restore_rs.valid && restore_rs.retire_map);
 
+  // Full groups stop one step short of a retired register coming back, which
+  // the narrow task reaches, so the wide task leaves this cover out
+`ifndef FORMAL_WIDE
   c_retired_reg_reused :
   cover property (@(posedge clk) check_en && reuse_rn1);
+`endif
 
+  // Groups of two empty a freelist one step past the narrow depth, which the
+  // wide task reaches, so the narrow task leaves these covers out
+`ifndef FORMAL_NARROW
   c_int_free_empty :
   cover property (@(posedge clk) check_en && free_regs[0] == '0);
 
   c_fp_free_empty :
   cover property (@(posedge clk) check_en && free_regs[1] == '0);
+`endif
 
 endmodule
