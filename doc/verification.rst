@@ -768,7 +768,8 @@ that instantiate the units at ``CFG_FORMAL`` (16 integer and 16 FP registers,
 8 logical registers per class, 5 checkpoint slots, which are 4 checkpoints
 plus the committed one, and a 16-entry ROB). Every property is written as a
 clocked ``assert property`` of one expression, which SymbiYosys proves and
-Verilator runs as a concurrent assertion.
+Verilator runs as a concurrent assertion. Cover points are written the same
+way as ``cover property``.
 
 .. list-table::
    :header-rows: 1
@@ -776,38 +777,102 @@ Verilator runs as a concurrent assertion.
    * - Command
      - What it runs
    * - ``make formal``
-     - the random run of all harnesses in Verilator, then every proof
+     - the random run of all harnesses in Verilator, then every proof and
+       cover task
    * - ``make formal PROP=reg_conserve``
-     - the random run, then one proof (``reg_conserve``, ``filter_safe``,
-       ``arb_order`` or ``fl_conserve``)
+     - the random run, then the tasks of one property (``reg_conserve``,
+       ``filter_safe``, ``arb_order`` or ``fl_conserve``)
+   * - ``FORMAL_JOBS=3 make formal``
+     - the same with at most three tasks at once
 
-Each proof task prints the steps it has checked and a line
+The random run and the proof tasks share one pool of processes. Its size is
+the number of cores, or ``FORMAL_JOBS``, and never more than the free memory
+in GB. Each task prints the steps it has checked, and then a line
 ``formal: <task> PASS`` or ``formal: <task> FAIL`` that names the kind of
-proof and its depth, and each property ends with ``formal: <property> PASS``
-only when all of its tasks passed. A failed proof, a counterexample, a solver
-error, an unknown result or a run past ``FORMAL_TIMEOUT`` (600 s by default)
-is a FAIL, and so is a random run that does not reach ``TEST PASSED``. The
-target fails on any FAIL. The proofs run in parallel, one process per task, in
-``build/formal/<task>``, and a counterexample trace is left there as
-``engine_0/trace.vcd``.
+task, its depth, its engine, the covers reached and its time in seconds. A
+property ends with ``formal: <property> PASS`` only when all of its tasks
+passed, and a closing line gives the number of tasks that passed and failed
+and the wall time. A failed proof, a counterexample, an unreached cover, a
+solver error, an unknown result or a run past ``FORMAL_TIMEOUT`` (600 s by
+default) is a FAIL, and so is a random run that does not reach
+``TEST PASSED``. The target fails on any FAIL. Each task works in
+``build/formal/<task>``, where a counterexample or cover trace is left as
+``engine_0/trace*.vcd``.
 
 Results
 ~~~~~~~
 
-The two rename properties run as three tasks each, which trade group width
-for depth. The ``wide`` task lets decode offer full groups of six and checks
-4 steps from reset (reset and 3 cycles). The ``narrow`` task offers at most
-two micro-ops a group (``HEAD_SLOTS=2``) and checks 5 steps, which is what a
-register named only by a checkpoint needs before it can be written. The
-``single`` task offers one micro-op a group and checks 6 steps.
+The two rename properties run as two bounded tasks each, which trade group
+width for depth. The ``wide`` task lets decode offer full groups of six and
+checks 5 steps from reset (reset and 4 cycles). The ``narrow`` task offers
+at most two micro-ops a group (``HEAD_SLOTS=2``) and checks 6 steps. Groups
+of two include single micro-ops, so ``narrow`` also covers what a task with
+one micro-op a group would reach at the same depth. Both use
+``smtbmc bitwuzla``, which finished the wide step 4 in under 2 minutes on a
+loaded machine where ``yices`` had not finished it in 20.
+
+Each bounded task has a cover task (``wide_cover``, ``narrow_cover``) with
+the same group width and depth, which must reach every cover point listed
+for it below. A cover that is not reached means that the depth proves too
+little.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - State reached
+     - ``wide`` (depth 5)
+     - ``narrow`` (depth 6)
+   * - ``c_ckpt_all_used``
+     - all four checkpoints in use
+     - step 4
+     - step 4
+   * - ``c_restore_all_used``
+     - a restore to a checkpoint while all four are in use
+     - step 4
+     - step 4
+   * - ``c_restore_retire_map``
+     - a restore to the retirement map
+     - step 3
+     - step 3
+   * - ``c_retired_reg_reused``
+     - a register freed at retire and handed out again in RN1
+     - left out (step 5)
+     - step 5
+   * - ``c_int_free_empty``, ``c_fp_free_empty``
+     - the integer or FP freelist empty
+     - step 4
+     - left out (step 6)
+   * - ``c_write_dropped_at_ckpt`` (``filter_safe``)
+     - a write dropped by the filter while the firing group takes a
+       checkpoint
+     - step 3
+     - step 3
+   * - ``c_write_named_by_ckpt`` (``filter_safe``)
+     - a write to a register that only the checkpoint taken in that cycle
+       keeps named, because a younger slot of the group remaps it
+     - step 3
+     - step 3
+
+A cover point left out of a task is excluded from its cover run by a define
+(``FORMAL_WIDE``, ``FORMAL_NARROW``). The step in parentheses is where a
+cover run at a larger depth first reached it, so each cover point is reached
+by one of the two tasks within its depth. A retired register comes back no
+earlier than step 5, because its micro-op is taken in step 1, fires in
+step 2, retires in step 3 and frees the register in step 4. With groups of
+two the 8 free registers of a file last until step 6.
 
 ``fl_conserve`` is the core of ``reg_conserve`` on ``spk_freelist_file``
 alone, and it is proved for all time by k-induction. It runs as two tasks,
 ``int`` and ``fp``, one for each register file at ``CFG_FORMAL`` size (16
 registers, 5 checkpoint slots). The induction closes at depth 2 and fails
-at depth 1. On the ``int`` task ``yices`` also closes it, in about 3.5
-minutes, and ``abc pdr`` in about 4 minutes, while ``boolector`` did not
-finish in 6 minutes, so ``bitwuzla`` is used.
+at depth 1. It has no cover task.
+
+``arb_order`` is bounded at 4 steps (``bmc``), and its cover task reaches
+three or more reads of one bank in a group (``c_bank_three_reads``), three
+distinct registers of one bank (``c_bank_three_regs``), a partial advance
+(``c_partial_advance``) and a split read of the oldest slot
+(``c_split_read``), all in step 3.
 
 .. list-table::
    :header-rows: 1
@@ -818,13 +883,13 @@ finish in 6 minutes, so ``bitwuzla`` is used.
      - Result
    * - ``reg_conserve``
      - ``fv_reg_conserve``: ``spk_rat`` and ``spk_freelist``
-     - bounded with ``smtbmc yices``: ``wide`` to depth 4, ``narrow`` to 5,
-       ``single`` to 6
+     - bounded with ``smtbmc bitwuzla``: ``wide`` to depth 5, ``narrow``
+       to 6
      - pass
    * - ``filter_safe``
      - ``fv_filter_safe``: ``spk_rat``, ``spk_freelist`` and ``spk_live``
-     - bounded with ``smtbmc yices``: ``wide`` to depth 4, ``narrow`` to 5,
-       ``single`` to 6
+     - bounded with ``smtbmc bitwuzla``: ``wide`` to depth 5, ``narrow``
+       to 6
      - pass
    * - ``arb_order``
      - ``fv_arb_order``: ``spk_arb``
@@ -836,30 +901,101 @@ finish in 6 minutes, so ``bitwuzla`` is used.
        ``int`` and ``fp``
      - pass
 
-``make formal`` took 5 minutes 18 seconds when held to 3 cores
-(``taskset -c 0-2 make formal``) on a shared machine, including a rebuild
-of the random run of about 60 seconds. The nine proof tasks took 247
-seconds in parallel, and ``fl_conserve_fp`` finished last. On a free core
-``fl_conserve_int`` takes 43 seconds. The bounded properties stay bounded.
-k-induction (``smtbmc`` in ``prove`` mode) and ``abc pdr`` were
-tried on ``arb_order`` and did not finish within 10 minutes, also with only
-the ordering properties and their lemmas, and k-induction at depth 2 with
-``bitwuzla`` did not finish within 8 minutes. The next step did not finish in
-the time that was tried: 5 minutes with full groups (yices and bitwuzla), 2
-minutes with groups of two, 3 minutes for ``filter_safe`` with single
-micro-ops, and 5 minutes for ``arb_order`` (yices, bitwuzla, boolector and
-``abc bmc3``). ``reg_conserve`` with single micro-ops also passes at depth 7
-(about 4 minutes), which is left out of ``make formal`` to keep it short.
-In 4 steps a group is renamed, fires from RN2 with up to two checkpoints,
-retires and is restored. No state that takes longer to build up is reached
-by the bounded proofs, and the random run covers long traces with the same
-assertions.
+The figures below are from ``FORMAL_JOBS=3 make formal`` on a shared
+machine with a load of about 20 on 8 cores, so each task ran on a fraction
+of a core. The whole target took 861 seconds from the first task to the
+last, with the random run (387 seconds, nearly all of it the Verilator
+build) in the pool beside the proofs. Every task passed and every listed
+cover was reached. On a free machine with the default pool of 8 the target
+has not been timed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Kind, depth and engine
+     - Covers reached
+     - Time (s)
+   * - ``reg_conserve_wide``
+     - bounded, 5, ``smtbmc bitwuzla``
+     -
+     - 307
+   * - ``reg_conserve_narrow``
+     - bounded, 6, ``smtbmc bitwuzla``
+     -
+     - 216
+   * - ``reg_conserve_wide_cover``
+     - cover, 5, ``smtbmc yices``
+     - 5 of 5
+     - 88
+   * - ``reg_conserve_narrow_cover``
+     - cover, 6, ``smtbmc yices``
+     - 4 of 4
+     - 91
+   * - ``filter_safe_wide``
+     - bounded, 5, ``smtbmc bitwuzla``
+     -
+     - 407
+   * - ``filter_safe_narrow``
+     - bounded, 6, ``smtbmc bitwuzla``
+     -
+     - 283
+   * - ``filter_safe_wide_cover``
+     - cover, 5, ``smtbmc yices``
+     - 7 of 7
+     - 131
+   * - ``filter_safe_narrow_cover``
+     - cover, 6, ``smtbmc yices``
+     - 6 of 6
+     - 141
+   * - ``arb_order_bmc``
+     - bounded, 4, ``smtbmc yices``
+     -
+     - 84
+   * - ``arb_order_cover``
+     - cover, 4, ``smtbmc yices``
+     - 4 of 4
+     - 39
+   * - ``fl_conserve_int``
+     - unbounded, induction at 2, ``smtbmc bitwuzla``
+     -
+     - 136
+   * - ``fl_conserve_fp``
+     - unbounded, induction at 2, ``smtbmc bitwuzla``
+     -
+     - 144
+
+What the bounded proofs leave out
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The rename proofs see at most 4 cycles after reset with full groups and 5
+with groups of two. They reach every cover point above, but no state that
+needs more cycles to build up, such as a freelist that empties and then
+refills from retire. The random run of the harnesses covers such long
+traces with the same assertions. The next step
+did not finish in the time tried: the wide step 5 in 20 minutes
+(``bitwuzla``) and the narrow step 6 in 9 minutes (``bitwuzla``), with other
+jobs loading the machine.
+
+k-induction was tried on ``arb_order`` and did not close. At depth 1 it
+fails on an unreachable state of the reference, and at depth 2 and 3 it had
+not finished after 5 minutes with ``yices`` or ``bitwuzla``. ``abc pdr`` had
+not finished after 15 minutes. The three arbiter checks that count distinct
+registers per bank, and the check that the early-read marks match the
+reference, run only in the random run of the harness. The rename proofs are
+not inductive as they stand. Their state joins the RAT, the checkpoint
+copies, the freelist and the ROB model, and no helper invariants relating
+them have been written.
 
 Environment
 ~~~~~~~~~~~
 
 ``dv/formal/spk_formal_env.sv`` stands in for decode, the ROB and recovery
-in the two rename harnesses. Each of its inputs is a free choice that it
+in the two rename harnesses. Both harnesses instantiate it, ``spk_rat`` and
+``spk_freelist`` through one module, ``dv/formal/spk_formal_rename.sv``,
+which is also the only place that reads state inside the units (the maps,
+the checkpoint copies, the slot ring and the free vectors) and which holds
+the shared cover points. Each of its inputs is a free choice that it
 turns into a legal one, so the harnesses need no assumption other than
 reset in the first cycle, and the same harness runs under random stimulus.
 It follows the rules of the interface guide and the microarchitecture
@@ -972,9 +1108,9 @@ done (``a_early_oldest``).
 What is not proved
 ~~~~~~~~~~~~~~~~~~
 
-* ``reg_conserve``, ``filter_safe`` and ``arb_order`` are proved only to
-  4 steps from reset with full groups, 5 steps with groups of two and 6
-  steps with single micro-ops (4 steps for ``arb_order``).
+* ``reg_conserve`` and ``filter_safe`` are proved only to 5 steps from
+  reset with full groups and 6 steps with groups of two, and ``arb_order``
+  to 4 steps.
 * ``fl_conserve`` is unbounded but covers the freelist alone. That the
   speculative map, the RN2 group and the ROB together hold exactly the
   registers that the freelist counts as held is proved only within the
@@ -1033,15 +1169,23 @@ reached. With seed 1 it fires 12,648 groups, retires 41,147 micro-ops,
 makes 200 restores (159 of the committed checkpoint and 3 of the retirement
 map) and 95 idle closes, and sees 3,693 arbiter stalls, 88 split reads,
 44,125 kept and 25,199 filtered integer writes, 28,886 freelist grants and
-1,015 restores that return registers to the integer freelist.
-``make formal`` runs it before the proofs.
+1,015 restores that return registers to the integer freelist. It also
+counts the states of the cover points and fails when one is never reached.
+With seed 1 it sees 2,538 cycles with all four checkpoints in use and 18
+restores in them, 9,905 registers handed out again after retire, 18 cycles
+with the integer freelist empty, 494 writes named only by a new checkpoint
+and 5,717 writes dropped while a checkpoint is taken, 7,837 groups with
+three reads of one bank and 3,605 partial advances. ``make formal`` runs it
+in the same pool as the proofs.
 
 Planted faults
 ~~~~~~~~~~~~~~
 
 Each proof was shown to fail on a fault planted in a copy of ``rtl/`` under
 ``build/formal/fault``, never in ``rtl/``, by running ``sby`` on the copy
-with the same ``.sby`` file.
+with the same ``.sby`` file. These runs used the earlier tasks of the rename
+proofs (``wide`` to depth 4, ``narrow`` to 5 and ``single``, one micro-op a
+group, to 6) and have not been repeated at the current depths.
 
 .. list-table::
    :header-rows: 1

@@ -330,8 +330,9 @@ module fv_arb_order
         count = 0;
         for (int s = 0; s < DEC_WIDTH; s++) begin
           for (int i = 0; i < NUM_SRC; i++) begin
-            if (need[s][i] && (ref_src_q[s][i].tag.rclass == RC_FP) == f[0] &&
-                preg_bank(ref_src_q[s][i].tag.idx) == BANK_W'(b)) begin
+            if (need[s][i] && (ref_src_q[s][i].tag.rclass == RC_FP) == f[0] && preg_bank(
+                    ref_src_q[s][i].tag.idx
+                ) == BANK_W'(b)) begin
               count++;
             end
           end

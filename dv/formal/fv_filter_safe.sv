@@ -27,24 +27,24 @@ module fv_filter_safe
   localparam int ROB_ENTRIES = CFG.rob_entries;
   localparam int FILES = 2;
 
-  ren_uop_t     [    DEC_WIDTH-1:0]                         group_rn2;
-  close_t                                                   close_rn2;
-  retire_t      [    RET_WIDTH-1:0]                         retire_rt;
-  ckpt_commit_t                                             commit_rt;
-  logic         [       CKPT_W-1:0]                         committed_rt;
-  restore_t                                                 restore_rs;
-  logic                                                     precise_rt;
-  logic                                                     fire_rn2;
-  logic         [            1:0][  LREGS-1:0][PREG_W-1:0] spec_maps;
-  logic         [            1:0][  LREGS-1:0][PREG_W-1:0] retire_maps;
-  logic         [        SLOTS-1:0][1:0][LREGS-1:0][PREG_W-1:0] ckpt_maps;
-  logic         [       CKPT_W-1:0]                         ring_committed;
-  logic         [       CKPT_W-1:0]                         ring_young;
-  logic                                                     check_en;
-  result_t      [NUM_INT_BUSES-1:0]                         int_wb;
-  result_t      [ NUM_FP_BUSES-1:0]                         fp_wb;
-  logic         [NUM_INT_BUSES-1:0]                         int_keep_wb;
-  logic         [ NUM_FP_BUSES-1:0]                         fp_keep_wb;
+  ren_uop_t     [    DEC_WIDTH-1:0]                                    group_rn2;
+  close_t                                                              close_rn2;
+  retire_t      [    RET_WIDTH-1:0]                                    retire_rt;
+  ckpt_commit_t                                                        commit_rt;
+  logic         [       CKPT_W-1:0]                                    committed_rt;
+  restore_t                                                            restore_rs;
+  logic                                                                precise_rt;
+  logic                                                                fire_rn2;
+  logic         [              1:0][LREGS-1:0][PREG_W-1:0]             spec_maps;
+  logic         [              1:0][LREGS-1:0][PREG_W-1:0]             retire_maps;
+  logic         [        SLOTS-1:0][      1:0][ LREGS-1:0][PREG_W-1:0] ckpt_maps;
+  logic         [       CKPT_W-1:0]                                    ring_committed;
+  logic         [       CKPT_W-1:0]                                    ring_young;
+  logic                                                                check_en;
+  result_t      [NUM_INT_BUSES-1:0]                                    int_wb;
+  result_t      [ NUM_FP_BUSES-1:0]                                    fp_wb;
+  logic         [NUM_INT_BUSES-1:0]                                    int_keep_wb;
+  logic         [ NUM_FP_BUSES-1:0]                                    fp_keep_wb;
 
   // Environment and rename units
   spk_formal_rename #(
@@ -167,8 +167,7 @@ module fv_filter_safe
       end
       for (int f = 0; f < 2; f++) begin
         for (int l = 0; l < LREGS; l++) begin
-          if (taken && !(f == 0 && l == 0))
-            named[f][ckpt_maps[j][f][l]] = 1'b1;
+          if (taken && !(f == 0 && l == 0)) named[f][ckpt_maps[j][f][l]] = 1'b1;
         end
       end
     end

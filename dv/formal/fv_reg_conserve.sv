@@ -25,17 +25,17 @@ module fv_reg_conserve
   localparam int ROB_ENTRIES = CFG.rob_entries;
   localparam int FILES = 2;
 
-  ren_uop_t     [  DEC_WIDTH-1:0]                         group_rn2;
-  close_t                                                 close_rn2;
-  logic         [ROB_ENTRIES-1:0]                         rob_live;
-  rclass_e      [ROB_ENTRIES-1:0]                         rob_class;
-  logic         [ROB_ENTRIES-1:0][ PREG_W-1:0]            rob_prev;
-  logic         [          1:0][  LREGS-1:0][PREG_W-1:0] spec_maps;
-  logic         [      SLOTS-1:0][1:0][LREGS-1:0][PREG_W-1:0] ckpt_maps;
-  logic         [     CKPT_W-1:0]                         ring_committed;
-  logic         [     CKPT_W-1:0]                         ring_young;
-  logic         [        FILES-1:0][MAX_PREGS-1:0]        free_view;
-  logic                                                   check_en;
+  ren_uop_t [  DEC_WIDTH-1:0]                                        group_rn2;
+  close_t                                                            close_rn2;
+  logic     [ROB_ENTRIES-1:0]                                        rob_live;
+  rclass_e  [ROB_ENTRIES-1:0]                                        rob_class;
+  logic     [ROB_ENTRIES-1:0][   PREG_W-1:0]                         rob_prev;
+  logic     [            1:0][    LREGS-1:0][PREG_W-1:0]             spec_maps;
+  logic     [      SLOTS-1:0][          1:0][ LREGS-1:0][PREG_W-1:0] ckpt_maps;
+  logic     [     CKPT_W-1:0]                                        ring_committed;
+  logic     [     CKPT_W-1:0]                                        ring_young;
+  logic     [      FILES-1:0][MAX_PREGS-1:0]                         free_view;
+  logic                                                              check_en;
 
   // Environment and units under proof
   spk_formal_rename #(
@@ -87,9 +87,9 @@ module fv_reg_conserve
     return (file == 0) ? RC_INT : RC_FP;
   endfunction
 
-  logic [FILES-1:0]                owned_once;
-  logic [FILES-1:0]                names_in_range;
-  logic [FILES-1:0]                ckpt_held;
+  logic [FILES-1:0] owned_once;
+  logic [FILES-1:0] names_in_range;
+  logic [FILES-1:0] ckpt_held;
 
   always_comb begin
     for (int f = 0; f < FILES; f++) begin
@@ -148,8 +148,7 @@ module fv_reg_conserve
       end
       for (int f = 0; f < FILES; f++) begin
         for (int l = 0; l < LREGS; l++) begin
-          if (checked && !(f == 0 && l == 0) &&
-              free_view[f][ckpt_maps[j][f][l]]) begin
+          if (checked && !(f == 0 && l == 0) && free_view[f][ckpt_maps[j][f][l]]) begin
             ckpt_held[f] = 1'b0;
           end
         end

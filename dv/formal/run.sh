@@ -4,7 +4,7 @@ set -u
 
 root=$(cd "$(dirname "$0")/../.." && pwd)
 build="$root/build/formal"
-all_props=(reg_conserve filter_safe arb_order fl_conserve)
+all_props=(filter_safe reg_conserve fl_conserve arb_order)
 props=("$@")
 [ ${#props[@]} -eq 0 ] && props=("${all_props[@]}")
 limit=${FORMAL_TIMEOUT:-600}
@@ -60,7 +60,7 @@ describe() {
   esac
 }
 
-# List every task
+# List every task, the longest properties first, so that the pool drains evenly
 runs=()
 for prop in "${props[@]}"; do
   tasks=$(cd "$root/dv/formal" && sby --dumptasks "$prop.sby")

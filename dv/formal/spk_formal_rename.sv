@@ -24,26 +24,26 @@ module spk_formal_rename
     output logic check_en,
 
     // Unit outputs and ROB model
-    output ren_uop_t     [        DEC_WIDTH-1:0]             group_rn2,
-    output close_t                                           close_rn2,
-    output retire_t      [        RET_WIDTH-1:0]             retire_rt,
-    output ckpt_commit_t                                     commit_rt,
-    output logic         [           CKPT_W-1:0]             committed_rt,
-    output restore_t                                         restore_rs,
-    output logic                                             precise_rt,
-    output logic                                             fire_rn2,
-    output logic         [CFG.rob_entries-1:0]               rob_live,
-    output rclass_e      [CFG.rob_entries-1:0]               rob_class,
-    output logic         [CFG.rob_entries-1:0][  PREG_W-1:0] rob_prev,
+    output ren_uop_t     [      DEC_WIDTH-1:0]             group_rn2,
+    output close_t                                         close_rn2,
+    output retire_t      [      RET_WIDTH-1:0]             retire_rt,
+    output ckpt_commit_t                                   commit_rt,
+    output logic         [         CKPT_W-1:0]             committed_rt,
+    output restore_t                                       restore_rs,
+    output logic                                           precise_rt,
+    output logic                                           fire_rn2,
+    output logic         [CFG.rob_entries-1:0]             rob_live,
+    output rclass_e      [CFG.rob_entries-1:0]             rob_class,
+    output logic         [CFG.rob_entries-1:0][PREG_W-1:0] rob_prev,
 
     // Rename state for the properties
-    output logic [           1:0][CFG.lregs-1:0][PREG_W-1:0] spec_maps,
-    output logic [           1:0][CFG.lregs-1:0][PREG_W-1:0] retire_maps,
-    output logic [CFG.ckpt_slots-1:0][1:0][CFG.lregs-1:0][PREG_W-1:0] ckpt_maps,
-    output logic [        CKPT_W-1:0]                        ring_committed,
-    output logic [        CKPT_W-1:0]                        ring_young,
-    output logic [        CKPT_W-1:0]                        ring_free,
-    output logic [           1:0][  MAX_PREGS-1:0]           free_regs
+    output logic [               1:0][CFG.lregs-1:0][   PREG_W-1:0]             spec_maps,
+    output logic [               1:0][CFG.lregs-1:0][   PREG_W-1:0]             retire_maps,
+    output logic [CFG.ckpt_slots-1:0][          1:0][CFG.lregs-1:0][PREG_W-1:0] ckpt_maps,
+    output logic [        CKPT_W-1:0]                                           ring_committed,
+    output logic [        CKPT_W-1:0]                                           ring_young,
+    output logic [        CKPT_W-1:0]                                           ring_free,
+    output logic [               1:0][MAX_PREGS-1:0]                            free_regs
 );
 
   localparam int LREGS = CFG.lregs;
@@ -53,10 +53,10 @@ module spk_formal_rename
   dec_uop_t    [DEC_WIDTH-1:0]              head_rn1;
   logic        [  COUNT_W-1:0]              take_rn1;
   rclass_e     [DEC_WIDTH-1:0]              req_rn1;
-  logic        [DEC_WIDTH-1:0][PREG_W-1:0]  preg_rn1;
+  logic        [DEC_WIDTH-1:0][ PREG_W-1:0] preg_rn1;
   logic        [DEC_WIDTH-1:0]              avail_rn1;
   logic        [DEC_WIDTH-1:0]              fl_take_rn1;
-  logic        [DEC_WIDTH-1:0][CKPT_W-1:0]  bound_rn1;
+  logic        [DEC_WIDTH-1:0][ CKPT_W-1:0] bound_rn1;
   ptag_t       [DEC_WIDTH-1:0][NUM_SRC-1:0] src_rn1;
   logic        [      ROB_W:0]              rob_free_rn1;
   logic                                     close_req_rt;
@@ -149,7 +149,7 @@ module spk_formal_rename
       .rcv_all_restore_rs       (restore_rs)
   );
 
-  assign fire_rn2 = u_env.fire;
+  assign fire_rn2       = u_env.fire;
 
   // Read the unit state that the properties name. Every reach into the
   // units is here, so an RTL rename touches one file.

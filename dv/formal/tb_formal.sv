@@ -308,9 +308,9 @@ module tb_formal;
                u_reg_conserve.u_rename.u_env.fire, u_reg_conserve.u_rename.u_env.retire_count);
       $display("trace %0d: restore %0b kind %0d slot %0d retire map %0b close %0b/%0d mark %0b",
                cycle, u_reg_conserve.u_rename.restore_rs.valid, restore_kind_rs,
-               u_reg_conserve.u_rename.restore_rs.slot, u_reg_conserve.u_rename.restore_rs.retire_map,
-               u_reg_conserve.close_rn2.valid, u_reg_conserve.close_rn2.slot,
-               u_reg_conserve.u_rename.u_env.close_mark);
+               u_reg_conserve.u_rename.restore_rs.slot,
+               u_reg_conserve.u_rename.restore_rs.retire_map, u_reg_conserve.close_rn2.valid,
+               u_reg_conserve.close_rn2.slot, u_reg_conserve.u_rename.u_env.close_mark);
       $display("trace %0d: committed %0d young %0d commit %b/%0d,%0d held %b", cycle,
                u_reg_conserve.ring_committed, u_reg_conserve.ring_young,
                u_reg_conserve.u_rename.commit_rt.valid, u_reg_conserve.u_rename.commit_rt.slot[0],

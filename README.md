@@ -100,7 +100,7 @@ failing if any of them fails:
 | `make test` | every unit testbench and every top-level test, ending with `N passed, N failed` |
 | `make elab` | Yosys elaboration with no latch, loop, undriven or multiply driven net |
 | `make coverage` | the unit and top-level tests again with line and branch coverage, failing under 90% of the design's lines or branches after the reasoned exclusions of `dv/coverage/exclusions.txt`, or on a cover point of `dv/coverage/cover_points.txt` that is never hit |
-| `make formal` | a random Verilator run of the formal harnesses, then SymbiYosys proofs of register conservation, filter safety and bank arbitration order at 16 registers and 4 checkpoints, and of freelist conservation (`make formal PROP=reg_conserve` runs one) |
+| `make formal` | a random Verilator run of the formal harnesses, then SymbiYosys proofs of register conservation, filter safety and bank arbitration order at 16 registers and 4 checkpoints, and of freelist conservation, with cover tasks that show the proof depths reach the states of interest, in parallel up to the core count (`make formal PROP=reg_conserve` runs one property, `FORMAL_JOBS=3` limits the tasks at once) |
 | `make mutants` | the drawn one-line RTL faults of every passing unit, each caught by its test |
 
 One top-level test runs with `make test TEST=rand_stream SEED=11`, and one
@@ -156,7 +156,7 @@ Each figure below names the make target that measured it.
 | dependent single-cycle ALU micro-ops | consecutive cycles | 359 of 359 pairs one cycle apart | `make test TEST=b2b_alu SEED=1` |
 | load to use of a hitting load | dependent presented 3 cycles after the load | 300 of 300 pairs 3 cycles apart | `make test TEST=load_to_use SEED=1` |
 | cosim replay of `sw/bsearch.S` with random wrong paths | every instruction retired in log order, every operand as the log implies | 5,292 of 5,292 instructions in log order, 6,803 operands, 682 addresses and 86 store values checked against the log, 30,358 wrong-path micro-ops squashed, fflags 01001 as in the log | `make test TEST=cosim PROG=sw/bsearch.S SEED=1` |
-| formal proofs at 16 registers and 4 checkpoints | register conservation, filter safety and arbiter order proved | all pass: `fl_conserve` unbounded (k-induction at depth 2), `reg_conserve` and `filter_safe` bounded at 4 to 6 steps, `arb_order` bounded at 4 steps | `make formal` |
+| formal proofs at 16 registers and 4 checkpoints | register conservation, filter safety and arbiter order proved | all pass: `fl_conserve` unbounded (k-induction at depth 2), `reg_conserve` and `filter_safe` bounded at 5 steps with full groups and 6 with groups of two, `arb_order` bounded at 4 steps, every cover point reached within those depths, in 861 s with 3 tasks at once on a loaded machine | `make formal` |
 | design lines and branches covered | 90% each, every cover point of the test plan hit | 100.0% of lines (2,275) and 98.4% of branches (11,169 of 11,348) after the 22 reasoned exclusions, 30 of 31 cover points hit and the 31st unreachable by design | `make coverage` |
 | mutants caught | 30, at most 2 waived | 31 of 33 caught, 2 waived as equivalent (reset values that no test can see) | `make mutants` |
 | `spk_prf_bank` layout | routed, no DRC, no negative slack | every net routed, 0 router DRC, setup +611 ps and hold +69 ps at the slow corner, setup +1208 ps and hold +35 ps at the fast corner, 26,344 cells | `make pnr UNIT=spk_prf_bank`, on the bank before its room count was changed |
@@ -242,13 +242,21 @@ Each line is a missed target, a failing check or a feature not built yet.
   so the test checks the flags accumulated on the commit port exactly but
   cannot see a flag that an instruction raises again.
 - Of the formal proofs of `make formal`, only `fl_conserve` (the freelist
-  alone, with every input free) is unbounded, by k-induction. The others
-  are bounded, at 4 steps from reset with full rename groups, 5 with groups
-  of two and 6 with single micro-ops for `reg_conserve` and `filter_safe`,
-  and 4 for `arb_order`, because k-induction and `abc pdr` did not finish
-  on them in 8 to 10 minutes. The rename
-  proofs use a model of the ROB, and three arbiter checks that count
-  distinct registers per bank run only in the random run of the harnesses
+  alone, with every input free) is unbounded, by k-induction. `reg_conserve`
+  and `filter_safe` are bounded at 5 steps from reset with full rename groups
+  and 6 with groups of two, and `arb_order` at 4. Their cover tasks show
+  that these depths reach all four checkpoints in use, a restore then, a
+  restore to the retirement map, a register freed at retire and handed out
+  again, an empty freelist, a write judged as a checkpoint naming its
+  register is taken, and for the arbiter three reads of a bank and a partial
+  advance. The full-group task leaves out the reused register and the
+  two-wide task the empty freelist, each reached by the other task. States
+  that take more cycles to build up, such as a freelist that empties and
+  then refills, are left to the random run. k-induction did not close on `arb_order` (it fails at
+  depth 1 on an unreachable state and did not finish at depth 2 or 3), and
+  no helper invariants exist yet for the rename proofs. The rename proofs
+  use a model of the ROB, and three arbiter checks that count distinct
+  registers per bank run only in the random run of the harnesses
   (doc/verification.rst, Formal).
 - The cover point of a serializing micro-op winning over a trap cannot be
   hit, because the ROB holds its exception report invalid in the cycle that
