@@ -906,8 +906,11 @@ machine with a load of about 20 on 8 cores, so each task ran on a fraction
 of a core. The whole target took 861 seconds from the first task to the
 last, with the random run (387 seconds, nearly all of it the Verilator
 build) in the pool beside the proofs. Every task passed and every listed
-cover was reached. On a free machine with the default pool of 8 the target
-has not been timed.
+cover was reached. A later ``FORMAL_JOBS=3 make formal PROP=reg_conserve``
+on the same machine took 798 seconds, because the random run took that long,
+and ``reg_conserve_narrow_cover`` took 507 seconds against 91 in the table,
+which shows how much the load varies. On a free machine with the default
+pool of 8 the target has not been timed.
 
 .. list-table::
    :header-rows: 1
