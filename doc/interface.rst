@@ -614,7 +614,7 @@ retirement map and would flush the access.
 Event counters
 --------------
 
-The block counts its events in 18 counters of 64 bits, which software reads,
+The block counts its events in 20 counters of 64 bits, which software reads,
 clears and presets through one register port. At 333 MHz and ten events a
 cycle, the most that any counter takes, a counter wraps only after 170
 years, so software need not handle a wrap.
@@ -759,6 +759,15 @@ cycle in which the named signal shows it.
      - ``PRECISE_CYCLES``
      - read/write
      - cycles in which ``spk_lsu_precise_rt`` is high
+   * - 0x22
+     - ``STALL_LSQ``
+     - read/write
+     - lost rename cycles whose reason is too few LQ or SQ credits
+   * - 0x23
+     - ``STALL_SERIAL``
+     - read/write
+     - lost rename cycles whose reason is a ``UC_SYS`` micro-op waiting for
+       its open region to close
 
 .. list-table:: ``CTRL`` fields
    :header-rows: 1
@@ -789,9 +798,9 @@ Lost rename cycles
 A rename cycle is lost when, in a cycle without a restore
 (``rcv_all_restore_rs.valid`` low), the decode queue offers a micro-op in RN1
 that RN1 does not take. With n = ``rat_dq_take_rn1``, that is when n is below
-6 and ``dq_rat_head_rn1[n].valid`` is high. A lost cycle counts in at most one
-of the four stall counters, chosen by the first of these reasons that holds,
-in this order:
+6 and ``dq_rat_head_rn1[n].valid`` is high. A lost cycle counts in exactly
+one of the six stall counters, chosen by the first of these reasons that
+holds, in this order:
 
 .. list-table::
    :header-rows: 1
@@ -814,10 +823,21 @@ in this order:
      - ``STALL_CKPT``
      - the checkpoints that slots 0 to n need exceed the free checkpoint
        slots (at most two a group)
+   * - 5
+     - ``STALL_LSQ``
+     - slots 0 to n hold more ``UC_LOAD`` micro-ops than
+       ``dsp_rat_lq_free_rn1`` or more ``UC_STORE`` micro-ops than
+       ``dsp_rat_sq_free_rn1``
+   * - 6
+     - ``STALL_SERIAL``
+     - n is 0, slot 0 holds a ``UC_SYS`` micro-op, and the open region is
+       not empty. The open region holds the micro-ops renamed since the last
+       checkpoint was taken or restored. It counts as empty when RN2 holds no
+       valid slot and ``rob_rat_free_rn1`` equals the ROB size, and in the
+       cycle after a close (``rat_rob_close_rn2.valid``)
 
-A lost cycle for which none of these holds (slot n is short of LQ or SQ
-credits, or a ``UC_SYS`` micro-op waits for the open region to close) is not
-counted. All four reasons are also given by ``rat_perf_stall_rn2``, an output
+No other lost cycle can occur, so the six counters add up to the lost
+cycles. All six reasons are also given by ``rat_perf_stall_rn2``, an output
 of ``spk_rat`` that holds, one bit per reason and at most one bit set, the
 decision for the RN1 cycle before.
 

@@ -146,7 +146,8 @@ Top-level tests
        they count. It begins with accesses whose outcome is worked out by hand
        from the interface guide, and ends with a window of writers of each
        register class behind a held divide, so that rename runs out of
-       registers
+       registers, and a window of loads and stores with every LQ and SQ
+       credit held back, so that rename runs out of credits
    * - ``perf_reset``
      - reset in mid-traffic with counter accesses in flight and presented
        while reset is asserted, then a read or a write of a counter in the
@@ -549,15 +550,19 @@ Event counters
 The testbench keeps its own copy of every counter of the interface guide
 (``dv/top/spk_tb_perf.svh``). Each cycle it counts the events from the ports
 and the probe points named in the counter's definition, and it classifies
-a lost rename cycle by the four reasons in their order from
+a lost rename cycle by the six reasons in their order from
 ``dq_rat_head_rn1``, ``rat_dq_take_rn1``, ``rcv_all_restore_rs``,
 ``rat_all_group_rn2``, ``arb_rat_stall_rn2``, ``rob_rat_free_rn1``,
-``fl_rat_avail_rn1`` and its own count of free checkpoint slots. That count
+``fl_rat_avail_rn1``, ``dsp_rat_lq_free_rn1``, ``dsp_rat_sq_free_rn1``,
+``rat_rob_close_rn2``, and its own counts of free checkpoint slots and of
+the open region. The slot count
 follows the slots that RN2 groups and region closes take, the restores and
 ``rat_rcv_committed_rt``, and the checkpoints that slots 0 to n need include
 the forced ones: the 32nd micro-op of a region, a micro-op that is followed
 by a ``UC_SYS`` micro-op in the decode-queue head (it closes the region
-before it), and the youngest slot while a close request is pending. An access presented in
+before it), and the youngest slot while a close request is pending.
+``perf_counters`` fails when a lost cycle has none of the six reasons. An
+access presented in
 cycle t is applied to the copy before the events of cycle t, and its
 response must arrive in cycle t+2 with the copy's value. Any other response,
 or a response while reset is asserted, fails the test. Where the stall reason

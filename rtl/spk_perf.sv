@@ -51,10 +51,12 @@ module spk_perf
     PC_INTERRUPT       = 5'd14,
     PC_SERIAL          = 5'd15,
     PC_LOAD_CANCEL     = 5'd16,
-    PC_PRECISE_CYCLES  = 5'd17
+    PC_PRECISE_CYCLES  = 5'd17,
+    PC_STALL_LSQ       = 5'd18,
+    PC_STALL_SERIAL    = 5'd19
   } counter_e;
 
-  localparam int NUM_COUNTERS = 18;
+  localparam int NUM_COUNTERS = 20;
   localparam int INC_W = 4;
   localparam logic [PERF_ADDR_W-1:0] ADDR_CTRL = 8'h00;
   localparam logic [PERF_ADDR_W-1:0] ADDR_FIRST_COUNTER = 8'h10;
@@ -161,6 +163,8 @@ module spk_perf
     inc_ct[PC_SERIAL] = inc_t'(ev.flush_valid && ev.flush_kind == RK_SERIAL);
     inc_ct[PC_LOAD_CANCEL] = inc_t'($countones(ev.cancel));
     inc_ct[PC_PRECISE_CYCLES] = inc_t'(ev.precise);
+    inc_ct[PC_STALL_LSQ] = inc_t'(rat_perf_stall_rn2.lsq);
+    inc_ct[PC_STALL_SERIAL] = inc_t'(rat_perf_stall_rn2.serial);
   end
 
   // Decode the registered access

@@ -332,6 +332,8 @@ package spk_pkg;
     logic rob;
     logic preg;
     logic ckpt;
+    logic lsq;
+    logic serial;
   } perf_stall_t;
 
   // Redirect outputs

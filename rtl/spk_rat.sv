@@ -369,6 +369,8 @@ module spk_rat
   assign ckpt_limit_rn1 = (rat_free_q >= slot_t'(MAX_CKPT_PER_GROUP)) ?
       group_count_t'(MAX_CKPT_PER_GROUP) : group_count_t'(rat_free_q);
 
+  logic [DEC_WIDTH-1:0] slot_lsq_ok_rn1;
+
   always_comb begin
     for (int s = 0; s < DEC_WIDTH; s++) begin
       group_count_t loads;
@@ -386,10 +388,10 @@ module spk_rat
 
       slot_ckpt_ok_rn1[s] = ckpts <= ckpt_limit_rn1;
       slot_rob_ok_rn1[s] = (ROB_W + 1)'(s + 1) <= rob_rat_free_rn1;
-      slot_ok_rn1[s] = head_valid_rn1[s] && fl_rat_avail_rn1[s] &&
-          slot_ckpt_ok_rn1[s] && slot_rob_ok_rn1[s] &&
-          (LQ_W + 1)'(loads) <= dsp_rat_lq_free_rn1 &&
+      slot_lsq_ok_rn1[s] = (LQ_W + 1)'(loads) <= dsp_rat_lq_free_rn1 &&
           (SQ_W + 1)'(stores) <= dsp_rat_sq_free_rn1;
+      slot_ok_rn1[s] = head_valid_rn1[s] && fl_rat_avail_rn1[s] &&
+          slot_ckpt_ok_rn1[s] && slot_rob_ok_rn1[s] && slot_lsq_ok_rn1[s];
     end
     slot_ok_rn1[0] &= !sys_wait_rn1;
   end
@@ -718,6 +720,10 @@ module spk_rat
           stall_next_rn1.preg = 1'b1;
         end else if (!slot_ckpt_ok_rn1[s]) begin
           stall_next_rn1.ckpt = 1'b1;
+        end else if (!slot_lsq_ok_rn1[s]) begin
+          stall_next_rn1.lsq = 1'b1;
+        end else if (s == 0 && sys_wait_rn1) begin
+          stall_next_rn1.serial = 1'b1;
         end
       end
     end

@@ -1,6 +1,6 @@
 // Event counter register driver and counts
 
-localparam int PERF_COUNTERS = 18;
+localparam int PERF_COUNTERS = 20;
 localparam int PERF_CTRL = 'h00;
 localparam int PERF_BASE = 'h10;
 localparam int PERF_FREEZE = 0;
@@ -25,8 +25,15 @@ typedef enum int {
   PC_INTERRUPT       = 14,
   PC_SERIAL          = 15,
   PC_LOAD_CANCEL     = 16,
-  PC_PRECISE_CYCLES  = 17
+  PC_PRECISE_CYCLES  = 17,
+  PC_STALL_LSQ       = 18,
+  PC_STALL_SERIAL    = 19
 } perf_counter_e;
+
+// Stall counter of each lost-cycle reason, in priority order from reason 1
+localparam int PERF_STALL_COUNTER[6] = '{
+    PC_STALL_RN2_HELD, PC_STALL_ROB, PC_STALL_PREG, PC_STALL_CKPT, PC_STALL_LSQ, PC_STALL_SERIAL
+};
 
 // One register access, queued or in flight
 typedef struct {
@@ -326,6 +333,9 @@ class spk_tb_perf;
     int need;
     int len;
     int free_slots;
+    int loads;
+    int stores;
+    bit region_open;
     restore_t rs;
     rs = vif.probe_restore_rs;
     n = int'(vif.probe_take_rn1);
@@ -334,12 +344,13 @@ class spk_tb_perf;
 
     // Show where the registered reason of spk_rat differs from the testbench's
     stall = vif.probe_stall_reason_rn2;
-    design_reason = stall.rn2_held ? 1 : stall.rob ? 2 : stall.preg ? 3 : stall.ckpt ? 4 : 0;
+    design_reason = stall.rn2_held ? 1 : stall.rob ? 2 : stall.preg ? 3 : stall.ckpt ? 4 :
+        stall.lsq ? 5 : stall.serial ? 6 : 0;
     if (design_reason != prev_reason) begin
       reason_differs++;
       if (reason_differs <= 10)
         log.note($sformatf(
-                 "perf: lost-cycle reason %0d from spk_rat, %0d expected (reasons 1 RN2 held, 2 ROB, 3 registers, 4 checkpoints) for the cycle before: %s",
+                 "perf: lost-cycle reason %0d from spk_rat, %0d expected (reasons 1 RN2 held, 2 ROB, 3 registers, 4 checkpoints, 5 LQ or SQ credits, 6 UC_SYS waiting) for the cycle before: %s",
                  design_reason,
                  prev_reason,
                  prev_detail
@@ -389,19 +400,33 @@ class spk_tb_perf;
         end else if (s == n && vif.probe_close_req_rt) need++;
       end
 
+      // Count the loads and stores of slots 0 to n against the credits
+      loads  = 0;
+      stores = 0;
+      for (int s = 0; s <= n; s++) begin
+        if (vif.probe_head_rn1[s].uclass == UC_LOAD) loads++;
+        if (vif.probe_head_rn1[s].uclass == UC_STORE) stores++;
+      end
+
+      // The open region holds micro-ops unless it was closed last cycle or RN2 and the ROB are empty
+      region_open = open_len > 0 && !vif.probe_close_rn2.valid &&
+          (rn2_valid || int'(vif.probe_rob_free_rn1) != int'(CFG_SERVER.rob_entries));
+
       if (rn2_valid && vif.probe_stall_rn2) reason = 1;
       else if (int'(vif.probe_rob_free_rn1) <= n) reason = 2;
       else if (!vif.probe_preg_avail_rn1[n]) reason = 3;
       else if (need > free_slots) reason = 4;
+      else if (loads > int'(vif.probe_lq_free_rn1) || stores > int'(vif.probe_sq_free_rn1)) reason = 5;
+      else if (n == 0 && vif.probe_head_rn1[0].uclass == UC_SYS && region_open) reason = 6;
       else uncounted_lost++;
-      if (reason > 0) events[PC_STALL_RN2_HELD+reason-1] = 1;
+      if (reason > 0) events[PERF_STALL_COUNTER[reason-1]] = 1;
       for (int s = 0; s < DEC_WIDTH; s++)
       if (vif.probe_head_rn1[s].valid)
         detail = {
           detail, s == n ? "[" : "", vif.probe_head_rn1[s].uclass.name(), s == n ? "] " : " "
         };
       detail = $sformatf(
-          "slot %0d left behind in %s, %0d checkpoints needed, %0d free (at most 2), open region %0d, committed slot %0d, youngest slot %0d, close request %0d, ROB free %0d",
+          "slot %0d left behind in %s, %0d checkpoints needed, %0d free (at most 2), open region %0d, committed slot %0d, youngest slot %0d, close request %0d, ROB free %0d, %0d loads for %0d LQ credits, %0d stores for %0d SQ credits",
           n,
           detail,
           need,
@@ -410,7 +435,11 @@ class spk_tb_perf;
           vif.probe_committed_rt,
           youngest_slot,
           vif.probe_close_req_rt,
-          vif.probe_rob_free_rn1
+          vif.probe_rob_free_rn1,
+          loads,
+          vif.probe_lq_free_rn1,
+          stores,
+          vif.probe_sq_free_rn1
       );
     end
     prev_reason = reason;

@@ -92,7 +92,8 @@
     longint unsigned count[PERF_COUNTERS];
     int used[$];
     used = '{PC_CYCLES, PC_UOPS_RENAMED, PC_UOPS_RETIRED, PC_BANK_CONFLICT, PC_DST_WRITES,
-             PC_FILTERED_WRITES, PC_STALL_RN2_HELD, PC_STALL_ROB, PC_STALL_PREG, PC_STALL_CKPT};
+             PC_FILTERED_WRITES, PC_STALL_RN2_HELD, PC_STALL_ROB, PC_STALL_PREG, PC_STALL_CKPT,
+             PC_STALL_LSQ, PC_STALL_SERIAL};
     log.note("perf: reading the window's counters through the register port");
     foreach (count[i]) count[i] = 0;
     foreach (used[i]) perf_read(spk_tb_perf::counter_addr(used[i]), count[used[i]]);
@@ -127,9 +128,9 @@
              count[PC_DST_WRITES] > 0 ?
              100.0 * real'(count[PC_FILTERED_WRITES]) / real'(count[PC_DST_WRITES]) : 0.0,
              count[PC_DST_WRITES]);
-    $display("RESULT counters: lost rename cycles, RN2 held %0d, ROB %0d, registers %0d, checkpoints %0d",
+    $display("RESULT counters: lost rename cycles, RN2 held %0d, ROB %0d, registers %0d, checkpoints %0d, LQ or SQ credits %0d, UC_SYS waiting %0d",
              count[PC_STALL_RN2_HELD], count[PC_STALL_ROB], count[PC_STALL_PREG],
-             count[PC_STALL_CKPT]);
+             count[PC_STALL_CKPT], count[PC_STALL_LSQ], count[PC_STALL_SERIAL]);
   endtask
 
   //--------------------------------------------------------------------------
@@ -239,6 +240,38 @@
     stream.script.delete();
   endtask
 
+  // Hold back every LQ and SQ credit under a run of loads and stores until rename runs out of
+  // credits
+  task perf_lsq_stall();
+    longint start_count;
+    int waited;
+    int hold_pct;
+    start_count = longint'(perf.events_seen[PC_STALL_LSQ]);
+    log.note("perf: loads and stores with the LQ and SQ credits held back");
+    hold_pct = k.credit_hold_pct;
+    k.credit_hold_pct = 100;
+    stream.enabled = 1;
+    stream.script_only = 1;
+    stream.simple_wrong_path = 1;
+    for (int n = 0; n < 240; n++)
+    if (n % 3 == 2) stream.script.push_back(item(UC_STORE, xr(2), xr(3), none(), 0));
+    else stream.script.push_back(item(UC_LOAD, xr(2), none(), xr(5 + n % 12), 0));
+    waited = 0;
+    while (!aborted && waited < 2000 && perf.events_seen[PC_STALL_LSQ] == start_count) begin
+      tick();
+      waited++;
+    end
+    log.note($sformatf(
+             "perf: %0d lost rename cycles for LQ or SQ credits after %0d cycles",
+             perf.events_seen[PC_STALL_LSQ] - start_count,
+             waited
+             ));
+    run_cycles(20);
+    k.credit_hold_pct = hold_pct;
+    drain(3000);
+    stream.script.delete();
+  endtask
+
   task test_perf_counters();
     log.note("perf_counters: counters against the testbench's counts under mixed recovery traffic");
     perf_directed();
@@ -255,6 +288,7 @@
     drain(8000);
     perf_preg_stall(RC_INT);
     perf_preg_stall(RC_FP);
+    perf_lsq_stall();
     perf.random_pct = 0;
     perf.event_pct  = 0;
     if (perf.freeze) void'(perf.write(PERF_CTRL, 64'd0));
@@ -266,6 +300,10 @@
     for (int i = 0; i < PERF_COUNTERS; i++)
     need(longint'(perf.events_seen[i]), {"event for ", spk_tb_perf::counter_name(i)});
     need(perf.event_accesses, "access in the cycle of its counter's event");
+
+    // Every lost rename cycle has one of the six reasons
+    if (perf.uncounted_lost != 0)
+      log.fail($sformatf("perf: %0d lost rename cycles with no reason", perf.uncounted_lost));
   endtask
 
   // Reset the block with accesses in flight, and access it in the first cycle after reset

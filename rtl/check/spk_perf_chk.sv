@@ -16,13 +16,19 @@ module spk_perf_chk
     input perf_stall_t                  rat_perf_stall_rn2,
     input logic                         freeze_ct,
     input logic                         clear_ct,
-    input logic        [17:0]           count_write_ct,
-    input logic        [17:0][     3:0] inc_ct,
-    input logic        [17:0][XLEN-1:0] perf_count_q
+    input logic        [19:0]           count_write_ct,
+    input logic        [19:0][     3:0] inc_ct,
+    input logic        [19:0][XLEN-1:0] perf_count_q
 );
 
-  localparam int NUM_COUNTERS = 18;
+  localparam int NUM_COUNTERS = 20;
   localparam int CYCLES = 0;
+  localparam int STALL_RN2_HELD = 6;
+  localparam int STALL_ROB = 7;
+  localparam int STALL_PREG = 8;
+  localparam int STALL_CKPT = 9;
+  localparam int STALL_LSQ = 18;
+  localparam int STALL_SERIAL = 19;
   localparam logic [PERF_ADDR_W-1:0] ADDR_CTRL = 8'h00;
   localparam logic [PERF_ADDR_W-1:0] ADDR_FIRST_COUNTER = 8'h10;
 
@@ -128,6 +134,16 @@ module spk_perf_chk
   // Give at most one rename stall reason
   a_stall_onehot :
   assert property (@(posedge clk) disable iff (!checking) $onehot0(rat_perf_stall_rn2));
+
+  // Count each reason in its own stall counter only
+  a_stall_inc :
+  assert property (@(posedge clk) disable iff (!checking)
+                   inc_ct[STALL_RN2_HELD] == 4'(rat_perf_stall_rn2.rn2_held) &&
+                   inc_ct[STALL_ROB] == 4'(rat_perf_stall_rn2.rob) &&
+                   inc_ct[STALL_PREG] == 4'(rat_perf_stall_rn2.preg) &&
+                   inc_ct[STALL_CKPT] == 4'(rat_perf_stall_rn2.ckpt) &&
+                   inc_ct[STALL_LSQ] == 4'(rat_perf_stall_rn2.lsq) &&
+                   inc_ct[STALL_SERIAL] == 4'(rat_perf_stall_rn2.serial));
 
 endmodule
 

@@ -23,10 +23,12 @@
 #define SPK_PERF_SERIAL          0x1Fu
 #define SPK_PERF_LOAD_CANCEL     0x20u
 #define SPK_PERF_PRECISE_CYCLES  0x21u
+#define SPK_PERF_STALL_LSQ       0x22u
+#define SPK_PERF_STALL_SERIAL    0x23u
 
 /* Counter range */
 #define SPK_PERF_FIRST_COUNTER   SPK_PERF_CYCLES
-#define SPK_PERF_NUM_COUNTERS    18u
+#define SPK_PERF_NUM_COUNTERS    20u
 #define SPK_PERF_COUNTER_BITS    64u
 
 /* CTRL fields */

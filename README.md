@@ -74,7 +74,7 @@ is in `rtl/` (file list `rtl/spk.f`) and its bound assertion checkers in
 - Recovery from mispredicts, memory-order replays, exceptions with precise
   mode, interrupts and serializing micro-ops, with the oldest restore point
   winning and mispredicts winning ties.
-- Eighteen 64-bit event counters (cycles, micro-ops renamed and retired,
+- Twenty 64-bit event counters (cycles, micro-ops renamed and retired,
   bank conflicts, writes and filtered writes, lost rename cycles by reason,
   each recovery kind, load-miss cancels and precise-mode cycles), which
   software reads, presets, clears and freezes through a register port. The
@@ -91,8 +91,8 @@ packages `gcc-riscv64-unknown-elf`, `binutils-riscv64-unknown-elf` and
 bash .ci/run
 ```
 
-which installs missing system packages and then runs these targets in turn,
-failing if any of them fails:
+which installs missing system packages and then runs these targets, failing
+if any of them fails:
 
 | Command | Checks |
 | --- | --- |
@@ -102,6 +102,33 @@ failing if any of them fails:
 | `make coverage` | the unit and top-level tests again with line and branch coverage, failing under 90% of the design's lines or branches after the reasoned exclusions of `dv/coverage/exclusions.txt`, or on a cover point of `dv/coverage/cover_points.txt` that is never hit |
 | `make formal` | a random Verilator run of the formal harnesses, then SymbiYosys proofs of register conservation, filter safety and bank arbitration order at 16 registers and 4 checkpoints, and of freelist conservation (`make formal PROP=reg_conserve` runs one) |
 | `make mutants` | the drawn one-line RTL faults of every passing unit, each caught by its test |
+
+The targets run in four lanes at once: `make coverage`, `make test`,
+`make lint` then `make elab` then `make formal`, and `make mutants` at a
+lower priority (`nice -n 10`). Each target writes its own folder under
+`build/` and its log to `build/ci/<target>.log`, which `.ci/run` prints as
+the target ends, and `.ci/run` ends with the time of each target. The
+coverage build compiles with one job per core (`BUILD_JOBS`). `make mutants`
+builds its baselines and mutants in one pool, one build per core within the
+free memory at 1 GB a build (`MUTANT_JOBS` sets the pool), each mutant on
+its own copy of `rtl/` and in its own folder under `build/mutants/<id>`, and
+`.ci/run` sizes that pool to the cores and to the memory left after 12 GB
+for the other lanes.
+
+CI checks the same tests, seeds, mutants and proofs as when the targets ran
+one after the other. These are the changes to how it checks them:
+
+- `make test` and `make coverage` still build their own testbenches, because
+  the coverage build adds `--coverage-line`, `--coverage-user`,
+  `--output-split-cfuncs 1000` and `dv/coverage/coverage.vlt` to the options
+  of the test build, so a pass of the coverage build is not a pass of the
+  build that `make test` checks. The two now run at the same time, and the
+  cosim test of `make coverage` makes its commit log in `build/cov/cosim`
+  instead of `build/cosim`.
+- A mutant is built and run while the unmutated test of its row is still
+  being checked, and its result counts only when that test passes
+  unmutated, as before. Mutant builds use `-j` of the cores divided by the
+  pool size instead of `-j 4`.
 
 One top-level test runs with `make test TEST=rand_stream SEED=11`, and one
 unit testbench with `make unit UNIT=spk_rat SEED=11`.
