@@ -1040,6 +1040,7 @@ class spk_tb_env;
                model.checked_operands
                ));
     end
+    if (k.test == "redirect_storm") storm_make_up();
     drain(8000);
     print_recovery();
     need(cov_two_mp, "two mispredicts presented in one cycle");

@@ -395,8 +395,8 @@
     end
   endfunction
 
-  function void storm_report();
-    string kinds[9];
+  // Restore kinds that the storm must see won, in report order
+  function void storm_kinds(output string kinds[9]);
     kinds = '{
         "mispredict",
         "replay to a live checkpoint",
@@ -408,6 +408,73 @@
         "interrupt",
         "serializing micro-op"
     };
+  endfunction
+
+  function longint storm_won(string kind);
+    return storm_wins.exists(kind) ? storm_wins[kind] : 0;
+  endfunction
+
+  // Run extra windows that favour each restore kind not won yet. The random
+  // storm leaves a rare kind unwon at some seeds, so each window raises the
+  // rates of the events that lead to the missing kinds and is repeated until
+  // every kind has been won or the rounds run out.
+  task storm_make_up();
+    string kinds[9];
+    int rounds;
+    int window;
+    int saved[7];
+    rounds = 8;
+    window = 3000;
+    storm_kinds(kinds);
+    saved = '{k.mp_pm, k.replay_pm, k.precise_pct, k.dec_fault_pm, k.exec_fault_pm, k.irq_gap, k.w_sys};
+    for (int round = 1; round <= rounds && !aborted; round++) begin
+      string missing;
+      missing = "";
+      foreach (kinds[i])
+      if (storm_won(kinds[i]) == 0) missing = {missing, missing == "" ? "" : ", ", kinds[i]};
+      if (missing == "") break;
+      log.note($sformatf("storm: window %0d of %0d cycles for %s", round, window, missing));
+
+      // Raise the rates that lead to each missing kind
+      foreach (kinds[i])
+      if (storm_won(kinds[i]) == 0)
+        case (i)
+          0: k.mp_pm = 300;
+          1, 2: k.replay_pm = 200;
+          3, 4: begin
+            k.replay_pm   = 200;
+            k.precise_pct = 100;
+          end
+          5: begin
+            k.dec_fault_pm  = 10;
+            k.exec_fault_pm = 20;
+          end
+          6: begin
+            k.exec_fault_pm = 20;
+            k.replay_pm     = 200;
+            k.precise_pct   = 100;
+          end
+          7: begin
+            k.irq_gap = 150;
+            if (exec.irq_next < 0 || exec.irq_next > cycle + 150) exec.irq_next = cycle + 150;
+          end
+          8: k.w_sys = 12;
+          default: ;
+        endcase
+      run_cycles(window);
+      k.mp_pm = saved[0];
+      k.replay_pm = saved[1];
+      k.precise_pct = saved[2];
+      k.dec_fault_pm = saved[3];
+      k.exec_fault_pm = saved[4];
+      k.irq_gap = saved[5];
+      k.w_sys = saved[6];
+    end
+  endtask
+
+  function void storm_report();
+    string kinds[9];
+    storm_kinds(kinds);
     foreach (kinds[i]) begin
       longint n;
       n = storm_wins.exists(kinds[i]) ? storm_wins[kinds[i]] : 0;
