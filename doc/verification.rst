@@ -101,7 +101,11 @@ Top-level tests
        micro-ops together over 30,000 cycles, with random port backpressure,
        commit backpressure and LSQ credit holds. Loads return in 3 to 5
        cycles, or in 12 to 40 cycles for one load in ten, as variable-latency
-       results without a load-miss cancel. The test prints the restores won
+       results without a load-miss cancel. When a restore kind has not been
+       won by the end of the 30,000 cycles, windows of 3,000 cycles follow,
+       up to eight, each raising the rates of the events behind the kinds
+       still missing (mispredicts, replays, precise requests, faults,
+       interrupts or ``UC_SYS`` micro-ops). The test prints the restores won
        by each event kind and fails when a kind or a kind of backpressure is
        missing
    * - ``cosim``
