@@ -6,11 +6,18 @@
 # against its named test. A mutant is killed when the test fails. A build
 # error, a timeout or a line that is gone is not a kill and fails the target,
 # because the row then needs attention in the table.
+#
+# The unmutated baselines and the mutants share one pool of builds. A mutant
+# runs at the same time as its baseline, and its verdict counts only once the
+# baseline has passed.
 
 import concurrent.futures
 import os
+import re
+import resource
 import shutil
 import sys
+import time
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import run_tests  # noqa: E402
@@ -19,9 +26,43 @@ TABLE = "dv/mutants/table.tsv"
 PASSING = "dv/mutants/units_passing.txt"
 MAX_WAIVED = 2
 
+# Memory that one unit testbench build may take, with room to spare
+BUILD_MEMORY_GB = 1.0
+
 
 def log(text):
     print(text, flush=True)
+
+
+def pool_size():
+    """Builds at a time: MUTANT_JOBS, or one a core within the available memory."""
+    if os.environ.get("MUTANT_JOBS"):
+        return max(1, int(os.environ["MUTANT_JOBS"]))
+    cores = os.cpu_count() or 1
+    available = None
+    if os.path.exists("/proc/meminfo"):
+        with open("/proc/meminfo") as handle:
+            for line in handle:
+                if line.startswith("MemAvailable:"):
+                    available = int(line.split()[1]) / (1024 * 1024)
+    if available is None:
+        return max(1, cores // 2)
+    return max(1, min(cores, int(available / BUILD_MEMORY_GB)))
+
+
+def build_flags(workers):
+    """Share the cores among the builds of the pool through Verilator's -j."""
+    threads = max(1, (os.cpu_count() or 1) // workers)
+    flags = list(run_tests.VFLAGS)
+    for index, flag in enumerate(flags[:-1]):
+        if flag == "-j" and re.fullmatch(r"\d+", flags[index + 1]):
+            flags[index + 1] = str(threads)
+    return flags
+
+
+def child_cpu():
+    usage = resource.getrusage(resource.RUSAGE_CHILDREN)
+    return usage.ru_utime + usage.ru_stime
 
 
 def read_rows():
@@ -80,7 +121,7 @@ def apply(row, copy):
     return None
 
 
-def run_mutant(row, top_seeds):
+def run_mutant(row, top_seeds, flags):
     folder = f"build/mutants/{row['id']}"
     shutil.rmtree(folder, ignore_errors=True)
     copy = f"{folder}/rtl"
@@ -89,7 +130,7 @@ def run_mutant(row, top_seeds):
     if error:
         return "NOT RUN", error
     sources, top, plusargs = test_target(row, top_seeds)
-    ok, message = run_tests.build(sources, top, f"{folder}/obj", rtl_dir=copy)
+    ok, message = run_tests.build(sources, top, f"{folder}/obj", rtl_dir=copy, flags=flags)
     if not ok:
         return "NOT RUN", "build error: " + message
     verdict, message = run_tests.run(f"{folder}/obj/sim", plusargs, f"{folder}/run.log")
@@ -98,15 +139,23 @@ def run_mutant(row, top_seeds):
     return ("KILLED", message) if verdict == "FAIL" else ("SURVIVED", "test passed")
 
 
-def run_baseline(test, target):
+def run_baseline(test, target, flags):
     """Run a test on the unmutated RTL so that a kill means something."""
     sources, top, plusargs = target
     folder = "build/mutants/baseline_" + test.replace("/", "_").replace(":", "_")
-    ok, message = run_tests.build(sources, top, folder)
+    shutil.rmtree(folder, ignore_errors=True)
+    ok, message = run_tests.build(sources, top, folder, flags=flags)
     if not ok:
         return False, message
     verdict, message = run_tests.run(f"{folder}/sim", plusargs, f"{folder}/run.log")
     return verdict == "PASS", message
+
+
+def timed(work, *args):
+    """Run one job and return its result with its wall time."""
+    start = time.time()
+    result = work(*args)
+    return result, time.time() - start
 
 
 def main():
@@ -138,30 +187,45 @@ def main():
             results[row["id"]] = ("NOT RUN", f"unknown test {row['test']}")
         else:
             tests.setdefault(row["test"], target)
+    runnable = [row for row in selected if row["id"] not in results]
+    workers = pool_size()
+    flags = build_flags(workers)
     log(f"mutants: {len(selected)} of {len(rows)} rows on passing units, "
-        f"{len(tests)} tests to check unmutated first")
-    good = set()
-    with concurrent.futures.ThreadPoolExecutor(max_workers=run_tests.JOBS) as pool:
-        futures = {pool.submit(run_baseline, test, target): test for test, target in tests.items()}
-        for future in concurrent.futures.as_completed(futures):
-            ok, message = future.result()
-            log(f"baseline {futures[future]}: {'passes' if ok else 'FAILS: ' + message}")
-            if ok:
-                good.add(futures[future])
-            else:
-                status = 1
+        f"{len(tests)} tests to check unmutated, {len(tests) + len(runnable)} builds, "
+        f"{workers} at a time with -j {flags[flags.index('-j') + 1] if '-j' in flags else '?'}")
 
-    # Apply and run each mutant
-    runnable = [row for row in selected if row["test"] in good]
-    for row in selected:
-        if row["test"] not in good and row["id"] not in results:
-            results[row["id"]] = ("NOT RUN", "test fails without the mutant")
-    with concurrent.futures.ThreadPoolExecutor(max_workers=run_tests.JOBS) as pool:
-        futures = {pool.submit(run_mutant, row, top_seeds): row for row in runnable}
+    # Build and run the baselines and the mutants in one pool, baselines first
+    start = time.time()
+    good = set()
+    done = {}
+    jobs = len(tests) + len(runnable)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
+        futures = {pool.submit(timed, run_baseline, test, target, flags): ("baseline", test)
+                   for test, target in tests.items()}
+        futures.update({pool.submit(timed, run_mutant, row, top_seeds, flags): ("mutant", row)
+                        for row in runnable})
         for count, future in enumerate(concurrent.futures.as_completed(futures), 1):
-            row = futures[future]
-            results[row["id"]] = future.result()
-            log(f"[{count}/{len(runnable)}] {row['id']} {results[row['id']][0]}")
+            what, item = futures[future]
+            (first, message), seconds = future.result()
+            if what == "baseline":
+                log(f"[{count}/{jobs}] baseline {item}: "
+                    f"{'passes' if first else 'FAILS: ' + message} ({seconds:.0f} s)")
+                if first:
+                    good.add(item)
+                else:
+                    status = 1
+            else:
+                done[item["id"]] = (first, message)
+                log(f"[{count}/{jobs}] {item['id']} {first} ({seconds:.0f} s)")
+
+    # Keep a verdict only where the test passes without the mutant
+    for row in runnable:
+        if row["test"] in good:
+            results[row["id"]] = done[row["id"]]
+        else:
+            results[row["id"]] = ("NOT RUN", "test fails without the mutant")
+    log(f"mutants: {jobs} builds in {time.time() - start:.0f} s, "
+        f"{child_cpu() / 60:.1f} CPU minutes")
 
     # Print the table
     killed = survived = not_run = 0

@@ -22,6 +22,10 @@ VFLAGS = shlex.split(os.environ.get(
     "VFLAGS", "--binary --timing -j 4 --assert -Wno-fatal -Wno-lint -Wno-style "
     "-Wno-UNOPTFLAT --x-assign unique --x-initial unique -O2 -CFLAGS -O1"))
 
+# Set the compile jobs of each Verilator build from BUILD_JOBS
+if os.environ.get("BUILD_JOBS") and "-j" in VFLAGS[:-1]:
+    VFLAGS[VFLAGS.index("-j") + 1] = str(max(1, int(os.environ["BUILD_JOBS"])))
+
 
 def log(text):
     print(text, flush=True)
@@ -54,7 +58,7 @@ def unique(items):
     return kept
 
 
-def build(sources, top, mdir, rtl_dir="rtl", extra_flags=()):
+def build(sources, top, mdir, rtl_dir="rtl", extra_flags=(), flags=None):
     """Build one Verilator binary. Returns (ok, message)."""
     os.makedirs(mdir, exist_ok=True)
     if rtl_dir != "rtl":
@@ -65,7 +69,7 @@ def build(sources, top, mdir, rtl_dir="rtl", extra_flags=()):
         return False, "missing file " + missing[0]
     with open(os.path.join(mdir, "files.f"), "w") as handle:
         handle.write("\n".join(sources) + "\n")
-    command = [VERILATOR] + VFLAGS + list(extra_flags) + [
+    command = [VERILATOR] + list(flags or VFLAGS) + list(extra_flags) + [
         "-f", os.path.join(mdir, "files.f"), "--top-module", top, "--Mdir", mdir, "-o", "sim"]
     build_log = os.path.join(mdir, "build.log")
     with open(build_log, "w") as handle:
@@ -150,20 +154,20 @@ def read_top_tests():
     return tests
 
 
-def commits_path(prog):
-    return os.path.join("build/cosim", os.path.splitext(os.path.basename(prog))[0] + ".commits")
+def commits_path(prog, folder="build/cosim"):
+    return os.path.join(folder, os.path.splitext(os.path.basename(prog))[0] + ".commits")
 
 
-def run_program(binary, plusargs, log_path, stream, prog):
-    """Build a program and make its commit log, then run the test on it."""
-    command = [sys.executable, "scripts/cosim_log.py", prog, "--out", "build/cosim"]
+def run_program(binary, plusargs, log_path, stream, prog, folder="build/cosim"):
+    """Build a program and make its commit log in folder, then run the test on it."""
+    command = [sys.executable, "scripts/cosim_log.py", prog, "--out", folder]
     result = subprocess.run(command, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
     if stream or result.returncode != 0:
         print(result.stdout, end="", flush=True)
     if result.returncode != 0:
         lines = result.stdout.strip().splitlines() or [f"exit code {result.returncode}"]
         return "FAIL", f"no commit log for {prog}: {lines[-1]}"
-    return run(binary, plusargs + [f"+COMMITS={commits_path(prog)}"], log_path, stream)
+    return run(binary, plusargs + [f"+COMMITS={commits_path(prog, folder)}"], log_path, stream)
 
 
 def log_cases():
@@ -305,7 +309,8 @@ def main():
         for label, binary, plusargs, log_path, prog in jobs:
             if ok:
                 if prog:
-                    future = run_pool.submit(run_program, binary, plusargs, log_path, stream, prog)
+                    future = run_pool.submit(run_program, binary, plusargs, log_path, stream, prog,
+                                             f"{out}/cosim")
                 else:
                     future = run_pool.submit(run, binary, plusargs, log_path, stream)
                 future.add_done_callback(
