@@ -108,12 +108,12 @@ The targets run in four lanes at once: `make coverage`, `make test`,
 lower priority (`nice -n 10`). Each target writes its own folder under
 `build/` and its log to `build/ci/<target>.log`, which `.ci/run` prints as
 the target ends, and `.ci/run` ends with the time of each target. The
-coverage build compiles with one job per core (`BUILD_JOBS`). `make mutants`
-builds its baselines and mutants in one pool, one build per core within the
-free memory at 1 GB a build (`MUTANT_JOBS` sets the pool), each mutant on
-its own copy of `rtl/` and in its own folder under `build/mutants/<id>`, and
-`.ci/run` sizes that pool to the cores and to the memory left after 12 GB
-for the other lanes.
+coverage build compiles with three quarters of the cores as jobs
+(`BUILD_JOBS`). `make mutants` builds its baselines and mutants in one pool,
+one build per core within the free memory at 1 GB a build (`MUTANT_JOBS`
+sets the pool), each mutant on its own copy of `rtl/` and in its own folder
+under `build/mutants/<id>`, and `.ci/run` sizes that pool to the cores and
+to the memory left after 15 GB for the other lanes.
 
 CI checks the same tests, seeds, mutants and proofs as when the targets ran
 one after the other. These are the changes to how it checks them:
