@@ -312,8 +312,15 @@ Each line is a missed target, a failing check or a feature not built yet.
   that the testbench can make, the room count holds the bank's write queue at
   4 of its 8 entries, so three or more writes never fill it at the top level.
   Only the `spk_prf_bank` unit test reaches that case.
-- `bash .ci/run` takes about an hour on a loaded machine (lint 2 minutes,
-  test 9, elab 2, coverage 15 to 22, formal 2 to 5, mutants 28), against
-  the 30 minutes aimed at once coverage and formal run.
+- `bash .ci/run` took about an hour on a loaded machine with its targets
+  one after the other (lint 2 minutes, test 9, elab 2, coverage 15 to 22,
+  formal 2 to 5, mutants 28), against the 30 minutes aimed at. The four
+  lanes that now run at once have not been timed together, so the new total
+  is not measured. It is bounded by the CPU time of all targets spread over
+  8 cores. The mutants take about 150 CPU seconds a build on a loaded
+  machine (12 of the 42 builds of `make mutants`), about 100 CPU minutes in
+  all, and the top-level test build about 630 CPU seconds, so the whole of
+  CI is estimated at 30 to 35 minutes on an idle 8-core machine, and the
+  target may still be missed.
 - Verilator's `UNOPTFLAT` warning on `iq_all_wake_is` is waived. Yosys finds
   no loop there, because every queue selects from registered ready bits.
