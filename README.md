@@ -317,10 +317,12 @@ Each line is a missed target, a failing check or a feature not built yet.
   formal 2 to 5, mutants 28), against the 30 minutes aimed at. The four
   lanes that now run at once have not been timed together, so the new total
   is not measured. It is bounded by the CPU time of all targets spread over
-  8 cores. The mutants take about 150 CPU seconds a build on a loaded
-  machine (12 of the 42 builds of `make mutants`), about 100 CPU minutes in
-  all, and the top-level test build about 630 CPU seconds, so the whole of
-  CI is estimated at 30 to 35 minutes on an idle 8-core machine, and the
-  target may still be missed.
+  8 cores. On a loaded machine the mutant builds took 157 CPU seconds each
+  (16 of the 42 builds of `make mutants`, about 110 CPU minutes for all),
+  the top-level test build about 630 CPU seconds, `make lint` 131 and
+  `make elab` 149. The CPU time of `make coverage` was not measured. With
+  coverage taken at about 70 CPU minutes from its earlier wall times, the
+  whole of CI is estimated at 30 to 35 minutes on an idle 8-core machine,
+  so the target may still be missed.
 - Verilator's `UNOPTFLAT` warning on `iq_all_wake_is` is waived. Yosys finds
   no loop there, because every queue selects from registered ready bits.
