@@ -74,7 +74,7 @@ is in `rtl/` (file list `rtl/spk.f`) and its bound assertion checkers in
 - Recovery from mispredicts, memory-order replays, exceptions with precise
   mode, interrupts and serializing micro-ops, with the oldest restore point
   winning and mispredicts winning ties.
-- Eighteen 64-bit event counters (cycles, micro-ops renamed and retired,
+- Twenty 64-bit event counters (cycles, micro-ops renamed and retired,
   bank conflicts, writes and filtered writes, lost rename cycles by reason,
   each recovery kind, load-miss cancels and precise-mode cycles), which
   software reads, presets, clears and freezes through a register port. The
@@ -91,8 +91,8 @@ packages `gcc-riscv64-unknown-elf`, `binutils-riscv64-unknown-elf` and
 bash .ci/run
 ```
 
-which installs missing system packages and then runs these targets in turn,
-failing if any of them fails:
+which installs missing system packages and then runs these targets, failing
+if any of them fails:
 
 | Command | Checks |
 | --- | --- |
@@ -102,6 +102,33 @@ failing if any of them fails:
 | `make coverage` | the unit and top-level tests again with line and branch coverage, failing under 90% of the design's lines or branches after the reasoned exclusions of `dv/coverage/exclusions.txt`, or on a cover point of `dv/coverage/cover_points.txt` that is never hit |
 | `make formal` | a random Verilator run of the formal harnesses, then SymbiYosys proofs of register conservation, filter safety and bank arbitration order at 16 registers and 4 checkpoints, and of freelist conservation, with cover tasks that show the proof depths reach the states of interest, in parallel up to the core count (`make formal PROP=reg_conserve` runs one property, `FORMAL_JOBS=3` limits the tasks at once) |
 | `make mutants` | the drawn one-line RTL faults of every passing unit, each caught by its test |
+
+The targets run in four lanes at once: `make coverage`, `make test`,
+`make lint` then `make elab` then `make formal`, and `make mutants` at a
+lower priority (`nice -n 10`). Each target writes its own folder under
+`build/` and its log to `build/ci/<target>.log`, which `.ci/run` prints as
+the target ends, and `.ci/run` ends with the time of each target. The
+coverage build compiles with three quarters of the cores as jobs
+(`BUILD_JOBS`). `make mutants` builds its baselines and mutants in one pool,
+one build per core within the free memory at 1 GB a build (`MUTANT_JOBS`
+sets the pool), each mutant on its own copy of `rtl/` and in its own folder
+under `build/mutants/<id>`, and `.ci/run` sizes that pool to the cores and
+to the memory left after 15 GB for the other lanes.
+
+CI checks the same tests, seeds, mutants and proofs as when the targets ran
+one after the other. These are the changes to how it checks them:
+
+- `make test` and `make coverage` still build their own testbenches, because
+  the coverage build adds `--coverage-line`, `--coverage-user`,
+  `--output-split-cfuncs 1000` and `dv/coverage/coverage.vlt` to the options
+  of the test build, so a pass of the coverage build is not a pass of the
+  build that `make test` checks. The two now run at the same time, and the
+  cosim test of `make coverage` makes its commit log in `build/cov/cosim`
+  instead of `build/cosim`.
+- A mutant is built and run while the unmutated test of its row is still
+  being checked, and its result counts only when that test passes
+  unmutated, as before. Mutant builds use `-j` of the cores divided by the
+  pool size instead of `-j 4`.
 
 One top-level test runs with `make test TEST=rand_stream SEED=11`, and one
 unit testbench with `make unit UNIT=spk_rat SEED=11`.
@@ -299,8 +326,17 @@ Each line is a missed target, a failing check or a feature not built yet.
   that the testbench can make, the room count holds the bank's write queue at
   4 of its 8 entries, so three or more writes never fill it at the top level.
   Only the `spk_prf_bank` unit test reaches that case.
-- `bash .ci/run` takes about an hour on a loaded machine (lint 2 minutes,
-  test 9, elab 2, coverage 15 to 22, formal 2 to 5, mutants 28), against
-  the 30 minutes aimed at once coverage and formal run.
+- `bash .ci/run` took about an hour on a loaded machine with its targets
+  one after the other (lint 2 minutes, test 9, elab 2, coverage 15 to 22,
+  formal 2 to 5, mutants 28), against the 30 minutes aimed at. The four
+  lanes that now run at once have not been timed together, so the new total
+  is not measured. It is bounded by the CPU time of all targets spread over
+  8 cores. On a loaded machine the mutant builds took 157 CPU seconds each
+  (16 of the 42 builds of `make mutants`, about 110 CPU minutes for all),
+  the top-level test build about 630 CPU seconds, `make lint` 131 and
+  `make elab` 149. The CPU time of `make coverage` was not measured. With
+  coverage taken at about 70 CPU minutes from its earlier wall times, the
+  whole of CI is estimated at 30 to 35 minutes on an idle 8-core machine,
+  so the target may still be missed.
 - Verilator's `UNOPTFLAT` warning on `iq_all_wake_is` is waived. Yosys finds
   no loop there, because every queue selects from registered ready bits.
