@@ -91,4 +91,11 @@ interface spk_tb_if (
   logic       [       DEC_WIDTH-1:0]             probe_preg_avail_rn1;
   perf_stall_t                                   probe_stall_reason_rn2;
 
+  // Checkpoint slot state, for the slot account of +RATE_DETAIL
+  logic       [          CKPT_W-1:0]             probe_slot_free_rn1;
+  ren_uop_t   [       DEC_WIDTH-1:0]             probe_group_next_rn1;
+  logic       [       DEC_WIDTH-1:0]             probe_ckpt_forced_rn1;
+  logic                                          probe_close_rn1;
+  ckpt_commit_t                                  probe_commit_rt;
+
 endinterface

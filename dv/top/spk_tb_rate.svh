@@ -62,7 +62,10 @@ class spk_tb_rate;
     take = int'(vif.probe_take_rn1);
     cycles++;
     taken += take;
-    if (take == DEC_WIDTH) return;
+    if (take == DEC_WIDTH) begin
+      slot_sample(cycle, LOSS_KINDS, 0);
+      return;
+    end
 
     why = LOSS_OTHER;
     if (!vif.probe_open_rn1) begin
@@ -86,6 +89,8 @@ class spk_tb_rate;
         why = LOSS_LSQ;
     end
     lost[why] += longint'(DEC_WIDTH - take);
+    slot_sample(cycle, why, why == LOSS_CKPT && vif.probe_close_req_rt &&
+                !vif.probe_ckpt_need_rn1[slot] && ckpts == int'(vif.probe_ckpt_limit_rn1) + 1);
   endfunction
 
   function void before_retire();
@@ -200,5 +205,233 @@ class spk_tb_rate;
           real'(class_issue_done[c]) / real'(class_count[c]),
           real'(class_done_retire[c]) / real'(class_count[c])
       );
+    slot_print();
+  endfunction
+
+  // Checkpoint slot account, printed with +RATE_DETAIL
+
+  localparam int SLOT_COUNT = int'(CFG_SERVER.ckpt_slots);
+  localparam int ROB_SIZE = int'(CFG_SERVER.rob_entries);
+  localparam int ROB_BIN = 16;
+
+  typedef enum int {
+    TAKE_CLASS,
+    TAKE_BEFORE_SYS,
+    TAKE_REGION_FULL,
+    TAKE_CLOSE_REQ,
+    TAKE_IDLE_CLOSE,
+    TAKE_KINDS
+  } slot_take_e;
+
+  bit slot_known;
+  int slot_committed;
+  longint slot_alloc[SLOT_COUNT];
+  longint slot_first_bound[SLOT_COUNT];
+  longint slot_end_retire[SLOT_COUNT];
+  slot_take_e slot_kind[SLOT_COUNT];
+  int slot_free_prev;
+  int slot_change_prev;
+  bit slot_prev_valid;
+
+  longint slot_use_hist[SLOT_COUNT];
+  longint slot_stall_use_hist[SLOT_COUNT];
+  longint slot_stall_rob_hist[ROB_SIZE/ROB_BIN+1];
+  longint slot_stall_cycles;
+  longint slot_stall_group_limit;
+  longint slot_stall_close_req;
+  longint slot_full_rob_cycles;
+  longint slot_full_rob_sum;
+  longint slot_full_rob_square;
+  longint slot_full_rob_ckpt_stall;
+  longint slot_takes[TAKE_KINDS];
+  longint slot_held_kind[TAKE_KINDS];
+  longint slot_freed;
+  longint slot_life_sum;
+  longint slot_region_life_sum;
+  longint slot_head_gap_sum;
+  longint slot_committed_sum;
+  longint slot_return_checked;
+  longint slot_return_late;
+
+  // Follow slot allocation, region retire and release once a cycle
+  function void slot_sample(longint cycle, loss_e why, bit close_over);
+    int free_now;
+    int in_use;
+    int rob_used;
+    int change;
+    ren_uop_t group[DEC_WIDTH];
+    restore_t restore;
+
+    free_now = int'(vif.probe_slot_free_rn1);
+    in_use = SLOT_COUNT - 1 - free_now;
+    rob_used = ROB_SIZE - int'(vif.probe_rob_free_rn1);
+    restore = vif.probe_restore_rs;
+    for (int s = 0; s < DEC_WIDTH; s++) group[s] = vif.probe_group_next_rn1[s];
+
+    // Check that a commit returns its slots to the free count in the next cycle
+    if (slot_prev_valid) begin
+      slot_return_checked++;
+      if (free_now != slot_free_prev + slot_change_prev) slot_return_late++;
+    end
+
+    // Count slots in use, and in cycles stalled for a slot
+    slot_use_hist[in_use]++;
+    if (rob_used >= ROB_SIZE) begin
+      slot_full_rob_cycles++;
+      slot_full_rob_sum += in_use;
+      slot_full_rob_square += in_use * in_use;
+    end
+    if (why == LOSS_CKPT) begin
+      slot_stall_cycles++;
+      slot_stall_use_hist[in_use]++;
+      slot_stall_rob_hist[rob_used/ROB_BIN]++;
+      if (free_now >= MAX_CKPT_PER_GROUP) slot_stall_group_limit++;
+      if (close_over) slot_stall_close_req++;
+    end
+    for (int c = 0; c < SLOT_COUNT; c++)
+    if (slot_known && c != slot_committed && slot_alloc[c] >= 0)
+      slot_held_kind[slot_kind[c]]++;
+
+    // Forget the slots on a restore
+    if (restore.valid) begin
+      slot_known = 0;
+      slot_prev_valid = 0;
+      return;
+    end
+    if (!slot_known) begin
+      slot_known = 1;
+      slot_committed = int'(vif.probe_committed_rt);
+      foreach (slot_alloc[c]) begin
+        slot_alloc[c] = -1;
+        slot_first_bound[c] = -1;
+        slot_end_retire[c] = -1;
+      end
+    end
+
+    // Release the committed slot when a younger region end retires
+    change = 0;
+    for (int k = 0; k < MAX_CKPT_PER_GROUP; k++)
+    if (vif.probe_commit_rt.valid[k]) begin
+      int old;
+      int next;
+      old = slot_committed;
+      next = int'(vif.probe_commit_rt.slot[k]);
+      change++;
+      slot_end_retire[next] = cycle;
+      if (slot_alloc[old] >= 0 && slot_first_bound[old] >= 0 && slot_end_retire[old] >= 0) begin
+        slot_freed++;
+        slot_life_sum += cycle + 1 - slot_alloc[old];
+        slot_region_life_sum += cycle - slot_first_bound[old];
+        slot_head_gap_sum += slot_first_bound[old] - slot_alloc[old];
+        slot_committed_sum += cycle + 1 - slot_end_retire[old];
+      end
+      slot_alloc[old] = -1;
+      slot_committed = next;
+    end
+
+    // Note slots taken by an idle close and by RN1
+    if (vif.probe_close_rn1) begin
+      slot_takes[TAKE_IDLE_CLOSE]++;
+      change--;
+    end
+    if (vif.probe_close_rn2.valid) begin
+      int c;
+      c = int'(vif.probe_close_rn2.slot);
+      slot_alloc[c] = cycle - 1;
+      slot_first_bound[c] = -1;
+      slot_kind[c] = TAKE_IDLE_CLOSE;
+    end
+    for (int s = 0; s < DEC_WIDTH; s++)
+    if (group[s].valid && group[s].ckpt_valid) begin
+      int c;
+      slot_take_e kind;
+      c = int'(group[s].ckpt);
+      if (class_takes_ckpt(vif.probe_head_rn1[s].uclass)) kind = TAKE_CLASS;
+      else if (vif.probe_ckpt_forced_rn1[s]) kind = TAKE_REGION_FULL;
+      else if (s + 1 < DEC_WIDTH && vif.probe_head_rn1[s+1].valid &&
+               vif.probe_head_rn1[s+1].uclass == UC_SYS)
+        kind = TAKE_BEFORE_SYS;
+      else kind = TAKE_CLOSE_REQ;
+      slot_takes[kind]++;
+      change--;
+      slot_alloc[c] = cycle;
+      slot_first_bound[c] = -1;
+      slot_kind[c] = kind;
+    end
+    for (int s = 0; s < DEC_WIDTH; s++)
+    if (group[s].valid) begin
+      int c;
+      c = int'(group[s].bound);
+      if (slot_alloc[c] >= 0 && slot_first_bound[c] < 0) slot_first_bound[c] = cycle;
+    end
+
+    slot_free_prev = free_now;
+    slot_change_prev = change;
+    slot_prev_valid = 1;
+  endfunction
+
+  function void slot_print();
+    real mean;
+    real deviation;
+    longint cumulative;
+    string line;
+
+    $display("RESULT slot account: %0d cycles stalled for a checkpoint slot, %0d of them with two or more slots free (limit of two a group)",
+             slot_stall_cycles, slot_stall_group_limit);
+    $display("RESULT   stalls where the close request adds the checkpoint over the limit %0d",
+             slot_stall_close_req);
+    if (slot_full_rob_cycles > 0) begin
+      mean = real'(slot_full_rob_sum) / real'(slot_full_rob_cycles);
+      deviation = $sqrt(real'(slot_full_rob_square) / real'(slot_full_rob_cycles) - mean * mean);
+      $display("RESULT   ROB full in %0d cycles: slots in use %0.1f on average, standard deviation %0.1f",
+               slot_full_rob_cycles, mean, deviation);
+    end
+
+    // Histograms
+    line = "";
+    for (int u = 0; u < SLOT_COUNT; u++)
+    if (slot_stall_use_hist[u] > 0) line = {line, $sformatf(" %0d:%0d", u, slot_stall_use_hist[u])};
+    $display("RESULT   slots in use when stalled for a slot (in use:cycles)%s", line);
+    line = "";
+    for (int b = 0; b <= ROB_SIZE / ROB_BIN; b++)
+    if (slot_stall_rob_hist[b] > 0)
+      line = {line, $sformatf(" %0d-%0d:%0d", b * ROB_BIN, b * ROB_BIN + ROB_BIN - 1, slot_stall_rob_hist[b])};
+    $display("RESULT   ROB occupancy with RN2 when stalled for a slot (entries:cycles)%s", line);
+    line = "";
+    mean = 0.0;
+    cumulative = 0;
+    for (int u = 0; u < SLOT_COUNT; u++) begin
+      mean += real'(u) * real'(slot_use_hist[u]);
+      cumulative += slot_use_hist[u];
+    end
+    for (int u = 0; u < SLOT_COUNT; u += 4) begin
+      longint bin;
+      bin = 0;
+      for (int v = u; v < u + 4 && v < SLOT_COUNT; v++) bin += slot_use_hist[v];
+      line = {line, $sformatf(" %0d-%0d:%0d", u, u + 3, bin)};
+    end
+    $display("RESULT   slots in use in every cycle, %0.1f on average (in use:cycles)%s",
+             cumulative > 0 ? mean / real'(cumulative) : 0.0, line);
+
+    // Lifetimes
+    if (slot_freed > 0) begin
+      $display("RESULT   slot lifetime %0.2f cycles on average, from its take to its return to the free count",
+               real'(slot_life_sum) / real'(slot_freed));
+      $display("RESULT   bound region %0.2f cycles, from the take of its first bound micro-op to the retire of its end",
+               real'(slot_region_life_sum) / real'(slot_freed));
+      $display("RESULT   take to first bound micro-op %0.2f cycles, own region end retired to release %0.2f cycles (as committed slot)",
+               real'(slot_head_gap_sum) / real'(slot_freed), real'(slot_committed_sum) / real'(slot_freed));
+    end
+    $display("RESULT   free count off the commit of the cycle before in %0d of %0d cycles",
+             slot_return_late, slot_return_checked);
+
+    // Takes by reason, and slots each reason holds on average
+    for (int k = 0; k < TAKE_KINDS; k++)
+    $display("RESULT   slots taken %-34s %7d, %0.2f held on average",
+             k == TAKE_CLASS ? "by UC_BRANCH, UC_JALR or UC_SYS" :
+             k == TAKE_BEFORE_SYS ? "ahead of a UC_SYS" :
+             k == TAKE_REGION_FULL ? "at region length 32" :
+             k == TAKE_CLOSE_REQ ? "by a close request on a taken slot" : "by an idle close",
+             slot_takes[k], cycles > 0 ? real'(slot_held_kind[k]) / real'(cycles) : 0.0);
   endfunction
 endclass

@@ -87,6 +87,13 @@ module tb_top;
   // Stall reason that spk_rat gives the counters, only to explain a mismatch
   assign tb_if.probe_stall_reason_rn2 = u_dut.rat_perf_stall_rn2;
 
+  // Checkpoint slot state, for the slot account of +RATE_DETAIL
+  assign tb_if.probe_slot_free_rn1   = u_dut.u_rat.rat_free_q;
+  assign tb_if.probe_group_next_rn1  = u_dut.u_rat.group_next_rn1;
+  assign tb_if.probe_ckpt_forced_rn1 = u_dut.u_rat.head_forced_rn1;
+  assign tb_if.probe_close_rn1       = u_dut.u_rat.close_rn1;
+  assign tb_if.probe_commit_rt       = u_dut.rob_all_commit_rt;
+
   // Decode-queue head, RR register and queue writes, for the stage of each micro-op
   for (genvar s = 0; s < DEC_WIDTH; s++) begin : g_stage_probe
     assign tb_if.probe_head_ftag_rn1[s]  = u_dut.dq_rat_head_rn1[s].ftag;
