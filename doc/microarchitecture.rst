@@ -165,7 +165,8 @@ stages is younger than any restore point.
    * - ``rob_all_commit_rt``
      - checkpoint slots that become committed this cycle, older first. The
        last valid one is the new committed checkpoint. The old committed slot
-       and any earlier slot in this list are freed
+       and any earlier slot in this list are freed, and RN1 can allocate them
+       in the same cycle
    * - ``rat_rcv_committed_rt``
      - the committed checkpoint slot
    * - ``rcv_rob_lookup_rs``, ``rob_rcv_slot_rs``
@@ -272,6 +273,18 @@ allocated by micro-ops bound to the slot. A micro-op that takes a checkpoint
 is bound to the previous one. A restore to slot c writes the speculative map,
 the counts and the speculative live column from slot c, returns the
 allocation vectors of c and every younger slot, and frees every younger slot.
+
+Rename allocates slots at the tail of the queue, at most two in a group, and
+never past the committed slot. A slot is freed when the region bound to it
+retires. In that cycle the commit list names the new committed slot, and the
+old committed slot and any earlier slot in the list are freed. The room that
+RN1 compares against is the free count plus the slots that the commit list of
+the same cycle frees, so a slot can be allocated again in the cycle that frees
+it. The idle close uses the same room. The freelist and the reference masks
+drop the allocation vector and the column of a freed slot at the end of that
+cycle. An allocation bound to the slot in the same cycle is kept, because the
+allocation vector takes the new bit over the drop, and the column is copied
+when the group fires from RN2, one cycle or more later.
 
 Regions
 -------

@@ -157,6 +157,7 @@ module spk_rat
   logic         [  COUNT_W-1:0]              retire_count_rt;
   region_t                                   region_rn1;
   logic                                      sys_wait_rn1;
+  slot_t                                     slot_room_rn1;
   group_count_t                              ckpt_limit_rn1;
   logic         [DEC_WIDTH-1:0]              slot_ok_rn1;
   logic         [DEC_WIDTH-1:0]              slot_rob_ok_rn1;
@@ -366,8 +367,11 @@ module spk_rat
   assign sys_wait_rn1 = head_valid_rn1[0] && dq_rat_head_rn1[0].uclass == UC_SYS &&
       region_rn1 != '0;
 
-  assign ckpt_limit_rn1 = (rat_free_q >= slot_t'(MAX_CKPT_PER_GROUP)) ?
-      group_count_t'(MAX_CKPT_PER_GROUP) : group_count_t'(rat_free_q);
+  // Offer the slots that this cycle's commit returns as well, so a slot is free
+  // again in the cycle its region retires
+  assign slot_room_rn1 = rat_free_q + slot_t'(commit_count_rt);
+  assign ckpt_limit_rn1 = (slot_room_rn1 >= slot_t'(MAX_CKPT_PER_GROUP)) ?
+      group_count_t'(MAX_CKPT_PER_GROUP) : group_count_t'(slot_room_rn1);
 
   always_comb begin
     for (int s = 0; s < DEC_WIDTH; s++) begin
@@ -435,7 +439,7 @@ module spk_rat
 
   // Close the open region on the youngest micro-op in the ROB while idle
   assign close_rn1 = !restore_rs && !rn2_busy_rn1 && take_count_rn1 == '0 &&
-      region_rn1 != '0 && rat_free_q != '0 && !rob_drains_rn1 &&
+      region_rn1 != '0 && slot_room_rn1 != '0 && !rob_drains_rn1 &&
       (rob_rat_close_req_rt || sys_wait_rn1);
 
   // Slot assignment and bound per slot

@@ -365,6 +365,9 @@ class spk_tb_perf;
     free_slots = int'(CFG_SERVER.ckpt_slots) - 1 -
         (youngest_slot - int'(vif.probe_committed_rt) + int'(CFG_SERVER.ckpt_slots)) %
         int'(CFG_SERVER.ckpt_slots);
+
+    // Add the slots that this cycle's commit returns to rename
+    for (int k = 0; k < MAX_CKPT_PER_GROUP; k++) free_slots += int'(vif.probe_commit_rt.valid[k]);
     if (free_slots > MAX_CKPT_PER_GROUP) free_slots = MAX_CKPT_PER_GROUP;
 
     lost_now = !rs.valid && n < DEC_WIDTH && vif.probe_head_rn1[n].valid;

@@ -58,7 +58,7 @@ module spk_rat_chk
     for (int s = 0; s < DEC_WIDTH; s++) begin
       rn2_ckpt[s] = rat_all_group_rn2[s].valid && rat_all_group_rn2[s].ckpt_valid;
       if (take_ckpt_rn1[s]) begin
-        alloc_in_order &= group_next_rn1[s].ckpt == expected && expected != rat_committed_q;
+        alloc_in_order &= group_next_rn1[s].ckpt == expected && expected != committed_next_rt;
         expected = slot_inc(expected);
       end
       if (rat_fl_take_rn1[s] && dq_rat_head_rn1[s].uclass == UC_SYS) begin
@@ -91,7 +91,8 @@ module spk_rat_chk
       take_ckpt_rn1
   ) <= MAX_CKPT_PER_GROUP);
 
-  // Slots are allocated in ring order and never past the committed slot
+  // Slots are allocated in ring order and never past the committed slot, counting the
+  // slots that this cycle's commit returns
   a_ring_tail :
   assert property (@(posedge clk) disable iff (!rst_n) rat_tail_q == slot_inc(rat_young_q));
 
@@ -106,7 +107,9 @@ module spk_rat_chk
   a_alloc_room :
   assert property (@(posedge clk) disable iff (!rst_n) $countones(
       take_ckpt_rn1
-  ) + int'(close_rn1) <= int'(rat_free_q));
+  ) + int'(close_rn1) <= int'(rat_free_q) + $countones(
+      rob_all_commit_rt.valid
+  ));
 
   // Only allocated slots are committed, in ring order
   a_commit_order :

@@ -613,6 +613,10 @@ module tb_rat_bench
     region = drained ? 0 : m_region;
     if (drained && m_region != 0) cov_drained_open++;
     ckpt_free = SLOTS - m_slots.size();
+
+    // Count the slots that this cycle's commit returns to rename
+    for (int k = 0; k < ret_count && k < m_rob.size(); k++) if (m_rob[k].ckpt) ckpt_free++;
+    if (close_commit) ckpt_free++;
     sys_wait = dq_rat_head_rn1[0].valid && dq_rat_head_rn1[0].uclass == UC_SYS && region != 0;
     take = 0;
     loads = 0;
