@@ -813,7 +813,8 @@ in this order:
    * - 4
      - ``STALL_CKPT``
      - the checkpoints that slots 0 to n need exceed the free checkpoint
-       slots (at most two a group)
+       slots, counting the slots that the commit of the same cycle frees
+       (at most two a group)
 
 A lost cycle for which none of these holds (slot n is short of LQ or SQ
 credits, or a ``UC_SYS`` micro-op waits for the open region to close) is not

@@ -439,6 +439,19 @@ latencies allow.
 ideal machine, and the issue delay by the class of the producer that set the
 earliest cycle.
 
+``+RATE_DETAIL`` also prints an account of the checkpoint slots, built from
+probes of the free count, the RN1 group and the commit list. It gives the
+histograms of slots in use and of ROB occupancy in the cycles stalled for a
+slot, and how many of those cycles had two or more slots free, so that the
+limit of two checkpoints a group stopped the group. It follows every slot
+from its take to the commit that frees it, and compares that lifetime with
+its bound region, from the take of the first micro-op bound to the slot to
+the retire of the region's end. It checks that the free count follows the
+commit of the cycle before, counts the cycles in which RN1 is offered the
+slots that a commit frees in the same cycle, and counts the slots taken by
+each reason (class, ahead of a ``UC_SYS``, region length 32, close request,
+idle close) with the slots that each reason holds on average.
+
 Invariants
 ----------
 

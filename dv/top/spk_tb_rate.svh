@@ -252,6 +252,8 @@ class spk_tb_rate;
   longint slot_committed_sum;
   longint slot_return_checked;
   longint slot_return_late;
+  longint slot_short_commits;
+  longint slot_short_offered;
 
   // Follow slot allocation, region retire and release once a cycle
   function void slot_sample(longint cycle, loss_e why, bit close_over);
@@ -272,6 +274,16 @@ class spk_tb_rate;
     if (slot_prev_valid) begin
       slot_return_checked++;
       if (free_now != slot_free_prev + slot_change_prev) slot_return_late++;
+    end
+
+    // Check whether RN1 is offered the slots that a commit frees in the same cycle
+    if (!restore.valid && free_now < MAX_CKPT_PER_GROUP && vif.probe_commit_rt.valid != '0) begin
+      int room;
+      room = free_now;
+      for (int k = 0; k < MAX_CKPT_PER_GROUP; k++) room += int'(vif.probe_commit_rt.valid[k]);
+      if (room > MAX_CKPT_PER_GROUP) room = MAX_CKPT_PER_GROUP;
+      slot_short_commits++;
+      if (int'(vif.probe_ckpt_limit_rn1) == room) slot_short_offered++;
     end
 
     // Count slots in use, and in cycles stalled for a slot
@@ -320,10 +332,10 @@ class spk_tb_rate;
       slot_end_retire[next] = cycle;
       if (slot_alloc[old] >= 0 && slot_first_bound[old] >= 0 && slot_end_retire[old] >= 0) begin
         slot_freed++;
-        slot_life_sum += cycle + 1 - slot_alloc[old];
+        slot_life_sum += cycle - slot_alloc[old];
         slot_region_life_sum += cycle - slot_first_bound[old];
         slot_head_gap_sum += slot_first_bound[old] - slot_alloc[old];
-        slot_committed_sum += cycle + 1 - slot_end_retire[old];
+        slot_committed_sum += cycle - slot_end_retire[old];
       end
       slot_alloc[old] = -1;
       slot_committed = next;
@@ -415,7 +427,7 @@ class spk_tb_rate;
 
     // Lifetimes
     if (slot_freed > 0) begin
-      $display("RESULT   slot lifetime %0.2f cycles on average, from its take to its return to the free count",
+      $display("RESULT   slot lifetime %0.2f cycles on average, from its take to the commit that frees it",
                real'(slot_life_sum) / real'(slot_freed));
       $display("RESULT   bound region %0.2f cycles, from the take of its first bound micro-op to the retire of its end",
                real'(slot_region_life_sum) / real'(slot_freed));
@@ -424,6 +436,8 @@ class spk_tb_rate;
     end
     $display("RESULT   free count off the commit of the cycle before in %0d of %0d cycles",
              slot_return_late, slot_return_checked);
+    $display("RESULT   cycles with under two slots free and a commit: %0d, %0d of them offering the freed slots to RN1 at once",
+             slot_short_commits, slot_short_offered);
 
     // Takes by reason, and slots each reason holds on average
     for (int k = 0; k < TAKE_KINDS; k++)
