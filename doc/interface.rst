@@ -806,7 +806,8 @@ in this order:
        bank conflicts and dispatch backpressure alike
    * - 2
      - ``STALL_ROB``
-     - the ROB has no entry for slot n: ``rob_rat_free_rn1`` is at most n
+     - the ROB has no entry for slot n: ``rob_rat_free_rn1`` plus the
+       micro-ops retiring this cycle is at most n
    * - 3
      - ``STALL_PREG``
      - no free register for slot n: ``fl_rat_avail_rn1[n]`` is low

@@ -93,7 +93,9 @@ stages is younger than any restore point.
      - renamed source tags of RN1 and their ready bits. The lookup includes
        registers set ready by the result registers in the same cycle
    * - ``rob_rat_free_rn1``, ``dsp_rat_lq_free_rn1``, ``dsp_rat_sq_free_rn1``
-     - free ROB, LQ and SQ entries, counting the group in RN2 as allocated
+     - free ROB, LQ and SQ entries, counting the group in RN2 as allocated.
+       RN1 adds the micro-ops that retire in the same cycle to the ROB count,
+       so an entry can be taken again in the cycle that it retires
    * - ``rat_all_group_rn2``
      - the RN2 register. ``rob``, ``lq`` and ``sq`` are not filled in
    * - ``arb_rat_stall_rn2``

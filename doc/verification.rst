@@ -419,7 +419,8 @@ the block lies between 38% and 42%. You can rerun the calibration with
 
 The test also prints the stream's dataflow bound, from an independent model
 in ``dv/top/spk_tb_ideal.svh``. It is an ideal machine with six-wide rename
-and retire, a 224-entry window, the same execution latencies, 6 cycles from
+and retire, a 224-entry window whose entries enter RN2 again one cycle after
+they retire, the same execution latencies, 6 cycles from
 RN2 to the first EX cycle, 3 cycles from the result bus to the retire slots,
 and no bank, port, queue, checkpoint, LSQ or region limit. If the bound is
 below 5.4, the stream caps the rate, and the stream model must be fixed.

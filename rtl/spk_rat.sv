@@ -158,6 +158,7 @@ module spk_rat
   region_t                                   region_rn1;
   logic                                      sys_wait_rn1;
   slot_t                                     slot_room_rn1;
+  logic         [        ROB_W:0]            rob_room_rn1;
   group_count_t                              ckpt_limit_rn1;
   logic         [DEC_WIDTH-1:0]              slot_ok_rn1;
   logic         [DEC_WIDTH-1:0]              slot_rob_ok_rn1;
@@ -373,6 +374,9 @@ module spk_rat
   assign ckpt_limit_rn1 = (slot_room_rn1 >= slot_t'(MAX_CKPT_PER_GROUP)) ?
       group_count_t'(MAX_CKPT_PER_GROUP) : group_count_t'(slot_room_rn1);
 
+  // Offer the ROB entries that retire this cycle as well
+  assign rob_room_rn1 = rob_rat_free_rn1 + (ROB_W + 1)'(retire_count_rt);
+
   always_comb begin
     for (int s = 0; s < DEC_WIDTH; s++) begin
       group_count_t loads;
@@ -389,7 +393,7 @@ module spk_rat
       ckpts = head_ckpt_before_rn1[s] + group_count_t'(rob_rat_close_req_rt || head_need_rn1[s]);
 
       slot_ckpt_ok_rn1[s] = ckpts <= ckpt_limit_rn1;
-      slot_rob_ok_rn1[s] = (ROB_W + 1)'(s + 1) <= rob_rat_free_rn1;
+      slot_rob_ok_rn1[s] = (ROB_W + 1)'(s + 1) <= rob_room_rn1;
       slot_ok_rn1[s] = head_valid_rn1[s] && fl_rat_avail_rn1[s] &&
           slot_ckpt_ok_rn1[s] && slot_rob_ok_rn1[s] &&
           (LQ_W + 1)'(loads) <= dsp_rat_lq_free_rn1 &&

@@ -7,8 +7,9 @@ class spk_tb_ideal;
   // Cycles from the last EX cycle (result bus) to the retire slots
   localparam int EXECUTE_TO_RETIRE = 3;
 
-  // Cycles from a retire to the rename of the micro-op that reuses its entry
-  localparam int WINDOW_REUSE = 2;
+  // Cycles from a retire to the rename of the micro-op that reuses its entry. RN1 can take
+  // an entry in the cycle that it retires, so the reuser enters RN2 one cycle later.
+  localparam int WINDOW_REUSE = 1;
 
   localparam int WIDTH = DEC_WIDTH;
   localparam int HIST = ROB_ENTRIES + WIDTH;

@@ -326,6 +326,7 @@ class spk_tb_perf;
     int need;
     int len;
     int free_slots;
+    int retiring;
     restore_t rs;
     rs = vif.probe_restore_rs;
     n = int'(vif.probe_take_rn1);
@@ -370,6 +371,10 @@ class spk_tb_perf;
     for (int k = 0; k < MAX_CKPT_PER_GROUP; k++) free_slots += int'(vif.probe_commit_rt.valid[k]);
     if (free_slots > MAX_CKPT_PER_GROUP) free_slots = MAX_CKPT_PER_GROUP;
 
+    // Count the ROB entries that retire this cycle, which rename can take at once
+    retiring = 0;
+    for (int k = 0; k < RET_WIDTH; k++) retiring += int'(vif.probe_retire_rt[k].valid);
+
     lost_now = !rs.valid && n < DEC_WIDTH && vif.probe_head_rn1[n].valid;
     if (lost_now) begin
       lost_cycles++;
@@ -393,7 +398,7 @@ class spk_tb_perf;
       end
 
       if (rn2_valid && vif.probe_stall_rn2) reason = 1;
-      else if (int'(vif.probe_rob_free_rn1) <= n) reason = 2;
+      else if (int'(vif.probe_rob_free_rn1) + retiring <= n) reason = 2;
       else if (!vif.probe_preg_avail_rn1[n]) reason = 3;
       else if (need > free_slots) reason = 4;
       else uncounted_lost++;

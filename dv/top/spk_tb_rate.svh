@@ -55,6 +55,7 @@ class spk_tb_rate;
     int take;
     int slot;
     int ckpts;
+    int retiring;
     int loads;
     int stores;
     loss_e why;
@@ -72,6 +73,8 @@ class spk_tb_rate;
       if (vif.probe_stall_rn2) why = vif.probe_conflict_ar ? LOSS_BANK : LOSS_DISPATCH;
     end else begin
       slot   = take;
+      retiring = 0;
+      for (int k = 0; k < RET_WIDTH; k++) retiring += int'(vif.probe_retire_rt[k].valid);
       ckpts  = 0;
       loads  = 0;
       stores = 0;
@@ -82,7 +85,7 @@ class spk_tb_rate;
       end
       ckpts += int'(vif.probe_close_req_rt || vif.probe_ckpt_need_rn1[slot]);
       if (!vif.probe_head_valid_rn1[slot]) why = LOSS_DQ_EMPTY;
-      else if (int'(vif.probe_rob_free_rn1) < slot + 1) why = LOSS_ROB;
+      else if (int'(vif.probe_rob_free_rn1) + retiring < slot + 1) why = LOSS_ROB;
       else if (ckpts > int'(vif.probe_ckpt_limit_rn1)) why = LOSS_CKPT;
       else if (!vif.probe_fl_avail_rn1[slot]) why = LOSS_FREE_REG;
       else if (loads > int'(vif.probe_lq_free_rn1) || stores > int'(vif.probe_sq_free_rn1))

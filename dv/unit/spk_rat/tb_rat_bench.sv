@@ -154,6 +154,8 @@ module tb_rat_bench
   int       cov_sys_after_ckpt;
   int       cov_sys_close;
   int       cov_close_req;
+  int       cov_slot_reuse;
+  int       cov_rob_reuse;
   int       cov_restore_live;
   int       cov_restore_committed;
   int       cov_restore_retire_map;
@@ -643,7 +645,7 @@ module tb_rat_bench
         end_ckpts = ckpts + ((rob_rat_close_req_rt || need[s]) ? 1 : 0);
         if (!avail[s]) break;
         if (end_ckpts > MAX_CKPT_PER_GROUP || end_ckpts > ckpt_free) break;
-        if (s + 1 > int'(rob_rat_free_rn1)) break;
+        if (s + 1 > int'(rob_rat_free_rn1) + ret_count) break;
         if (uop.uclass == UC_LOAD && loads + 1 > int'(dsp_rat_lq_free_rn1)) break;
         if (uop.uclass == UC_STORE && stores + 1 > int'(dsp_rat_sq_free_rn1)) break;
         if (uop.uclass == UC_LOAD) loads++;
@@ -660,6 +662,8 @@ module tb_rat_bench
     if (int'(rat_dq_take_rn1) != take) begin
       fail($sformatf("take %0d, expected %0d", rat_dq_take_rn1, take));
     end
+    if (ckpts > SLOTS - m_slots.size()) cov_slot_reuse++;
+    if (take > int'(rob_rat_free_rn1)) cov_rob_reuse++;
     for (int s = 0; s < DEC_WIDTH; s++) begin
       if (rat_fl_take_rn1[s] != (s < take)) fail($sformatf("freelist take slot %0d", s));
     end
@@ -992,6 +996,8 @@ module tb_rat_bench
     $display("  region closed before UC_SYS inside a group:             %0d", cov_sys_after_ckpt);
     $display("  region closed before UC_SYS by idle close:              %0d", cov_sys_close);
     $display("  checkpoint for a close request:                         %0d", cov_close_req);
+    $display("  checkpoint slot taken in the cycle it is freed:         %0d", cov_slot_reuse);
+    $display("  ROB entry taken in the cycle it retires:                %0d", cov_rob_reuse);
     $display("  restore of a live checkpoint:                           %0d", cov_restore_live);
     $display("  restore of the committed checkpoint:                    %0d",
              cov_restore_committed);
@@ -1012,6 +1018,8 @@ module tb_rat_bench
     if (cov_forced == 0) missing = {missing, " forced"};
     if (cov_sys_after_ckpt == 0 || cov_sys_close == 0) missing = {missing, " sys-close"};
     if (cov_close_req == 0) missing = {missing, " close-request"};
+    if (cov_slot_reuse == 0) missing = {missing, " slot-reuse"};
+    if (cov_rob_reuse == 0) missing = {missing, " rob-reuse"};
     if (cov_restore_live == 0) missing = {missing, " restore-live"};
     if (cov_restore_committed == 0) missing = {missing, " restore-committed"};
     if (cov_restore_retire_map == 0 || cov_restore_after_retire_map == 0) begin
