@@ -180,7 +180,7 @@ clock.
 | Unit | Cells | Flops | Setup WC | Setup BC | Hold WC | Hold BC | Worst setup path at WC |
 | --- | --- | --- | --- | --- | --- | --- | --- |
 | `spk_decode_queue` | 19,968 | 1,682 | +1766.6 | +2099.3 | +70.2 | +37.4 | `dq_count_q[2]$_DFF_PN0_/QN` to `dq_rat_head_rn1[225]` |
-| `spk_rat` | 149,888 | 18,507 | +1109.8 | +1468.1 | +51.5 | +33.1 | `dq_rat_head_rn1[181]` to `rat_fl_take_rn1[5]` |
+| `spk_rat` | 152,495 | 18,507 | +1038.2 | +1431.6 | +50.6 | +33.1 | `rob_all_retire_rt[143]` to `rat_fl_take_rn1[0]` |
 | `spk_freelist` | 119,340 | 17,008 | +1020.1 | +1428.5 | +77.6 | +36.2 | `rat_fl_req_rn1[9]` to `fl_rat_preg_rn1[47]` |
 | `spk_live` | 172,904 | 14,982 | +998.1 | +1422.8 | +82.4 | +39.7 | `byp_all_fp_wb[70]` to `live_prf_fp_keep_wb[0]` |
 | `spk_ready` | 122,806 | 6,032 | +1054.0 | +1441.6 | +60.6 | +48.0 | `rat_all_group_rn2[367]` to `rdy_rat_ready_rn1[14]` |
