@@ -815,14 +815,16 @@ holds, in this order:
        bank conflicts and dispatch backpressure alike
    * - 2
      - ``STALL_ROB``
-     - the ROB has no entry for slot n: ``rob_rat_free_rn1`` is at most n
+     - the ROB has no entry for slot n: ``rob_rat_free_rn1`` plus the
+       micro-ops retiring this cycle is at most n
    * - 3
      - ``STALL_PREG``
      - no free register for slot n: ``fl_rat_avail_rn1[n]`` is low
    * - 4
      - ``STALL_CKPT``
      - the checkpoints that slots 0 to n need exceed the free checkpoint
-       slots (at most two a group)
+       slots, counting the slots that the commit of the same cycle frees
+       (at most two a group)
    * - 5
      - ``STALL_LSQ``
      - slots 0 to n hold more ``UC_LOAD`` micro-ops than

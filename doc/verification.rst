@@ -424,7 +424,8 @@ the block lies between 38% and 42%. You can rerun the calibration with
 
 The test also prints the stream's dataflow bound, from an independent model
 in ``dv/top/spk_tb_ideal.svh``. It is an ideal machine with six-wide rename
-and retire, a 224-entry window, the same execution latencies, 6 cycles from
+and retire, a 224-entry window whose entries enter RN2 again one cycle after
+they retire, the same execution latencies, 6 cycles from
 RN2 to the first EX cycle, 3 cycles from the result bus to the retire slots,
 and no bank, port, queue, checkpoint, LSQ or region limit. If the bound is
 below 5.4, the stream caps the rate, and the stream model must be fixed.
@@ -537,6 +538,19 @@ latencies allow.
 ``+RATE_DETAIL`` adds these times by micro-op class for the block and for the
 ideal machine, and the issue delay by the class of the producer that set the
 earliest cycle.
+
+``+RATE_DETAIL`` also prints an account of the checkpoint slots, built from
+probes of the free count, the RN1 group and the commit list. It gives the
+histograms of slots in use and of ROB occupancy in the cycles stalled for a
+slot, and how many of those cycles had two or more slots free, so that the
+limit of two checkpoints a group stopped the group. It follows every slot
+from its take to the commit that frees it, and compares that lifetime with
+its bound region, from the take of the first micro-op bound to the slot to
+the retire of the region's end. It checks that the free count follows the
+commit of the cycle before, counts the cycles in which RN1 is offered the
+slots that a commit frees in the same cycle, and counts the slots taken by
+each reason (class, ahead of a ``UC_SYS``, region length 32, close request,
+idle close) with the slots that each reason holds on average.
 
 Invariants
 ----------

@@ -336,6 +336,7 @@ class spk_tb_perf;
     int loads;
     int stores;
     bit region_open;
+    int retiring;
     restore_t rs;
     rs = vif.probe_restore_rs;
     n = int'(vif.probe_take_rn1);
@@ -376,7 +377,14 @@ class spk_tb_perf;
     free_slots = int'(CFG_SERVER.ckpt_slots) - 1 -
         (youngest_slot - int'(vif.probe_committed_rt) + int'(CFG_SERVER.ckpt_slots)) %
         int'(CFG_SERVER.ckpt_slots);
+
+    // Add the slots that this cycle's commit returns to rename
+    for (int k = 0; k < MAX_CKPT_PER_GROUP; k++) free_slots += int'(vif.probe_commit_rt.valid[k]);
     if (free_slots > MAX_CKPT_PER_GROUP) free_slots = MAX_CKPT_PER_GROUP;
+
+    // Count the ROB entries that retire this cycle, which rename can take at once
+    retiring = 0;
+    for (int k = 0; k < RET_WIDTH; k++) retiring += int'(vif.probe_retire_rt[k].valid);
 
     lost_now = !rs.valid && n < DEC_WIDTH && vif.probe_head_rn1[n].valid;
     if (lost_now) begin
@@ -413,7 +421,7 @@ class spk_tb_perf;
           (rn2_valid || int'(vif.probe_rob_free_rn1) != int'(CFG_SERVER.rob_entries));
 
       if (rn2_valid && vif.probe_stall_rn2) reason = 1;
-      else if (int'(vif.probe_rob_free_rn1) <= n) reason = 2;
+      else if (int'(vif.probe_rob_free_rn1) + retiring <= n) reason = 2;
       else if (!vif.probe_preg_avail_rn1[n]) reason = 3;
       else if (need > free_slots) reason = 4;
       else if (loads > int'(vif.probe_lq_free_rn1) || stores > int'(vif.probe_sq_free_rn1)) reason = 5;
