@@ -265,6 +265,15 @@ class spk_tb_env;
         k.w_sys         = 1;
         k.device_cycles = 4;
       end
+      "slot_reuse": begin
+        k.cycles = 30000;
+        k.mp_pm = 20;
+        k.wp_mp_pm = 100;
+        k.throwaway = 1;
+        k.allow_replay = 1;
+        k.irq_gap = 150;
+        k.commit_bp_pct = 5;
+      end
       default:                                                          return 0;
     endcase
     return 1;
@@ -377,7 +386,9 @@ class spk_tb_env;
 
     // Drive results, reports, resolutions and credits
     corner_observe();
+    slot_observe();
     exec.drive(cycle);
+    slot_events();
     if (exec.mp_now.size() > 1) cov_two_mp++;
     if (exec.mp_now.size() > 0 && mp_ckpt_stall()) cov_mp_ckpt_stall++;
     if (mp_prev.size() > 0 && mp_prev_cycle == cycle - 1 && mp_ckpt_stall()) cov_mp_ckpt_stall++;
@@ -1866,6 +1877,7 @@ class spk_tb_env;
         "nonrep_random": test_nonrep_random();
         "precise_entry": test_precise_entry();
         "precise_sys_close": test_precise_sys_close();
+        "slot_reuse": test_slot_reuse();
         default: ;
       endcase
 
@@ -1894,4 +1906,5 @@ class spk_tb_env;
   `include "spk_tb_test_load.svh"
   `include "spk_tb_test_nonrep.svh"
   `include "spk_tb_test_close.svh"
+  `include "spk_tb_test_slot.svh"
 endclass

@@ -47,6 +47,7 @@ class spk_tb_exec;
   longint nonrep_rise[$];
   longint nonrep_fall[$];
   int tie_mark;
+  bit committed_viol_now;
   longint tie_cycles[$];
   longint precise_asks;
   longint drain_holds;
@@ -81,6 +82,14 @@ class spk_tb_exec;
 
   function int rand_range(int lo, int hi);
     return lo + int'($urandom % (hi - lo + 1));
+  endfunction
+
+  // Check for an older store that has issued and not yet completed, which may still find a
+  // violation on the load
+  function bit store_before(spk_tb_uop load);
+    foreach (store_q[i])
+    if (!store_q[i].squashed && !store_q[i].completed && store_q[i].kseq < load.kseq) return 1'b1;
+    return 1'b0;
   endfunction
 
   // Accept a micro-op presented on a port and schedule its outcome
@@ -381,6 +390,21 @@ class spk_tb_exec;
           complete_store(s, target, precise, cycle, rep, vio);
         break;
       end
+
+    // Replay a load bound to the committed checkpoint where the test asks for it this cycle
+    if (committed_viol_now && !vio.valid) begin
+      spk_tb_uop pick[$];
+      foreach (loads_live[j])
+      if (!loads_live[j].squashed && loads_live[j].ran && bound_to_committed(loads_live[j]) &&
+          model.index_of(loads_live[j]) >= model.rtl_retired && store_before(loads_live[j]))
+        pick.push_back(loads_live[j]);
+      if (pick.size() > 0) begin
+        violation_now = pick[$urandom%pick.size()];
+        violation_precise = 1'b0;
+        vio = '{valid: 1'b1, rob: violation_now.rob, precise: 1'b0};
+        violations++;
+      end
+    end
 
     // Resolve branches issued this cycle
     for (int p = 0; p < NUM_BRANCH_PORTS; p++)
