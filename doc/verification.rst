@@ -136,7 +136,7 @@ Top-level tests
      - after a trap in precise mode, a register written before the fault
        keeps its value through a later restore of the committed checkpoint
    * - ``wb_ar_rr``, ``mp_ckpt_stall``, ``replay_committed``,
-       ``filter_ckpt``, ``wq_full_burst``
+       ``filter_ckpt``, ``wq_full_burst``, ``slot_reuse``
      - the corner cases below
    * - ``perf_counters``
      - every event counter against the testbench's own count, under
@@ -293,6 +293,24 @@ every operand is checked against the reference model as in any other test.
        the kept writes in WB. Three or more writes must fill a queue to 8 entries in one cycle.
        A cycle that would leave more than 8 entries, or a room output above
        the entries left, fails the test.
+   * - rename takes a checkpoint slot in the cycle that a region commit
+       frees it, and ROB entries in the cycle that they retire
+     - ``slot_reuse``
+     - Phases of 2,500 cycles alternate over 30,000 cycles. In even phases
+       four micro-ops in ten are branches and ports I0 and I1 are held off
+       in 70% of cycles, so every slot fills and rename stalls for one. Odd
+       phases have few branches and many divides, so the ROB fills. The test
+       rebuilds the slot queue from the free count, the commit list, the
+       RN1 group and the idle close, and fails on a take that is not the
+       queue tail, a take onto the committed slot, a commit out of order, a
+       free count that differs from the queue, or a group larger than the
+       free ROB entries plus the retiring ones. It counts the takes with no
+       slot free that a commit of the same cycle allows (after a stall, and
+       with two checkpoints in the group), those met in that cycle or the
+       next by a mispredict, by a replay bound to the committed checkpoint
+       (requested by the test in half of them) or by an interrupt, and the
+       groups that fill a full ROB as it retires, also across the index
+       wrap. Each count must be above zero.
 
 Cosim test
 ----------
