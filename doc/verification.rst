@@ -308,9 +308,12 @@ every operand is checked against the reference model as in any other test.
        slot free that a commit of the same cycle allows (after a stall, and
        with two checkpoints in the group), those met in that cycle or the
        next by a mispredict, by a replay bound to the committed checkpoint
-       (requested by the test in half of them) or by an interrupt, and the
+       or by an interrupt, and the
        groups that fill a full ROB as it retires, also across the index
-       wrap. Each count must be above zero.
+       wrap. Each count must be above zero. The test asks for the replay
+       in half of the reuse cycles and the cycles after them, on a load that
+       has run behind a store still outstanding. Stores complete up to 30
+       cycles after issue, so that such a store is often found.
 
 Cosim test
 ----------

@@ -273,6 +273,7 @@ class spk_tb_env;
         k.allow_replay = 1;
         k.irq_gap = 150;
         k.commit_bp_pct = 5;
+        k.store_lat_max = 30;
       end
       default:                                                          return 0;
     endcase
