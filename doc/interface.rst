@@ -426,7 +426,20 @@ Physical register p is in bank p mod 8. Each result bus has a fixed rank:
 integer buses 0 to 5 are ranks 1 to 6, FP buses 0 to 3 are ranks 1 to 4. A
 variable-latency result for bank b may be presented on a bus of rank r in
 cycle t only if the room count of bank b in cycle t is at least r. The count
-is 0 to 8.
+is 0 to 8. It is 8 after reset and whenever the bank has nothing queued or
+due, and it is never more than the free entries of the bank's write queue.
+The count is registered, so a result presented under it is written however
+many other writers of the bank are active in the same cycle, and no result
+is ever dropped. Results reach the bank in the order of the cycles in which
+they are presented, in rank order within a cycle, and are written in that order.
+
+When more writers want a bank than its room lets through, the lower ranks go
+first. A variable-latency result of a rank above the count must wait on its
+bus, and the issue ports of a rank above the count hold back their micro-ops
+for that bank, while they can still issue micro-ops for other banks. A writer
+can wait as long as lower ranks keep the count below its rank, and the count
+returns to 8 once the bank has nothing queued or due. How the count is
+formed is described in the microarchitecture guide (Write queue room).
 
 Branch resolution
 -----------------

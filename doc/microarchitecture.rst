@@ -373,24 +373,127 @@ through one AND-OR level, well inside the input budget of
 Write queue room
 ----------------
 
-Each bank keeps a room count, registered each cycle:
+A bank writes two entries a cycle into its row array, queued entries first
+and new results on the ports that are left, and queues the rest behind the
+entries that stay. The occupancy after a cycle is therefore the occupancy
+before it plus the results that arrive, less two, and never below zero. The
+room count keeps every writer of the bank inside a bound on the occupancy of
+all later cycles, so that a burst can fill all 8 entries of the queue while
+no commitment can overflow it.
 
-  room = 8 - queued - excess - selected
+Each cycle the bank forms the terms below from its state at the end of the
+cycle, this cycle's selects and the variable-latency results that this
+cycle's room let through included.
 
-``queued`` is the number of write-queue entries in use after this cycle's
-writes. ``excess`` adds up, over every later cycle, the results due at the
-bank in that cycle beyond its two write ports: the fixed-latency results
-selected in earlier cycles, plus, in the next cycle, one result for every
-variable-latency rank that this cycle's room allowed. ``selected`` is the
-number of fixed-latency selects for the bank in this cycle. The count is
-floored at zero, is 7 after reset, and is reduced by one once it reaches the
-lowest variable rank (integer 4, FP 2). That rank belongs to the divide port,
-which also selects fixed-latency work, so without the reduction a room of r
-could commit r + 1 writers. A select on a port of rank r takes a
-fixed-latency candidate for bank b only while room(b) is at least r. A
-select flushed after it was counted stays scheduled until its result would
+.. list-table::
+   :header-rows: 1
+
+   * - Term
+     - Meaning
+   * - ``queued``
+     - write-queue entries in use after this cycle's writes
+   * - ``due(j)``
+     - results due in the result registers j + 1 cycles later, for j from 0
+       to 7. A select of latency L in cycle t is due in cycle t + L + 2.
+       ``due(0)`` also holds one result for every variable rank that this
+       cycle's room let through
+   * - ``free(j)``
+     - write ports left in that cycle, 2 - ``due(j)``, or zero when
+       ``due(j)`` is 2 or more
+   * - ``bound``
+     - ``queued`` plus, for every j, the part of ``due(j)`` above 2
+
+No later cycle can hold more than ``bound`` entries, because the queue grows
+in a cycle only by the arrivals beyond two, and without new commitments the
+bound never rises. The writers of ranks 1 to r can raise it in the next cycle
+by at most
+
+  cost(r) = sum over L of max(0, n(L, r) - free(L + 2)) + m(r) + max(0, v(r) - free(1))
+
+where n(L, r) is the number of ranks up to r whose port selects writers of
+the file with latency L only, m(r) the number of ranks up to r whose port has
+more than one fixed latency, and v(r) the number of variable ranks up to r.
+A select made in the next cycle with latency L is due in ``due(L + 2)`` and a
+variable-latency result let through then in ``due(1)``, so ranks that arrive
+in the same cycle share the free ports of that cycle, and each further
+arrival adds one entry. The bank registers for the next cycle
+
+  room = min(8 - queued, largest r with cost(r) <= 8 - bound)
+
+where cost(r) for r above the highest rank is the cost of the highest rank.
+Because the commitments of a cycle raise the bound by no more than
+8 - bound, the bound stays at 8 or less, the queue never overflows, and the
+room is never more than the entries free at the time. A bank with nothing
+queued or due, and every bank after reset, shows a room of 8.
+
+A select on a port of rank r takes a fixed-latency candidate for bank b only
+while room(b) is at least r, and a variable-latency writer of rank r presents
+a result for bank b only while room(b) is at least r. Lower ranks therefore
+go first when more writers want a bank than its room lets through, and a
+writer of a higher rank waits until the room reaches its rank. The ranks and
+the latencies that ``spk_prf`` derives from the classes of each port are
+these, with ``CFG_SERVER``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Rank
+     - Port
+     - Fixed latencies
+     - Variable-latency results
+   * - integer
+     - 1 to 3
+     - I0, I1, I2
+     - 1
+     - none
+   * - integer
+     - 4
+     - I3
+     - 1, 2 and 3
+     - divide
+   * - integer
+     - 5 and 6
+     - L0, L1
+     - 3 (load hit)
+     - load-miss data
+   * - FP
+     - 1
+     - F0
+     - 4
+     - none
+   * - FP
+     - 2
+     - F1
+     - 4
+     - FP divide and square root
+   * - FP
+     - 3 and 4
+     - L0, L1
+     - 3 (load hit)
+     - load-miss data
+
+For example, an integer bank with 4 entries queued, 4 results due next
+cycle, 3 in the cycle after and 2 in the one after that has a bound of 7 and
+free(3) of 2. Three ALU selects on I0, I1 and I2 cost one entry, because two
+of them take the ports of their arrival cycle, while a fourth rank would cost
+two more (I3, and the divide port's free(1) of zero). The room is 3, the
+three selects are made, and when they arrive the queue holds 7 entries and
+fills to 8.
+
+A select flushed after it was counted stays scheduled until its result would
 have arrived, so the count never leaks. Loads count as fixed-latency selects
 at ``lat_load``, and a missed load or a killed micro-op is treated like a
 flushed select: its result stays scheduled until the cycle it was due and
-then leaves the count. A killed micro-op frees its result-bus reservation in
-the cycle of the registered cancel.
+then leaves the count. A result that arrives with fewer writes than were due
+(a filtered write, a flushed result) only lowers the occupancy below the
+bound. A killed micro-op frees its result-bus reservation in the cycle of the
+registered cancel.
+
+This cycle's selects reach the bank late in the cycle, from the grant of
+every issue queue. They enter the room through two small sums formed against
+terms taken from flops: the entries that the selects of each latency need
+beyond the free ports of their arrival cycle, and the ports that they take
+from the selects of the next cycle. The select itself still compares a
+registered room with the constant rank of its port, so nothing is added to
+the wakeup-select loop.
