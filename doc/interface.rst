@@ -430,8 +430,8 @@ is 0 to 8. It is 8 after reset and whenever the bank has nothing queued or
 due, and it is never more than the free entries of the bank's write queue.
 The count is registered, so a result presented under it is written however
 many other writers of the bank are active in the same cycle, and no result
-is ever dropped. Results reach the bank in the order of the cycles in which
-they are presented, in rank order within a cycle, and are written in that order.
+is ever dropped. Results are written in the order of the cycles in which
+they are presented, and in rank order within a cycle.
 
 When more writers want a bank than its room lets through, the lower ranks go
 first. A variable-latency result of a rank above the count must wait on its

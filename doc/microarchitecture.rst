@@ -394,7 +394,7 @@ cycle's room let through included.
      - write-queue entries in use after this cycle's writes
    * - ``due(j)``
      - results due in the result registers j + 1 cycles later, for j from 0
-       to 7. A select of latency L in cycle t is due in cycle t + L + 2.
+       to 8. A select of latency L in cycle t is due in cycle t + L + 2.
        ``due(0)`` also holds one result for every variable rank that this
        cycle's room let through
    * - ``free(j)``
