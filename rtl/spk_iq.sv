@@ -268,6 +268,7 @@ module spk_iq
   logic [ENTRIES-1:0] wake_now_is;
   logic [ENTRIES-1:0] room_ok_is;
   logic [ENTRIES-1:0] bus_ok_is;
+  logic [ENTRIES-1:0] candidate_is;
   logic [ENTRIES-1:0] request_is;
 
   always_comb begin
@@ -292,10 +293,11 @@ module spk_iq
       end
 
       // The registered cancel masks the select of an entry that it returns to waiting
-      request_is[i] = entry_valid_q[i] && !entry_issued_q[i] && !cancel_entry_is[i]
-          && (&src_ready_q[i]) && room_ok_is[i] && bus_ok_is[i]
+      candidate_is[i] = entry_valid_q[i] && !entry_issued_q[i] && !cancel_entry_is[i]
+          && (&src_ready_q[i]) && bus_ok_is[i]
           && (!serial_is[i] || (entry_info_q[i].rob == rob_all_head_rt && rob_iq_drained_rt)) &&
           (!ordered_is[i] || entry_info_q[i].rob == rob_all_scan_rt) && exe_ready_q;
+      request_is[i] = candidate_is[i] && room_ok_is[i];
     end
   end
 

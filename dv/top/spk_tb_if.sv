@@ -6,6 +6,7 @@ interface spk_tb_if (
   import spk_pkg::*;
 
   localparam int WRITE_PROBES = NUM_PORTS * IQ_WRITES;
+  localparam int IQ_ENTRIES = int'(CFG_SERVER.iq_entries);
 
   logic                                          rst_n;
 
@@ -90,5 +91,9 @@ interface spk_tb_if (
   bank_read_t [       NUM_BANKS-1:0][BANK_READ_PORTS-1:0] probe_fp_read_rr;
   logic       [       DEC_WIDTH-1:0]             probe_preg_avail_rn1;
   perf_stall_t                                   probe_stall_reason_rn2;
+
+  // Select requests of each queue with and without the room check, for the withheld share
+  logic       [       NUM_PORTS-1:0][IQ_ENTRIES-1:0] probe_iq_candidate_is;
+  logic       [       NUM_PORTS-1:0][IQ_ENTRIES-1:0] probe_iq_request_is;
 
 endinterface

@@ -59,6 +59,7 @@ class spk_tb_rate;
     int stores;
     loss_e why;
 
+    sample_room();
     take = int'(vif.probe_take_rn1);
     cycles++;
     taken += take;
@@ -178,6 +179,7 @@ class spk_tb_rate;
         "RESULT issue delay beyond dataflow  %0.2f cycles on average (after the pipeline depth and the producers' latencies)",
         real'(late_total) / real'(timed));
     if (!$test$plusargs("RATE_DETAIL")) return;
+    print_room();
     for (int c = 0; c <= NUM_CLASSES; c++)
     if (late_count[c] > 0)
       $display(
@@ -200,5 +202,44 @@ class spk_tb_rate;
           real'(class_issue_done[c]) / real'(class_count[c]),
           real'(class_done_retire[c]) / real'(class_count[c])
       );
+  endfunction
+
+  // Selects withheld for bank room, by port: port cycles with a candidate
+  // whose every candidate waits on the room of its bank
+  longint room_wanted[NUM_PORTS];
+  longint room_withheld[NUM_PORTS];
+
+  function void sample_room();
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (vif.probe_iq_candidate_is[p] == '0) continue;
+      room_wanted[p]++;
+      if (vif.probe_iq_request_is[p] == '0) room_withheld[p]++;
+    end
+  endfunction
+
+  function void print_room();
+    longint wanted;
+    longint withheld;
+    string by_port;
+    port_e port;
+    wanted = 0;
+    withheld = 0;
+    by_port = "";
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      wanted += room_wanted[p];
+      withheld += room_withheld[p];
+      port = port_e'(p);
+      by_port = {
+        by_port,
+        $sformatf(
+            " %s %0.2f%%",
+            port.name(),
+            room_wanted[p] > 0 ? 100.0 * real'(room_withheld[p]) / real'(room_wanted[p]) : 0.0
+        )
+      };
+    end
+    $display(
+        "RESULT   selects withheld for room %0.2f%% of %0d port cycles with a candidate (%0d withheld), by port%s",
+        wanted > 0 ? 100.0 * real'(withheld) / real'(wanted) : 0.0, wanted, withheld, by_port);
   endfunction
 endclass

@@ -87,6 +87,12 @@ module tb_top;
   // Stall reason that spk_rat gives the counters, only to explain a mismatch
   assign tb_if.probe_stall_reason_rn2 = u_dut.rat_perf_stall_rn2;
 
+  // Select requests inside each issue queue, for the share withheld for room
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_room_probe
+    assign tb_if.probe_iq_candidate_is[p] = u_dut.g_iq[p].u_iq.candidate_is;
+    assign tb_if.probe_iq_request_is[p]   = u_dut.g_iq[p].u_iq.request_is;
+  end
+
   // Decode-queue head, RR register and queue writes, for the stage of each micro-op
   for (genvar s = 0; s < DEC_WIDTH; s++) begin : g_stage_probe
     assign tb_if.probe_head_ftag_rn1[s]  = u_dut.dq_rat_head_rn1[s].ftag;
