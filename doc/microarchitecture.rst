@@ -381,7 +381,12 @@ room count keeps every writer of the bank inside a bound on the occupancy of
 all later cycles, so that a burst can fill all 8 entries of the queue while
 no commitment can overflow it.
 
-Each cycle the bank forms the terms below from its state at the end of the
+The room count of each bank is kept by ``spk_prf_room`` beside the bank's
+storage (``spk_prf_bank``), which reports the entries it holds after each
+cycle's writes. The count takes the selects of every port late in the cycle,
+so it is placed apart from the array, with the schedulers.
+
+Each cycle the room count forms the terms below from its state at the end of the
 cycle, this cycle's selects and the variable-latency results that this
 cycle's room let through included.
 
@@ -416,7 +421,7 @@ more than one fixed latency, and v(r) the number of variable ranks up to r.
 A select made in the next cycle with latency L is due in ``due(L + 2)`` and a
 variable-latency result let through then in ``due(1)``, so ranks that arrive
 in the same cycle share the free ports of that cycle, and each further
-arrival adds one entry. The bank registers for the next cycle
+arrival adds one entry. The room count registered for the next cycle is
 
   room = min(8 - queued, largest r with cost(r) <= 8 - bound)
 
