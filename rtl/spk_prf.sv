@@ -34,6 +34,41 @@ module spk_prf
   localparam int FIRST_VARIABLE = (FILE_CLASS == RC_FP) ? 2 : 4;
   localparam logic [WRITERS-1:0] VARIABLE_RANKS = ~WRITERS'((1 << (FIRST_VARIABLE - 1)) - 1);
 
+  // Port that writes this file with each rank
+  function automatic port_e rank_port(int rank);
+    if (FILE_CLASS == RC_FP) begin
+      unique case (rank)
+        1: return PORT_F0;
+        2: return PORT_F1;
+        3: return PORT_L0;
+        default: return PORT_L1;
+      endcase
+    end
+    unique case (rank)
+      1: return PORT_I0;
+      2: return PORT_I1;
+      3: return PORT_I2;
+      4: return PORT_I3;
+      5: return PORT_L0;
+      default: return PORT_L1;
+    endcase
+  endfunction
+
+  // Mark the fixed latencies of each rank, loads at the hit latency
+  function automatic logic [WRITERS-1:0][7:0] select_latencies();
+    logic [WRITERS-1:0][7:0] sets = '0;
+    for (int r = 1; r <= WRITERS; r++) begin
+      for (int c = 0; c < 16; c++) begin
+        int unsigned latency;
+        latency = (uclass_e'(c) == UC_LOAD) ? CFG.lat_load : class_latency(CFG, uclass_e'(c));
+        if (port_accepts(rank_port(r), uclass_e'(c)) && latency != 0) sets[r-1][latency] = 1'b1;
+      end
+    end
+    return sets;
+  endfunction
+
+  localparam logic [WRITERS-1:0][7:0] SELECT_LATENCIES = select_latencies();
+
   logic [NUM_BANKS-1:0][BANK_READ_PORTS-1:0][XLEN-1:0] bank_value_rr;
   logic [DEC_WIDTH-1:0][NUM_SRC-1:0] route_hit_rr;
   logic [DEC_WIDTH-1:0][NUM_SRC-1:0][XLEN-1:0] route_value_rr;
@@ -93,10 +128,11 @@ module spk_prf
     );
 
     spk_prf_room #(
-        .WRITERS       (WRITERS),
-        .WQ_ENTRIES    (CFG.wq_entries),
-        .SELECTS       (NUM_PORTS),
-        .VARIABLE_RANKS(VARIABLE_RANKS)
+        .WRITERS         (WRITERS),
+        .WQ_ENTRIES      (CFG.wq_entries),
+        .SELECTS         (NUM_PORTS),
+        .VARIABLE_RANKS  (VARIABLE_RANKS),
+        .SELECT_LATENCIES(SELECT_LATENCIES)
     ) u_room (
         .clk                       (clk),
         .rst_n                     (rst_n),

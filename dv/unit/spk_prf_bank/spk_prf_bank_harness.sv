@@ -7,6 +7,8 @@ module spk_prf_bank_harness
     parameter int DEPTH = 28,
     parameter int WRITERS = NUM_INT_BUSES,
     parameter int FIRST_VARIABLE = 4,
+    // Bit L of entry r-1 is set when the writer of rank r selects at latency L
+    parameter logic [WRITERS-1:0][7:0] SELECT_LATENCIES = '0,
     parameter int SEED = 1
 ) (
     input  logic clk,
@@ -18,6 +20,7 @@ module spk_prf_bank_harness
   localparam int SELECTS = NUM_PORTS;
   localparam int RING = 16;
   localparam int MAX_LATENCY = 4;
+  localparam int SCHEDULE_LAST = 8;
   localparam logic [WRITERS-1:0] VARIABLE_RANKS = ~WRITERS'((1 << (FIRST_VARIABLE - 1)) - 1);
 
   typedef enum int {
@@ -58,10 +61,11 @@ module spk_prf_bank_harness
   );
 
   spk_prf_room #(
-      .WRITERS       (WRITERS),
-      .WQ_ENTRIES    (WQ),
-      .SELECTS       (SELECTS),
-      .VARIABLE_RANKS(VARIABLE_RANKS)
+      .WRITERS         (WRITERS),
+      .WQ_ENTRIES      (WQ),
+      .SELECTS         (SELECTS),
+      .VARIABLE_RANKS  (VARIABLE_RANKS),
+      .SELECT_LATENCIES(SELECT_LATENCIES)
   ) dut_room (
       .clk                       (clk),
       .rst_n                     (rst_n),
@@ -92,6 +96,9 @@ module spk_prf_bank_harness
   int directed_latency[$];
   int directed_row[$];
   bit release_reset;
+
+  // Every commitment so far followed the room, so the occupancy bound must hold
+  bit room_followed;
 
   // Statistics
   int stat_writes;
@@ -168,6 +175,42 @@ module spk_prf_bank_harness
     end
   endfunction
 
+  // Results due 1 to SCHEDULE_LAST+1 cycles after the current one, for the room model
+  int due[SCHEDULE_LAST+1];
+
+  // Largest growth of the occupancy bound that ranks 1 to r can cause in the next cycle. Ranks
+  // with one latency share the free ports of their arrival cycle (entry L+2 for latency L), the
+  // variable ranks share entry 1, and a rank with several latencies costs one
+  function automatic int rank_cost(int r);
+    int cost = 0;
+    int variable = 0;
+    int single[8];
+    foreach (single[L]) single[L] = 0;
+    for (int k = 1; k <= r && k <= WRITERS; k++) begin
+      if ($countones(SELECT_LATENCIES[k-1]) > 1) cost++;
+      for (int L = 1; L < 8; L++) begin
+        if (SELECT_LATENCIES[k-1] == 8'(1 << L)) single[L]++;
+      end
+      if (VARIABLE_RANKS[k-1]) variable++;
+    end
+    for (int L = 1; L < 8; L++) begin
+      int free = 2;
+      if (L + 2 <= SCHEDULE_LAST) free = (due[L+2] >= 2) ? 0 : 2 - due[L+2];
+      if (single[L] > free) cost += single[L] - free;
+    end
+    if (variable > 2 - due[1]) cost += variable - ((due[1] >= 2) ? 0 : 2 - due[1]);
+    return cost;
+  endfunction
+
+  // One of the fixed latencies of a rank, at random
+  function automatic int pick_latency(int rank);
+    int choices[$];
+    for (int latency = 1; latency <= MAX_LATENCY; latency++) begin
+      if (SELECT_LATENCIES[rank-1][latency]) choices.push_back(latency);
+    end
+    return choices[$urandom_range(choices.size() - 1, 0)];
+  endfunction
+
   function automatic int pick_row(bit hot);
     if (hot) return $urandom_range(3, 0);
     return $urandom_range(DEPTH - 1, 0);
@@ -192,12 +235,12 @@ module spk_prf_bank_harness
       end
       return;
     end
-    for (int rank = 1; rank <= FIRST_VARIABLE; rank++) begin
+    for (int rank = 1; rank <= WRITERS; rank++) begin
       if (room_now >= rank && ($urandom_range(99, 0) < percent)) begin
         void'(plan_select(
             rank - 1,
-            $urandom_range(
-                MAX_LATENCY, 1
+            pick_latency(
+                rank
             ),
             -1,
             (mode == MODE_RANDOM) && ($urandom_range(
@@ -293,9 +336,7 @@ module spk_prf_bank_harness
   function automatic void model_update(int room_seen);
     int ports_left;
     int variable_allowed = 0;
-    int selected_now;
-    int excess;
-    int due_now[RING];
+    int bound;
     int arrivals[$];
     int drained[$];
 
@@ -338,29 +379,26 @@ module spk_prf_bank_harness
     end
     plan_fixed_due[slot_of(cycle)] = 0;
 
-    // Room for the next cycle: arrivals past the two write ports of their own cycle, with the
-    // variable ranks the room let through in the first one, and this cycle's selects in full.
-    // A room that reaches the first variable rank is one less, because that rank also selects.
+    // Room for the next cycle, from the bound on the occupancy of every later cycle. Entry j of
+    // due counts the results due j+1 cycles from now, this cycle's selects and the variable
+    // ranks that this cycle's room let through included.
     for (int rank = 1; rank <= WRITERS; rank++) begin
       if (VARIABLE_RANKS[rank-1] && room_seen >= rank) variable_allowed++;
     end
-    selected_now = 0;
-    for (int c = 0; c < RING; c++) due_now[c] = 0;
-    for (int p = 0; p < SELECTS; p++) begin
-      if (select_valid[p]) begin
-        selected_now++;
-        due_now[slot_of(cycle+int'(select_latency[p])+2)]++;
-      end
+    for (int j = 0; j <= SCHEDULE_LAST; j++) due[j] = plan_fixed_due[slot_of(cycle+1+j)];
+    due[0] += variable_allowed;
+    bound = queue_rows.size();
+    for (int j = 0; j <= SCHEDULE_LAST; j++) begin
+      if (due[j] > BANK_WRITE_PORTS) bound += due[j] - BANK_WRITE_PORTS;
     end
-    excess = 0;
-    for (int c = cycle + 1; c < cycle + RING; c++) begin
-      int due = plan_fixed_due[slot_of(c)] - due_now[slot_of(c)];
-      if (c == cycle + 1) due += variable_allowed;
-      if (due > BANK_WRITE_PORTS) excess += due - BANK_WRITE_PORTS;
+    if (room_followed && bound > WQ) begin
+      fail($sformatf("occupancy bound %0d past the %0d entries", bound, WQ));
     end
-    expected_room = WQ - queue_rows.size() - excess - selected_now;
-    if (expected_room < 0) expected_room = 0;
-    if (expected_room >= FIRST_VARIABLE) expected_room--;
+    expected_room = 0;
+    for (int r = 1; r <= WQ; r++) begin
+      if (rank_cost(r) <= WQ - bound) expected_room = r;
+    end
+    if (expected_room > WQ - queue_rows.size()) expected_room = WQ - queue_rows.size();
   endfunction
 
   task automatic run_cycle(mode_e mode, int percent, bit hot);
@@ -380,7 +418,7 @@ module spk_prf_bank_harness
   task automatic reset_model();
     queue_rows.delete();
     clear_plans();
-    expected_room = (WQ >= FIRST_VARIABLE) ? WQ - 1 : WQ;
+    expected_room = WQ;
     for (int r = 0; r < DEPTH; r++) known[r] = 0;
   endtask
 
@@ -477,6 +515,7 @@ module spk_prf_bank_harness
     select_latency = '0;
     rst_n = 1'b0;
     release_reset = 0;
+    room_followed = 1;
     reset_model();
     repeat (3) @(posedge clk);
     release_reset = 1;
@@ -498,6 +537,7 @@ module spk_prf_bank_harness
     drain_and_sweep();
 
     $display("[%s] phase 3: deep queue, selects past the room threshold", NAME);
+    room_followed = 0;
     for (int i = 0; i < 3000; i++) run_cycle(MODE_DEEP, 90, 1);
     $display("[%s]   max queue %0d, bursts of three or more that fill the queue %0d", NAME,
              max_queue, stat_burst_deep);
@@ -507,6 +547,7 @@ module spk_prf_bank_harness
     directed_queue();
 
     $display("[%s] phase 5: reset in mid-traffic, access right after", NAME);
+    room_followed = 1;
     for (int k = 0; k < 3; k++) begin
       for (int i = 0; i < 300; i++) run_cycle(MODE_RANDOM, 60, 1);
       apply_reset(2);

@@ -23,10 +23,13 @@ module tb_spk_prf_bank;
 
   // Integer bank shape and FP bank shape
   spk_prf_bank_harness #(
-      .NAME          ("int"),
-      .DEPTH         (CFG_SERVER.int_pregs / NUM_BANKS),
-      .WRITERS       (NUM_INT_BUSES),
-      .FIRST_VARIABLE(4)
+      .NAME            ("int"),
+      .DEPTH           (CFG_SERVER.int_pregs / NUM_BANKS),
+      .WRITERS         (NUM_INT_BUSES),
+      .FIRST_VARIABLE  (4),
+      // I0 to I2 at 1, I3 at 1, 2 and 3, L0 and L1 at 3
+      .SELECT_LATENCIES({8'b0000_1000, 8'b0000_1000, 8'b0000_1110, 8'b0000_0010,
+                         8'b0000_0010, 8'b0000_0010})
   ) u_int (
       .clk   (clk),
       .done  (int_done),
@@ -34,10 +37,12 @@ module tb_spk_prf_bank;
   );
 
   spk_prf_bank_harness #(
-      .NAME          ("fp"),
-      .DEPTH         (CFG_SERVER.fp_pregs / NUM_BANKS),
-      .WRITERS       (NUM_FP_BUSES),
-      .FIRST_VARIABLE(2)
+      .NAME            ("fp"),
+      .DEPTH           (CFG_SERVER.fp_pregs / NUM_BANKS),
+      .WRITERS         (NUM_FP_BUSES),
+      .FIRST_VARIABLE  (2),
+      // F0 and F1 at 4, L0 and L1 at 3
+      .SELECT_LATENCIES({8'b0000_1000, 8'b0000_1000, 8'b0001_0000, 8'b0001_0000})
   ) u_fp (
       .clk   (clk),
       .done  (fp_done),
