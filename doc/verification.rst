@@ -287,9 +287,10 @@ every operand is checked against the reference model as in any other test.
        checkpoint a consumer reads x5 from the file.
    * - three or more writes target one bank while its write queue is full
      - ``wq_full_burst``
-     - Writers of one bank, renamed one a group, wait on a held load and wake
-       together, while held loads and divides of the same bank write as soon
-       as the room allows their ranks. The queue of each bank is modelled from
+     - Writers of one bank (nineteen ALU micro-ops, three loads and two
+       divides), renamed one a group, wait on a held load and wake together,
+       while the held loads and divides write as soon as the room allows
+       their ranks. The queue of each bank is modelled from
        the kept writes in WB. Three or more writes must fill a queue to 8 entries in one cycle.
        A cycle that would leave more than 8 entries, or a room output above
        the entries left, fails the test.
@@ -437,7 +438,11 @@ cycle that the pipeline depth and its producers' issue cycles and stated
 latencies allow.
 ``+RATE_DETAIL`` adds these times by micro-op class for the block and for the
 ideal machine, and the issue delay by the class of the producer that set the
-earliest cycle.
+earliest cycle. It also gives the share of selects withheld for room: of the
+port cycles in which a queue had a candidate with the room check left out,
+those in which the room of its bank held back every candidate. ``make test``
+passes no plusargs, so you run ``build/top/sim +TEST=rand_stream +SEED=11
++RATE_DETAIL`` after it.
 
 Invariants
 ----------
@@ -595,10 +600,8 @@ checkers, so that Verilator counts its hits in the coverage data:
 * ``rtl/check/spk_cover_chk.sv`` is bound into ``spk_top`` and holds all
   but two of them,
 * ``rtl/check/spk_prf_bank_cover_chk.sv`` is bound into every
-  ``spk_prf_bank`` and counts the full write queue. Only the
-  ``spk_prf_bank`` unit testbench reaches it, because the room count keeps
-  the top level from filling a queue (``wq_full_burst`` is a known
-  failure),
+  ``spk_prf_bank`` and counts the full write queue. The ``spk_prf_bank``
+  unit testbench and ``wq_full_burst`` reach it,
 * ``rtl/check/spk_live_cover_chk.sv`` is bound into every
   ``spk_live_file`` and counts a kept write whose register, from the next
   cycle on, only the checkpoint taken in its cycle names.
@@ -705,16 +708,16 @@ Measured figures
    * - micro-ops per cycle through rename and retire, 50,000 cycles
      - at least 5.4, with 38% to 42% of sources ready at rename
      - ``make test TEST=rand_stream SEED=11``
-     - 5.04 with 37.3% ready, missed
+     - 5.03 with 37.6% ready, missed
    * - rename cycles with a bank-conflict stall
      - under 1%, and 0 when every slot reads one register
      - ``make test TEST=rand_stream SEED=11``, ``make test TEST=same_reg
        SEED=11``
-     - 0.90%, and 0 in 20,037 cycles
+     - 0.87%, and 0 in 20,037 cycles
    * - share of filtered writes
      - printed for information
      - ``make test TEST=rand_stream SEED=11``
-     - 9.35%
+     - 9.34%
    * - cycles from a mispredict to the first correct-path micro-op in RN1,
        with 200 micro-ops in flight
      - 2

@@ -840,10 +840,11 @@
 
       // Rename one writer a group, each depending on the held load. A branch behind each writer
       // names its register, so the write is kept. The gaps let steering see each queue write, so
-      // the writers spread over the four ALU queues
+      // the writers spread over the four ALU queues. Nineteen of them are ALU micro-ops, enough
+      // for five select cycles, because four cycles of four leave the queue one entry short
       exec.hold_mark[3300+r] = 1;
       for (int n = 0; n < 24; n++) begin
-        if (n % 4 == 3) stream.script.push_back(item(UC_LOAD, xr(3), none(), xr(target), 3300 + r));
+        if (n % 8 == 7) stream.script.push_back(item(UC_LOAD, xr(3), none(), xr(target), 3300 + r));
         else if (n % 12 == 5)
           stream.script.push_back(item(UC_DIV, xr(3), xr(4), xr(target), 3300 + r));
         else stream.script.push_back(item(UC_ALU, xr(21), xr(2), xr(target), 3200 + r));

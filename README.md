@@ -143,14 +143,14 @@ Each figure below names the make target that measured it.
 
 | Figure | Target | Result | Measured by |
 | --- | --- | --- | --- |
-| micro-ops per cycle through rename | at least 5.4, with 38% to 42% of sources ready at rename | 5.04, missed | `make test TEST=rand_stream SEED=11` |
-| micro-ops per cycle through retire | at least 5.4, with 38% to 42% of sources ready at rename | 5.04, missed | `make test TEST=rand_stream SEED=11` |
-| sources ready at rename | 38% to 42% | 37.3%, outside the band | `make test TEST=rand_stream SEED=11` |
+| micro-ops per cycle through rename | at least 5.4, with 38% to 42% of sources ready at rename | 5.03, missed | `make test TEST=rand_stream SEED=11` |
+| micro-ops per cycle through retire | at least 5.4, with 38% to 42% of sources ready at rename | 5.03, missed | `make test TEST=rand_stream SEED=11` |
+| sources ready at rename | 38% to 42% | 37.6%, outside the band | `make test TEST=rand_stream SEED=11` |
 | dataflow bound of the stream (ideal machine) | at least 5.4 | 5.73 | `make test TEST=rand_stream SEED=11` |
 | sources ready at rename with the stream renamed at 5.4 (calibration) | 40% | 39.9% | `make test TEST=rand_stream SEED=11` |
-| bank-conflict stalls | under 1% of rename cycles | 0.90% | `make test TEST=rand_stream SEED=11` |
-| bank-conflict stalls with uniform register choice | for information | 2.16% | `make test TEST=rand_stream SEED=11` |
-| filtered writes | for information | 9.35% of writes with a destination | `make test TEST=rand_stream SEED=11` |
+| bank-conflict stalls | under 1% of rename cycles | 0.87% | `make test TEST=rand_stream SEED=11` |
+| bank-conflict stalls with uniform register choice | for information | 2.47% | `make test TEST=rand_stream SEED=11` |
+| filtered writes | for information | 9.34% of writes with a destination | `make test TEST=rand_stream SEED=11` |
 | bank-conflict stalls, every slot reading one register | none | none in 20,037 cycles | `make test TEST=same_reg SEED=11` |
 | mispredict to first correct-path micro-op in RN1 | 2 cycles with 200 in flight | 2 cycles with 238 to 240 in flight | `make test TEST=mispredict_latency SEED=1` |
 | dependent single-cycle ALU micro-ops | consecutive cycles | 359 of 359 pairs one cycle apart | `make test TEST=b2b_alu SEED=1` |
@@ -159,6 +159,7 @@ Each figure below names the make target that measured it.
 | formal proofs at 16 registers and 4 checkpoints | register conservation, filter safety and arbiter order proved | all pass: `fl_conserve` unbounded (k-induction at depth 2), `reg_conserve` and `filter_safe` bounded at 4 to 6 steps, `arb_order` bounded at 4 steps | `make formal` |
 | design lines and branches covered | 90% each, every cover point of the test plan hit | 100.0% of lines (2,275) and 98.4% of branches (11,169 of 11,348) after the 22 reasoned exclusions, 30 of 31 cover points hit and the 31st unreachable by design | `make coverage` |
 | mutants caught | 30, at most 2 waived | 31 of 33 caught, 2 waived as equivalent (reset values that no test can see) | `make mutants` |
+| three or more writes into a full write queue at the top level | the queue of one bank reaches 8 entries with three or more writes | 5 bursts of three or more writes to one bank, 1 filled its queue to 8, every result written in order | `make test TEST=wq_full_burst SEED=1` |
 | `spk_prf_bank` layout | routed, no DRC, no negative slack | every net routed, 0 router DRC, setup +611 ps and hold +69 ps at the slow corner, setup +1208 ps and hold +35 ps at the fast corner, 26,344 cells | `make pnr UNIT=spk_prf_bank`, on the bank before its room count was changed |
 | unit synthesis at 333 MHz | no negative slack | no negative setup or hold slack at either corner in any of the 17 unit runs (see the table below), the worst being `spk_dispatch` at +348 ps | `make synth` |
 | whole-block synthesis at 333 MHz | no negative slack | not measured: the flat run and the hierarchical run (`SYNTH_HIERARCHICAL=1`, every module kept) were started, and neither finished technology mapping (the hierarchical run was stopped after 2 h 55 min, at the sixth of the nine issue queues) | the stock flow on `spk_top` |
@@ -215,20 +216,22 @@ only in their bank-room rank, L1 from L0, and F0 from F1. The ROB holds
 
 Each line is a missed target, a failing check or a feature not built yet.
 
-- Throughput on `rand_stream` is 5.04 micro-ops a cycle through rename and
-  retire, against 5.4, and 37.3% of sources are ready at rename, against
+- Throughput on `rand_stream` is 5.03 micro-ops a cycle through rename and
+  retire, against 5.4, and 37.6% of sources are ready at rename, against
   38% to 42%. The stream's dataflow bound is 5.73, so the block and not the
   stream is the limit. Two rounds of design changes were made for this
   figure: steering fill with a tighter bank room count (3.72 to 3.93 on the
   stream of that time), then speculative load wakeup. A third change,
   letting a region retire in the cycle of its last result, gave about 0.04
   more but let a replay choose a checkpoint that was being committed in the
-  same cycle, and was taken out again. Of the rename
-  slots, 16.1% are lost: 40% of them to a full ROB, 40% to no free
-  checkpoint slot, 9% to dispatch backpressure, 5.5% to bank conflicts and
-  5% to LSQ credits. A micro-op spends 9.5 cycles from RN2 to its port, 1.2
-  from its port to its result and 28.3 from its result to retire, and
-  issues on average 0.76 cycles after the earliest cycle that the pipeline
+  same cycle, and was taken out again. A room count that lets the write
+  queues fill withholds 0.00% of selects for room instead of 2.29%
+  (`+RATE_DETAIL`), which left the rate where it was. Of the rename
+  slots, 16.1% are lost: 41% of them to a full ROB, 39% to no free
+  checkpoint slot, 9% to dispatch backpressure, 5.3% to bank conflicts and
+  5% to LSQ credits. A micro-op spends 9.4 cycles from RN2 to its port, 1.2
+  from its port to its result and 28.5 from its result to retire, and
+  issues on average 0.72 cycles after the earliest cycle that the pipeline
   depth and its producers' latencies allow.
 - `spk_dispatch` ranks the queues on the occupancy of the previous cycle plus
   its own writes, so the ranks miss the issues of that cycle. This was done to
@@ -254,8 +257,9 @@ Each line is a missed target, a failing check or a feature not built yet.
   hit, because the ROB holds its exception report invalid in the cycle that
   a serializing micro-op retires. It stays in the list, marked unreachable
   with that reason, and `make coverage` fails if it is ever hit. The
-  full-write-queue cover point is hit only in the `spk_prf_bank` unit test
-  (see `wq_full_burst`).
+  full-write-queue cover point was last counted by `make coverage` only in the
+  `spk_prf_bank` unit test. `wq_full_burst` now fills a queue at the top level
+  (see the results), but `make coverage` has not been run since.
 - A violation report with `precise` set restores the committed checkpoint at
   once when no region is part-way through retire, and is a plain replay
   otherwise. The architecture waits until the load's region is the oldest.
@@ -281,10 +285,6 @@ Each line is a missed target, a failing check or a feature not built yet.
   given. A wrong decision is caught by the operand scoreboard instead.
 - `load_miss` infers the AR and DS stage of a dependent at the cancel from
   the RN2, RR and queue-write probes, because those stages have no probe.
-- `wq_full_burst` fails. Under the strongest burst of kept writes to one bank
-  that the testbench can make, the room count holds the bank's write queue at
-  4 of its 8 entries, so three or more writes never fill it at the top level.
-  Only the `spk_prf_bank` unit test reaches that case.
 - `bash .ci/run` takes about an hour on a loaded machine (lint 2 minutes,
   test 9, elab 2, coverage 15 to 22, formal 2 to 5, mutants 28), against
   the 30 minutes aimed at once coverage and formal run.
