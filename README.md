@@ -198,7 +198,10 @@ clock.
 | `spk_rob` | 205,060 | 14,363 | +812.3 | +1323.1 | +31.1 | +38.0 | `rcv_all_restore_rs[19]` to `rob_rcv_serial_rob_rt[8]` |
 | `spk_recover` | 2,180 | 98 | +1236.7 | +1536.3 | +31.1 | +38.5 | `rob_rcv_slot_rs[12]` to `rcv_all_restore_rs[0]` |
 
-Every unit above was synthesized from the current RTL. The five worst setup
+Every unit above was synthesized from the RTL before the room count
+changed to the occupancy bound. `spk_prf_int`, `spk_prf_fp` and the issue
+queues have not been synthesized since, so their rows are not yet
+figures of the current RTL. The five worst setup
 paths over all units are in `spk_dispatch`, at +348 ps to +381 ps, from the
 full bit of the I0 queue count (`iq_dsp_count_ds[4]`) to the payload bits of
 the queue writes (`dsp_iq_write_ds`). The next worst unit is `spk_bypass`,
@@ -285,6 +288,11 @@ Each line is a missed target, a failing check or a feature not built yet.
   given. A wrong decision is caught by the operand scoreboard instead.
 - `load_miss` infers the AR and DS stage of a dependent at the cancel from
   the RN2, RR and queue-write probes, because those stages have no probe.
+- The occupancy-bound room count has not been timed. `make synth UNIT="spk_iq_i0
+  spk_prf_int"` was started on it and stopped after 75 minutes, both runs
+  still in technology mapping on a loaded machine. The path from the selects
+  of the issue queues to the room register is about 35 to 40 gate levels by
+  estimate, against about 25 before, and is not yet measured.
 - `bash .ci/run` takes about an hour on a loaded machine (lint 2 minutes,
   test 9, elab 2, coverage 15 to 22, formal 2 to 5, mutants 28), against
   the 30 minutes aimed at once coverage and formal run.
