@@ -186,10 +186,10 @@ clock.
 | `spk_live` | 172,904 | 14,982 | +998.1 | +1422.8 | +82.4 | +39.7 | `byp_all_fp_wb[70]` to `live_prf_fp_keep_wb[0]` |
 | `spk_ready` | 122,806 | 6,032 | +1054.0 | +1441.6 | +60.6 | +48.0 | `rat_all_group_rn2[367]` to `rdy_rat_ready_rn1[14]` |
 | `spk_arb` | 16,128 | 2,195 | +1290.6 | +1552.4 | +61.0 | +37.4 | `rcv_all_restore_rs[19]` to `arb_rat_stall_rn2` |
-| `spk_prf_int` | 236,780 | 19,200 | +867.0 | +1345.9 | +92.7 | +44.7 | `arb_prf_read_rr[58]` to `prf_dsp_value_rr[2]` |
+| `spk_prf_int` | 243,801 | 19,200 | +489.8 | +1330.0 | +92.3 | +44.6 | `live_prf_keep_wb[0]` to `g_bank[2].u_room.room_prf_count_wb[1]` |
 | `spk_prf_fp` | 206,874 | 17,152 | +934.3 | +1385.9 | +91.1 | +43.4 | `arb_prf_read_rr[66]` to `prf_dsp_value_rr[103]` |
 | `spk_dispatch` | 51,128 | 2,487 | +347.8 | +1104.1 | +31.1 | +37.1 | `iq_dsp_count_ds[4]` to `dsp_iq_write_ds[2996]` |
-| `spk_iq_i0` | 82,453 | 6,024 | +924.6 | +1379.6 | +31.1 | +37.0 | `prf_iq_int_room_wb[31]` to `iq_wake_is[10]` |
+| `spk_iq_i0` | 82,917 | 6,024 | +864.1 | +1360.9 | +31.1 | +36.6 | `rob_all_scan_rt[2]` to `iq_wake_is[10]` |
 | `spk_iq_i3` | 81,717 | 6,029 | +932.8 | +1389.5 | +31.1 | +36.5 | `rob_all_scan_rt[7]` to `iq_wake_is[10]` |
 | `spk_iq_l0` | 82,874 | 6,029 | +871.3 | +1366.5 | +31.1 | +34.9 | `rob_all_head_rt[4]` to `iq_wake_is[10]` |
 | `spk_iq_s0` | 80,609 | 5,985 | +1054.3 | +1441.5 | +31.1 | +36.5 | `rob_all_scan_rt[2]` to `iq_prf_select_is[13]` |
@@ -198,10 +198,11 @@ clock.
 | `spk_rob` | 205,060 | 14,363 | +812.3 | +1323.1 | +31.1 | +38.0 | `rcv_all_restore_rs[19]` to `rob_rcv_serial_rob_rt[8]` |
 | `spk_recover` | 2,180 | 98 | +1236.7 | +1536.3 | +31.1 | +38.5 | `rob_rcv_slot_rs[12]` to `rcv_all_restore_rs[0]` |
 
-Every unit above was synthesized from the RTL before the room count
-changed to the occupancy bound. `spk_prf_int`, `spk_prf_fp` and the issue
-queues have not been synthesized since, so their rows are not yet
-figures of the current RTL. The five worst setup
+`spk_prf_int` and `spk_iq_i0` were synthesized with the occupancy-bound room
+count. The other rows, `spk_prf_fp` and the other issue queues among them,
+are from the RTL before it. In `spk_prf_int` the room registers now end the
+worst paths, from the result registers and the filter decision through the
+queue count of the bank. The five worst setup
 paths over all units are in `spk_dispatch`, at +348 ps to +381 ps, from the
 full bit of the I0 queue count (`iq_dsp_count_ds[4]`) to the payload bits of
 the queue writes (`dsp_iq_write_ds`). The next worst unit is `spk_bypass`,
@@ -288,11 +289,6 @@ Each line is a missed target, a failing check or a feature not built yet.
   given. A wrong decision is caught by the operand scoreboard instead.
 - `load_miss` infers the AR and DS stage of a dependent at the cancel from
   the RN2, RR and queue-write probes, because those stages have no probe.
-- The occupancy-bound room count has not been timed. `make synth UNIT="spk_iq_i0
-  spk_prf_int"` was started on it and stopped after 75 minutes, both runs
-  still in technology mapping on a loaded machine. The path from the selects
-  of the issue queues to the room register is about 35 to 40 gate levels by
-  estimate, against about 25 before, and is not yet measured.
 - `bash .ci/run` takes about an hour on a loaded machine (lint 2 minutes,
   test 9, elab 2, coverage 15 to 22, formal 2 to 5, mutants 28), against
   the 30 minutes aimed at once coverage and formal run.
