@@ -6,6 +6,7 @@ interface spk_tb_if (
   import spk_pkg::*;
 
   localparam int WRITE_PROBES = NUM_PORTS * IQ_WRITES;
+  localparam int IQ_ENTRIES = int'(CFG_SERVER.iq_entries);
 
   logic                                          rst_n;
 
@@ -100,5 +101,9 @@ interface spk_tb_if (
   logic       [       DEC_WIDTH-1:0]             probe_ckpt_forced_rn1;
   logic                                          probe_close_rn1;
   ckpt_commit_t                                  probe_commit_rt;
+
+  // Select requests of each queue with and without the room check, for the withheld share
+  logic       [       NUM_PORTS-1:0][IQ_ENTRIES-1:0] probe_iq_candidate_is;
+  logic       [       NUM_PORTS-1:0][IQ_ENTRIES-1:0] probe_iq_request_is;
 
 endinterface

@@ -94,6 +94,12 @@ module tb_top;
   assign tb_if.probe_close_rn1       = u_dut.u_rat.close_rn1;
   assign tb_if.probe_commit_rt       = u_dut.rob_all_commit_rt;
 
+  // Select requests inside each issue queue, for the share withheld for room
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_room_probe
+    assign tb_if.probe_iq_candidate_is[p] = u_dut.g_iq[p].u_iq.candidate_is;
+    assign tb_if.probe_iq_request_is[p]   = u_dut.g_iq[p].u_iq.request_is;
+  end
+
   // Decode-queue head, RR register and queue writes, for the stage of each micro-op
   for (genvar s = 0; s < DEC_WIDTH; s++) begin : g_stage_probe
     assign tb_if.probe_head_ftag_rn1[s]  = u_dut.dq_rat_head_rn1[s].ftag;
