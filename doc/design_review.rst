@@ -7,7 +7,11 @@ finding below comes with the concrete case that fails, and the plan was
 changed to the fix shown. Findings 12 to 17 were found later by working
 recovery cases through the same plan, findings 18 and 19 by the
 register conservation checker in top-level tests, and finding 20 by the
-random run of the formal harnesses.
+random run of the formal harnesses. Findings 21 to 26 came from a review of
+the write-queue room count that lets the queue fill all 8 entries, and
+findings 27 to 30 from a review of checkpoint slots and ROB entries taken
+again in the cycle that frees them. Both reviews worked from the
+requirements and the changed text alone.
 
 A finding is closed when the test or run in the last column passes. Where
 that column says "not built yet", no test covers the case so far, and the
@@ -250,3 +254,98 @@ missed performance target or timing budget.
      - ``precise_sys_close``, with ``a_close_idle`` of ``spk_rob_chk``, and
        the random run of the formal harnesses at seed 12 over 200,000
        cycles. Both pass
+   * - 21
+     - A bank is reset with six results selected before reset still due in
+       each of the next two cycles. The count reads 8 after reset, three
+       variable-latency results are presented under it, and the old results
+       arrive on top of them. The queue would hold 11 entries.
+     - critical
+     - The interface guide (Reset) requires the execution units and the
+       load-store unit to be reset with the block, so that nothing issued
+       before reset is presented after it. The testbench's execution models
+       follow that rule.
+     - ``reset_mid`` and ``reset_first``, with the write-queue overflow
+       assertion
+   * - 22
+     - The rank table named ports only. A writer of a file that the table
+       leaves out (FP-to-integer on I3, ``UC_SYS`` on I0) would write the
+       bank without being counted and could overflow a full queue.
+     - major
+     - The table in the microarchitecture guide (Write queue room) lists
+       every class that writes a register, with its port, rank and latency.
+       ``spk_prf`` derives the latencies of each rank from the classes of its
+       port, so the count already covered them.
+     - ``spk_prf_bank`` unit test (every rank at each of its latencies) and
+       ``rand_stream``, ``redirect_storm`` and ``cosim`` with the overflow
+       assertion
+   * - 23
+     - No bound was stated on how long a divide or load-miss result can wait
+       while lower ranks keep the count below its rank.
+     - minor
+     - The interface guide (Bank room) states why the wait ends in the core:
+       the waiting micro-op holds back retire, so the bank's registers run
+       out and the lower ranks stop writing it. No hardware change.
+     - ``load_stress`` and ``wq_full_burst`` drain with every result landed
+   * - 24
+     - The interface said that no result is ever dropped, which a filtered
+       write contradicts, and that the count is never above the free
+       entries, without saying when they are counted.
+     - minor
+     - Every result that is presented and not filtered is written. The count
+       is never above 8 minus the entries queued at the start of the cycle in
+       which it is seen.
+     - ``a_room_free`` of ``spk_prf_room_chk`` in every test
+   * - 25
+     - A variable-latency result shares its bus with the port's fixed-latency
+       results, and the text gave no outcome when both want the same cycle.
+     - minor
+     - The interface guide (Bank room) states that the execution unit holds a
+       variable-latency result until its bus carries no fixed-latency result.
+     - ``load_stress`` and ``redirect_storm``, whose execution models
+       present a variable-latency result only on a free bus
+   * - 26
+     - Under the old count a burst could never fill the write queue beyond
+       4 of its 8 entries, because this cycle's selects were counted in
+       full.
+     - major
+     - The count now bounds the occupancy of every later cycle, and this
+       cycle's selects count only for the entries they need beyond the free
+       write ports of their arrival cycle.
+     - ``wq_full_burst`` (the queue reaches 8 entries with three writes in
+       one cycle) and the ``spk_prf_bank`` unit test
+   * - 27
+     - An idle close takes a slot that the commit of the same cycle frees.
+       The text said the column is copied when a group fires, which the idle
+       close does not do, so the drop of the freed column could seem to win
+       over the close's copy and leave a live checkpoint with no names.
+     - critical
+     - No hardware change. A column is never cleared when its slot is freed.
+       The slot leaves the named set through the ring from the committed slot
+       to the tail, and the idle close writes its column in the cycle it is
+       taken. The Checkpoints section now says so.
+     - ``slot_reuse`` (slots taken in the cycle a commit frees them) and the
+       filtered-read check of every top-level test
+   * - 28
+     - A retire group passes a serializing micro-op into the next region, so
+       the restore to its checkpoint in the next cycle meets a slot that is
+       already free.
+     - critical
+     - No hardware change. The retire group already ends after a serializing
+       micro-op, and the Regions section now says so.
+     - ``redirect_storm`` and ``precise_sys_close``, with ``a_restore_range``
+       of ``spk_rob_chk``
+   * - 29
+     - An idle close in a restore cycle would take the tail slot while the
+       restore moves the tail.
+     - minor
+     - No hardware change. The idle close is never taken in a restore cycle,
+       and the Checkpoints section now says so.
+     - ``a_no_take_restore`` of ``spk_rat_chk`` in every test
+   * - 30
+     - The slot account of ``+RATE_DETAIL`` counted a stall as short of slots
+       when the room was two only with the slots that the commit of the same
+       cycle frees, so the group limit was under-reported.
+     - minor
+     - The account counts the room as the free count plus the slots that the
+       commit of the cycle frees.
+     - ``rand_stream`` with ``+RATE_DETAIL``

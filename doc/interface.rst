@@ -36,6 +36,12 @@ are undefined after reset, so a program must write a register before it reads
 it. Decode may offer a group in the first cycle after ``rst_n`` rises, and
 the block accepts it.
 
+The execution units and the load-store unit must be reset with the block.
+After ``rst_n`` rises, no result, report, cancel, resolution or
+variable-latency result may be presented for a micro-op that was on an issue
+port before reset, because the room count and the queues start empty and
+count none of them.
+
 Decode
 ------
 
@@ -427,19 +433,29 @@ integer buses 0 to 5 are ranks 1 to 6, FP buses 0 to 3 are ranks 1 to 4. A
 variable-latency result for bank b may be presented on a bus of rank r in
 cycle t only if the room count of bank b in cycle t is at least r. The count
 is 0 to 8. It is 8 after reset and whenever the bank has nothing queued or
-due, and it is never more than the free entries of the bank's write queue.
-The count is registered, so a result presented under it is written however
-many other writers of the bank are active in the same cycle, and no result
-is ever dropped. Results are written in the order of the cycles in which
-they are presented, and in rank order within a cycle.
+due, and it is never more than 8 minus the entries that the bank's write
+queue holds at the start of the cycle in which you see it. The count is
+registered, so a result presented under it is written however many other
+writers of the bank are active in the same cycle. Every result that is
+presented and not filtered is written. Results are written in the order of
+the cycles in which they are presented, and in rank order within a cycle.
+
+A variable-latency result is presented only in a cycle in which its bus
+carries no fixed-latency result, because the bus belongs to its port and the
+port's fixed-latency results arrive at a fixed cycle. The execution unit
+holds the result until such a cycle, as it does while the count is below
+the bus's rank.
 
 When more writers want a bank than its room lets through, the lower ranks go
 first. A variable-latency result of a rank above the count must wait on its
 bus, and the issue ports of a rank above the count hold back their micro-ops
 for that bank, while they can still issue micro-ops for other banks. A writer
 can wait as long as lower ranks keep the count below its rank, and the count
-returns to 8 once the bank has nothing queued or due. How the count is
-formed is described in the microarchitecture guide (Write queue room).
+returns to 8 once the bank has nothing queued or due. The wait is bounded in
+the core, because a waiting result holds back the retire of its micro-op, so
+the registers of the bank that new micro-ops can take run out and the lower
+ranks stop writing the bank. How the count is formed is described in the
+microarchitecture guide (Write queue room).
 
 Branch resolution
 -----------------

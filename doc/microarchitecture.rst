@@ -285,11 +285,18 @@ retires. In that cycle the commit list names the new committed slot, and the
 old committed slot and any earlier slot in the list are freed. The room that
 RN1 compares against is the free count plus the slots that the commit list of
 the same cycle frees, so a slot can be allocated again in the cycle that frees
-it. The idle close uses the same room. The freelist and the reference masks
-drop the allocation vector and the column of a freed slot at the end of that
-cycle. An allocation bound to the slot in the same cycle is kept, because the
-allocation vector takes the new bit over the drop, and the column is copied
-when the group fires from RN2, one cycle or more later.
+it. The idle close uses the same room, and is never taken in a cycle that
+applies a restore. The freelist drops the allocation vector of a freed slot
+at the end of that cycle, and an allocation bound to the slot in the same
+cycle is kept, because the allocation vector takes the new bit over the
+drop. A live-mask column is never cleared when its slot is freed. The slot
+only leaves the named set, which merges the columns of the slots from the
+committed one to the tail, so a column written in the cycle that frees its
+slot stands. A group copies its column when it fires from RN2, and the idle
+close writes its column from the speculative column in the cycle it is
+taken. The slot of an idle close joins the named set when the first group
+bound to it fires, and until then the speculative column names its
+registers.
 
 Regions
 -------
@@ -305,7 +312,9 @@ has passed. Retire runs up to that mark, or up to the scan pointer in precise
 mode. In precise mode a retire group also ends at the first region end,
 because the commit of that region can end precise mode, and micro-ops of the
 next region retired in the same cycle would be left part-way retired under a
-committed checkpoint that still names the registers they freed. The exception report to recovery names the oldest exception of the head
+committed checkpoint that still names the registers they freed. A retire
+group also ends after a serializing micro-op, whose restore to its own
+checkpoint is applied in the next cycle. The exception report to recovery names the oldest exception of the head
 region once every older micro-op of the region has completed, and in precise
 mode only when the faulting micro-op is at the head. Micro-ops without execution (``UC_NOP`` and those with a
 decode-time exception) are marked complete when the ROB allocates them.
@@ -459,7 +468,8 @@ a result for bank b only while room(b) is at least r. Lower ranks therefore
 go first when more writers want a bank than its room lets through, and a
 writer of a higher rank waits until the room reaches its rank. The ranks and
 the latencies that ``spk_prf`` derives from the classes of each port are
-these, with ``CFG_SERVER``:
+these, with ``CFG_SERVER``. Every class that writes a register is in the
+table, so no writer of a file goes uncounted.
 
 .. list-table::
    :header-rows: 1
@@ -467,37 +477,39 @@ these, with ``CFG_SERVER``:
    * - File
      - Rank
      - Port
-     - Fixed latencies
+     - Classes and fixed latencies
      - Variable-latency results
    * - integer
      - 1 to 3
      - I0, I1, I2
-     - 1
+     - ALU, branch, JAL and JALR at 1. I0 also executes ``UC_SYS`` (CSR
+       access, AMO, LR, SC and the other serializing micro-ops) at 1
      - none
    * - integer
      - 4
      - I3
-     - 1, 2 and 3
+     - ALU at 1, FP-to-integer (compare, classify, move, convert) at 2,
+       multiply at 3
      - divide
    * - integer
      - 5 and 6
      - L0, L1
-     - 3 (load hit)
+     - integer loads at 3 on a hit
      - load-miss data
    * - FP
      - 1
      - F0
-     - 4
+     - FP arithmetic, integer-to-FP moves and converts included, at 4
      - none
    * - FP
      - 2
      - F1
-     - 4
+     - FP arithmetic, integer-to-FP moves and converts included, at 4
      - FP divide and square root
    * - FP
      - 3 and 4
      - L0, L1
-     - 3 (load hit)
+     - FP loads at 3 on a hit
      - load-miss data
 
 For example, an integer bank with 4 entries queued, 4 results due next

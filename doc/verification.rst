@@ -568,7 +568,8 @@ passes no plusargs, so you run ``build/top/sim +TEST=rand_stream +SEED=11
 ``+RATE_DETAIL`` also prints an account of the checkpoint slots, built from
 probes of the free count, the RN1 group and the commit list. It gives the
 histograms of slots in use and of ROB occupancy in the cycles stalled for a
-slot, and how many of those cycles had two or more slots free, so that the
+slot, and how many of those cycles had two or more slots in the room (the
+free count plus the slots that the commit of that cycle frees), so that the
 limit of two checkpoints a group stopped the group. It follows every slot
 from its take to the commit that frees it, and compares that lifetime with
 its bound region, from the take of the first micro-op bound to the slot to

@@ -423,10 +423,13 @@ class spk_tb_rate;
       slot_full_rob_square += in_use * in_use;
     end
     if (why == LOSS_CKPT) begin
+      int room;
+      room = free_now;
+      for (int k = 0; k < MAX_CKPT_PER_GROUP; k++) room += int'(vif.probe_commit_rt.valid[k]);
       slot_stall_cycles++;
       slot_stall_use_hist[in_use]++;
       slot_stall_rob_hist[rob_used/ROB_BIN]++;
-      if (free_now >= MAX_CKPT_PER_GROUP) slot_stall_group_limit++;
+      if (room >= MAX_CKPT_PER_GROUP) slot_stall_group_limit++;
       if (close_over) slot_stall_close_req++;
     end
     for (int c = 0; c < SLOT_COUNT; c++)
