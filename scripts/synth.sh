@@ -4,7 +4,7 @@
 set -uo pipefail
 export TMPDIR=/tmp
 root=$(pwd)
-work=$root/build/syn
+work=${SYNTH_WORK:-$root/build/syn}
 jobs=${SYNTH_JOBS:-3}
 : "${FLOW_HOME:?set FLOW_HOME to the OpenROAD-flow-scripts flow folder}"
 
@@ -59,6 +59,7 @@ run_unit() {
     WORK_HOME="$dir" DESIGN_NAME="$design" FLOW_VARIANT=synth
     VERILOG_TOP_PARAMS="$*")
   rm -rf "$dir"
+  rm -f "$work/netlists/$run.v" "$work/netlists/$run.commit"
   mkdir -p "$dir"
   local start=$SECONDS
   echo "synth: $run started"
@@ -66,6 +67,22 @@ run_unit() {
     echo "synth: $run FAILED in the flow after $((SECONDS - start)) s, see $dir/flow.log"
     return 1
   fi
+
+  # Keep the netlist under the run's name for the stitched timing
+  mkdir -p "$work/netlists"
+  if ! python3 "$root/scripts/netlist_rename.py" "$dir/results/asap7/$design/synth/1_2_yosys.v" \
+    "$design" "$run" "$work/netlists/$run.v.part"; then
+    echo "synth: $run has no netlist to keep"
+    return 1
+  fi
+  mv "$work/netlists/$run.v.part" "$work/netlists/$run.v"
+  # A source snapshot names its commit in COMMIT
+  if [ -f "$root/COMMIT" ]; then
+    cp "$root/COMMIT" "$work/netlists/$run.commit"
+  else
+    git -C "$root" rev-parse HEAD >"$work/netlists/$run.commit"
+  fi
+
   lib_files() { "${flow[@]}" --no-print-directory "print-$1" | sed -n "s/^$1: //p"; }
   WC_LIBS=$(lib_files WC_LIB_FILES) BC_LIBS=$(lib_files BC_LIB_FILES) \
     SUPPRESS=$FLOW_HOME/platforms/asap7/liberty_suppressions.tcl \
