@@ -15,7 +15,7 @@ LINT_FLAGS := --lint-only -Wall rtl/lint/verilator.vlt -f rtl/spk.f --top-module
 CHECKERS := $(sort $(wildcard rtl/check/*.sv))
 export VERILATOR VFLAGS
 
-.PHONY: test unit lint elab formal mutants coverage synth pnr clean
+.PHONY: test unit lint elab formal mutants coverage synth sta pnr clean
 
 # Run every unit test and every top-level test, or one top-level test
 test:
@@ -67,6 +67,10 @@ mutants:
 # Synthesize every unit alone, or the one named by UNIT, and time it (outside CI)
 synth:
 	@bash scripts/synth.sh $(UNIT)
+
+# Link the unit netlists of make synth into spk_top and time the whole block (outside CI)
+sta:
+	@bash scripts/sta.sh
 
 # Place and route one unit with the stock flow (outside CI)
 pnr:

@@ -13,9 +13,12 @@ foreach file $::env(BC_LIBS) {
   read_liberty -corner BC $file
 }
 
-# Link the netlist and apply the constraints
-read_verilog $::env(NETLIST)
-link_design $::env(DESIGN)
+# Link the netlists and apply the constraints
+# Stop on a cell that no netlist or library defines, rather than making it a black box.
+foreach file $::env(NETLIST) {
+  read_verilog $file
+}
+link_design -no_black_boxes $::env(DESIGN)
 read_sdc $::env(SDC)
 
 # Leave the reset out before placement, because its net is not buffered
@@ -28,6 +31,20 @@ proc point_name { point } {
     set name [get_name $point]
   }
   return $name
+}
+
+# Name the unit instances that a path passes through, in order
+proc path_units { path } {
+  set units {}
+  foreach point [get_property $path points] {
+    set name [point_name [get_property $point pin]]
+    set parts [split $name /]
+    set unit [expr { [llength $parts] > 2 ? [lindex $parts 0] : "top" }]
+    if { [lindex $units end] != $unit } {
+      lappend units $unit
+    }
+  }
+  return [join $units " > "]
 }
 
 # Print the worst slack of one check at one corner
@@ -47,16 +64,20 @@ proc worst { delay corner name count } {
         [get_property $path slack] \
         [point_name [get_property $path startpoint]] \
         [point_name [get_property $path endpoint]]]
+      if { [info exists ::env(PATH_UNITS)] } {
+        puts "sta: path $rank units [path_units $path]"
+      }
     }
   }
 }
 
 # Report the size
-puts "sta: cells [llength [get_cells *]]"
+puts "sta: cells [llength [get_cells -hierarchical *]]"
 puts "sta: flops [llength [all_registers]]"
 
-# Report setup at both corners, hold at both, and the five worst setup paths
-worst max WC setup 5
+# Report setup at both corners, hold at both, and the worst setup paths
+set count [expr { [info exists ::env(PATH_COUNT)] ? $::env(PATH_COUNT) : 5 }]
+worst max WC setup $count
 worst max BC setup 1
 worst min WC hold 1
 worst min BC hold 1

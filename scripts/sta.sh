@@ -1,0 +1,130 @@
+#!/usr/bin/env bash
+# Stitched timing of the whole block from its unit netlists
+
+set -uo pipefail
+export TMPDIR=/tmp
+root=$(pwd)
+work=${SYNTH_WORK:-$root/build/syn}
+out=${STA_OUT:-$root/build/sta}
+: "${FLOW_HOME:?set FLOW_HOME to the OpenROAD-flow-scripts flow folder}"
+
+# Unit instances of spk_top and the synthesis run that each one takes
+# I1 and I2 differ from I0 only in their bank-room rank, L1 from L0 and F0
+# from F1, so they take the netlist of that run (see the README).
+instances=(
+  "u_decode_queue spk_decode_queue"
+  "u_rat spk_rat"
+  "u_freelist spk_freelist"
+  "u_live spk_live"
+  "u_ready spk_ready"
+  "u_arb spk_arb"
+  "u_prf_int spk_prf_int"
+  "u_prf_fp spk_prf_fp"
+  "u_dispatch spk_dispatch"
+  "g_iq[0].u_iq spk_iq_i0"
+  "g_iq[1].u_iq spk_iq_i0"
+  "g_iq[2].u_iq spk_iq_i0"
+  "g_iq[3].u_iq spk_iq_i3"
+  "g_iq[4].u_iq spk_iq_l0"
+  "g_iq[5].u_iq spk_iq_l0"
+  "g_iq[6].u_iq spk_iq_s0"
+  "g_iq[7].u_iq spk_iq_f1"
+  "g_iq[8].u_iq spk_iq_f1"
+  "u_bypass spk_bypass"
+  "u_rob spk_rob"
+  "u_recover spk_recover"
+)
+
+mkdir -p "$out"
+start=$SECONDS
+echo "sta: stitching spk_top from the unit netlists in $work/netlists"
+
+# Check that every run has its netlist and collect the commits
+runs=()
+map=()
+failed=0
+for entry in "${instances[@]}"; do
+  read -r instance run <<<"$entry"
+  map+=("$instance" "$run")
+  [[ " ${runs[*]} " == *" $run "* ]] && continue
+  runs+=("$run")
+  if [ ! -s "$work/netlists/$run.v" ]; then
+    echo "sta: no netlist for $run, run make synth UNIT=$run"
+    failed=1
+  fi
+done
+[ $failed -eq 0 ] || { echo "sta: FAILED"; exit 1; }
+for run in "${runs[@]}"; do
+  printf "sta: netlist %-18s commit %s\n" "$run" "$(cut -c1-12 "$work/netlists/$run.commit")"
+done
+
+# Cut each unit netlist down to its ports for the glue
+stubs=$out/unit_ports.v
+for run in "${runs[@]}"; do
+  awk -v name="$run" '
+    $1 == "module" { inside = (index($2, name "(") == 1 || $2 == name) }
+    inside && /^module / { header = 1 }
+    header { print; if (/;/) header = 0; next }
+    inside && /^  (input|output|inout) / { print }
+    inside && /^endmodule/ { print; exit }' "$work/netlists/$run.v"
+done >"$stubs"
+
+# Read the library lists of the flow
+flow=(make -C "$FLOW_HOME" --no-print-directory DESIGN_CONFIG="$root/syn/config.mk")
+lib_files() { "${flow[@]}" "print-$1" | sed -n "s/^$1: //p"; }
+WC_LIBS=$(lib_files WC_LIB_FILES)
+BC_LIBS=$(lib_files BC_LIB_FILES)
+[ -n "$WC_LIBS" ] && [ -n "$BC_LIBS" ] || { echo "sta: no library list from the flow"; exit 1; }
+export WC_LIBS BC_LIBS
+
+# Map the glue of spk_top with every unit instance renamed to its run
+echo "sta: mapping the glue of spk_top"
+glue_start=$SECONDS
+if ! GLUE_MAP="${map[*]}" GLUE_STUBS=$stubs GLUE_OUT=$out/spk_top_glue.v GLUE_LIBS="$WC_LIBS" \
+  GLUE_DFF_LIB=$(tr ' ' '\n' <<<"$WC_LIBS" | grep _SEQ_) \
+  yosys -q -l "$out/glue.log" -c "$root/syn/glue.tcl" >/dev/null 2>&1; then
+  echo "sta: glue FAILED, see $out/glue.log"
+  tail -5 "$out/glue.log"
+  exit 1
+fi
+echo "sta: glue mapped in $((SECONDS - glue_start)) s, $(awk '/cells$/ { print $1; exit }' "$out/spk_top_glue.v.stat") cells"
+
+# Time the whole block at both corners
+echo "sta: timing the whole block at the slow and fast corners"
+netlists="$out/spk_top_glue.v"
+for run in "${runs[@]}"; do
+  netlists="$netlists $work/netlists/$run.v"
+done
+sta_start=$SECONDS
+NETLIST=$netlists DESIGN=spk_top SDC=$root/syn/constraints.sdc PATH_COUNT=10 PATH_UNITS=1 \
+  SUPPRESS=$FLOW_HOME/platforms/asap7/liberty_suppressions.tcl \
+  sta -no_init -no_splash -exit "$root/syn/sta.tcl" >"$out/sta.log" 2>&1
+status=$?
+echo "sta: OpenSTA finished in $((SECONDS - sta_start)) s with status $status"
+
+# Fail on an unlinked cell, an error or a missing figure
+if [ $status -ne 0 ] || grep -E -q "^(Error|\[ERROR)|module .* not found|black box" "$out/sta.log"; then
+  grep -E -m5 "^(Error|\[ERROR)|module .* not found|black box" "$out/sta.log"
+  echo "sta: FAILED, see $out/sta.log"
+  exit 1
+fi
+for key in "cells" "flops" "WC setup slack" "BC setup slack" "WC hold slack" "BC hold slack"; do
+  value=$(sed -n "s/^sta: $key //p" "$out/sta.log" | head -1)
+  if [ -z "$value" ] || [ "$value" = none ]; then
+    echo "sta: no $key figure in $out/sta.log"
+    failed=1
+  fi
+done
+for rank in $(seq 1 10); do
+  grep -q "^sta: path $rank slack " "$out/sta.log" && grep -q "^sta: path $rank units " "$out/sta.log" ||
+    { echo "sta: path $rank missing from $out/sta.log"; failed=1; }
+done
+grep -q "^sta: end" "$out/sta.log" || { echo "sta: $out/sta.log has no end line"; failed=1; }
+
+# Print the figures
+grep "^sta: \(cells\|flops\|WC\|BC\|path\)" "$out/sta.log" | tee "$out/summary.txt"
+echo "sta: finished in $((SECONDS - start)) s"
+if [ $failed -ne 0 ]; then
+  echo "sta: FAILED"
+  exit 1
+fi
