@@ -15,7 +15,7 @@ LINT_FLAGS := --lint-only -Wall rtl/lint/verilator.vlt -f rtl/spk.f --top-module
 CHECKERS := $(sort $(wildcard rtl/check/*.sv))
 export VERILATOR VFLAGS
 
-.PHONY: test unit lint elab formal mutants coverage synth sta pnr clean
+.PHONY: test unit lint elab formal mutants coverage synth sta netsim pnr clean
 
 # Run every unit test and every top-level test, or one top-level test
 test:
@@ -71,6 +71,11 @@ synth:
 # Link the unit netlists of make synth into spk_top and time the whole block (outside CI)
 sta:
 	@bash scripts/sta.sh
+
+# Simulate the unit netlists inside spk_top on one top-level test, then check the
+# whole-block netlist out of reset from X in Icarus (outside CI)
+netsim:
+	@TEST=$(or $(TEST),b2b_alu) SEED=$(SEED) NETSIM_UNITS="$(UNIT)" bash scripts/netsim.sh
 
 # Place and route one unit with the stock flow (outside CI)
 pnr:

@@ -8,9 +8,8 @@ work=${SYNTH_WORK:-$root/build/syn}
 out=${STA_OUT:-$root/build/sta}
 : "${FLOW_HOME:?set FLOW_HOME to the OpenROAD-flow-scripts flow folder}"
 
-# Unit instances of spk_top and the synthesis run that each one takes
-# I1 and I2 differ from I0 only in their bank-room rank, L1 from L0 and F0
-# from F1, so they take the netlist of that run (see the README).
+# Unit instances of spk_top, the run that each one takes and, for a queue, the run
+# that stands in for it in a partial timing (the same queue but for its bank-room rank)
 instances=(
   "u_decode_queue spk_decode_queue"
   "u_rat spk_rat"
@@ -22,18 +21,22 @@ instances=(
   "u_prf_fp spk_prf_fp"
   "u_dispatch spk_dispatch"
   "g_iq[0].u_iq spk_iq_i0"
-  "g_iq[1].u_iq spk_iq_i0"
-  "g_iq[2].u_iq spk_iq_i0"
+  "g_iq[1].u_iq spk_iq_i1 spk_iq_i0"
+  "g_iq[2].u_iq spk_iq_i2 spk_iq_i0"
   "g_iq[3].u_iq spk_iq_i3"
   "g_iq[4].u_iq spk_iq_l0"
-  "g_iq[5].u_iq spk_iq_l0"
+  "g_iq[5].u_iq spk_iq_l1 spk_iq_l0"
   "g_iq[6].u_iq spk_iq_s0"
-  "g_iq[7].u_iq spk_iq_f1"
+  "g_iq[7].u_iq spk_iq_f0 spk_iq_f1"
   "g_iq[8].u_iq spk_iq_f1"
   "u_bypass spk_bypass"
   "u_rob spk_rob"
   "u_recover spk_recover"
 )
+
+# A partial timing (STA_PARTIAL=1) stands in for each missing netlist with the queue
+# named above or with the ports alone, and always fails the target.
+partial=${STA_PARTIAL:-0}
 
 mkdir -p "$out"
 start=$SECONDS
@@ -42,32 +45,66 @@ echo "sta: stitching spk_top from the unit netlists in $work/netlists"
 # Check that every run has its netlist and collect the commits
 runs=()
 map=()
+stand_ins=()
 failed=0
 for entry in "${instances[@]}"; do
-  read -r instance run <<<"$entry"
-  map+=("$instance" "$run")
-  [[ " ${runs[*]} " == *" $run "* ]] && continue
-  runs+=("$run")
+  read -r instance run stand_in <<<"$entry"
   if [ ! -s "$work/netlists/$run.v" ]; then
-    echo "sta: no netlist for $run, run make synth UNIT=$run"
-    failed=1
+    if [ "$partial" != 1 ]; then
+      echo "sta: no netlist for $run, run make synth UNIT=$run"
+      failed=1
+    elif [ -n "$stand_in" ] && [ -s "$work/netlists/$stand_in.v" ]; then
+      echo "sta: PARTIAL, $instance takes the netlist of $stand_in in place of $run"
+      run=$stand_in
+    else
+      echo "sta: PARTIAL, $instance is stood in for by the ports of $run alone"
+      [[ " ${stand_ins[*]} " == *" $run "* ]] || stand_ins+=("$run")
+      map+=("$instance" "$run")
+      continue
+    fi
   fi
+  map+=("$instance" "$run")
+  [[ " ${runs[*]} " == *" $run "* ]] || runs+=("$run")
 done
 [ $failed -eq 0 ] || { echo "sta: FAILED"; exit 1; }
 for run in "${runs[@]}"; do
   printf "sta: netlist %-18s commit %s\n" "$run" "$(cut -c1-12 "$work/netlists/$run.commit")"
 done
 
-# Cut each unit netlist down to its ports for the glue
-stubs=$out/unit_ports.v
-for run in "${runs[@]}"; do
-  awk -v name="$run" '
+# Write the ports of each missing run from its RTL, for a partial timing
+for run in "${stand_ins[@]}"; do
+  read -r _ design params < <(sed -n "s/^  \"\($run .*\)\"$/\1/p" scripts/synth.sh)
+  set -- $params
+  overrides=()
+  while [ $# -ge 2 ]; do
+    overrides+=(-G "$1=$2")
+    shift 2
+  done
+  yosys -q -p "read_slang -f rtl/spk.f --top $design --unroll-limit 1000000 ${overrides[*]};
+    hierarchy -top $design; rename $design $run; write_verilog -noattr $out/$run.rtl.v" \
+    >"$out/$run.rtl.log" 2>&1 || { echo "sta: no ports for $run, see $out/$run.rtl.log"; exit 1; }
+done
+
+# Cut a netlist down to the ports of one module
+ports_of() {
+  awk -v name="$2" '
     $1 == "module" { inside = (index($2, name "(") == 1 || $2 == name) }
     inside && /^module / { header = 1 }
     header { print; if (/;/) header = 0; next }
     inside && /^  (input|output|inout) / { print }
-    inside && /^endmodule/ { print; exit }' "$work/netlists/$run.v"
-done >"$stubs"
+    inside && /^endmodule/ { print; exit }' "$1"
+}
+
+# Give the glue the ports of every unit
+stubs=$out/unit_ports.v
+{
+  for run in "${runs[@]}"; do
+    ports_of "$work/netlists/$run.v" "$run"
+  done
+  for run in "${stand_ins[@]}"; do
+    ports_of "$out/$run.rtl.v" "$run" | tee "$out/$run.ports.v"
+  done
+} >"$stubs"
 
 # Read the library lists of the flow
 flow=(make -C "$FLOW_HOME" --no-print-directory DESIGN_CONFIG="$root/syn/config.mk")
@@ -94,6 +131,9 @@ echo "sta: timing the whole block at the slow and fast corners"
 netlists="$out/spk_top_glue.v"
 for run in "${runs[@]}"; do
   netlists="$netlists $work/netlists/$run.v"
+done
+for run in "${stand_ins[@]}"; do
+  netlists="$netlists $out/$run.ports.v"
 done
 sta_start=$SECONDS
 NETLIST=$netlists DESIGN=spk_top SDC=$root/syn/constraints.sdc PATH_COUNT=10 PATH_UNITS=1 \
@@ -124,6 +164,10 @@ grep -q "^sta: end" "$out/sta.log" || { echo "sta: $out/sta.log has no end line"
 # Print the figures
 grep "^sta: \(cells\|flops\|WC\|BC\|path\)" "$out/sta.log" | tee "$out/summary.txt"
 echo "sta: finished in $((SECONDS - start)) s"
+if [ "$partial" = 1 ]; then
+  echo "sta: PARTIAL timing, ${#stand_ins[@]} runs stood in for by their ports, so the target FAILED"
+  exit 1
+fi
 if [ $failed -ne 0 ]; then
   echo "sta: FAILED"
   exit 1
