@@ -47,7 +47,7 @@ rat_probes=(
   "logic [DEC_WIDTH-1:0] head_load_rn1"
   "logic [DEC_WIDTH-1:0] head_store_rn1"
   "logic [DEC_WIDTH-1:0] head_need_rn1"
-  "group_count_t ckpt_limit_rn1"
+  "logic [2:0] ckpt_limit_rn1"
 )
 
 rm -rf "$out/gates"

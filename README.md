@@ -115,14 +115,18 @@ it. `scripts/cosim_log.py` turns QEMU's register dumps into a log in the
 layout of `spike --log-commits`, in `build/cosim`. The test is described in
 `doc/verification.rst` (Cosim test).
 
-Two targets run outside CI, because they take too long. They need
+Four targets run outside CI, because they take too long. They need
 OpenROAD-flow-scripts with the ASAP7 platform, with `FLOW_HOME` set to its
 `flow` folder:
 
 | Command | Result |
 | --- | --- |
-| `make synth` | synthesis of every unit alone (or of the units named in `UNIT`), three at a time, with cell and flop counts, worst setup and hold slack at 333 MHz from OpenSTA at the slow and fast corners, and the five worst setup paths of each unit, in `build/syn/summary.txt` |
+| `make synth` | synthesis of every unit alone (or of the units named in `UNIT`), three at a time, with cell and flop counts, worst setup and hold slack at 333 MHz from OpenSTA at the slow and fast corners, and the five worst setup paths of each unit, in `build/syn/summary.txt`, and each unit netlist under its run name in `build/syn/netlists` |
+| `make sta` | the unit netlists of `make synth` linked into `spk_top` with a netlist of its own glue, and timed as one block at both corners, with the worst setup and hold slack and the ten worst setup paths with the units that each one crosses, in `build/sta/summary.txt` |
+| `make netsim UNIT=<unit>` | the named units from their netlists inside the RTL of `spk_top` (every unit when `UNIT` is empty), on one top-level test (`TEST`, `b2b_alu` by default), then an Icarus run of the netlist out of reset from X |
 | `make pnr UNIT=spk_prf_bank` | the stock flow on one unit from `syn/config.mk` and `syn/constraints.sdc`, reporting unrouted nets, router DRC and slack at both corners |
+
+### Synthesis
 
 The whole block is past the size that the flow routes or maps in reasonable
 time, so `make pnr` places and routes unit by unit and `make synth`
@@ -132,10 +136,53 @@ The result buses arrive 1800 ps into the cycle, and every other port is
 taken to be registered at the unit boundary, with 600 ps outside on each
 side. A path that crosses two units in one cycle (the RN1 freelist offer into
 rename, or a wakeup broadcast into another queue) is therefore timed only in
-part by the unit runs. `make synth UNIT="spk_dispatch spk_iq_l0"` runs the
-named units only. The issue queue runs as `spk_iq_i0`, `spk_iq_i3`,
-`spk_iq_l0`, `spk_iq_s0` and `spk_iq_f1`, and the register file as
-`spk_prf_int` and `spk_prf_fp`.
+part by the unit runs, and `make sta` times it whole.
+`make synth UNIT="spk_dispatch spk_iq_l0"` runs the named units only. Each
+parameter set runs under its own name: the issue queue as `spk_iq_i0` to
+`spk_iq_i3`, `spk_iq_l0`, `spk_iq_l1`, `spk_iq_s0`, `spk_iq_f0` and
+`spk_iq_f1`, and the register file as `spk_prf_int` and `spk_prf_fp`, which
+makes 21 runs. Every run keeps its flat netlist as
+`build/syn/netlists/<run>.v`, with the top module named after the run, and
+the commit that it was synthesized from in `<run>.commit`.
+
+### Stitched timing
+
+`make sta` reads the top with Yosys, every unit as a black box, and gives
+each unit instance the module name of its run (`syn/glue.tcl`). The glue
+that is left, the tag mux of the wakeup broadcasts and the event counters
+of `spk_perf`, is mapped to ASAP7 cells with the flow's ABC script. OpenSTA
+then reads the glue and the 21 unit netlists, links `spk_top` and applies
+`syn/constraints.sdc` at the top's ports, so a path that crosses units is
+timed from flop to flop (`syn/sta.tcl`). The reset is left out before
+placement, because its net is not buffered until then. A missing netlist, a
+cell that links to nothing, an OpenSTA error or a figure missing from the
+report fails the target.
+
+After a unit changes, run `make synth UNIT=<run>` for it and then
+`make sta`. While some runs have no netlist yet, `STA_PARTIAL=1 make sta`
+times what there is: a queue without its own netlist takes the netlist of the
+queue that differs from it only in its bank-room rank (I1 and I2 take I0's,
+L1 L0's and F0 F1's), and any other missing unit is stood in for by its ports
+alone, so no path through it is timed. A partial timing always fails the
+target.
+
+### Netlist simulation
+
+`make netsim` puts each named unit netlist behind the RTL interface of its
+unit (`scripts/netsim_wrap.py`), keeps the RTL of `spk_top` and of the other
+units, and builds the top-level testbench with Verilator and the platform's
+cell models (`verilog/stdcell`, the RVT files and `empty.v`). The RTL of
+`spk_top` stays so that the testbench's probes of the nets between units
+find them. The checkers are left out, because they bind to nets inside the
+units, and the five internal nets of `spk_rat` that the account of lost
+rename slots reads are tied to zero when `spk_rat` is a netlist. The
+reset-from-X check (`scripts/netsim_reset.py`) runs the whole-block netlist
+(the glue of `make sta` and every unit netlist) in Icarus, from X with no
+random initialization, with every input at zero and reset held for four
+cycles. Then, for 16 cycles, every bit of the ready, valid, room, commit,
+precise, kill and counter response outputs and the valid bits of the flush
+and trap must be known. With one unit named, the check runs on that unit's
+netlist alone and takes every output of it.
 
 ## Results
 
