@@ -209,6 +209,8 @@ Each figure below names the make target that measured it.
 | `spk_prf_bank` layout | routed, no DRC, no negative slack | every net routed, 0 router DRC, setup +611 ps and hold +69 ps at the slow corner, setup +1208 ps and hold +35 ps at the fast corner, 26,344 cells | `make pnr UNIT=spk_prf_bank`, on the bank before its room count was changed |
 | unit synthesis at 333 MHz | no negative slack | no negative setup or hold slack at either corner in any of the 17 unit runs (see the table below), the worst being `spk_dispatch` at +348 ps | `make synth` |
 | whole-block synthesis at 333 MHz | no negative slack | not measured: the flat run and the hierarchical run (`SYNTH_HIERARCHICAL=1`, every module kept) were started, and neither finished technology mapping (the hierarchical run was stopped after 2 h 55 min, at the sixth of the nine issue queues) | the stock flow on `spk_top` |
+| whole-block stitched timing at 333 MHz | no negative slack | not measured: `make sta` needs all 21 unit netlists, and 3 were kept by `make synth` when the attempt stopped (see Known issues) | `make sta` |
+| whole-block netlist simulation | `b2b_alu` passes, every control output known out of reset from X | not run: the unit netlists were not all there, and the Verilator front end had not finished one 149,888-cell unit netlist in 27 minutes (see Known issues) | `make netsim` |
 
 `rand_stream` counts a micro-op as renamed when it enters RN2, and measures
 over 50,000 cycles with the scoreboard on. Every port accepts every cycle,
@@ -312,11 +314,38 @@ Each line is a missed target, a failing check or a feature not built yet.
 - The whole block has not been synthesized, after two attempts with the
   stock flow on `spk_top`. The flat run did not finish technology mapping in
   an hour, and the hierarchical run (`SYNTH_HIERARCHICAL=1`, every module
-  kept) was stopped after 2 h 55 min, still mapping the issue queues. Alone, each
-  unit took 15 to 60 minutes on a shared machine. The unit runs of `make synth` take every port but the result buses
-  as registered, so a path that crosses units in one cycle (the RN1 freelist
-  offer into rename, the wakeup broadcast from one queue into the others) is
-  not timed end to end.
+  kept) was stopped after 2 h 55 min, still mapping the issue queues. Alone,
+  each unit took 15 to 60 minutes on a shared machine. The unit runs of
+  `make synth` take every port but the result buses as registered, so a path
+  that crosses units in one cycle (the RN1 freelist offer into rename, the
+  wakeup broadcast from one queue into the others) is not timed end to end
+  by them.
+- The whole block has not been timed by `make sta` yet, so the wakeup-select
+  loop across the queues, the RN1 freelist offer into rename, select to the
+  bank room count and the load-miss cancel into the kill flops have no
+  end-to-end figure. In the one attempt, the unit runs were started three at
+  a time from commit b1c2ea7 (`spk_prf_int` and `spk_prf_fp` queued from
+  1d7a345, which adds `rtl/spk_prf_room.sv` and changes nothing else that is
+  synthesized). `spk_recover` (134 s), `spk_rat` (2,477 s) and `spk_rob`
+  (4,041 s) finished with the figures of the table above, and `spk_live`,
+  `spk_iq_i0` and `spk_freelist` were still in ABC when the attempt stopped,
+  on a machine with a load average above 30. With port-only stand-ins for
+  every unit, the glue of `spk_top` maps to 11,721 cells (1,330 flops, nearly
+  all in the event counters) and its own paths have +1956 ps of setup slack
+  at the slow corner and +31 ps of hold slack. A partial timing
+  (`STA_PARTIAL=1 make sta`) was stopped unfinished, because it writes the
+  ports of each missing run from its RTL with Yosys, which took minutes per
+  run under that load.
+- The netlist simulation of the whole block has not been run. The Verilator
+  build of the top-level testbench with `spk_rat` from its netlist
+  (`make netsim UNIT=spk_rat`, 149,888 cells) was stopped after 26 min 56 s
+  of wall time (6.7 minutes of CPU) at 1.7 GB, still in the Verilator front
+  end, so the whole block of about two million cells is out of reach on this
+  machine for Verilator. The Icarus reset-from-X check of the whole-block
+  netlist has not been run either. The issue queues I1, I2, L1 and F0 need
+  their own netlists for it (`spk_iq_i1`, `spk_iq_i2`, `spk_iq_l1` and
+  `spk_iq_f0`), because they differ from I0, L0 and F1 in their bank-room
+  rank.
 - The cosim runs have no exception, trap or interrupt.
   `dv/tests/cases/cosim_ftq.S` fills the fetch-target queue and checks the
   fetch hold of the cosim decode model.
