@@ -113,8 +113,8 @@ if ! /usr/bin/time -v -o "$out/top/build.time" $VERILATOR $VFLAGS -Wno-MULTIDRIV
   echo "netsim: verilator build FAILED after $((SECONDS - build_start)) s"
   exit 1
 fi
-memory=$(awk '/Maximum resident/ { printf "%.1f", $NF / 1048576 }' "$out/top/build.time")
-echo "netsim: built in $((SECONDS - build_start)) s, peak memory $memory GB for the largest step"
+memory=$(awk '/Maximum resident/ { printf "%.0f", $NF / 1024 }' "$out/top/build.time")
+echo "netsim: built in $((SECONDS - build_start)) s, peak memory $memory MB for the largest step"
 
 # Run one top-level test
 echo "netsim: running $test with seed $seed"
@@ -167,16 +167,16 @@ if ! /usr/bin/time -v -o "$out/reset/build.time" iverilog -o "$out/reset/sim.vvp
   echo "netsim: icarus build FAILED"
   exit 1
 fi
-memory=$(awk '/Maximum resident/ { printf "%.1f", $NF / 1048576 }' "$out/reset/build.time")
-echo "netsim: icarus compiled in $((SECONDS - reset_start)) s, peak memory $memory GB"
+memory=$(awk '/Maximum resident/ { printf "%.0f", $NF / 1024 }' "$out/reset/build.time")
+echo "netsim: icarus compiled in $((SECONDS - reset_start)) s, peak memory $memory MB"
 /usr/bin/time -v -o "$out/reset/run.time" vvp -n "$out/reset/sim.vvp" >"$out/reset/run.log" 2>&1
 grep "^reset_x" "$out/reset/run.log" | head -20
-memory=$(awk '/Maximum resident/ { printf "%.1f", $NF / 1048576 }' "$out/reset/run.time")
+memory=$(awk '/Maximum resident/ { printf "%.0f", $NF / 1024 }' "$out/reset/run.time")
 if ! grep -q "^TEST PASSED" "$out/reset/run.log"; then
   echo "netsim: reset check FAILED, see $out/reset/run.log"
   failed=1
 else
-  echo "netsim: reset check passed, peak memory $memory GB"
+  echo "netsim: reset check passed, peak memory $memory MB"
 fi
 
 echo "netsim: finished in $((SECONDS - start)) s"

@@ -342,7 +342,14 @@ Each line is a missed target, a failing check or a feature not built yet.
   of wall time (6.7 minutes of CPU) at 1.7 GB, still in the Verilator front
   end, so the whole block of about two million cells is out of reach on this
   machine for Verilator. The Icarus reset-from-X check of the whole-block
-  netlist has not been run either. The issue queues I1, I2, L1 and F0 need
+  netlist has not been run either. What was run instead is
+  `make netsim UNIT=spk_recover SEED=1`, with the 2,180-cell netlist of
+  `spk_recover` inside the RTL of the rest of the block: the build took
+  28 min 42 s of wall time at a peak of 1.1 GB (nearly all of it the RTL of
+  the other units, under the same load), `b2b_alu` passed with 359 of 359
+  dependent pairs one cycle apart, and the Icarus run of the `spk_recover`
+  netlist alone left reset with all 7 of its outputs known in each of 16
+  cycles (compiled and run in about 1 s each). The issue queues I1, I2, L1 and F0 need
   their own netlists for it (`spk_iq_i1`, `spk_iq_i2`, `spk_iq_l1` and
   `spk_iq_f0`), because they differ from I0, L0 and F1 in their bank-room
   rank.
