@@ -71,18 +71,36 @@ for run in "${runs[@]}"; do
   printf "sta: netlist %-18s commit %s\n" "$run" "$(cut -c1-12 "$work/netlists/$run.commit")"
 done
 
-# Write the ports of each missing run from its RTL, for a partial timing
-for run in "${stand_ins[@]}"; do
+# Write the ports of each missing run from its RTL, three at a time, for a partial timing
+# Keep them by the hash of rtl/, because each one takes minutes on a loaded machine.
+tree=$(git rev-parse HEAD:rtl 2>/dev/null || echo none)
+[ -n "$(git status --porcelain rtl 2>/dev/null)" ] && tree=none
+write_ports() {
+  local run=$1 design params
   read -r _ design params < <(sed -n "s/^  \"\($run .*\)\"$/\1/p" scripts/synth.sh)
   set -- $params
-  overrides=()
+  local overrides=()
   while [ $# -ge 2 ]; do
     overrides+=(-G "$1=$2")
     shift 2
   done
   yosys -q -p "read_slang -f rtl/spk.f --top $design --unroll-limit 1000000 ${overrides[*]};
-    hierarchy -top $design; rename $design $run; write_verilog -noattr $out/$run.rtl.v" \
-    >"$out/$run.rtl.log" 2>&1 || { echo "sta: no ports for $run, see $out/$run.rtl.log"; exit 1; }
+    hierarchy -top $design; rename $design $run; select $run;
+    write_verilog -noattr -selected $out/$run.rtl.v" >"$out/$run.rtl.log" 2>&1 &&
+    echo "$tree" >"$out/$run.rtl.tree"
+}
+for run in "${stand_ins[@]}"; do
+  [ "$tree" != none ] && [ "$(cat "$out/$run.rtl.tree" 2>/dev/null)" = "$tree" ] && continue
+  rm -f "$out/$run.rtl.tree"
+  while [ "$(jobs -rp | wc -l)" -ge 3 ]; do
+    wait -n
+  done
+  echo "sta: writing the ports of $run from its RTL"
+  write_ports "$run" &
+done
+wait
+for run in "${stand_ins[@]}"; do
+  [ -f "$out/$run.rtl.tree" ] || { echo "sta: no ports for $run, see $out/$run.rtl.log"; exit 1; }
 done
 
 # Cut a netlist down to the ports of one module
