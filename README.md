@@ -210,6 +210,7 @@ Each figure below names the make target that measured it.
 | unit synthesis at 333 MHz | no negative slack | no negative setup or hold slack at either corner in any of the 17 unit runs (see the table below), the worst being `spk_dispatch` at +348 ps | `make synth` |
 | whole-block synthesis at 333 MHz | no negative slack | not measured: the flat run and the hierarchical run (`SYNTH_HIERARCHICAL=1`, every module kept) were started, and neither finished technology mapping (the hierarchical run was stopped after 2 h 55 min, at the sixth of the nine issue queues) | the stock flow on `spk_top` |
 | whole-block stitched timing at 333 MHz | no negative slack | not measured: `make sta` needs all 21 unit netlists, and 3 were kept by `make synth` when the attempt stopped (see Known issues) | `make sta` |
+| partial stitched timing, `spk_rob`, `spk_recover`, `spk_rat` and the glue from their netlists (commit b1c2ea7), the other 18 runs as ports only | for information | setup -70.1 ps at the slow corner and +1531.3 ps at the fast corner, hold +31.1 ps and +32.5 ps, 368,849 cells, missed | `STA_PARTIAL=1 make sta` |
 | whole-block netlist simulation | `b2b_alu` passes, every control output known out of reset from X | not run: the unit netlists were not all there, and the Verilator front end had not finished one 149,888-cell unit netlist in 27 minutes (see Known issues) | `make netsim` |
 
 `rand_stream` counts a micro-op as renamed when it enters RN2, and measures
@@ -332,10 +333,20 @@ Each line is a missed target, a failing check or a feature not built yet.
   on a machine with a load average above 30. With port-only stand-ins for
   every unit, the glue of `spk_top` maps to 11,721 cells (1,330 flops, nearly
   all in the event counters) and its own paths have +1956 ps of setup slack
-  at the slow corner and +31 ps of hold slack. A partial timing
-  (`STA_PARTIAL=1 make sta`) was stopped unfinished, because it writes the
-  ports of each missing run from its RTL with Yosys, which took minutes per
-  run under that load.
+  at the slow corner and +31 ps of hold slack. A partial timing with the
+  netlists of `spk_rob`, `spk_recover` and `spk_rat` and the other 18 runs
+  as ports only (`STA_PARTIAL=1 make sta`, 549 s) misses by 70.1 ps at the
+  slow corner. Its ten worst paths all start at the ROB head place
+  (`u_rob/head_place[5]`), pass through `spk_recover` and back into
+  `spk_rob`, and end at the checkpoint free count or tail of `spk_rat`
+  (`rat_free_q`, `rat_tail_q`), from -70.1 ps to +90.9 ps. Of its 3031 ps,
+  about 970 ps is the fan-out of the head place inside `spk_rob` (a chain of
+  18 buffers), 375 ps is in `spk_recover`, 885 ps is in `spk_rob` again
+  and 800 ps is in `spk_rat`. The three units are not this branch's to
+  change, so the path is reported for their owners. The wakeup-select loop,
+  the RN1 freelist offer, select to the bank room and the load-miss cancel
+  need the queue, freelist, register file and bypass netlists, which were
+  not ready.
 - The netlist simulation of the whole block has not been run. The Verilator
   build of the top-level testbench with `spk_rat` from its netlist
   (`make netsim UNIT=spk_rat`, 149,888 cells) was stopped after 26 min 56 s
