@@ -337,9 +337,10 @@ Each line is a missed target, a failing check or a feature not built yet.
   netlists of `spk_rob`, `spk_recover` and `spk_rat` and the other 18 runs
   as ports only (`STA_PARTIAL=1 make sta`, 549 s) misses by 70.1 ps at the
   slow corner. Its ten worst paths all start at the ROB head place
-  (`u_rob/head_place[5]`), pass through `spk_recover` and back into
-  `spk_rob`, and end at the checkpoint free count or tail of `spk_rat`
-  (`rat_free_q`, `rat_tail_q`), from -70.1 ps to +90.9 ps. Of its 3031 ps,
+  (`u_rob/head_place[5]`) and run through `rob_all_head_rt` into
+  `spk_recover`, through `rcv_all_restore_rs` back into `spk_rob`, and
+  through `rob_all_commit_rt` to the checkpoint free count or tail of
+  `spk_rat` (`rat_free_q`, `rat_tail_q`), from -70.1 ps to +90.9 ps. Of its 3031 ps,
   about 970 ps is the fan-out of the head place inside `spk_rob` (a chain of
   18 buffers), 375 ps is in `spk_recover`, 885 ps is in `spk_rob` again
   and 800 ps is in `spk_rat`. The three units are not this branch's to
