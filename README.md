@@ -210,7 +210,7 @@ Each figure below names the make target that measured it.
 | unit synthesis at 333 MHz | no negative slack | no negative setup or hold slack at either corner in any of the 17 unit runs (see the table below), the worst being `spk_dispatch` at +348 ps | `make synth` |
 | whole-block synthesis at 333 MHz | no negative slack | not measured: the flat run and the hierarchical run (`SYNTH_HIERARCHICAL=1`, every module kept) were started, and neither finished technology mapping (the hierarchical run was stopped after 2 h 55 min, at the sixth of the nine issue queues) | the stock flow on `spk_top` |
 | whole-block stitched timing at 333 MHz | no negative slack | not measured: `make sta` needs all 21 unit netlists, and 3 were kept by `make synth` when the attempt stopped (see Known issues) | `make sta` |
-| partial stitched timing, `spk_rob`, `spk_recover`, `spk_rat` and the glue from their netlists (commit b1c2ea7), the other 18 runs as ports only | for information | setup -70.1 ps at the slow corner and +1531.3 ps at the fast corner, hold +31.1 ps and +32.5 ps, 368,849 cells, missed | `STA_PARTIAL=1 make sta` |
+| partial stitched timing, `spk_rob`, `spk_recover`, `spk_rat`, `spk_live`, `spk_iq_i0` (also standing in for I1 and I2) and the glue from their netlists (commit b1c2ea7), the other 14 runs as ports only | for information | setup -484.1 ps at the slow corner and +1313.6 ps at the fast corner, hold +31.1 ps and +32.5 ps, 789,112 cells, missed | `STA_PARTIAL=1 make sta` |
 | whole-block netlist simulation | `b2b_alu` passes, every control output known out of reset from X | not run: the unit netlists were not all there, and the Verilator front end had not finished one 149,888-cell unit netlist in 27 minutes (see Known issues) | `make netsim` |
 
 `rand_stream` counts a micro-op as renamed when it enters RN2, and measures
@@ -344,7 +344,14 @@ Each line is a missed target, a failing check or a feature not built yet.
   about 970 ps is the fan-out of the head place inside `spk_rob` (a chain of
   18 buffers), 375 ps is in `spk_recover`, 885 ps is in `spk_rob` again
   and 800 ps is in `spk_rat`. The three units are not this branch's to
-  change, so the path is reported for their owners. The wakeup-select loop,
+  change, so the path is reported for their owners. A second partial timing,
+  with `spk_live` and `spk_iq_i0` added (I1 and I2 taking I0's netlist, 228 s
+  after the glue), misses by 484.1 ps: its ten worst paths take the same
+  route from `u_rob/head_place[5]` through `spk_recover` and back into
+  `spk_rob`, then end at the named flags of `spk_live` (`named_q`), from
+  -484.1 ps to -472.7 ps. No wakeup-select path among I0, I1 and I2 is in
+  those ten, so each has more than -472.7 ps, but its own figure was not
+  read out. The wakeup-select loop,
   the RN1 freelist offer, select to the bank room and the load-miss cancel
   need the queue, freelist, register file and bypass netlists, which were
   not ready.
