@@ -209,7 +209,7 @@ Each figure below names the make target that measured it.
 | `spk_prf_bank` layout | routed, no DRC, no negative slack | every net routed, 0 router DRC, setup +611 ps and hold +69 ps at the slow corner, setup +1208 ps and hold +35 ps at the fast corner, 26,344 cells | `make pnr UNIT=spk_prf_bank`, on the bank before its room count was changed |
 | unit synthesis at 333 MHz | no negative slack | no negative setup or hold slack at either corner in any of the 17 unit runs (see the table below), the worst being `spk_dispatch` at +348 ps | `make synth` |
 | whole-block synthesis at 333 MHz | no negative slack | not measured: the flat run and the hierarchical run (`SYNTH_HIERARCHICAL=1`, every module kept) were started, and neither finished technology mapping (the hierarchical run was stopped after 2 h 55 min, at the sixth of the nine issue queues) | the stock flow on `spk_top` |
-| whole-block stitched timing at 333 MHz | no negative slack | not measured: `make sta` needs all 21 unit netlists, and 3 were kept by `make synth` when the attempt stopped (see Known issues) | `make sta` |
+| whole-block stitched timing at 333 MHz | no negative slack | not measured: `make sta` needs all 21 unit netlists, and 7 were kept by `make synth` when the attempt stopped (see Known issues) | `make sta` |
 | partial stitched timing, `spk_rob`, `spk_recover`, `spk_rat`, `spk_live`, `spk_iq_i0` (also standing in for I1 and I2) and the glue from their netlists (commit b1c2ea7), the other 14 runs as ports only | for information | setup -484.1 ps at the slow corner and +1313.6 ps at the fast corner, hold +31.1 ps and +32.5 ps, 789,112 cells, missed | `STA_PARTIAL=1 make sta` |
 | whole-block netlist simulation | `b2b_alu` passes, every control output known out of reset from X | not run: the unit netlists were not all there, and the Verilator front end had not finished one 149,888-cell unit netlist in 27 minutes (see Known issues) | `make netsim` |
 
@@ -328,9 +328,10 @@ Each line is a missed target, a failing check or a feature not built yet.
   a time from commit b1c2ea7 (`spk_prf_int` and `spk_prf_fp` queued from
   1d7a345, which adds `rtl/spk_prf_room.sv` and changes nothing else that is
   synthesized). `spk_recover` (134 s), `spk_rat` (2,477 s) and `spk_rob`
-  (4,041 s) finished with the figures of the table above, and `spk_live`,
-  `spk_iq_i0` and `spk_freelist` were still in ABC when the attempt stopped,
-  on a machine with a load average above 30. With port-only stand-ins for
+  (4,041 s) finished with the figures of the table above, then `spk_iq_i0`
+  (3,960 s), `spk_live` (6,566 s), `spk_arb` and `spk_decode_queue`, on a
+  machine with a load average above 30. `spk_freelist` and `spk_iq_l0` were
+  stopped unfinished, and the other runs were not started. With port-only stand-ins for
   every unit, the glue of `spk_top` maps to 11,721 cells (1,330 flops, nearly
   all in the event counters) and its own paths have +1956 ps of setup slack
   at the slow corner and +31 ps of hold slack. A partial timing with the
