@@ -142,14 +142,18 @@ it. `scripts/cosim_log.py` turns QEMU's register dumps into a log in the
 layout of `spike --log-commits`, in `build/cosim`. The test is described in
 `doc/verification.rst` (Cosim test).
 
-Two targets run outside CI, because they take too long. They need
+Four targets run outside CI, because they take too long. They need
 OpenROAD-flow-scripts with the ASAP7 platform, with `FLOW_HOME` set to its
 `flow` folder:
 
 | Command | Result |
 | --- | --- |
-| `make synth` | synthesis of every unit alone (or of the units named in `UNIT`), three at a time, with cell and flop counts, worst setup and hold slack at 333 MHz from OpenSTA at the slow and fast corners, and the five worst setup paths of each unit, in `build/syn/summary.txt` |
+| `make synth` | synthesis of every unit alone (or of the units named in `UNIT`), three at a time, with cell and flop counts, worst setup and hold slack at 333 MHz from OpenSTA at the slow and fast corners, and the five worst setup paths of each unit, in `build/syn/summary.txt`, and each unit netlist under its run name in `build/syn/netlists` |
+| `make sta` | the unit netlists of `make synth` linked into `spk_top` with a netlist of its own glue, and timed as one block at both corners, with the worst setup and hold slack and the ten worst setup paths with the units that each one crosses, in `build/sta/summary.txt` |
+| `make netsim UNIT=<unit>` | the named units from their netlists inside the RTL of `spk_top` (every unit when `UNIT` is empty), on one top-level test (`TEST`, `b2b_alu` by default), then an Icarus run of the netlist out of reset from X |
 | `make pnr UNIT=spk_prf_bank` | the stock flow on one unit from `syn/config.mk` and `syn/constraints.sdc`, reporting unrouted nets, router DRC and slack at both corners |
+
+### Synthesis
 
 The whole block is past the size that the flow routes or maps in reasonable
 time, so `make pnr` places and routes unit by unit and `make synth`
@@ -159,10 +163,53 @@ The result buses arrive 1800 ps into the cycle, and every other port is
 taken to be registered at the unit boundary, with 600 ps outside on each
 side. A path that crosses two units in one cycle (the RN1 freelist offer into
 rename, or a wakeup broadcast into another queue) is therefore timed only in
-part by the unit runs. `make synth UNIT="spk_dispatch spk_iq_l0"` runs the
-named units only. The issue queue runs as `spk_iq_i0`, `spk_iq_i3`,
-`spk_iq_l0`, `spk_iq_s0` and `spk_iq_f1`, and the register file as
-`spk_prf_int` and `spk_prf_fp`.
+part by the unit runs, and `make sta` times it whole.
+`make synth UNIT="spk_dispatch spk_iq_l0"` runs the named units only. Each
+parameter set runs under its own name: the issue queue as `spk_iq_i0` to
+`spk_iq_i3`, `spk_iq_l0`, `spk_iq_l1`, `spk_iq_s0`, `spk_iq_f0` and
+`spk_iq_f1`, and the register file as `spk_prf_int` and `spk_prf_fp`, which
+makes 21 runs. Every run keeps its flat netlist as
+`build/syn/netlists/<run>.v`, with the top module named after the run, and
+the commit that it was synthesized from in `<run>.commit`.
+
+### Stitched timing
+
+`make sta` reads the top with Yosys, every unit as a black box, and gives
+each unit instance the module name of its run (`syn/glue.tcl`). The glue
+that is left, the tag mux of the wakeup broadcasts and the event counters
+of `spk_perf`, is mapped to ASAP7 cells with the flow's ABC script. OpenSTA
+then reads the glue and the 21 unit netlists, links `spk_top` and applies
+`syn/constraints.sdc` at the top's ports, so a path that crosses units is
+timed from flop to flop (`syn/sta.tcl`). The reset is left out before
+placement, because its net is not buffered until then. A missing netlist, a
+cell that links to nothing, an OpenSTA error or a figure missing from the
+report fails the target.
+
+After a unit changes, run `make synth UNIT=<run>` for it and then
+`make sta`. While some runs have no netlist yet, `STA_PARTIAL=1 make sta`
+times what there is: a queue without its own netlist takes the netlist of the
+queue that differs from it only in its bank-room rank (I1 and I2 take I0's,
+L1 L0's and F0 F1's), and any other missing unit is stood in for by its ports
+alone, so no path through it is timed. A partial timing always fails the
+target.
+
+### Netlist simulation
+
+`make netsim` puts each named unit netlist behind the RTL interface of its
+unit (`scripts/netsim_wrap.py`), keeps the RTL of `spk_top` and of the other
+units, and builds the top-level testbench with Verilator and the platform's
+cell models (`verilog/stdcell`, the RVT files and `empty.v`). The RTL of
+`spk_top` stays so that the testbench's probes of the nets between units
+find them. The checkers are left out, because they bind to nets inside the
+units, and the five internal nets of `spk_rat` that the account of lost
+rename slots reads are tied to zero when `spk_rat` is a netlist. The
+reset-from-X check (`scripts/netsim_reset.py`) runs the whole-block netlist
+(the glue of `make sta` and every unit netlist) in Icarus, from X with no
+random initialization, with every input at zero and reset held for four
+cycles. Then, for 16 cycles, every bit of the ready, valid, room, commit,
+precise, kill and counter response outputs and the valid bits of the flush
+and trap must be known. With one unit named, the check runs on that unit's
+netlist alone and takes every output of it.
 
 ## Results
 
@@ -191,6 +238,9 @@ Each figure below names the make target that measured it.
 | `spk_prf_bank` layout | routed, no DRC, no negative slack | every net routed, 0 router DRC, setup +611 ps and hold +69 ps at the slow corner, setup +1208 ps and hold +35 ps at the fast corner, 26,344 cells | `make pnr UNIT=spk_prf_bank`, on the bank before its room count was changed |
 | unit synthesis at 333 MHz | no negative slack | no negative setup or hold slack at either corner in any of the 17 unit runs (see the table below), the worst being `spk_dispatch` at +351 ps | `make synth` |
 | whole-block synthesis at 333 MHz | no negative slack | not measured: the flat run and the hierarchical run (`SYNTH_HIERARCHICAL=1`, every module kept) were started, and neither finished technology mapping (the hierarchical run was stopped after 2 h 55 min, at the sixth of the nine issue queues) | the stock flow on `spk_top` |
+| whole-block stitched timing at 333 MHz | no negative slack | not measured: `make sta` needs all 21 unit netlists, and 7 were kept by `make synth` when the attempt stopped (see Known issues) | `make sta` |
+| partial stitched timing, `spk_rob`, `spk_recover`, `spk_rat`, `spk_live`, `spk_iq_i0` (also standing in for I1 and I2) and the glue from their netlists (commit b1c2ea7), the other 14 runs as ports only | for information | setup -484.1 ps at the slow corner and +1313.6 ps at the fast corner, hold +31.1 ps and +32.5 ps, 789,112 cells, missed | `STA_PARTIAL=1 make sta` |
+| whole-block netlist simulation | `b2b_alu` passes, every control output known out of reset from X | not run: the unit netlists were not all there, and the Verilator front end had not finished one 149,888-cell unit netlist in 27 minutes (see Known issues) | `make netsim` |
 
 `rand_stream` counts a micro-op as renamed when it enters RN2, and measures
 over 50,000 cycles with the scoreboard on. Every port accepts every cycle,
@@ -310,11 +360,64 @@ Each line is a missed target, a failing check or a feature not built yet.
 - The whole block has not been synthesized, after two attempts with the
   stock flow on `spk_top`. The flat run did not finish technology mapping in
   an hour, and the hierarchical run (`SYNTH_HIERARCHICAL=1`, every module
-  kept) was stopped after 2 h 55 min, still mapping the issue queues. Alone, each
-  unit took 15 to 60 minutes on a shared machine. The unit runs of `make synth` take every port but the result buses
-  as registered, so a path that crosses units in one cycle (the RN1 freelist
-  offer into rename, the wakeup broadcast from one queue into the others) is
-  not timed end to end.
+  kept) was stopped after 2 h 55 min, still mapping the issue queues. Alone,
+  each unit took 15 to 60 minutes on a shared machine. The unit runs of
+  `make synth` take every port but the result buses as registered, so a path
+  that crosses units in one cycle (the RN1 freelist offer into rename, the
+  wakeup broadcast from one queue into the others) is not timed end to end
+  by them.
+- The whole block has not been timed by `make sta` yet, so the wakeup-select
+  loop across the queues, the RN1 freelist offer into rename, select to the
+  bank room count and the load-miss cancel into the kill flops have no
+  end-to-end figure. In the one attempt, the unit runs were started three at
+  a time from commit b1c2ea7 (`spk_prf_int` and `spk_prf_fp` queued from
+  1d7a345, which adds `rtl/spk_prf_room.sv` and changes nothing else that is
+  synthesized). `spk_recover` (134 s), `spk_rat` (2,477 s) and `spk_rob`
+  (4,041 s) finished with the figures of the table above, then `spk_iq_i0`
+  (3,960 s), `spk_live` (6,566 s), `spk_arb` and `spk_decode_queue`, on a
+  machine with a load average above 30. `spk_freelist` and `spk_iq_l0` were
+  stopped unfinished, and the other runs were not started. With port-only stand-ins for
+  every unit, the glue of `spk_top` maps to 11,721 cells (1,330 flops, nearly
+  all in the event counters) and its own paths have +1956 ps of setup slack
+  at the slow corner and +31 ps of hold slack. A partial timing with the
+  netlists of `spk_rob`, `spk_recover` and `spk_rat` and the other 18 runs
+  as ports only (`STA_PARTIAL=1 make sta`, 549 s) misses by 70.1 ps at the
+  slow corner. Its ten worst paths all start at the ROB head place
+  (`u_rob/head_place[5]`) and run through `rob_all_head_rt` into
+  `spk_recover`, through `rcv_all_restore_rs` back into `spk_rob`, and
+  through `rob_all_commit_rt` to the checkpoint free count or tail of
+  `spk_rat` (`rat_free_q`, `rat_tail_q`), from -70.1 ps to +90.9 ps. Of its 3031 ps,
+  about 970 ps is the fan-out of the head place inside `spk_rob` (a chain of
+  18 buffers), 375 ps is in `spk_recover`, 885 ps is in `spk_rob` again
+  and 800 ps is in `spk_rat`. The three units are not this branch's to
+  change, so the path is reported for their owners. A second partial timing,
+  with `spk_live` and `spk_iq_i0` added (I1 and I2 taking I0's netlist, 228 s
+  after the glue), misses by 484.1 ps: its ten worst paths take the same
+  route from `u_rob/head_place[5]` through `spk_recover` and back into
+  `spk_rob`, then end at the named flags of `spk_live` (`named_q`), from
+  -484.1 ps to -472.7 ps. No wakeup-select path among I0, I1 and I2 is in
+  those ten, so each has more than -472.7 ps, but its own figure was not
+  read out. The wakeup-select loop,
+  the RN1 freelist offer, select to the bank room and the load-miss cancel
+  need the queue, freelist, register file and bypass netlists, which were
+  not ready.
+- The netlist simulation of the whole block has not been run. The Verilator
+  build of the top-level testbench with `spk_rat` from its netlist
+  (`make netsim UNIT=spk_rat`, 149,888 cells) was stopped after 26 min 56 s
+  of wall time (6.7 minutes of CPU) at 1.7 GB, still in the Verilator front
+  end, so the whole block of about two million cells is out of reach on this
+  machine for Verilator. The Icarus reset-from-X check of the whole-block
+  netlist has not been run either. What was run instead is
+  `make netsim UNIT=spk_recover SEED=1`, with the 2,180-cell netlist of
+  `spk_recover` inside the RTL of the rest of the block: the build took
+  28 min 42 s of wall time at a peak of 1.1 GB (nearly all of it the RTL of
+  the other units, under the same load), `b2b_alu` passed with 359 of 359
+  dependent pairs one cycle apart, and the Icarus run of the `spk_recover`
+  netlist alone left reset with all 7 of its outputs known in each of 16
+  cycles (compiled and run in about 1 s each). The issue queues I1, I2, L1 and F0 need
+  their own netlists for it (`spk_iq_i1`, `spk_iq_i2`, `spk_iq_l1` and
+  `spk_iq_f0`), because they differ from I0, L0 and F1 in their bank-room
+  rank.
 - The cosim runs have no exception, trap or interrupt.
   `dv/tests/cases/cosim_ftq.S` fills the fetch-target queue and checks the
   fetch hold of the cosim decode model.
