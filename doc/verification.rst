@@ -179,9 +179,11 @@ Top-level tests
        load ordering would hold the load behind the read. See Device reads
        below
    * - ``nonrep_random``
-     - the traffic of ``redirect_storm`` over 20,000 cycles, with one load in
-       25 a device read and, after half of them, a store and a load before
-       the next branch. See Device reads below
+     - the traffic of ``redirect_storm`` over 20,000 cycles, run on in steps
+       of 5,000 cycles (at most four) until 20 stores were held back during a
+       device read, with one load in 25 a device read and, after half of
+       them, a store and a load before the next branch. See Device reads
+       below
    * - ``precise_entry``
      - precise-mode entry and exit as the interface guide states them. Even
        rounds ask for precise mode while an older region waits on a held

@@ -255,9 +255,13 @@
 
   // Random traffic with device reads, and stores that report violations on loads bound to the
   // committed checkpoint while a read is in progress
+  localparam int NONREP_MIN_HOLDS = 20;
+
   task test_nonrep_random();
     log.note("nonrep_random: device reads among mispredicts, replays, exceptions and interrupts");
-    for (int i = 0; i < k.cycles && !aborted; i += 5000) begin
+    // Run on in steps of 5000 cycles, at most four more, until 20 stores were held back
+    for (int i = 0; i < k.cycles + 20000 && !aborted; i += 5000) begin
+      if (i >= k.cycles && exec.nonrep_holds >= NONREP_MIN_HOLDS) break;
       run_cycles(5000);
       log.note($sformatf(
                "progress: %0d retired, %0d flushes, %0d device reads, %0d stores held back",
@@ -269,7 +273,7 @@
     end
     drain(8000);
     print_recovery();
-    check_device_reads(20);
+    check_device_reads(NONREP_MIN_HOLDS);
   endtask
 
   // Precise-mode entry and exit as the interface guide states them. Even rounds ask for precise
