@@ -217,15 +217,15 @@ Each figure below names the make target that measured it.
 
 | Figure | Target | Result | Measured by |
 | --- | --- | --- | --- |
-| micro-ops per cycle through rename | at least 5.4, with 38% to 42% of sources ready at rename | 5.03, missed | `make test TEST=rand_stream SEED=11` |
-| micro-ops per cycle through retire | at least 5.4, with 38% to 42% of sources ready at rename | 5.03, missed | `make test TEST=rand_stream SEED=11` |
+| micro-ops per cycle through rename | at least 5.4, with 38% to 42% of sources ready at rename | 5.07, missed | `make test TEST=rand_stream SEED=11` |
+| micro-ops per cycle through retire | at least 5.4, with 38% to 42% of sources ready at rename | 5.07, missed | `make test TEST=rand_stream SEED=11` |
 | sources ready at rename | 38% to 42% | 37.6%, outside the band | `make test TEST=rand_stream SEED=11` |
-| dataflow bound of the stream (ideal machine) | at least 5.4 | 5.73 | `make test TEST=rand_stream SEED=11` |
-| bound of the stream with the checkpoint, region and issue queue limits (ideal machine) | for information | 5.32 | `make test TEST=rand_stream SEED=11` |
+| dataflow bound of the stream (ideal machine) | at least 5.4 | 5.75 | `make test TEST=rand_stream SEED=11` |
+| bound of the stream with the checkpoint, region and issue queue limits (ideal machine) | for information | 5.36 | `make test TEST=rand_stream SEED=11` |
 | sources ready at rename with the stream renamed at 5.4 (calibration) | 40% | 39.9% | `make test TEST=rand_stream SEED=11` |
 | bank-conflict stalls | under 1% of rename cycles | 0.87% | `make test TEST=rand_stream SEED=11` |
-| bank-conflict stalls with uniform register choice | for information | 2.47% | `make test TEST=rand_stream SEED=11` |
-| filtered writes | for information | 9.34% of writes with a destination | `make test TEST=rand_stream SEED=11` |
+| bank-conflict stalls with uniform register choice | for information | 2.53% | `make test TEST=rand_stream SEED=11` |
+| filtered writes | for information | 9.35% of writes with a destination | `make test TEST=rand_stream SEED=11` |
 | bank-conflict stalls, every slot reading one register | none | none in 20,037 cycles | `make test TEST=same_reg SEED=11` |
 | mispredict to first correct-path micro-op in RN1 | 2 cycles with 200 in flight | 2 cycles with 238 to 240 in flight | `make test TEST=mispredict_latency SEED=1` |
 | dependent single-cycle ALU micro-ops | consecutive cycles | 359 of 359 pairs one cycle apart | `make test TEST=b2b_alu SEED=1` |
@@ -276,41 +276,64 @@ clock.
 | `spk_rob` | 205,060 | 14,363 | +812.3 | +1323.1 | +31.1 | +38.0 | `rcv_all_restore_rs[19]` to `rob_rcv_serial_rob_rt[8]` |
 | `spk_recover` | 2,180 | 98 | +1236.7 | +1536.3 | +31.1 | +38.5 | `rob_rcv_slot_rs[12]` to `rcv_all_restore_rs[0]` |
 
-Every unit above was synthesized from the current RTL. The five worst setup
-count. The other rows, `spk_prf_fp` and the other issue queues among them,
-full bit of the I0 queue count (`iq_dsp_count_ds[4]`) to the payload bits of
-the queue writes (`dsp_iq_write_ds`). The next worst unit is `spk_bypass`,
-at +705 ps through the late forward, which compares all ten result buses.
-`spk_freelist` first missed by 7 ps, from the RN2 group to the mapped counts
-saved with a checkpoint, because each slot's counts waited on the older
-slot's. The counts after any slot are now two population counts per bank,
-which gives +1020 ps, and `b2b_alu`, `mispredict_latency` and `rand_stream`
-kept their figures. The issue queue is synthesized for the five parameter
-sets that differ in what they hold and broadcast. I1 and I2 differ from I0
-only in their bank-room rank, L1 from L0, and F0 from F1. The ROB holds
-14,363 flops, against the 16,000 of its budget.
+The rows of `spk_rat`, `spk_dispatch`, `spk_iq_i0` and `spk_prf_int` were
+synthesized after the slot reuse, steering and room count changes. The
+`spk_rat` run predates the split of its stall reasons for the two new
+counters, which adds no logic to a timed path. `spk_prf_fp` and the other
+issue queues were not synthesized again after the room count change, and
+their rows are from the RTL before it. The other units did not change. The
+five worst setup paths over all units are in `spk_dispatch`, at +351 ps,
+from the full bit of the I0 queue count (`iq_dsp_count_ds[4]`) to the
+payload bits of the queue writes (`dsp_iq_write_ds`). In `spk_prf_int` the
+worst paths now end at the room count, from the filter decision and the
+result registers through the bank's queue count, at +490 ps. The next worst
+unit is `spk_bypass`, at +705 ps through the late forward, which compares
+all ten result buses. The issue queue is synthesized for the parameter sets
+that differ in what they hold and broadcast, and `make synth` now also runs
+I1, I2, L1 and F0, which differ only in their bank-room rank, so that
+`make sta` has a netlist for every queue. The ROB holds 14,363 flops,
+against the 16,000 of its budget.
 
 ## Known issues
 
 Each line is a missed target, a failing check or a feature not built yet.
 
-- Throughput on `rand_stream` is 5.03 micro-ops a cycle through rename and
-  retire, against 5.4, and 37.6% of sources are ready at rename, against
-  38% to 42%. The stream's dataflow bound is 5.73, so the block and not the
-  stream is the limit. Two rounds of design changes were made for this
-  figure: steering fill with a tighter bank room count (3.72 to 3.93 on the
-  stream of that time), then speculative load wakeup. A third change,
-  letting a region retire in the cycle of its last result, gave about 0.04
-  more but let a replay choose a checkpoint that was being committed in the
-  same cycle, and was taken out again. A room count that lets the write
-  queues fill withholds 0.00% of selects for room instead of 2.29%
-  (`+RATE_DETAIL`), which left the rate where it was. Of the rename
-  slots, 16.1% are lost: 41% of them to a full ROB, 39% to no free
-  checkpoint slot, 9% to dispatch backpressure, 5.3% to bank conflicts and
-  5% to LSQ credits. A micro-op spends 9.4 cycles from RN2 to its port, 1.2
-  from its port to its result and 28.5 from its result to retire, and
-  issues on average 0.72 cycles after the earliest cycle that the pipeline
-  depth and its producers' latencies allow.
+- Throughput on `rand_stream` is 5.07 micro-ops a cycle through rename and
+  retire at seed 11, against 5.4, and 37.6% of sources are ready at rename,
+  against 38% to 42% (seeds 1, 2 and 3, for information: 5.07, 5.05 and
+  5.06, with 37.1%, 37.1% and 37.3% ready). The stream's dataflow bound is
+  5.75, but the ideal machine with the block's own limits added shows that
+  those limits alone cap this stream below the target. Each limit alone
+  and all together give these bounds at seed 11, through rename
+  (`+RATE_DETAIL`):
+
+  | Limits of the ideal machine | Bound |
+  | --- | --- |
+  | none | 5.753 |
+  | 33 checkpoint slots under the region rule | 5.581 |
+  | two checkpoints a group | 5.707 |
+  | region retire | 5.673 |
+  | issue queue capacity and steering | 5.575 |
+  | all of them | 5.355 |
+
+  With all four, the bound is 5.37, 5.34 and 5.36 at seeds 1, 2 and 3. The
+  block loses another 0.29 to the limits that the ideal machine leaves out
+  (bank conflicts, LSQ credits, load wakeup). Two design rounds were made
+  for this figure after measuring where the slots go. A checkpoint slot
+  freed by a commit, and a ROB entry freed by retire, can now be taken again
+  in the same cycle (5.035 to 5.056). Steering now deals one write slot per
+  queue before any second one (issue delay charged to steering from 0.19 to
+  0.14 cycles a micro-op, with no measurable change in rate). The slot
+  account found nothing that holds a slot longer than the rules need: a
+  slot lives 41.6 cycles against 41.5 for its region. With a full ROB, 26.2
+  slots are in use on average (standard deviation 3.4), and in 1,457 of the
+  4,796 cycles stalled for a slot the limit of two checkpoints a group
+  stopped the group. Of the issue delay, 0.44 of 0.68 cycles a micro-op is
+  waiting behind an older micro-op on the only port that could take it. A
+  room count that lets the write queues fill withholds 0.00% of selects
+  instead of 2.29%, which left the rate where it was. Reaching 5.4 needs a
+  change to one of the limits above, such as a third checkpoint a group or
+  more issue-queue capacity for the classes with one or two ports.
 - `spk_dispatch` ranks the queues on the occupancy of the previous cycle plus
   its own writes, so the ranks miss the issues of that cycle. This was done to
   meet 3.0 ns (it missed by 168 ps with the live occupancy, and now has
@@ -369,38 +392,29 @@ Each line is a missed target, a failing check or a feature not built yet.
 - The whole block has not been timed by `make sta` yet, so the wakeup-select
   loop across the queues, the RN1 freelist offer into rename, select to the
   bank room count and the load-miss cancel into the kill flops have no
-  end-to-end figure. In the one attempt, the unit runs were started three at
-  a time from commit b1c2ea7 (`spk_prf_int` and `spk_prf_fp` queued from
-  1d7a345, which adds `rtl/spk_prf_room.sv` and changes nothing else that is
-  synthesized). `spk_recover` (134 s), `spk_rat` (2,477 s) and `spk_rob`
-  (4,041 s) finished with the figures of the table above, then `spk_iq_i0`
-  (3,960 s), `spk_live` (6,566 s), `spk_arb` and `spk_decode_queue`, on a
-  machine with a load average above 30. `spk_freelist` and `spk_iq_l0` were
-  stopped unfinished, and the other runs were not started. With port-only stand-ins for
-  every unit, the glue of `spk_top` maps to 11,721 cells (1,330 flops, nearly
-  all in the event counters) and its own paths have +1956 ps of setup slack
-  at the slow corner and +31 ps of hold slack. A partial timing with the
-  netlists of `spk_rob`, `spk_recover` and `spk_rat` and the other 18 runs
-  as ports only (`STA_PARTIAL=1 make sta`, 549 s) misses by 70.1 ps at the
-  slow corner. Its ten worst paths all start at the ROB head place
-  (`u_rob/head_place[5]`) and run through `rob_all_head_rt` into
-  `spk_recover`, through `rcv_all_restore_rs` back into `spk_rob`, and
-  through `rob_all_commit_rt` to the checkpoint free count or tail of
-  `spk_rat` (`rat_free_q`, `rat_tail_q`), from -70.1 ps to +90.9 ps. Of its 3031 ps,
-  about 970 ps is the fan-out of the head place inside `spk_rob` (a chain of
-  18 buffers), 375 ps is in `spk_recover`, 885 ps is in `spk_rob` again
-  and 800 ps is in `spk_rat`. The three units are not this branch's to
-  change, so the path is reported for their owners. A second partial timing,
-  with `spk_live` and `spk_iq_i0` added (I1 and I2 taking I0's netlist, 228 s
-  after the glue), misses by 484.1 ps: its ten worst paths take the same
-  route from `u_rob/head_place[5]` through `spk_recover` and back into
-  `spk_rob`, then end at the named flags of `spk_live` (`named_q`), from
-  -484.1 ps to -472.7 ps. No wakeup-select path among I0, I1 and I2 is in
-  those ten, so each has more than -472.7 ps, but its own figure was not
-  read out. The wakeup-select loop,
-  the RN1 freelist offer, select to the bank room and the load-miss cancel
-  need the queue, freelist, register file and bypass netlists, which were
-  not ready.
+  end-to-end figure. In the one attempt, started from the RTL before the
+  room count, slot reuse and steering changes, 7 of the 21 unit runs kept
+  their netlists (`spk_recover`, `spk_rat`, `spk_rob`, `spk_iq_i0`,
+  `spk_live`, `spk_arb` and `spk_decode_queue`, each taking 2 to 110
+  minutes on a machine with a load average above 30) before the attempt was
+  stopped. The glue of `spk_top` alone maps to 11,721 cells (1,330 flops,
+  nearly all in the event counters) with +1956 ps of setup slack. The partial
+  timing with the netlists of `spk_rob`, `spk_recover`, `spk_rat`,
+  `spk_live` and `spk_iq_i0` (`STA_PARTIAL=1 make sta`, the other runs as
+  ports only) misses by 484.1 ps at the slow corner. Its ten worst paths all
+  start at the ROB head place (`u_rob/head_place[5]`), run through
+  `rob_all_head_rt` into `spk_recover`, through `rcv_all_restore_rs` back
+  into `spk_rob` and through `rob_all_commit_rt` to the named flags of
+  `spk_live`. About 970 ps of the path is the fan-out of the head place
+  inside `spk_rob` (a chain of 18 buffers). With `spk_live` left out, the
+  same route ends at the checkpoint free count of `spk_rat` and misses by
+  70.1 ps. The path is not fixed yet. A registered copy of the head place
+  for `spk_recover`, or a restore decision registered before the commit
+  list, would cut it. Taking freed checkpoint slots and ROB entries in the
+  cycle that frees them adds a path from the retire decision of `spk_rob`
+  into the RN1 take of `spk_rat`, which has +1038 ps in
+  `make synth UNIT=spk_rat` with its inputs taken as registered, and is not
+  timed end to end either.
 - The netlist simulation of the whole block has not been run. The Verilator
   build of the top-level testbench with `spk_rat` from its netlist
   (`make netsim UNIT=spk_rat`, 149,888 cells) was stopped after 26 min 56 s
