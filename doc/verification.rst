@@ -834,7 +834,12 @@ The top level takes both branches, and they are not excluded. Without any
 exclusion the suite covers 96.1% of the lines and 91.7% of the branches.
 ``redirect_storm`` also runs on seeds 1, 5 and 9, which reach three rare
 pairs of recovery kinds (``c_serial_over_exc``, ``c_irq_over_replay`` and
-``c_irq_over_trap``) that seeds 3 and 7 miss.
+``c_irq_over_trap``) that seeds 3 and 7 miss. After checkpoint slots and ROB
+entries could be taken again in the cycle that frees them, none of these
+seeds reached ``c_irq_over_trap`` or ``c_irq_over_exc`` any longer. Of seeds
+10 to 25, about one in four reaches each of them, so seeds 10, 11 and 18
+run as well (18 reaches both). These pairs are reached by the seeds chosen
+for them, not by the way the storm schedules its events.
 
 Measured figures
 ----------------
