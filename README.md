@@ -156,9 +156,15 @@ OpenROAD-flow-scripts with the ASAP7 platform, with `FLOW_HOME` set to its
 ### Synthesis
 
 The whole block is past the size that the flow routes or maps in reasonable
-time, so `make pnr` places and routes unit by unit and `make synth`
-synthesizes unit by unit, each from `syn/config.mk` and
-`syn/constraints.sdc`. The constraints give every port a budget by its group.
+time, so `make synth` synthesizes unit by unit and `make sta` times the
+whole block from the unit netlists, each from `syn/config.mk` and
+`syn/constraints.sdc`. `make pnr` lays out one unit. `spk_prf_bank` is the
+unit laid out, because it holds the array, the write ports and the
+forwarding of every bank, which repeat 16 times in the block, and at about
+24,000 cells it routes in one to two hours. Its layout of
+`make pnr UNIT=spk_prf_bank` took 2 h 59 min on a loaded machine, including
+a detailed route that was stopped by the machine running out of memory and
+run again from the global route. The constraints give every port a budget by its group.
 The result buses arrive 1800 ps into the cycle, and every other port is
 taken to be registered at the unit boundary, with 600 ps outside on each
 side. A path that crosses two units in one cycle (the RN1 freelist offer into
@@ -231,11 +237,11 @@ Each figure below names the make target that measured it.
 | dependent single-cycle ALU micro-ops | consecutive cycles | 359 of 359 pairs one cycle apart | `make test TEST=b2b_alu SEED=1` |
 | load to use of a hitting load | dependent presented 3 cycles after the load | 300 of 300 pairs 3 cycles apart | `make test TEST=load_to_use SEED=1` |
 | cosim replay of `sw/bsearch.S` with random wrong paths | every instruction retired in log order, every operand as the log implies | 5,292 of 5,292 instructions in log order, 6,803 operands, 682 addresses and 86 store values checked against the log, 30,358 wrong-path micro-ops squashed, fflags 01001 as in the log | `make test TEST=cosim PROG=sw/bsearch.S SEED=1` |
-| formal proofs at 16 registers and 4 checkpoints | register conservation, filter safety and arbiter order proved | all pass: `fl_conserve` unbounded (k-induction at depth 2), `reg_conserve` and `filter_safe` bounded at 5 steps with full groups and 6 with groups of two, `arb_order` bounded at 4 steps, every cover point reached within those depths, in 861 s with 3 tasks at once on a loaded machine | `make formal` |
-| design lines and branches covered | 90% each, every cover point of the test plan hit | 100.0% of lines (2,275) and 98.4% of branches (11,169 of 11,348) after the 22 reasoned exclusions, 30 of 31 cover points hit and the 31st unreachable by design | `make coverage` |
+| formal proofs at 16 registers and 4 checkpoints | register conservation, filter safety and arbiter order proved | all pass: `fl_conserve` unbounded (k-induction at depth 2), `reg_conserve` and `filter_safe` bounded at 5 steps with full groups and 6 with groups of two, `arb_order` bounded at 4 steps, every cover reached within those depths by the full-group or the two-wide task, with the 12 tasks taking 250 s at up to 8 at once and the random run 213 s in `.ci/run` | `make formal` |
+| design lines and branches covered | 90% each, every cover point of the test plan hit | 99.1% of lines (2,343 of 2,365) and 97.4% of branches (11,612 of 11,924) after the 21 reasoned exclusions, 30 of 31 cover points hit and the 31st unreachable by design | `make coverage` |
 | mutants caught | 30, at most 2 waived | 31 of 33 caught, 2 waived as equivalent (reset values that no test can see) | `make mutants` |
 | three or more writes into a full write queue at the top level | the queue of one bank reaches 8 entries with three or more writes | 5 bursts of three or more writes to one bank, 1 filled its queue to 8, every result written in order | `make test TEST=wq_full_burst SEED=1` |
-| `spk_prf_bank` layout | routed, no DRC, no negative slack | every net routed, 0 router DRC, setup +611 ps and hold +69 ps at the slow corner, setup +1208 ps and hold +35 ps at the fast corner, 26,344 cells | `make pnr UNIT=spk_prf_bank`, on the bank before its room count was changed |
+| `spk_prf_bank` layout | routed, no DRC, no negative slack | every net routed, 0 router DRC, setup +592.3 ps and hold +63.9 ps at the slow corner, setup +1176.9 ps and hold +33.1 ps at the fast corner, 23,865 cells after synthesis and 59,793 instances after placement | `make pnr UNIT=spk_prf_bank`, on the bank without the room count, which now sits in `spk_prf_room` |
 | unit synthesis at 333 MHz | no negative slack | no negative setup or hold slack at either corner in any of the 17 unit runs (see the table below), the worst being `spk_dispatch` at +351 ps | `make synth` |
 | whole-block synthesis at 333 MHz | no negative slack | not measured: the flat run and the hierarchical run (`SYNTH_HIERARCHICAL=1`, every module kept) were started, and neither finished technology mapping (the hierarchical run was stopped after 2 h 55 min, at the sixth of the nine issue queues) | the stock flow on `spk_top` |
 | whole-block stitched timing at 333 MHz | no negative slack | not measured: `make sta` needs all 21 unit netlists, and 7 were kept by `make synth` when the attempt stopped (see Known issues) | `make sta` |
@@ -370,10 +376,14 @@ Each line is a missed target, a failing check or a feature not built yet.
 - The cover point of a serializing micro-op winning over a trap cannot be
   hit, because the ROB holds its exception report invalid in the cycle that
   a serializing micro-op retires. It stays in the list, marked unreachable
-  with that reason, and `make coverage` fails if it is ever hit. The
-  full-write-queue cover point was last counted by `make coverage` only in the
-  `spk_prf_bank` unit test. `wq_full_burst` now fills a queue at the top level
-  (see the results), but `make coverage` has not been run since.
+  with that reason, and `make coverage` fails if it is ever hit. The cover
+  points of an interrupt winning over a trap in precise mode or over an
+  exception are reached only at some seeds of `redirect_storm` (about one in
+  four each), so seeds 10, 11 and 18 are in the suite for them. The
+  full-write-queue cover point is hit once at the top level, by
+  `wq_full_burst`, in `make coverage`, and that test's pass rests on that one
+  full burst, because steering sends its writers to two of the four ALU
+  queues in most rounds.
 - A violation report with `precise` set restores the committed checkpoint at
   once when no region is part-way through retire, and is a plain replay
   otherwise. The architecture waits until the load's region is the oldest.
@@ -443,7 +453,11 @@ Each line is a missed target, a failing check or a feature not built yet.
   given. A wrong decision is caught by the operand scoreboard instead.
 - `load_miss` infers the AR and DS stage of a dependent at the cancel from
   the RN2, RR and queue-write probes, because those stages have no probe.
-- `wq_full_burst` fails. Under the strongest burst of kept writes to one bank
-  test 9, elab 2, coverage 15 to 22, formal 2 to 5, mutants 28), against
+- `bash .ci/run` took 1,955 s (33 minutes) on this 8-core machine, against
+  the 30 minutes aimed at, with a layout of `spk_prf_bank` running beside it
+  on four cores. Its lanes took lint 312 s, elab 334 s and formal 238 s one
+  after the other, test 909 s, coverage 1,046 s and mutants 1,954 s. The
+  mutant lane is the longest, because it runs at a lower priority and its
+  nine unmutated unit tests wait behind the test and coverage builds.
 - Verilator's `UNOPTFLAT` warning on `iq_all_wake_is` is waived. Yosys finds
   no loop there, because every queue selects from registered ready bits.
