@@ -41,6 +41,7 @@ package spk_pkg;
   localparam int PERF_DATA_W = 64;
   localparam int IQ_WRITES = 2;
   localparam int MAX_CKPT_PER_GROUP = 2;
+  localparam int MAX_REGION_ENDS = 2;
   localparam int MAX_PREGS = 256;
   localparam int MAX_SLOTS = 33;
 
@@ -411,8 +412,8 @@ package spk_pkg;
   } retire_t;
 
   typedef struct packed {
-    logic [MAX_CKPT_PER_GROUP-1:0] valid;
-    logic [MAX_CKPT_PER_GROUP-1:0][CKPT_W-1:0] slot;
+    logic [MAX_REGION_ENDS-1:0] valid;
+    logic [MAX_REGION_ENDS-1:0][CKPT_W-1:0] slot;
   } ckpt_commit_t;
 
   // Age order of two ROB ids that are at most rob_entries apart

@@ -585,7 +585,7 @@ module spk_rat
   always_comb begin
     committed_next_rt = rat_committed_q;
     commit_count_rt   = '0;
-    for (int k = 0; k < MAX_CKPT_PER_GROUP; k++) begin
+    for (int k = 0; k < MAX_REGION_ENDS; k++) begin
       if (rob_all_commit_rt.valid[k]) begin
         committed_next_rt = rob_all_commit_rt.slot[k];
         commit_count_rt += 1'b1;

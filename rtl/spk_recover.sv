@@ -277,7 +277,7 @@ module spk_recover
     committed_next_rs = slot_after(rat_rcv_committed_rt);
 
     precise_commit_rt = 1'b0;
-    for (int k = 0; k < MAX_CKPT_PER_GROUP; k++) begin
+    for (int k = 0; k < MAX_REGION_ENDS; k++) begin
       if (rob_all_commit_rt.valid[k] && rob_all_commit_rt.slot[k] == precise_rt.slot) begin
         precise_commit_rt = 1'b1;
       end
@@ -309,7 +309,7 @@ module spk_recover
     replay_next_slot_rs = slot_after(restore_rs.slot);
 
     order_commit_rt = 1'b0;
-    for (int k = 0; k < MAX_CKPT_PER_GROUP; k++) begin
+    for (int k = 0; k < MAX_REGION_ENDS; k++) begin
       if (rob_all_commit_rt.valid[k] && rob_all_commit_rt.slot[k] == order_rt.slot) begin
         order_commit_rt = 1'b1;
       end
