@@ -454,16 +454,28 @@ RN2 to the first EX cycle, 3 cycles from the result bus to the retire slots,
 and no bank, port, queue, checkpoint, LSQ or region limit. If the bound is
 below 5.4, the stream caps the rate, and the stream model must be fixed.
 
-The ideal machine can also add four limits of the block, each on its own
-switch. The test feeds the same stream to one instance with each limit alone
-and to one with all four, and prints the bound with all four on every run.
-``+RATE_DETAIL`` adds the bound of each instance. The drop from the dataflow
-bound to a limit's bound is what that limit costs, and the gap between the
-bound with all four and the measured rate is the cost of the rest of the
-block (bank conflicts, write-queue room, free registers, LSQ credits and the
-wakeup of load dependents). The limits follow the interface and
-microarchitecture guides, and wherever the guides leave a choice, the
-machine takes the one that gives the higher rate:
+The ideal machine can also add the block's limits, each on its own switch.
+Two of them come in an old and a new form, so that the old rules and the new
+ones can be compared on the same stream:
+
+* the checkpoints of a rename group, two under the old rules and three under
+  the new ones,
+* the issue queues, one 16-entry queue a port under the old rules and the
+  paired queues under the new ones.
+
+The checkpoint slots and region retire are the same under both. The test
+feeds the stream to one instance with each limit alone, to one with all four
+old limits and one with all four new limits, and to one with all four new
+limits and each candidate below. It prints every bound on every run, and
+``+RATE_DETAIL`` adds the retire rate, the ready share and the DS wait
+cycles of each instance. The drop from the dataflow bound to a limit's bound
+is what that limit costs, and the gap between the bound with all four and
+the measured rate is the cost of the rest of the block (bank conflicts,
+write-queue room, free registers, LSQ credits and the wakeup of load
+dependents). The old limits follow the interface and microarchitecture
+guides, and the new ones the Spantik-PRF architecture (Rename and register
+state, Scheduling). Wherever a rule leaves a choice, the machine takes the
+one that gives the higher rate:
 
 .. list-table::
    :header-rows: 1
@@ -475,22 +487,42 @@ machine takes the one that gives the higher rate:
        micro-op that brings the open region to 32 take a slot at rename.
        Checkpoint j waits until checkpoint j-32 has retired and become the
        committed checkpoint. The freed slot can go to a micro-op that enters
-       RN2 two cycles after that retire, as a freed ROB entry can
-   * - two checkpoints a group
+       RN2 one cycle after that retire, as a freed ROB entry can
+   * - two checkpoints a group (old)
      - a third checkpoint in one rename cycle moves to the next cycle
+   * - three checkpoints a group (new)
+     - a fourth checkpoint in one rename cycle moves to the next cycle
    * - region retire
      - a region retires in order, up to six micro-ops a cycle, no earlier
        than three cycles after its last result, with at most two region ends
        retiring in one cycle. The scan pointer adds no delay
-   * - issue queues
+   * - one queue a port (old)
      - one queue of 16 entries per port. DS steers by the rule of the
        microarchitecture guide (Steering), with ``UC_JAL`` and ``UC_JALR``
-       counted as branches, writes up to two micro-ops a cycle to a queue
-       with room, and holds the first micro-op that does not fit with every
-       younger one. RN2, AR and RR take a new group only when the next stage
-       has taken the whole group before it. Each port selects its oldest
-       entry whose sources allow it, one a cycle, and the entry leaves the
-       queue in its select cycle
+       counted as branches, and writes up to two micro-ops a cycle to a
+       queue with room. Each port selects its oldest entry whose sources
+       allow it, one a cycle
+   * - paired queues (new)
+     - IA (I0, I1), IB (I2, I3), LD (L0, L1) and FP (F0, F1) of 32 entries,
+       written up to four a cycle, and ST (S0) of 16 entries, written up to
+       two a cycle. DS sends ALU micro-ops to IA or IB, whichever holds fewer
+       entries at the start of the cycle (IA on a tie), and alternates
+       within the group. Branches, ``UC_JAL``, ``UC_JALR`` and ``UC_SYS`` go
+       to IA, multiply, divide and FP-to-integer to IB, loads to LD, stores
+       to ST and FP micro-ops to FP. In program order, each micro-op takes
+       the first cycle that its sources allow in which a port of its queue
+       that executes it is free. Of two free ports it takes the one that
+       executes fewer classes (I1, I2, L0 or F0), which leaves the other
+       free for the micro-ops that only it can take
+
+Under both queue limits, the first micro-op that does not fit waits in DS
+with every younger one, RN2, AR and RR take a new group only when the next
+stage has taken the whole group before it, a micro-op written in DS can be
+selected in the next cycle, and an entry leaves its queue in its select
+cycle.
+
+Three candidates are measured on top of the new rules with all four limits:
+ST of 24 entries, three region ends a retire cycle, and both.
 
 The rules below are left out. Each of them could only lower a bound, or
 never applies in the ideal machine:
@@ -500,10 +532,13 @@ never applies in the ideal machine:
 * A ``UC_SYS`` micro-op takes its checkpoint, but the close before it and
   its wait for the ROB head are not modelled. ``rand_stream`` has none, and
   a run that has some prints their count under the bound.
-* An entry selected with a load dependence stays in its queue until the
-  dependence ages out. The ideal machine frees it at select.
-* Selects are never held for bank room, and a divide holds its port for
-  its select cycle only.
+* Under the old rules, an entry selected with a load dependence stays in its
+  queue until the dependence ages out. The ideal machine frees every entry
+  at select. Under the new rules only a load that misses stays, and the
+  stream has no misses.
+* Selects are never held for bank room or for a result-bus cycle that the
+  port has reserved for an older micro-op of another latency, and a divide
+  holds its port for its select cycle only.
 
 The machine processes the stream one rename group at a time. When a group
 closes, its stage cycles follow from the group before, its micro-ops are
@@ -512,41 +547,119 @@ reserved oldest first, which is what oldest-first select gives. Retire
 cycles are settled when a region closes, and rename only ever needs the
 retire cycles of regions that are already closed.
 
-``make test`` does not pass ``+RATE_DETAIL``. Once it has built the
-testbench, you can run
-``build/top/sim +TEST=rand_stream +SEED=11 +verilator+rand+reset+2
-+verilator+seed+11 +RATE_DETAIL``. The bounds of seed 11 are these:
+Run ``make test TEST=rand_stream SEED=<n>`` to print the bounds, through
+rename in micro-ops a cycle, of the table below. They were measured with that
+target at seeds 11, 1, 2 and 3:
 
 .. list-table::
    :header-rows: 1
 
    * - Limits of the ideal machine
-     - Bound through rename (micro-ops a cycle)
-     - Below the dataflow bound
+     - Seed 11, old rules
+     - Seed 11, new rules
+     - Seed 1, old rules
+     - Seed 1, new rules
+     - Seed 2, old rules
+     - Seed 2, new rules
+     - Seed 3, old rules
+     - Seed 3, new rules
    * - none (dataflow bound)
-     - 5.728
-     -
+     - 5.753
+     - 5.753
+     - 5.741
+     - 5.741
+     - 5.715
+     - 5.715
+     - 5.737
+     - 5.737
    * - 33 checkpoint slots
-     - 5.550
-     - 0.178
-   * - two checkpoints a group
-     - 5.685
-     - 0.044
+     - 5.581
+     - 5.581
+     - 5.592
+     - 5.592
+     - 5.563
+     - 5.563
+     - 5.580
+     - 5.580
+   * - checkpoints a group (two, three)
+     - 5.707
+     - 5.749
+     - 5.700
+     - 5.739
+     - 5.675
+     - 5.712
+     - 5.691
+     - 5.734
    * - region retire
-     - 5.646
-     - 0.082
-   * - issue queues
-     - 5.547
-     - 0.181
+     - 5.673
+     - 5.673
+     - 5.667
+     - 5.667
+     - 5.641
+     - 5.641
+     - 5.660
+     - 5.660
+   * - issue queues (one a port, paired)
+     - 5.575
+     - 5.628
+     - 5.568
+     - 5.622
+     - 5.540
+     - 5.594
+     - 5.554
+     - 5.615
    * - all four
-     - 5.320
-     - 0.408
+     - 5.355
+     - 5.425
+     - 5.370
+     - 5.438
+     - 5.343
+     - 5.407
+     - 5.357
+     - 5.430
+   * - all four, ST of 24
+     -
+     - 5.425
+     -
+     - 5.438
+     -
+     - 5.407
+     -
+     - 5.430
+   * - all four, three region ends a retire cycle
+     -
+     - 5.435
+     -
+     - 5.448
+     -
+     - 5.416
+     -
+     - 5.439
+   * - all four, both candidates
+     -
+     - 5.435
+     -
+     - 5.448
+     -
+     - 5.416
+     -
+     - 5.439
 
-The limits overlap, so their costs alone add up to more than the drop with
-all four (0.485 against 0.408). With all four limits the bound is below 5.4,
-so the rules themselves, and not only their implementation, keep the block
-from the rate target on this stream. Seeds 1, 2 and 3 give 5.335, 5.309 and
-5.331 with all four.
+The new rules raise the bound with all four limits from 5.355 to 5.425 at
+seed 11, and above 5.4 at every seed measured (5.407 to 5.438). The paired
+queues cost 0.125 against 0.178 for one queue a port, and three checkpoints
+a group cost 0.004 against 0.046 for two. The limits overlap, so their costs
+alone add up to more than the drop with all four (0.381 against 0.328 under
+the new rules). The checkpoint slots are now the largest cost. The margin
+over 5.4 is only 0.007 to 0.038, while the rest of the block costs 0.285 at
+seed 11 today (5.070 measured against 5.355 with all four old limits).
+
+An ST of 24 entries changes no bound at any seed measured, because ST does
+not fill. Under the new rules with all four limits at seed 11, it holds at
+most 13 entries at the start of a DS cycle, and its waits in DS (406 of 627
+DS wait cycles) all come from its limit of two writes a cycle. A third region end a
+retire cycle adds about 0.01 at every seed. ``+RATE_DETAIL`` prints the DS
+waits and the peak entries of each queue.
 
 The lost rename slots of every measured cycle (six minus the slots RN1
 takes) are charged to one reason. When RN1 is held by a stalled RN2 group,

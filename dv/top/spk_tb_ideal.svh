@@ -18,24 +18,48 @@ class spk_tb_ideal;
   localparam int WIDTH = DEC_WIDTH;
   localparam int HIST = ROB_ENTRIES + WIDTH;
 
-  // Limits of the block that can be added to the frame, one bit each
+  // Limits of the block that can be added to the frame, one bit each. The old and the new
+  // checkpoint group and queue organization are separate limits, and the last two bits
+  // widen the store queue of the paired queues and the region ends of a retire cycle.
   localparam int LIMIT_SLOTS = 1;
-  localparam int LIMIT_GROUP = 2;
+  localparam int LIMIT_GROUP_TWO = 2;
   localparam int LIMIT_REGION = 4;
-  localparam int LIMIT_QUEUES = 8;
-  localparam int LIMIT_ALL = 15;
+  localparam int LIMIT_PORT_QUEUES = 8;
+  localparam int LIMIT_GROUP_THREE = 16;
+  localparam int LIMIT_PAIR_QUEUES = 32;
+  localparam int LIMIT_STORE_24 = 64;
+  localparam int LIMIT_THREE_ENDS = 128;
+
+  // Old and new rules with every limit
+  localparam int LIMIT_BEFORE = LIMIT_SLOTS | LIMIT_GROUP_TWO | LIMIT_REGION | LIMIT_PORT_QUEUES;
+  localparam int LIMIT_AFTER = LIMIT_SLOTS | LIMIT_GROUP_THREE | LIMIT_REGION | LIMIT_PAIR_QUEUES;
 
   // Checkpoint and region rules
   localparam int CKPT_SLOTS = 33;
   localparam int CKPT_RING = 64;
-  localparam int GROUP_CKPTS = 2;
   localparam int REGION_MAX = 32;
-  localparam int RETIRE_REGION_ENDS = 2;
+  localparam int MAX_REGION_ENDS = 3;
 
-  // Issue queues, one per port in port order (I0 to I3, L0, L1, S0, F0, F1)
-  localparam int QUEUES = 9;
-  localparam int QUEUE_ENTRIES = 16;
-  localparam int QUEUE_WRITES = 2;
+  // Ports in port order (I0 to I3, L0, L1, S0, F0, F1), and at most one queue a port
+  localparam int PORTS = 9;
+  localparam int PORT_S0 = 6;
+
+  // One queue a port
+  localparam int PORT_QUEUE_ENTRIES = 16;
+  localparam int PORT_QUEUE_WRITES = 2;
+
+  // Paired queues, numbered in port order (IA, IB, LD, ST, FP)
+  localparam int PAIR_QUEUES = 5;
+  localparam int QUEUE_IA = 0;
+  localparam int QUEUE_IB = 1;
+  localparam int QUEUE_LD = 2;
+  localparam int QUEUE_ST = 3;
+  localparam int QUEUE_FP = 4;
+  localparam int PAIR_ENTRIES = 32;
+  localparam int PAIR_WRITES = 4;
+  localparam int STORE_ENTRIES = 16;
+  localparam int STORE_ENTRIES_WIDE = 24;
+  localparam int STORE_WRITES = 2;
 
   // Select cycles taken on a port are kept for this many cycles ahead
   localparam int PORT_SPAN = 4096;
@@ -75,6 +99,10 @@ class spk_tb_ideal;
   longint last_ds_start;
   longint last_ds_end;
 
+  // Checkpoints a rename group and region ends a retire cycle
+  int group_ckpts;
+  int retire_ends;
+
   // Checkpoints taken and retired, with their rename and retire cycles
   longint ckpt_count;
   longint ckpt_retired;
@@ -87,18 +115,29 @@ class spk_tb_ideal;
   longint region_first;
   longint region_done;
   longint region_ends;
-  longint end_retire[RETIRE_REGION_ENDS];
+  longint end_retire[MAX_REGION_ENDS];
+
+  // Queue organization. Each queue lists its ports with the port that takes the fewest
+  // classes first, so that an entry any port of the pair can take leaves the other port free.
+  int queue_count;
+  int queue_entries[PORTS];
+  int queue_writes[PORTS];
+  int queue_ports[PORTS][$];
 
   // Select cycles of the entries in each queue, and the select cycles taken on each port
-  longint resident[QUEUES][$];
-  longint port_busy[QUEUES][PORT_SPAN];
+  longint resident[PORTS][$];
+  longint port_busy[PORTS][PORT_SPAN];
   longint dispatch_stalls;
 
+  // DS waits charged to the queue of the micro-op that did not fit, and the most entries held
+  longint queue_waits[PORTS];
+  int queue_peak[PORTS];
+
   // Steering state of one DS cycle
-  int live[QUEUES];
-  int ranked[QUEUES];
-  int given[QUEUES];
-  int free_slots[QUEUES];
+  int live[PORTS];
+  int ranked[PORTS];
+  int given[PORTS];
+  int free_slots[PORTS];
   int target[$];
   int order[$];
 
@@ -141,10 +180,66 @@ class spk_tb_ideal;
     src_total = 0;
     src_ready = 0;
     sys_count = 0;
+    group_ckpts = has(LIMIT_GROUP_TWO) ? 2 : (has(LIMIT_GROUP_THREE) ? 3 : 0);
+    retire_ends = has(LIMIT_THREE_ENDS) ? 3 : 2;
+    organize_queues();
   endfunction
 
   function bit has(int limit);
     return (limits & limit) != 0;
+  endfunction
+
+  function bit has_queues();
+    return has(LIMIT_PORT_QUEUES) || has(LIMIT_PAIR_QUEUES);
+  endfunction
+
+  // Set up one queue a port, or the paired queues when they are chosen
+  function void organize_queues();
+    if (has(LIMIT_PAIR_QUEUES)) begin
+      queue_count = PAIR_QUEUES;
+      foreach (queue_entries[q]) begin
+        queue_entries[q] = PAIR_ENTRIES;
+        queue_writes[q]  = PAIR_WRITES;
+      end
+      queue_entries[QUEUE_ST] = has(LIMIT_STORE_24) ? STORE_ENTRIES_WIDE : STORE_ENTRIES;
+      queue_writes[QUEUE_ST]  = STORE_WRITES;
+    end else begin
+      queue_count = PORTS;
+      foreach (queue_entries[q]) begin
+        queue_entries[q] = PORT_QUEUE_ENTRIES;
+        queue_writes[q]  = PORT_QUEUE_WRITES;
+      end
+    end
+
+    // List each queue's ports, fewest classes first and lower port first on a tie
+    for (int p = 0; p < PORTS; p++) begin
+      int q;
+      int at;
+      q  = queue_of_port(p);
+      at = queue_ports[q].size();
+      for (int i = 0; i < queue_ports[q].size(); i++)
+      if (class_count_of(p) < class_count_of(queue_ports[q][i])) begin
+        at = i;
+        break;
+      end
+      queue_ports[q].insert(at, p);
+    end
+  endfunction
+
+  function int queue_of_port(int p);
+    if (!has(LIMIT_PAIR_QUEUES)) return p;
+    if (p <= 1) return QUEUE_IA;
+    if (p <= 3) return QUEUE_IB;
+    if (p <= 5) return QUEUE_LD;
+    if (p == PORT_S0) return QUEUE_ST;
+    return QUEUE_FP;
+  endfunction
+
+  function int class_count_of(int p);
+    int classes;
+    classes = 0;
+    for (int c = 0; c < 16; c++) if (capable(p, uclass_e'(c))) classes++;
+    return classes;
   endfunction
 
   // Take one micro-op of the stream, in program order
@@ -170,9 +265,9 @@ class spk_tb_ideal;
     if (count >= ROB_ENTRIES) r = max2(r, retire_of(count - ROB_ENTRIES) + WINDOW_REUSE);
     if (rate_cap > 0.0) r = max2(r, longint'($floor(real'(count) / rate_cap)));
 
-    // Wait for the third checkpoint of a group to move to the next group
-    if (ckpt && has(LIMIT_GROUP) && ckpt_count >= GROUP_CKPTS)
-      r = max2(r, ckpt_rename[(ckpt_count-GROUP_CKPTS)%CKPT_RING] + 1);
+    // Move a checkpoint past the group limit to the next group
+    if (ckpt && group_ckpts > 0 && ckpt_count >= group_ckpts)
+      r = max2(r, ckpt_rename[(ckpt_count-group_ckpts)%CKPT_RING] + 1);
 
     // Wait for a free checkpoint slot, which checkpoint j finds once checkpoint j-32 has
     // retired and become the committed one. Take the freed slot to be free for rename as soon
@@ -233,7 +328,7 @@ class spk_tb_ideal;
     longint ar;
     longint rr;
     longint ds;
-    if (!has(LIMIT_QUEUES)) begin
+    if (!has_queues()) begin
       for (longint n = group_first; n < group_first + group_size; n++)
       finish(n, max2(rename_at[n%HIST] + RENAME_TO_EXECUTE, operands_ready(n)));
       group_size = 0;
@@ -254,7 +349,7 @@ class spk_tb_ideal;
   // Write the group to the queues from cycle ds on, a prefix a cycle
   function void dispatch(longint ds);
     longint waiting[$];
-    int taken[QUEUES];
+    int taken[PORTS];
     longint d;
     int written;
 
@@ -270,7 +365,10 @@ class spk_tb_ideal;
         longint n;
         n = waiting[k];
         if (target[k] >= 0) begin
-          if (taken[target[k]] >= free_slots[target[k]]) break;
+          if (taken[target[k]] >= free_slots[target[k]]) begin
+            queue_waits[target[k]]++;
+            break;
+          end
           taken[target[k]]++;
           issue(n, target[k], d);
         end else finish(n, max2(rename_at[n%HIST] + RENAME_TO_EXECUTE, operands_ready(n)));
@@ -286,12 +384,14 @@ class spk_tb_ideal;
 
   // Steer the micro-ops in DS in cycle d to their queues (-1 for none)
   function void steer(longint d, ref longint waiting[$]);
-    int seen[16];
-    int offered[$];
-    int alone[$];
+    count_entries(d);
+    if (has(LIMIT_PAIR_QUEUES)) steer_pairs(waiting);
+    else steer_ports(waiting);
+  endfunction
 
-    // Count entries that are still in each queue, and those that the ranks still see
-    foreach (resident[q]) begin
+  // Count entries that are still in each queue, and those that the old ranks still see
+  function void count_entries(longint d);
+    for (int q = 0; q < queue_count; q++) begin
       live[q]   = 0;
       ranked[q] = 0;
       given[q]  = 0;
@@ -302,9 +402,45 @@ class spk_tb_ideal;
           if (resident[q][j] >= d) live[q]++;
         end
       end
-      free_slots[q] = live[q] >= QUEUE_ENTRIES ? 0 : (QUEUE_ENTRIES - live[q] >= QUEUE_WRITES ?
-          QUEUE_WRITES : QUEUE_ENTRIES - live[q]);
+      if (live[q] > queue_peak[q]) queue_peak[q] = live[q];
+      free_slots[q] = live[q] >= queue_entries[q] ? 0 : (queue_entries[q] - live[q] >=
+          queue_writes[q] ? queue_writes[q] : queue_entries[q] - live[q]);
     end
+  endfunction
+
+  // Send ALU micro-ops to IA or IB by their entries at the start of the cycle, IA on a tie,
+  // alternating within the group, and every other class to its own queue
+  function void steer_pairs(ref longint waiting[$]);
+    int alu_first;
+    int alu_seen;
+    alu_first = live[QUEUE_IA] <= live[QUEUE_IB] ? QUEUE_IA : QUEUE_IB;
+    alu_seen  = 0;
+    target.delete();
+    foreach (waiting[k]) begin
+      uclass_e uc;
+      uc = uop_at[waiting[k]%HIST].uclass;
+      target.push_back(-1);
+      if (class_no_exec(uc) || uop_at[waiting[k]%HIST].exc_valid) continue;
+      case (uc)
+        UC_ALU: begin
+          target[k] = alu_seen % 2 == 0 ? alu_first : QUEUE_IA + QUEUE_IB - alu_first;
+          alu_seen++;
+        end
+        UC_BRANCH, UC_JAL, UC_JALR, UC_SYS: target[k] = QUEUE_IA;
+        UC_MUL, UC_DIV, UC_F2I: target[k] = QUEUE_IB;
+        UC_LOAD: target[k] = QUEUE_LD;
+        UC_STORE: target[k] = QUEUE_ST;
+        UC_FPU, UC_FDIV: target[k] = QUEUE_FP;
+        default: $fatal(1, "ideal machine (%s): no queue for class %s", limit_label(), uc.name());
+      endcase
+    end
+  endfunction
+
+  // Steer by the old rule of one queue a port
+  function void steer_ports(ref longint waiting[$]);
+    int seen[16];
+    int offered[$];
+    int alone[$];
 
     // Send the k-th micro-op of a fixed class to the queue of rank k/2
     target.delete();
@@ -354,7 +490,7 @@ class spk_tb_ideal;
   // tie, with the queues that are full now placed last
   function void rank_queues(uclass_e uc);
     order.delete();
-    for (int q = 0; q < QUEUES; q++) begin
+    for (int q = 0; q < queue_count; q++) begin
       int at;
       if (!capable(q, uc)) continue;
       at = order.size();
@@ -370,8 +506,8 @@ class spk_tb_ideal;
   function bit rank_before(int a, int b);
     bit full_a;
     bit full_b;
-    full_a = live[a] >= QUEUE_ENTRIES;
-    full_b = live[b] >= QUEUE_ENTRIES;
+    full_a = live[a] >= queue_entries[a];
+    full_b = live[b] >= queue_entries[b];
     if (full_a != full_b) return full_b;
     if (ranked[a] != ranked[b]) return ranked[a] < ranked[b];
     return a < b;
@@ -392,15 +528,36 @@ class spk_tb_ideal;
     endcase
   endfunction
 
-  // Select the micro-op written in cycle d in the first free port cycle once its sources allow
+  // Select the micro-op written in cycle d in the first cycle, once its sources allow, in
+  // which a port of its queue that can take it is free
   function void issue(longint n, int q, longint d);
+    uclass_e uc;
     longint s;
-    s = max2(d + 1, operands_ready(n) - SELECT_TO_EXECUTE);
-    while (port_busy[q][s%PORT_SPAN] == s) s++;
+    int port;
+    uc = uop_at[n%HIST].uclass;
+    s  = max2(d + 1, operands_ready(n) - SELECT_TO_EXECUTE);
+    if (!queue_takes(q, uc))
+      $fatal(1, "ideal machine (%s): queue %0d has no port for %s", limit_label(), q, uc.name());
+    for (port = free_port(q, uc, s); port < 0; port = free_port(q, uc, s)) s++;
     if (s - d >= PORT_SPAN) $fatal(1, "ideal machine: select %0d cycles after dispatch", s - d);
-    port_busy[q][s%PORT_SPAN] = s;
+    port_busy[port][s%PORT_SPAN] = s;
     resident[q].push_back(s);
     finish(n, s + SELECT_TO_EXECUTE);
+  endfunction
+
+  function bit queue_takes(int q, uclass_e uc);
+    foreach (queue_ports[q][i]) if (capable(queue_ports[q][i], uc)) return 1;
+    return 0;
+  endfunction
+
+  // First port of queue q in its list that can take class uc and is free in cycle s
+  function int free_port(int q, uclass_e uc, longint s);
+    foreach (queue_ports[q][i]) begin
+      int p;
+      p = queue_ports[q][i];
+      if (capable(p, uc) && port_busy[p][s%PORT_SPAN] != s) return p;
+    end
+    return -1;
   endfunction
 
   // First EX cycle that every source's producer allows
@@ -465,20 +622,20 @@ class spk_tb_ideal;
     region_done  = -100;
   endfunction
 
-  // Retire in order, six a cycle, and with region retire two region ends a cycle
+  // Retire in order, six a cycle, and with region retire two or three region ends a cycle
   function void retire(longint n, longint t);
     int slot;
     slot = int'(n % HIST);
     if (n > 0) t = max2(t, retire_at[(n-1)%HIST]);
     if (n >= WIDTH) t = max2(t, retire_at[(n-WIDTH)%HIST] + 1);
+    if (has(LIMIT_REGION) && ckpt_at[slot]) begin
+      t = max2(t, end_retire[region_ends%retire_ends] + 1);
+      end_retire[region_ends%retire_ends] = t;
+      region_ends++;
+    end
     if (ckpt_at[slot]) begin
       ckpt_retire[ckpt_retired%CKPT_RING] = t;
       ckpt_retired++;
-    end
-    if (has(LIMIT_REGION) && ckpt_at[slot]) begin
-      t = max2(t, end_retire[region_ends%RETIRE_REGION_ENDS] + 1);
-      end_retire[region_ends%RETIRE_REGION_ENDS] = t;
-      region_ends++;
     end
     retire_at[slot] = t;
     if (n >= longint'(warmup)) class_done_retire[uop_at[slot].uclass] += t - complete_at[slot];
@@ -510,12 +667,42 @@ class spk_tb_ideal;
     case (limits)
       0: return "none";
       LIMIT_SLOTS: return "33 checkpoint slots";
-      LIMIT_GROUP: return "two checkpoints a group";
+      LIMIT_GROUP_TWO: return "two checkpoints a group";
+      LIMIT_GROUP_THREE: return "three checkpoints a group";
       LIMIT_REGION: return "region retire";
-      LIMIT_QUEUES: return "issue queues";
-      LIMIT_ALL: return "all of them";
+      LIMIT_PORT_QUEUES: return "one queue a port";
+      LIMIT_PAIR_QUEUES: return "paired queues";
+      LIMIT_BEFORE: return "all, old rules";
+      LIMIT_AFTER: return "all, new rules";
+      LIMIT_AFTER | LIMIT_STORE_24: return "new rules, ST of 24";
+      LIMIT_AFTER | LIMIT_THREE_ENDS: return "new rules, three ends";
+      LIMIT_AFTER | LIMIT_STORE_24 | LIMIT_THREE_ENDS: return "new rules, both";
       default: return $sformatf("set %0d", limits);
     endcase
+  endfunction
+
+  function void print_queues();
+    string by_queue;
+    by_queue = "";
+    for (int q = 0; q < queue_count; q++)
+    by_queue = {
+      by_queue, $sformatf(" %s %0d (peak %0d)", queue_label(q), queue_waits[q], queue_peak[q])
+    };
+    $display("RESULT   %s DS waits by queue%s", limit_label(), by_queue);
+  endfunction
+
+  function string queue_label(int q);
+    port_e port;
+    if (has(LIMIT_PAIR_QUEUES))
+      case (q)
+        QUEUE_IA: return "IA";
+        QUEUE_IB: return "IB";
+        QUEUE_LD: return "LD";
+        QUEUE_ST: return "ST";
+        default:  return "FP";
+      endcase
+    port = port_e'(q);
+    return port.name();
   endfunction
 
   function void print_classes(string name);

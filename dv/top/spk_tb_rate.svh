@@ -581,17 +581,25 @@ class spk_tb_rate;
              slot_takes[k], cycles > 0 ? real'(slot_held_kind[k]) / real'(cycles) : 0.0);
   endfunction
 
-  // Ideal machines with the block's limits, each alone and then all of them
+  // Ideal machines with the block's limits, each alone and with all of them, under the old
+  // rules (one queue a port, two checkpoints a group) and the new ones (paired queues, three
+  // checkpoints a group), and the candidates added to the new rules
   spk_tb_ideal bounds[$];
 
   function void make_bounds(int warmup);
-    int limit_sets[5];
+    int limit_sets[11];
     limit_sets = '{
         spk_tb_ideal::LIMIT_SLOTS,
-        spk_tb_ideal::LIMIT_GROUP,
+        spk_tb_ideal::LIMIT_GROUP_TWO,
+        spk_tb_ideal::LIMIT_GROUP_THREE,
         spk_tb_ideal::LIMIT_REGION,
-        spk_tb_ideal::LIMIT_QUEUES,
-        spk_tb_ideal::LIMIT_ALL
+        spk_tb_ideal::LIMIT_PORT_QUEUES,
+        spk_tb_ideal::LIMIT_PAIR_QUEUES,
+        spk_tb_ideal::LIMIT_BEFORE,
+        spk_tb_ideal::LIMIT_AFTER,
+        spk_tb_ideal::LIMIT_AFTER | spk_tb_ideal::LIMIT_STORE_24,
+        spk_tb_ideal::LIMIT_AFTER | spk_tb_ideal::LIMIT_THREE_ENDS,
+        spk_tb_ideal::LIMIT_AFTER | spk_tb_ideal::LIMIT_STORE_24 | spk_tb_ideal::LIMIT_THREE_ENDS
     };
     bounds.delete();
     foreach (limit_sets[i]) begin
@@ -601,26 +609,57 @@ class spk_tb_rate;
     end
   endfunction
 
-  // Print the bound with every limit, and under +RATE_DETAIL each limit's own bound
+  function spk_tb_ideal bound_of(int limit_set);
+    foreach (bounds[i]) if (bounds[i].limits == limit_set) return bounds[i];
+    $fatal(1, "no ideal machine with limit set %0d", limit_set);
+    return null;
+  endfunction
+
+  // Print the bound of each limit alone and of all four, before and after, then the
+  // candidates, and under +RATE_DETAIL every instance with its retire rate and DS waits
   function void print_bounds(spk_tb_ideal unlimited);
-    spk_tb_ideal all;
-    all = bounds[bounds.size()-1];
-    $display(
-        "RESULT bound with the block's limits %0.3f a cycle through rename, %0.3f through retire %s",
-        all.rename_rate(), all.retire_rate(),
-        all.rename_rate() >= 5.4 ? "(above 5.4)" : "(below 5.4: these limits alone cap the rate)");
-    if (all.sys_count > 0)
+    spk_tb_ideal old_all;
+    spk_tb_ideal new_all;
+    old_all = bound_of(spk_tb_ideal::LIMIT_BEFORE);
+    new_all = bound_of(spk_tb_ideal::LIMIT_AFTER);
+    print_all("old rules", old_all);
+    print_all("new rules", new_all);
+    if (new_all.sys_count > 0)
       $display(
           "RESULT   %0d UC_SYS micro-ops took a checkpoint without the close before them",
-          all.sys_count
+          new_all.sys_count
       );
+
+    // Each limit alone and all four, old rules against new
+    $display("RESULT   %-27s %6s  %6s", "ideal machine bound", "before", "after");
+    print_pair("none", unlimited, unlimited);
+    print_pair("33 checkpoint slots", bound_of(spk_tb_ideal::LIMIT_SLOTS),
+               bound_of(spk_tb_ideal::LIMIT_SLOTS));
+    print_pair("checkpoints a group", bound_of(spk_tb_ideal::LIMIT_GROUP_TWO),
+               bound_of(spk_tb_ideal::LIMIT_GROUP_THREE));
+    print_pair("region retire", bound_of(spk_tb_ideal::LIMIT_REGION),
+               bound_of(spk_tb_ideal::LIMIT_REGION));
+    print_pair("issue queues", bound_of(spk_tb_ideal::LIMIT_PORT_QUEUES),
+               bound_of(spk_tb_ideal::LIMIT_PAIR_QUEUES));
+    print_pair("all four", old_all, new_all);
+
+    // Candidates, each on top of the new rules
+    $display(
+        "RESULT   new rules with all limits   %0.3f, ST of 24 %0.3f, three region ends %0.3f, both %0.3f",
+        new_all.rename_rate(),
+        bound_of(spk_tb_ideal::LIMIT_AFTER | spk_tb_ideal::LIMIT_STORE_24).rename_rate(),
+        bound_of(spk_tb_ideal::LIMIT_AFTER | spk_tb_ideal::LIMIT_THREE_ENDS).rename_rate(),
+        bound_of(
+            spk_tb_ideal::LIMIT_AFTER | spk_tb_ideal::LIMIT_STORE_24 | spk_tb_ideal::LIMIT_THREE_ENDS
+        ).rename_rate());
+
     if (!$test$plusargs("RATE_DETAIL")) return;
-    $display("RESULT   ideal machine limits     rename  retire  ready  below none  DS waits");
-    $display("RESULT   %-24s %6.3f  %6.3f  %4.1f%%", unlimited.limit_label(),
+    $display("RESULT   ideal machine limits       rename  retire  ready  below none  DS waits");
+    $display("RESULT   %-26s %6.3f  %6.3f  %4.1f%%", unlimited.limit_label(),
              unlimited.rename_rate(), unlimited.retire_rate(), unlimited.ready_share());
     foreach (bounds[i])
     $display(
-        "RESULT   %-24s %6.3f  %6.3f  %4.1f%%  %10.3f  %0d",
+        "RESULT   %-26s %6.3f  %6.3f  %4.1f%%  %10.3f  %0d",
         bounds[i].limit_label(),
         bounds[i].rename_rate(),
         bounds[i].retire_rate(),
@@ -628,6 +667,20 @@ class spk_tb_rate;
         unlimited.rename_rate() - bounds[i].rename_rate(),
         bounds[i].dispatch_stalls
     );
+    foreach (bounds[i]) if (bounds[i].has_queues()) bounds[i].print_queues();
+  endfunction
+
+  function void print_all(string rules, spk_tb_ideal all);
+    string against_target;
+    against_target = "(below 5.4: these limits alone cap the rate)";
+    if (all.rename_rate() >= 5.4) against_target = "(above 5.4)";
+    $display(
+        "RESULT bound with the block's limits %0.3f a cycle through rename, %0.3f through retire, %s %s",
+        all.rename_rate(), all.retire_rate(), rules, against_target);
+  endfunction
+
+  function void print_pair(string name, spk_tb_ideal old_rules, spk_tb_ideal new_rules);
+    $display("RESULT   %-27s %6.3f  %6.3f", name, old_rules.rename_rate(), new_rules.rename_rate());
   endfunction
 
   // Selects withheld for bank room, by port: port cycles with a candidate
