@@ -115,11 +115,46 @@ Top-level tests
      - every slot reads one register (no bank-conflict stall allowed)
    * - ``redirect_replay``, ``redirect_exc``, ``redirect_irq``
      - one recovery kind at a time under traffic
-   * - ``b2b_alu``, ``late_consumer``
-     - dependent single-cycle micro-ops, and consumers selected one and two
-       cycles after the earliest
+   * - ``b2b_alu``
+     - two chains of 24 dependent ALU micro-ops on x5 and x6, interleaved in
+       groups of one to four so that links fall on both ports of a pair and
+       across IA and IB, in each of eight rounds. A held divide feeds both
+       chain heads, so every link is in its queue before the chains wake.
+       Every consumer must be presented in the cycle after its producer, and
+       the test fails unless links on the other port of a pair, links across
+       the queues, and links on each of I0 to I3 are all seen
+   * - ``late_consumer``
+     - consumers selected one and two cycles after the earliest
    * - ``steer_uneven``
-     - steering with uneven queue occupancy
+     - groups of four ALU micro-ops, each renamed alone. The first goes to
+       the queue of IA and IB with fewer entries (IA on a tie) and the rest
+       alternate. The queue is judged by the port each micro-op issues on,
+       with both queues empty, with twelve JAL micro-ops blocked in IA (I0
+       and I1 held off) and with twelve multiplies blocked in IB (I3 held
+       off). Then every integer port is held off while 80 ALU micro-ops
+       arrive: IA and IB must both hold 32 when the ports are released, and
+       all 80 must issue
+   * - ``pair_bus``
+     - multiplies and ALU micro-ops through IB, with I2 held off in even
+       rounds so that every ALU micro-op of IB goes to I3. The execution
+       model fails when a result bus carries two results in one cycle. The
+       test counts the multiplies after which an older ALU micro-op was kept
+       off I3 in the cycle that the multiply's result holds on int bus 3,
+       and fails if there is none
+   * - ``pair_div``
+     - eight divides and eight FP divides a round queued behind busy
+       dividers, among ALU and FP micro-ops that fill IB and the FP queue.
+       In every cycle in which two or more ready ALU micro-ops (FP
+       micro-ops) have waited in IB (the FP queue) for a cycle, I2 (F0) must
+       present one. The test prints the gaps between issues on I2 and F0 and
+       from each divide's result to the next divide, and fails if no such
+       cycle came while a divider was busy, or if no divide followed a result
+       within two cycles
+   * - ``pair_pick``
+     - ready ALU and FP micro-ops at full width. In every cycle in which two
+       or more have waited in IA, IB or the FP queue, both ports of the pair
+       must present, the two micro-ops taken must be older than every one
+       left waiting, and the two ports never present the same micro-op
    * - ``mispredict_latency``
      - mispredicts with a full decode queue and 200 micro-ops in flight
    * - ``reset_mid``, ``reset_first``
@@ -294,13 +329,15 @@ every operand is checked against the reference model as in any other test.
        checkpoint a consumer reads x5 from the file.
    * - three or more writes target one bank while its write queue is full
      - ``wq_full_burst``
-     - Writers of one bank (nineteen ALU micro-ops, three loads and two
-       divides), renamed one a group, wait on a held load and wake together,
-       while the held loads and divides write as soon as the room allows
-       their ranks. The queue of each bank is modelled from
-       the kept writes in WB. Three or more writes must fill a queue to 8 entries in one cycle.
-       A cycle that would leave more than 8 entries, or a room output above
-       the entries left, fails the test.
+     - In each of 16 rounds, ALU writers of one bank, renamed one a group,
+       wait on two held loads that miss: 6 to 10 writers on the first and
+       12 on the second. The loads are released 2 to 5 cycles apart. The
+       queue of each bank is modelled from the kept writes in WB, and a
+       wave is a run of cycles with writes to the bank. Each time a queue
+       fills to 8, the waves since it was last empty are counted. At least
+       two fills must come from two or more separate waves. A cycle that
+       would leave more than 8 entries, or a room output above the entries
+       left, fails the test.
    * - rename takes a checkpoint slot in the cycle that a region commit
        frees it, and ROB entries in the cycle that they retire
      - ``slot_reuse``
@@ -593,6 +630,12 @@ every test:
 * No filtered register is ever read.
 * No write queue overflows, and no issue port receives a micro-op that it
   could not accept.
+* No result bus carries two results in one cycle. The dividers of I3 and F1
+  are unpipelined, each with a random latency (8 to 30 cycles for a divide,
+  10 to 30 for an FP divide), and a divide presented on I3 or F1 fails the
+  test while the previous one is in flight, that is, until the cycle after
+  its result was presented or until the flush that squashes it. A killed
+  divide never starts.
 * Every valid/ready output holds its payload until it is taken.
 
 Register conservation

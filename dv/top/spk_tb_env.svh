@@ -239,6 +239,7 @@ class spk_tb_env;
         k.commit_bp_pct = 5;
       end
       "wb_ar_rr", "wq_full_burst":                                      ;
+      "pair_bus", "pair_div", "pair_pick":                              ;
       "mp_ckpt_stall", "filter_ckpt":                                   k.allow_mp = 1;
       "replay_committed": begin
         k.addr_model   = 1;
@@ -1080,44 +1081,112 @@ class spk_tb_env;
   task test_b2b_alu();
     int links;
     int bad;
-    int hist  [5];
-    log.note("b2b_alu: a chain of dependent ALU micro-ops on x5");
+    int late;
+    int hist[5];
+    int kinds[3];
+    int on_port[4];
+    log.note("b2b_alu: two chains of dependent ALU micro-ops behind a held divide, over IA and IB");
     stream.script_only = 1;
     stream.simple_wrong_path = 1;
-    for (int g = 0; g < 60; g++)
-      for (int s = 0; s < DEC_WIDTH; s++) begin
-        spk_tb_item it;
-        it = item(UC_ALU, xr(5), none(), xr(5), 1);
-        it.end_group = s == DEC_WIDTH - 1;
-        stream.script.push_back(it);
+    for (int r = 0; r < 8 && !aborted; r++) begin
+      spk_tb_item it;
+      int lengths[2];
+      bit queued;
+      int issued;
+
+      // Hold a divide that both chain heads read, so that every link is queued before it wakes
+      exec.hold_mark[950+r] = 1;
+      it = item(UC_DIV, xr(2), xr(3), xr(21), 950 + r);
+      it.end_group = 1;
+      it.gap_after = 2;
+      stream.script.push_back(it);
+
+      // Interleave chains on x5 and x6 in groups of one to four, so that links cross the queues
+      lengths = '{0, 0};
+      while (lengths[0] < 24 || lengths[1] < 24) begin
+        int size;
+        size = 1 + int'($urandom % 4);
+        for (int s = 0; s < size && (lengths[0] < 24 || lengths[1] < 24); s++) begin
+          int chain;
+          chain = lengths[1] >= 24 || lengths[0] < 24 && $urandom % 2 == 0 ? 0 : 1;
+          it = item(UC_ALU, lengths[chain] == 0 ? xr(21) : xr(5 + chain), none(), xr(5 + chain),
+                    900 + r);
+          lengths[chain]++;
+          stream.script.push_back(it);
+        end
+        it.end_group = 1;
       end
-    run_cycles(400);
+      wait_queued(900 + r, 48, 400, queued);
+      if (!queued) log.fail($sformatf("round %0d: the chains were not all queued in 400 cycles", r));
+      exec.hold_mark.delete(950 + r);
+      wait_issued(900 + r, 48, 400, issued);
+      if (issued != 48) log.fail($sformatf("round %0d: %0d of 48 chain links issued", r, issued));
+      pair_cycles(20);
+    end
     drain(3000);
+
+    // Check every link of both chains
     links = 0;
     bad   = 0;
+    late  = 0;
     foreach (hist[i]) hist[i] = 0;
-    for (int i = 1; i < marked.size(); i++) begin
+    foreach (kinds[i]) kinds[i] = 0;
+    foreach (on_port[i]) on_port[i] = 0;
+    foreach (marked[i]) begin
       spk_tb_uop p;
       spk_tb_uop c;
       longint gap;
-      p = marked[i-1];
       c = marked[i];
-      if (c.prod[0] != p || !p.issued || !c.issued) continue;
-      if (c.accept_cycle + 12 > p.issue_cycle) continue;
-      gap = c.issue_cycle - p.issue_cycle;
+      p = c.prod[0];
+      if (c.mark < 900 || c.mark >= 950 || p == null || p.mark != c.mark) continue;
       links++;
-      hist[gap>=4?4 : int'(gap)]++;
+      if (!p.issued || !c.issued) begin
+        bad++;
+        log.fail($sformatf("%s or its producer %s never issued", c.name(), p.name()));
+        continue;
+      end
+      if (c.iq_cycle < 0 || c.iq_cycle > p.issue_cycle - 3) begin
+        late++;
+        log.fail($sformatf(
+                 "%s reached its queue in cycle %0d, too late for its producer %s issued in %0d",
+                 c.name(),
+                 c.iq_cycle,
+                 p.name(),
+                 p.issue_cycle
+                 ));
+      end
+      gap = c.issue_cycle - p.issue_cycle;
+      hist[gap>=4?4 : gap<0?0 : int'(gap)]++;
+      if (c.port < 4) on_port[c.port]++;
+      if (c.port == p.port) kinds[0]++;
+      else if (queue_of(c.port) == queue_of(p.port)) kinds[1]++;
+      else kinds[2]++;
       if (gap != 1) begin
         bad++;
         if (bad <= 5)
-          log.fail($sformatf("%s issued %0d cycles after its producer %s", c.name(), gap, p.name()
+          log.fail($sformatf(
+                   "%s issued on port %0d %0d cycles after its producer %s on port %0d",
+                   c.name(),
+                   c.port,
+                   gap,
+                   p.name(),
+                   p.port
                    ));
       end
     end
     $display(
         "RESULT dependent ALU pairs measured %0d, gap 1: %0d, gap 2: %0d, gap 3: %0d, more: %0d",
         links, hist[1], hist[2], hist[3], hist[4]);
-    if (links < 100) log.fail($sformatf("only %0d dependent pairs could be measured", links));
+    $display(
+        "RESULT b2b_alu: consumer on the producer's port %0d, on the other port of its pair %0d, in the other queue %0d; consumers on I0 to I3: %0d %0d %0d %0d",
+        kinds[0], kinds[1], kinds[2], on_port[0], on_port[1], on_port[2], on_port[3]);
+    if (bad > 0 || late > 0)
+      log.fail($sformatf("%0d of %0d dependent pairs not issued in consecutive cycles", bad + late,
+                         links));
+    if (links != 8 * 46) log.fail($sformatf("%0d dependent pairs measured, expected %0d", links, 8 * 46));
+    need(longint'(kinds[1]), "consumer on the other port of its producer's pair");
+    need(longint'(kinds[2]), "consumer in the other queue from its producer");
+    foreach (on_port[i]) need(longint'(on_port[i]), $sformatf("chain link on port %0d", i));
   endtask
 
   task test_late_consumer();
@@ -1165,100 +1234,126 @@ class spk_tb_env;
     need(longint'(hist[2]), "consumer selected two cycles after the earliest");
   endtask
 
+  // Steering sends the first ALU micro-op of a group to the queue of IA and IB with fewer
+  // entries (IA on a tie) and alternates from there. Each group is renamed alone, after the
+  // earlier ones have drained from the queue that issues, so the fuller queue is known
+  task steer_groups(int groups, int first_queue, int mark);
+    for (int g = 0; g < groups; g++)
+    for (int s = 0; s < 4; s++) begin
+      spk_tb_item it;
+      it = item(UC_ALU, xr(2), none(), xr(10 + (4 * g + s) % 8), mark + ((first_queue + s) % 2));
+      it.end_group = s == 3;
+      it.gap_after = 12;
+      stream.script.push_back(it);
+    end
+  endtask
+
   task test_steer_uneven();
-    log.note("steer_uneven: groups of four ALU micro-ops beside queues filled with blocked work");
+    int wrong;
+    int judged;
+    int issued;
+    int full_count[2];
+    bit queued;
+    longint release_cycle;
+    log.note("steer_uneven: groups of four ALU micro-ops beside IA or IB filled with blocked work");
     stream.script_only = 1;
     stream.simple_wrong_path = 1;
-    for (int r = 0; r < 10 && !aborted; r++) begin
-      logic [NUM_PORTS-1:0] blocked;
-      int mark;
-      int total;
-      int issued;
-      int waited;
-      int least;
-      bit by_div;
-      by_div = r % 2 != 0;
-      blocked = '0;
-      mark = 100 + r;
-      if (by_div) begin
-        spk_tb_item it;
-        it = item(UC_DIV, xr(2), xr(2), xr(21), 50);
-        it.end_group = 1;
-        stream.script.push_back(it);
-        exec.hold_mark[50] = 1;
-      end else begin
-        blocked[$urandom%4] = 1'b1;
-        if ($urandom % 2 != 0) blocked[$urandom%4] = 1'b1;
-        exec.block_ports = blocked;
-      end
 
-      // Fill queues with micro-ops that cannot issue
-      for (int n = 0; n < 60; n++) begin
-        spk_tb_item it;
-        it = item(UC_ALU, by_div ? xr(21) : xr(2), none(), xr(11 + n % 8), 0);
-        it.end_group = n % 4 == 3;
-        stream.script.push_back(it);
-      end
+    // Both queues empty: IA first
+    log.note("steer_uneven: both queues empty");
+    steer_groups(8, 0, 1100);
+    wait_issued(1100, 16, 600, issued);
+    wait_issued(1101, 16, 600, issued);
+    pair_cycles(20);
 
-      // Follow with groups of four independent ALU micro-ops
-      for (int n = 0; n < 60; n++) begin
-        spk_tb_item it;
-        it = item(UC_ALU, xr(2), none(), xr(22 + n % 8), mark);
-        it.end_group = n % 4 == 3;
-        stream.script.push_back(it);
-      end
-      waited = 0;
-      do begin
-        tick();
-        waited++;
-        total  = 0;
-        issued = 0;
-        foreach (marked[i])
-        if (marked[i].mark == mark) begin
-          total++;
-          if (marked[i].issued) issued++;
-        end
-      end while (!aborted && waited < 400 && !(total == 60 && issued == 60) &&
-                 !(blocked != '0 && waited >= 150));
-      log.note($sformatf(
-               "round %0d (%s): %0d of 60 renamed, %0d issued after %0d cycles",
-               r,
-               by_div ? string'("queues blocked behind a divide") : $sformatf(
-                   "ports %b blocked", blocked[3:0]
-               ),
-               total,
-               issued,
-               waited
-               ));
-
-      // Micro-ops steered to a blocked port's queue before it filled wait for the port
-      least = 60 - 16 * $countones(blocked);
-      if (total != 60 || issued < least)
-        log.fail($sformatf(
-                 "round %0d: %0d of 60 four-ALU micro-ops renamed and %0d issued, expected all renamed and %0d issued",
-                 r,
-                 total,
-                 issued,
-                 least
-                 ));
-
-      // Release the ports and the divide
-      exec.block_ports = '0;
-      exec.hold_mark.delete(50);
-      waited = 0;
-      do begin
-        tick();
-        waited++;
-        issued = 0;
-        foreach (marked[i]) if (marked[i].mark == mark && marked[i].issued) issued++;
-      end while (!aborted && waited < 200 && issued != 60);
-      if (issued != 60)
-        log.fail(
-            $sformatf(
-            "round %0d: %0d of 60 four-ALU micro-ops issued 200 cycles after release", r, issued));
-      run_cycles(50);
+    // IA holds twelve JAL micro-ops with I0 and I1 held off, so IB has fewer
+    log.note("steer_uneven: IA holds blocked work");
+    exec.block_ports = 9'b0_0000_0011;
+    for (int n = 0; n < 12; n++) begin
+      spk_tb_item it;
+      it = item(UC_JAL, none(), none(), xr(24 + n % 4), 1110);
+      it.end_group = n % 4 == 3;
+      stream.script.push_back(it);
     end
+    steer_groups(6, 1, 1120);
+    wait_issued(1121, 12, 600, issued);
+    pair_cycles(40);
+    issued = count_issued(1120);
+    if (issued != 0)
+      log.fail($sformatf("%0d micro-ops steered to the blocked IA issued while I0 and I1 were held", issued));
+    exec.block_ports = '0;
+    wait_issued(1120, 12, 400, issued);
+    wait_issued(1110, 12, 400, issued);
+    pair_cycles(20);
+
+    // IB holds twelve multiplies with I3 held off, so IA has fewer
+    log.note("steer_uneven: IB holds blocked work");
+    exec.block_ports = 9'b0_0000_1000;
+    for (int n = 0; n < 12; n++) begin
+      spk_tb_item it;
+      it = item(UC_MUL, xr(2), xr(3), xr(24 + n % 4), 1130);
+      it.end_group = n % 4 == 3;
+      stream.script.push_back(it);
+    end
+    steer_groups(6, 0, 1140);
+    wait_issued(1140, 12, 600, issued);
+    wait_issued(1141, 12, 600, issued);
+    exec.block_ports = '0;
+    wait_issued(1130, 12, 400, issued);
+    pair_cycles(20);
+
+    // Both queues full: every integer port held off while 80 ALU micro-ops arrive
+    log.note("steer_uneven: IA and IB full");
+    exec.block_ports = 9'b0_0000_1111;
+    for (int n = 0; n < 80; n++) begin
+      spk_tb_item it;
+      it = item(UC_ALU, xr(2), none(), xr(10 + n % 8), 1150);
+      it.end_group = n % 4 == 3;
+      stream.script.push_back(it);
+    end
+    pair_cycles(150);
+    release_cycle = cycle;
+    exec.block_ports = '0;
+    wait_issued(1150, 80, 400, issued);
+    if (issued != 80)
+      log.fail($sformatf("%0d of 80 micro-ops issued 400 cycles after the ports were released", issued));
     drain(3000);
+
+    // Judge each marked ALU micro-op by the queue of the port it issued on
+    wrong = 0;
+    judged = 0;
+    full_count = '{0, 0};
+    foreach (marked[i]) begin
+      spk_tb_uop u;
+      int expected;
+      u = marked[i];
+      if (u.mark == 1150 && u.issued && u.iq_cycle >= 0 && u.iq_cycle < release_cycle)
+        full_count[queue_of(u.port)]++;
+      if (u.dec.uclass != UC_ALU || u.mark == 1150 || !u.issued) continue;
+      expected = u.mark % 2;
+      judged++;
+      if (queue_of(u.port) != expected) begin
+        wrong++;
+        if (wrong <= 8)
+          log.fail($sformatf(
+                   "%s issued on port %0d (%s), steering sends it to %s",
+                   u.name(),
+                   u.port,
+                   queue_name(queue_of(u.port)),
+                   queue_name(expected)
+                   ));
+      end
+    end
+    $display(
+        "RESULT steer_uneven: %0d ALU micro-ops judged, %0d in the wrong queue; %0d in IA and %0d in IB when the ports were released",
+        judged, wrong, full_count[0], full_count[1]);
+    if (judged != 80) log.fail($sformatf("%0d of 80 steered micro-ops judged", judged));
+    if (full_count[0] != 32 || full_count[1] != 32)
+      log.fail($sformatf(
+               "IA held %0d and IB %0d when the ports were released, expected both full at 32",
+               full_count[0],
+               full_count[1]
+               ));
   endtask
 
   task test_mispredict_latency();
@@ -1884,6 +1979,9 @@ class spk_tb_env;
         "precise_entry": test_precise_entry();
         "precise_sys_close": test_precise_sys_close();
         "slot_reuse": test_slot_reuse();
+        "pair_bus": test_pair_bus();
+        "pair_div": test_pair_div();
+        "pair_pick": test_pair_pick();
         default: ;
       endcase
 
@@ -1913,4 +2011,5 @@ class spk_tb_env;
   `include "spk_tb_test_nonrep.svh"
   `include "spk_tb_test_close.svh"
   `include "spk_tb_test_slot.svh"
+  `include "spk_tb_test_pair.svh"
 endclass

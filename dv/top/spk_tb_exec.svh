@@ -12,6 +12,13 @@ class spk_tb_exec;
   spk_tb_uop fixed_fp[NUM_FP_BUSES][longint];
   spk_tb_uop var_q[$];
   spk_tb_uop store_q[$];
+
+  // Unpipelined dividers of I3 and F1: divides waiting their turn, the divide that the last
+  // presentation put in flight, and the results driven on each bus this cycle
+  spk_tb_uop div_q[2][$];
+  spk_tb_uop div_flight[2];
+  spk_tb_uop bus_int_now[NUM_INT_BUSES];
+  spk_tb_uop bus_fp_now[NUM_FP_BUSES];
   spk_tb_uop loads_live[$];
   spk_tb_uop resolve_now[NUM_BRANCH_PORTS];
   bit hold_mark[int];
@@ -66,6 +73,10 @@ class spk_tb_exec;
   longint cancels;
   longint cancel_pairs;
   longint last_cancel_cycle[$];
+  longint divides[2];
+  longint div_waits[2];
+  longint bus_clashes;
+  longint div_clashes;
 
   function new(virtual spk_tb_if vif_h, spk_tb_knobs knobs, spk_tb_log log_h, spk_tb_model model_h);
     vif = vif_h;
@@ -126,27 +137,121 @@ class spk_tb_exec;
     end else if (lat != 0) begin
       u.due = cycle + longint'(lat) - 1;
       place_fixed(u);
+    end else if (divider_of(port, u.dec.uclass) >= 0) begin
+      int unit;
+      unit = divider_of(port, u.dec.uclass);
+      divides[unit]++;
+      div_q[unit].push_back(u);
+      if (div_q[unit].size() == 1) start_divide(unit, cycle);
+      else div_waits[unit]++;
     end else begin
-      case (u.dec.uclass)
-        UC_DIV:  lat = rand_range(8, 30);
-        default: lat = rand_range(10, 30);
-      endcase
+      lat = rand_range(10, 30);
       if (k.stated_lat) lat = stated_latency(u.dec.uclass);
       u.due = cycle + longint'(lat) - 1;
       var_q.push_back(u);
     end
   endfunction
 
+  // Divider of a port and class: 0 for integer divides on I3, 1 for FP divides on F1
+  function int divider_of(int port, uclass_e uclass);
+    if (port == int'(PORT_I3) && uclass == UC_DIV) return 0;
+    if (port == int'(PORT_F1) && uclass == UC_FDIV) return 1;
+    return -1;
+  endfunction
+
+  // Start the divide at the head of a divider with its own random latency
+  function void start_divide(int unit, longint cycle);
+    spk_tb_uop u;
+    int lat;
+    u = div_q[unit][0];
+    lat = unit == 0 ? rand_range(8, 30) : rand_range(10, 30);
+    if (k.stated_lat) lat = stated_latency(u.dec.uclass);
+    u.due = cycle + longint'(lat) - 1;
+    var_q.push_back(u);
+  endfunction
+
+  // Free each divider whose divide presented its result, and start the next one waiting
+  function void advance_dividers(longint cycle);
+    for (int unit = 0; unit < 2; unit++) begin
+      bit head_gone;
+      head_gone = 0;
+      while (div_q[unit].size() > 0 && (div_q[unit][0].has_result || div_q[unit][0].squashed)) begin
+        void'(div_q[unit].pop_front());
+        head_gone = 1;
+      end
+      if (head_gone && div_q[unit].size() > 0) start_divide(unit, cycle + 1);
+    end
+  endfunction
+
+  // Check that a divide reaches I3 or F1 only while that divider holds none. A divide stays in
+  // flight until the cycle after its result was presented, or until the flush that squashes it.
+  // A killed divide never starts, and a killed presentation that meets a busy divider fails too,
+  // because select must skip a divide while the divider is busy
+  function void check_dividers(longint cycle);
+    for (int unit = 0; unit < 2; unit++) begin
+      int port;
+      spk_tb_uop u;
+      spk_tb_uop busy;
+      port = unit == 0 ? int'(PORT_I3) : int'(PORT_F1);
+      if (!vif.spk_exe_valid_ex[port]) continue;
+      if (divider_of(port, uclass_e'(vif.spk_exe_uop_ex[port].ctl.uclass)) < 0) continue;
+      u = model.by_ftag.exists(tag_t'(vif.spk_exe_uop_ex[port].ctl.ftag)) ?
+          model.by_ftag[tag_t'(vif.spk_exe_uop_ex[port].ctl.ftag)] : null;
+      busy = div_flight[unit];
+      if (busy != null && busy != u && !(busy.has_result && busy.result_cycle < cycle) &&
+          !(busy.squashed && busy.squash_cycle <= cycle) && !(u != null && u.squashed)) begin
+        div_clashes++;
+        log.fail($sformatf(
+                 "port %0d presented %s%s while its divider still holds %s (presented at %0d)",
+                 port,
+                 u == null ? string'("a divide") : u.name(),
+                 vif.spk_exe_kill_ex[port] ? string'(" with a kill") : "",
+                 busy.name(),
+                 busy.issue_cycle
+                 ));
+      end
+      if (u != null && u.issued && u.issue_cycle == cycle) div_flight[unit] = u;
+    end
+  endfunction
+
+  // Drive one result on its bus, and fail when the bus already carries one this cycle
+  function void present(spk_tb_uop u, longint cycle, inout result_t [NUM_INT_BUSES-1:0] int_res,
+                        inout result_t [NUM_FP_BUSES-1:0] fp_res);
+    spk_tb_uop other;
+    other = u.bus_fp ? bus_fp_now[u.bus] : bus_int_now[u.bus];
+    if (other != null) begin
+      bus_clashes++;
+      log.fail($sformatf(
+               "%s bus %0d carries %s and %s in cycle %0d",
+               u.bus_fp ? string'("FP") : string'("int"),
+               u.bus,
+               other.name(),
+               u.name(),
+               cycle
+               ));
+    end
+    if (u.bus_fp) begin
+      bus_fp_now[u.bus] = u;
+      fp_res[u.bus] = make_result(u, cycle);
+    end else begin
+      bus_int_now[u.bus] = u;
+      int_res[u.bus] = make_result(u, cycle);
+    end
+  endfunction
+
   // Book a fixed-latency result on its bus
   function void place_fixed(spk_tb_uop u);
-    if (u.bus_fp ? fixed_fp[u.bus].exists(u.due) : fixed_int[u.bus].exists(u.due))
+    if (u.bus_fp ? fixed_fp[u.bus].exists(u.due) : fixed_int[u.bus].exists(u.due)) begin
+      bus_clashes++;
       log.fail($sformatf(
-               "%s and another fixed-latency result meet on %s bus %0d in cycle %0d",
+               "%s and %s, both of fixed latency, meet on %s bus %0d in cycle %0d",
                u.name(),
+               u.bus_fp ? fixed_fp[u.bus][u.due].name() : fixed_int[u.bus][u.due].name(),
                u.bus_fp ? string'("FP") : string'("int"),
                u.bus,
                u.due
                ));
+    end
     if (u.bus_fp) fixed_fp[u.bus][u.due] = u;
     else fixed_int[u.bus][u.due] = u;
   endfunction
@@ -197,6 +302,15 @@ class spk_tb_exec;
       foreach (keys[i]) fixed_fp[b].delete(keys[i]);
     end
     var_q = var_q.find(x) with (!x.squashed);
+    for (int unit = 0; unit < 2; unit++) begin
+      spk_tb_uop left[$];
+      bit head_gone;
+      head_gone = div_q[unit].size() > 0 && div_q[unit][0].squashed;
+      left.delete();
+      foreach (div_q[unit][i]) if (!div_q[unit][i].squashed) left.push_back(div_q[unit][i]);
+      div_q[unit] = left;
+      if (head_gone && div_q[unit].size() > 0) start_divide(unit, log.cycle + 1);
+    end
     store_q = store_q.find(x) with (!x.squashed);
     loads_live = loads_live.find(x) with (!x.squashed && !x.retired);
     held_q = held_q.find(x) with (!x.squashed);
@@ -248,6 +362,9 @@ class spk_tb_exec;
     cancel = '0;
     mp_now.delete();
     violation_now = null;
+    foreach (bus_int_now[b]) bus_int_now[b] = null;
+    foreach (bus_fp_now[b]) bus_fp_now[b] = null;
+    check_dividers(cycle);
 
     // Lower the non-repeatable flag once the commit port has named the device load
     if (device_done != null && (device_done.squashed || model.index_of(device_done) < 0)) begin
@@ -273,8 +390,7 @@ class spk_tb_exec;
           ) : fixed_int[u.bus].exists(
               cycle
           ))) begin
-        if (u.bus_fp) fp_res[u.bus] = make_result(u, cycle);
-        else int_res[u.bus] = make_result(u, cycle);
+        present(u, cycle, int_res, fp_res);
         var_results++;
         device_done = device_uop;
         device_uop  = null;
@@ -285,7 +401,7 @@ class spk_tb_exec;
     for (int b = 0; b < NUM_INT_BUSES; b++)
     if (fixed_int[b].exists(cycle)) begin
       if (!hit_refused(fixed_int[b][cycle], cycle)) begin
-        int_res[b] = make_result(fixed_int[b][cycle], cycle);
+        present(fixed_int[b][cycle], cycle, int_res, fp_res);
         report_load_fault(fixed_int[b][cycle], rep);
       end
       fixed_int[b].delete(cycle);
@@ -293,7 +409,7 @@ class spk_tb_exec;
     for (int b = 0; b < NUM_FP_BUSES; b++)
     if (fixed_fp[b].exists(cycle)) begin
       if (!hit_refused(fixed_fp[b][cycle], cycle)) begin
-        fp_res[b] = make_result(fixed_fp[b][cycle], cycle);
+        present(fixed_fp[b][cycle], cycle, int_res, fp_res);
         report_load_fault(fixed_fp[b][cycle], rep);
       end
       fixed_fp[b].delete(cycle);
@@ -332,8 +448,7 @@ class spk_tb_exec;
         keep_q.push_back(u);
         continue;
       end
-      if (u.bus_fp) fp_res[u.bus] = make_result(u, cycle);
-      else int_res[u.bus] = make_result(u, cycle);
+      present(u, cycle, int_res, fp_res);
       var_results++;
       if (u.is_load()) u.ran = 1'b1;
       if (u.exec_fault) begin
@@ -349,6 +464,7 @@ class spk_tb_exec;
       end
     end
     var_q = keep_q;
+    advance_dividers(cycle);
 
     // Start a device read, then complete one store a cycle and maybe report a younger load that
     // must replay. A store held back during a device read goes first once the input is low
@@ -575,7 +691,8 @@ class spk_tb_exec;
     foreach (fixed_int[b]) fixed += fixed_int[b].size();
     foreach (fixed_fp[b]) fixed += fixed_fp[b].size();
     foreach (cancel_at[p]) fixed += cancel_at[p].size();
-    return fixed == 0 && var_q.size() == 0 && store_q.size() == 0 && held_q.size() == 0 &&
+    return fixed == 0 && var_q.size() == 0 && div_q[0].size() == 0 && div_q[1].size() == 0 &&
+        store_q.size() == 0 && held_q.size() == 0 &&
         device_uop == null && nonrep_store_q.size() == 0;
   endfunction
 

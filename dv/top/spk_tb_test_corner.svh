@@ -864,16 +864,18 @@
     return hist;
   endfunction
 
-  // Writers of one bank woken together, so that three or more kept writes fill its queue. Rename
-  // allocates in the bank with the fewest mapped registers. A new mapping of x20 moves one
-  // mapping out of its old bank, which then has the fewest, so a register mapped in that bank is
-  // written next: every later writer of it replaces a mapping of its own bank and stays there
+  // Writers of one bank in two waves, each woken by its own held load, so that the queue left by
+  // the first wave is filled by the second. Rename allocates in the bank with the fewest mapped
+  // registers. A new mapping of x20 moves one mapping out of its old bank, which then has the
+  // fewest, so a register mapped in that bank is written next: every later writer of it replaces
+  // a mapping of its own bank and stays there
   task test_wq_full_burst();
     int rounds;
-    rounds = 12;
+    int multi;
+    int single;
+    rounds = 16;
     corner_on = 1;
-    log.note(
-        "wq_full_burst: writers of one bank, each alone in its group, woken together by a load");
+    log.note("wq_full_burst: writers of one bank, one a group, woken in two waves by two loads");
     stream.script_only = 1;
     stream.simple_wrong_path = 1;
     for (int r = 0; r < rounds && !aborted; r++) begin
@@ -881,11 +883,20 @@
       spk_tb_uop step;
       int old_bank;
       int target;
+      int first;
+      int second;
+      int gap;
+      bit queued;
       string hist;
-      exec.hold_mark[3100+r] = 1;
-      it = item(UC_LOAD, xr(3), none(), xr(21), 3100 + r);
-      it.end_group = 1;
-      stream.script.push_back(it);
+
+      // Hold two loads that miss, one for each wave
+      for (int w = 0; w < 2; w++) begin
+        exec.hold_mark[3100+2*r+w] = 1;
+        exec.miss_mark[3100+2*r+w] = 1;
+        it = item(UC_LOAD, xr(3), none(), xr(21 + 2 * w), 3100 + 2 * r + w);
+        it.end_group = 1;
+        stream.script.push_back(it);
+      end
 
       // Map x20 anew and find the bank it left
       it = item(UC_ALU, xr(2), none(), xr(20), 3150 + r);
@@ -893,7 +904,7 @@
       stream.script.push_back(it);
       step = null;
       for (int waited = 0; waited < 200 && !aborted && step == null; waited++) begin
-        tick();
+        pair_tick();
         foreach (marked[i])
         if (marked[i].mark == 3150 + r && rn2_prev.exists(marked[i].kseq)) step = marked[i];
       end
@@ -905,48 +916,56 @@
       target   = 20;
       for (int x = 19; x >= 3; x--) if (map_bank(x) == old_bank) target = x;
 
-      // Rename one writer a group, each depending on the held load. A branch behind each writer
-      // names its register, so the write is kept. The gaps let steering see each queue write, so
-      // the writers spread over the four ALU queues. Nineteen of them are ALU micro-ops, enough
-      // for five select cycles, because four cycles of four leave the queue one entry short
-      exec.hold_mark[3300+r] = 1;
-      for (int n = 0; n < 24; n++) begin
-        if (n % 8 == 7) stream.script.push_back(item(UC_LOAD, xr(3), none(), xr(target), 3300 + r));
-        else if (n % 12 == 5)
-          stream.script.push_back(item(UC_DIV, xr(3), xr(4), xr(target), 3300 + r));
-        else stream.script.push_back(item(UC_ALU, xr(21), xr(2), xr(target), 3200 + r));
+      // Rename one writer a group, the first wave on x21 and the second on x23. A branch behind
+      // each writer names its register, so the write is kept
+      first  = 6 + 2 * (r % 3);
+      second = 12;
+      for (int n = 0; n < first + second; n++) begin
+        stream.script.push_back(item(UC_ALU, n < first ? xr(21) : xr(23), xr(2), xr(target),
+                                     n < first ? 3200 + r : 3250 + r));
         it = item(UC_BRANCH, xr(2), xr(2), none(), 0);
         it.end_group = 1;
         it.gap_after = 2;
         stream.script.push_back(it);
       end
-      run_cycles(100);
+      wait_queued(3200 + r, first, 300, queued);
+      if (queued) wait_queued(3250 + r, second, 300, queued);
+      if (!queued) log.fail($sformatf("round %0d: the writers were not all queued", r));
       hist = writer_banks(3200 + r);
 
-      // Wake them together, and let the held loads and divides write the same bank from a few
-      // cycles later on, as far as the room allows their ranks
-      exec.hold_mark.delete(3100 + r);
-      run_cycles(r % 4);
-      exec.hold_mark.delete(3300 + r);
-      run_cycles(100);
+      // Release the first wave, then the second a few cycles later
+      gap = 2 + r % 4;
+      exec.hold_mark.delete(3100 + 2 * r);
+      pair_cycles(gap);
+      exec.hold_mark.delete(3100 + 2 * r + 1);
+      pair_cycles(80);
       log.note($sformatf(
-               "round %0d: x%0d written from bank %0d, writers per bank%s, per port%s; %0d bursts of three or more, %0d filled a queue, %0d at room 0, queue peak %0d",
+               "round %0d: x%0d written from bank %0d, %0d and %0d writers released %0d cycles apart, first wave per bank%s; %0d fills to 8 so far",
                r,
                target,
                old_bank,
+               first,
+               second,
+               gap,
                hist,
-               writer_ports(
-                   3200 + r
-               ),
-               burst_any,
-               burst_to_full,
-               burst_at_zero_room,
-               wq_peak
+               wave_fills.size()
                ));
     end
+    pair_cycles(50);
     drain(3000);
+
+    // Count the fills built from two or more separate waves of writes
+    multi  = 0;
+    single = 0;
+    foreach (wave_fills[i])
+    if (wave_fills[i] >= 2) multi++;
+    else single++;
     $display(
-        "RESULT wq_full_burst: %0d bursts of three or more writes to one bank, %0d filled its queue, %0d at room 0, queue peak %0d",
-        burst_any, burst_to_full, burst_at_zero_room, wq_peak);
-    need(burst_to_full, "burst of three or more writes that fills a write queue");
+        "RESULT wq_full_burst: %0d fills of a write queue to 8, %0d of them by two or more separate waves of writes, %0d by one; %0d cycles of three or more writes to one bank, %0d at room 0, queue peak %0d",
+        wave_fills.size(), multi, single, burst_any, burst_at_zero_room, wq_peak);
+    if (multi < 2)
+      log.fail($sformatf(
+               "%0d fills of a write queue to 8 by two or more separate waves of writes, expected at least 2",
+               multi
+               ));
   endtask
