@@ -330,14 +330,14 @@ every operand is checked against the reference model as in any other test.
    * - three or more writes target one bank while its write queue is full
      - ``wq_full_burst``
      - In each of 16 rounds, ALU writers of one bank, renamed one a group,
-       wait on two held loads that miss: 6 to 10 writers on the first and
-       12 on the second. The loads are released 2 to 5 cycles apart. The
-       queue of each bank is modelled from the kept writes in WB, and a
-       wave is a run of cycles with writes to the bank. Each time a queue
-       fills to 8, the waves since it was last empty are counted. At least
-       two fills must come from two or more separate waves. A cycle that
-       would leave more than 8 entries, or a room output above the entries
-       left, fails the test.
+       wait on two held loads that miss: 8 or 10 writers on the first and
+       12 on the second. The loads are released up to two cycles apart. The
+       queue of each bank is modelled from the kept writes in WB. A fill is
+       a cycle of three or more writes that leaves a queue at 8, counted
+       once until that queue is empty again, so two fills are always
+       separate bursts. The test prints the fills and fails if there are
+       fewer than two. A cycle that would leave more than 8 entries, or a
+       room output above the entries left, fails the test.
    * - rename takes a checkpoint slot in the cycle that a region commit
        frees it, and ROB entries in the cycle that they retire
      - ``slot_reuse``

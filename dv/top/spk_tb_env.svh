@@ -1259,7 +1259,8 @@ class spk_tb_env;
     stream.script_only = 1;
     stream.simple_wrong_path = 1;
 
-    // Both queues empty: IA first
+    // Both queues empty, once the prologue has issued: IA first
+    pair_cycles(40);
     log.note("steer_uneven: both queues empty");
     steer_groups(8, 0, 1100);
     wait_issued(1100, 16, 600, issued);

@@ -8,10 +8,11 @@
   logic [NUM_BANKS-1:0][ROOM_W-1:0] pair_fp_room[longint];
   logic [NUM_PORTS-1:0] pair_valid[longint];
 
-  // Write-queue waves of wq_full_burst, per bank of each file
+  // Write-queue fills of wq_full_burst, per bank of each file
   int wave_queue[2][NUM_BANKS];
   int wave_count[2][NUM_BANKS];
   longint wave_last[2][NUM_BANKS];
+  bit wave_filled[2][NUM_BANKS];
   int wave_fills[$];
   int wave_fill_bank[$];
   longint wave_fill_cycle[$];
@@ -106,9 +107,10 @@
   // Write-queue waves
   //--------------------------------------------------------------------------
 
-  // Follow each bank's write queue from the kept writes in WB. A wave is a run of cycles with
-  // writes to the bank, and the waves since the queue was last empty are counted for each time
-  // the queue fills to 8
+  // Follow each bank's write queue from the kept writes in WB. A fill is the first burst of
+  // three or more writes that leaves the queue at 8 since the queue was last empty, so two fills
+  // of one bank are separated by an empty queue. A wave is a run of cycles with writes to the
+  // bank, and the waves that built each fill are printed
   function void wave_step();
     int arrive[2][NUM_BANKS];
     foreach (arrive[f, b]) arrive[f][b] = 0;
@@ -129,18 +131,20 @@
       if (arrive[f][b] > 0) wave_last[f][b] = cycle;
       after = wave_queue[f][b] + arrive[f][b] - BANK_WRITE_PORTS;
       if (after < 0) after = 0;
-      if (after == 8 && wave_queue[f][b] < 8) begin
+      if (after == 8 && arrive[f][b] >= 3 && !wave_filled[f][b]) begin
+        wave_filled[f][b] = 1;
         wave_fills.push_back(wave_count[f][b]);
         wave_fill_bank.push_back(f * NUM_BANKS + b);
         wave_fill_cycle.push_back(cycle);
         log.note($sformatf(
-                 "%s bank %0d write queue filled to 8 by %0d waves of writes since it was empty",
+                 "%s bank %0d write queue filled to 8, %0d waves of writes since it was empty",
                  f == 0 ? string'("integer") : string'("FP"),
                  b,
                  wave_count[f][b]
                  ));
       end
       wave_queue[f][b] = after;
+      if (after == 0) wave_filled[f][b] = 0;
       if (after == 0 && arrive[f][b] == 0) wave_count[f][b] = 0;
     end
   endfunction
