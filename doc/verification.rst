@@ -148,8 +148,8 @@ Top-level tests
        micro-ops) have waited in IB (the FP queue) for a cycle, I2 (F0) must
        present one. The test prints the gaps between issues on I2 and F0 and
        from each divide's result to the next divide, and fails if no such
-       cycle came while a divider was busy, or if no divide followed a result
-       within two cycles
+       cycle came while a divider was busy, or if no divide was queued
+       before the result of the one ahead of it
    * - ``pair_pick``
      - ready ALU and FP micro-ops at full width. In every cycle in which two
        or more have waited in IA, IB or the FP queue, both ports of the pair
@@ -632,10 +632,10 @@ every test:
   could not accept.
 * No result bus carries two results in one cycle. The dividers of I3 and F1
   are unpipelined, each with a random latency (8 to 30 cycles for a divide,
-  10 to 30 for an FP divide), and a divide presented on I3 or F1 fails the
-  test while the previous one is in flight, that is, until the cycle after
-  its result was presented or until the flush that squashes it. A killed
-  divide never starts.
+  10 to 30 for an FP divide). A divide presented on I3 or F1 fails the test
+  earlier than four cycles after the previous divide's result, one cycle
+  after the flush that squashed it, or two cycles after its kill, as the
+  interface guide states. A killed divide never starts.
 * Every valid/ready output holds its payload until it is taken.
 
 Register conservation

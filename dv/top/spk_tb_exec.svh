@@ -17,6 +17,7 @@ class spk_tb_exec;
   // presentation put in flight, and the results driven on each bus this cycle
   spk_tb_uop div_q[2][$];
   spk_tb_uop div_flight[2];
+  longint div_free_at[2];
   spk_tb_uop bus_int_now[NUM_INT_BUSES];
   spk_tb_uop bus_fp_now[NUM_FP_BUSES];
   spk_tb_uop loads_live[$];
@@ -183,10 +184,11 @@ class spk_tb_exec;
     end
   endfunction
 
-  // Check that a divide reaches I3 or F1 only while that divider holds none. A divide stays in
-  // flight until the cycle after its result was presented, or until the flush that squashes it.
-  // A killed divide never starts, and a killed presentation that meets a busy divider fails too,
-  // because select must skip a divide while the divider is busy
+  // Check that a divide reaches I3 or F1 only while that divider holds none. A divide holds it
+  // until four cycles after its result was presented, or until the cycle after the flush that
+  // squashes it. A killed divide never starts and frees the divider two cycles after its kill.
+  // A killed presentation that meets a busy divider fails too, because select must skip a divide
+  // while the divider is busy
   function void check_dividers(longint cycle);
     for (int unit = 0; unit < 2; unit++) begin
       int port;
@@ -198,19 +200,29 @@ class spk_tb_exec;
       u = model.by_ftag.exists(tag_t'(vif.spk_exe_uop_ex[port].ctl.ftag)) ?
           model.by_ftag[tag_t'(vif.spk_exe_uop_ex[port].ctl.ftag)] : null;
       busy = div_flight[unit];
-      if (busy != null && busy != u && !(busy.has_result && busy.result_cycle < cycle) &&
-          !(busy.squashed && busy.squash_cycle <= cycle) && !(u != null && u.squashed)) begin
+      if (u != null && u.squashed) continue;
+      if (busy != null && busy != u && !(busy.has_result && cycle >= busy.result_cycle + 4) &&
+          !(busy.squashed && cycle > busy.squash_cycle)) begin
         div_clashes++;
         log.fail($sformatf(
-                 "port %0d presented %s%s while its divider still holds %s (presented at %0d)",
+                 "port %0d presented %s%s while its divider still holds %s (presented at %0d, result at %0d)",
                  port,
                  u == null ? string'("a divide") : u.name(),
                  vif.spk_exe_kill_ex[port] ? string'(" with a kill") : "",
                  busy.name(),
-                 busy.issue_cycle
+                 busy.issue_cycle,
+                 busy.result_cycle
                  ));
+      end else if (cycle < div_free_at[unit]) begin
+        div_clashes++;
+        log.fail($sformatf(
+                 "port %0d presented %s within two cycles of a killed divide", port,
+                 u == null ? string'("a divide") : u.name()));
       end
-      if (u != null && u.issued && u.issue_cycle == cycle) div_flight[unit] = u;
+      if (vif.spk_exe_kill_ex[port]) begin
+        div_flight[unit]  = null;
+        div_free_at[unit] = cycle + 2;
+      end else if (u != null && u.issued && u.issue_cycle == cycle) div_flight[unit] = u;
     end
   endfunction
 
