@@ -39,7 +39,10 @@ package spk_pkg;
   localparam int LDEP_AGES = 3;
   localparam int PERF_ADDR_W = 8;
   localparam int PERF_DATA_W = 64;
-  localparam int IQ_WRITES = 2;
+  localparam int NUM_QUEUES = 5;
+  localparam int MAX_PICKS = 2;
+  localparam int MAX_IQ_WRITES = 4;
+  localparam int IQ_OCC_W = 6;
   localparam int MAX_CKPT_PER_GROUP = 2;
   localparam int MAX_REGION_ENDS = 2;
   localparam int MAX_PREGS = 256;
@@ -54,7 +57,8 @@ package spk_pkg;
     int unsigned ckpt_slots;
     int unsigned rob_entries;
     int unsigned dq_entries;
-    int unsigned iq_entries;
+    int unsigned iq_pair_entries;
+    int unsigned iq_store_entries;
     int unsigned wq_entries;
     int unsigned lq_entries;
     int unsigned sq_entries;
@@ -74,7 +78,8 @@ package spk_pkg;
       ckpt_slots: 33,
       rob_entries: 224,
       dq_entries: 18,
-      iq_entries: 16,
+      iq_pair_entries: 32,
+      iq_store_entries: 16,
       wq_entries: 8,
       lq_entries: 48,
       sq_entries: 32,
@@ -95,7 +100,8 @@ package spk_pkg;
       ckpt_slots: 5,
       rob_entries: 16,
       dq_entries: 18,
-      iq_entries: 4,
+      iq_pair_entries: 4,
+      iq_store_entries: 4,
       wq_entries: 2,
       lq_entries: 4,
       sq_entries: 4,
@@ -141,6 +147,15 @@ package spk_pkg;
     PORT_F0 = 4'd7,
     PORT_F1 = 4'd8
   } port_e;
+
+  // Issue queues, each serving one port or a pair of ports
+  typedef enum logic [2:0] {
+    Q_IA = 3'd0,
+    Q_IB = 3'd1,
+    Q_LD = 3'd2,
+    Q_FP = 3'd3,
+    Q_ST = 3'd4
+  } queue_e;
 
   typedef enum logic [2:0] {
     RK_MISPREDICT = 3'd0,
@@ -458,6 +473,65 @@ package spk_pkg;
       PORT_F1: return uclass inside {UC_FPU, UC_FDIV};
       default: return 1'b0;
     endcase
+  endfunction
+
+  // Queue of each port, and the port of each pick of a queue
+  localparam logic [NUM_PORTS-1:0][2:0] PORT_QUEUE = {
+    Q_FP, Q_FP, Q_ST, Q_LD, Q_LD, Q_IB, Q_IB, Q_IA, Q_IA
+  };
+
+  localparam logic [NUM_QUEUES-1:0][MAX_PICKS-1:0][3:0] QUEUE_PORT = {
+    {PORT_S0, PORT_S0}, {PORT_F1, PORT_F0}, {PORT_L1, PORT_L0}, {PORT_I3, PORT_I2},
+    {PORT_I1, PORT_I0}
+  };
+
+  function automatic queue_e port_queue(port_e port);
+    return queue_e'(PORT_QUEUE[port]);
+  endfunction
+
+  function automatic port_e queue_port(queue_e queue, int unsigned pick);
+    return port_e'(QUEUE_PORT[queue][pick]);
+  endfunction
+
+  function automatic int unsigned queue_picks(queue_e queue);
+    return (queue == Q_ST) ? 1 : 2;
+  endfunction
+
+  function automatic int unsigned queue_writes(queue_e queue);
+    return (queue == Q_ST) ? 2 : 4;
+  endfunction
+
+  function automatic int unsigned queue_entries(cfg_t cfg, queue_e queue);
+    return (queue == Q_ST) ? cfg.iq_store_entries : cfg.iq_pair_entries;
+  endfunction
+
+  // Writer rank of every port in each register file, zero where the port writes no register
+  // of that file. Select and the bank room count both read this one table.
+  localparam int RANK_W = 3;
+  localparam int NUM_INT_RANKS = 6;
+  localparam int NUM_FP_RANKS = 4;
+
+  localparam logic [NUM_PORTS-1:0][RANK_W-1:0] PORT_INT_RANK = {
+    3'd0, 3'd0, 3'd0, 3'd6, 3'd5, 3'd4, 3'd3, 3'd2, 3'd1
+  };
+
+  localparam logic [NUM_PORTS-1:0][RANK_W-1:0] PORT_FP_RANK = {
+    3'd2, 3'd1, 3'd0, 3'd4, 3'd3, 3'd0, 3'd0, 3'd0, 3'd0
+  };
+
+  function automatic int unsigned port_rank(rclass_e rclass, port_e port);
+    if (rclass == RC_FP) return int'(PORT_FP_RANK[port]);
+    if (rclass == RC_INT) return int'(PORT_INT_RANK[port]);
+    return 0;
+  endfunction
+
+  // Port that writes a file with a given rank, from the same table
+  function automatic port_e rank_port(rclass_e rclass, int unsigned rank);
+    port_e result = PORT_I0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (rank != 0 && port_rank(rclass, port_e'(p)) == rank) result = port_e'(p);
+    end
+    return result;
   endfunction
 
   // Fixed latency of a class in cycles, zero for variable latency

@@ -102,8 +102,8 @@ module spk_top
   // Dispatch
   opnd_t        [     DEC_WIDTH-1:0][        NUM_SRC-1:0]           rdy_dsp_opnd_ds;
   logic         [     DEC_WIDTH-1:0]                                dsp_all_adv_ds;
-  iq_write_t    [     NUM_PORTS-1:0][      IQ_WRITES-1:0]           dsp_iq_write_ds;
-  logic         [     NUM_PORTS-1:0][                4:0]           iq_dsp_count_ds;
+  iq_write_t    [    NUM_QUEUES-1:0][  MAX_IQ_WRITES-1:0]           dsp_iq_write_ds;
+  logic         [    NUM_QUEUES-1:0][       IQ_OCC_W-1:0]           iq_dsp_count_ds;
   logic         [          LQ_W-1:0]                                dsp_rcv_lq_tail_rs;
   logic         [          SQ_W-1:0]                                dsp_rcv_sq_tail_rs;
 
@@ -142,7 +142,6 @@ module spk_top
   logic                                                             rob_rcv_empty_rt;
   logic                                                             iq_rcv_serial_issued_is;
   wake_t        [     NUM_PORTS-1:0]                                iq_wake_is;
-  logic         [     NUM_PORTS-1:0]                                iq_serial_issued_is;
 
   // Rename stall reason for the event counters
   perf_stall_t                                                      rat_perf_stall_rn2;
@@ -342,31 +341,53 @@ module spk_top
       .rcv_all_restore_rs  (rcv_all_restore_rs)
   );
 
-  // Issue queues, one per port
-  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_iq
+  // Issue queues, two ports each and one for S0
+  for (genvar queue = 0; queue < NUM_QUEUES; queue++) begin : g_iq
+    localparam queue_e QUEUE = queue_e'(queue);
+    localparam int PICKS = int'(queue_picks(QUEUE));
+    localparam int WRITES = int'(queue_writes(QUEUE));
+
+    logic    [PICKS-1:0] exe_iq_ready_is;
+    wake_t   [PICKS-1:0] queue_wake_is;
+    select_t [PICKS-1:0] queue_select_is;
+    pl_uop_t [PICKS-1:0] queue_uop_pl;
+    logic                queue_serial_issued_is;
+
+    for (genvar pick = 0; pick < PICKS; pick++) begin : g_pick
+      localparam port_e PORT = queue_port(QUEUE, pick);
+      assign exe_iq_ready_is[pick]   = exe_spk_ready_is[PORT];
+      assign iq_wake_is[PORT]        = queue_wake_is[pick];
+      assign iq_prf_select_is[PORT]  = queue_select_is[pick];
+      assign iq_byp_uop_pl[PORT]     = queue_uop_pl[pick];
+    end
+
+    if (QUEUE == Q_IA) begin : g_serial
+      assign iq_rcv_serial_issued_is = queue_serial_issued_is;
+    end
+
     spk_iq #(
-        .CFG (CFG),
-        .PORT(port_e'(port))
+        .CFG  (CFG),
+        .QUEUE(QUEUE)
     ) u_iq (
         .clk                (clk),
         .rst_n              (rst_n),
-        .dsp_iq_write_ds    (dsp_iq_write_ds[port]),
-        .iq_dsp_count_ds    (iq_dsp_count_ds[port]),
+        .dsp_iq_write_ds    (dsp_iq_write_ds[queue][WRITES-1:0]),
+        .iq_dsp_count_ds    (iq_dsp_count_ds[queue]),
         .iq_all_wake_is     (iq_all_wake_is),
-        .iq_wake_is         (iq_wake_is[port]),
+        .iq_wake_is         (queue_wake_is),
         .byp_all_int_wb     (byp_all_int_wb),
         .byp_all_fp_wb      (byp_all_fp_wb),
         .byp_all_cancel_is  (byp_all_cancel_is),
-        .exe_iq_ready_is    (exe_spk_ready_is[port]),
+        .exe_iq_ready_is    (exe_iq_ready_is),
         .prf_iq_int_room_wb (spk_exe_int_room_wb),
         .prf_iq_fp_room_wb  (spk_exe_fp_room_wb),
         .rob_all_head_rt    (rob_all_head_rt),
         .rob_iq_drained_rt  (rob_iq_drained_rt),
         .rob_all_scan_rt    (rob_all_scan_rt),
         .rcv_iq_order_rt    (rcv_iq_order_rt),
-        .iq_prf_select_is   (iq_prf_select_is[port]),
-        .iq_byp_uop_pl      (iq_byp_uop_pl[port]),
-        .iq_serial_issued_is(iq_serial_issued_is[port]),
+        .iq_prf_select_is   (queue_select_is),
+        .iq_byp_uop_pl      (queue_uop_pl),
+        .iq_serial_issued_is(queue_serial_issued_is),
         .rcv_all_restore_rs (rcv_all_restore_rs)
     );
   end
@@ -390,8 +411,6 @@ module spk_top
       else iq_all_wake_is[4+l] = load_wake;
     end
   end
-
-  assign iq_rcv_serial_issued_is = iq_serial_issued_is[PORT_I0];
 
   // Result registers, late forward and issue registers
   spk_bypass #(
