@@ -3,20 +3,22 @@
 module spk_iq
   import spk_pkg::*;
 #(
-    parameter  cfg_t  CFG   = CFG_SERVER,
-    parameter  port_e PORT  = PORT_I0,
-    localparam int    OCC_W = 5
+    parameter  cfg_t   CFG     = CFG_SERVER,
+    parameter  queue_e QUEUE   = Q_IA,
+    localparam int     ENTRIES = int'(queue_entries(CFG, QUEUE)),
+    localparam int     PICKS   = int'(queue_picks(QUEUE)),
+    localparam int     WRITES  = int'(queue_writes(QUEUE))
 ) (
     input logic clk,
     input logic rst_n,
 
     // Queue write
-    input  iq_write_t [IQ_WRITES-1:0] dsp_iq_write_ds,
-    output logic      [    OCC_W-1:0] iq_dsp_count_ds,
+    input  iq_write_t [  WRITES-1:0] dsp_iq_write_ds,
+    output logic      [IQ_OCC_W-1:0] iq_dsp_count_ds,
 
     // Wakeup and capture
     input  wake_t   [    NUM_BUSES-1:0] iq_all_wake_is,
-    output wake_t                       iq_wake_is,
+    output wake_t   [        PICKS-1:0] iq_wake_is,
     input  result_t [NUM_INT_BUSES-1:0] byp_all_int_wb,
     input  result_t [ NUM_FP_BUSES-1:0] byp_all_fp_wb,
 
@@ -24,8 +26,8 @@ module spk_iq
     input logic [NUM_LOAD_PORTS-1:0] byp_all_cancel_is,
 
     // Select conditions
-    input logic                                exe_iq_ready_is,
-    // A port reads only the room of the files that it writes
+    input logic    [    PICKS-1:0]             exe_iq_ready_is,
+    // A queue reads only the room of the files that its ports write
     /* verilator lint_off UNUSEDSIGNAL */
     input logic    [NUM_BANKS-1:0][ROOM_W-1:0] prf_iq_int_room_wb,
     input logic    [NUM_BANKS-1:0][ROOM_W-1:0] prf_iq_fp_room_wb,
@@ -35,10 +37,10 @@ module spk_iq
     input rob_id_t                             rob_all_scan_rt,
     input logic                                rcv_iq_order_rt,
 
-    // Select and payload
-    output select_t iq_prf_select_is,
-    output pl_uop_t iq_byp_uop_pl,
-    output logic    iq_serial_issued_is,
+    // Select and payload of each pick
+    output select_t [PICKS-1:0] iq_prf_select_is,
+    output pl_uop_t [PICKS-1:0] iq_byp_uop_pl,
+    output logic                iq_serial_issued_is,
 
     // Recovery, of which only the flush id is used here
     /* verilator lint_off UNUSEDSIGNAL */
@@ -46,32 +48,9 @@ module spk_iq
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
-  localparam int ENTRIES = int'(CFG.iq_entries);
   localparam int LAT_W = 3;
   localparam int UOP_W = $bits(iq_uop_t);
-
-  // Writer rank of this port in each register file
-  function automatic int unsigned int_rank(port_e port);
-    unique case (port)
-      PORT_I0: return 1;
-      PORT_I1: return 2;
-      PORT_I2: return 3;
-      PORT_I3: return 4;
-      PORT_L0: return 5;
-      PORT_L1: return 6;
-      default: return 0;
-    endcase
-  endfunction
-
-  function automatic int unsigned fp_rank(port_e port);
-    unique case (port)
-      PORT_F0: return 1;
-      PORT_F1: return 2;
-      PORT_L0: return 3;
-      PORT_L1: return 4;
-      default: return 0;
-    endcase
-  endfunction
+  localparam int TREE = 1 << $clog2(ENTRIES);
 
   // Select-to-result latency, with loads scheduled for a hit
   function automatic int unsigned select_latency(uclass_e uclass);
@@ -79,33 +58,93 @@ module spk_iq
     return class_latency(CFG, uclass);
   endfunction
 
-  // Longest fixed latency among the classes of this port
-  function automatic int unsigned port_max_latency(port_e port);
+  // Longest fixed latency among the classes of the ports of this queue
+  function automatic int unsigned queue_max_latency();
     int unsigned longest = 0;
-    for (int c = 0; c < 16; c++) begin
-      if (port_accepts(port, uclass_e'(c)) && select_latency(uclass_e'(c)) > longest) begin
-        longest = select_latency(uclass_e'(c));
+    for (int p = 0; p < PICKS; p++) begin
+      for (int c = 0; c < 16; c++) begin
+        if (port_accepts(
+                queue_port(QUEUE, p), uclass_e'(c)
+            ) && select_latency(
+                uclass_e'(c)
+            ) > longest) begin
+          longest = select_latency(uclass_e'(c));
+        end
       end
     end
     return longest;
   endfunction
 
-  localparam logic [ROOM_W-1:0] INT_RANK = ROOM_W'(int_rank(PORT));
-  localparam logic [ROOM_W-1:0] FP_RANK = ROOM_W'(fp_rank(PORT));
-  localparam int MAX_LAT = int'(port_max_latency(PORT));
-  localparam int RES_W = (MAX_LAT > 2) ? MAX_LAT : 2;
-  localparam int WAKE_DEPTH = (MAX_LAT > 3) ? MAX_LAT - 1 : 2;
-  localparam bit BROADCAST = PORT != PORT_S0;
-
-  // Load dependence that this port's own broadcast adds, one load per cycle
-  function automatic ldep_t own_ldep(port_e port);
-    ldep_t result = '0;
-    if (port == PORT_L0) result[0][0] = 1'b1;
-    if (port == PORT_L1) result[1][0] = 1'b1;
+  // Port of each pick and its writer rank in each file
+  function automatic logic [PICKS-1:0][3:0] pick_ports();
+    logic [PICKS-1:0][3:0] result;
+    for (int p = 0; p < PICKS; p++) result[p] = 4'(queue_port(QUEUE, p));
     return result;
   endfunction
 
-  localparam ldep_t OWN_LDEP = own_ldep(PORT);
+  function automatic logic [PICKS-1:0][ROOM_W-1:0] pick_ranks(rclass_e rclass);
+    logic [PICKS-1:0][ROOM_W-1:0] result;
+    for (int p = 0; p < PICKS; p++) result[p] = ROOM_W'(port_rank(rclass, queue_port(QUEUE, p)));
+    return result;
+  endfunction
+
+  // Unpipelined divider of each pick and the result bus that it returns on
+  function automatic logic [PICKS-1:0] pick_dividers(logic fp);
+    logic [PICKS-1:0] result;
+    for (int p = 0; p < PICKS; p++) begin
+      result[p] = port_accepts(queue_port(QUEUE, p), fp ? UC_FDIV : UC_DIV);
+    end
+    return result;
+  endfunction
+
+  function automatic logic [PICKS-1:0][3:0] pick_buses();
+    logic [PICKS-1:0][3:0] result;
+    for (int p = 0; p < PICKS; p++) begin
+      if (port_accepts(queue_port(QUEUE, p), UC_FDIV)) begin
+        result[p] = 4'(int'(queue_port(QUEUE, p)) - int'(PORT_F0));
+      end else begin
+        result[p] = 4'(queue_port(QUEUE, p));
+      end
+    end
+    return result;
+  endfunction
+
+  // Load dependence that a load port's own broadcast adds, one load per cycle
+  function automatic logic [PICKS-1:0][$bits(ldep_t)-1:0] pick_own_ldep();
+    logic [PICKS-1:0][$bits(ldep_t)-1:0] result;
+    for (int p = 0; p < PICKS; p++) begin
+      ldep_t ldep = '0;
+      if (queue_port(QUEUE, p) == PORT_L0) ldep[0][0] = 1'b1;
+      if (queue_port(QUEUE, p) == PORT_L1) ldep[1][0] = 1'b1;
+      result[p] = ldep;
+    end
+    return result;
+  endfunction
+
+  // Queues whose classes read FP sources, and so compare the FP broadcasts
+  function automatic logic queue_holds_fp();
+    logic result = 1'b0;
+    for (int p = 0; p < PICKS; p++) begin
+      result |= port_accepts(queue_port(QUEUE, p), UC_F2I);
+      result |= port_accepts(queue_port(QUEUE, p), UC_FPU);
+      result |= port_accepts(queue_port(QUEUE, p), UC_FDIV);
+      result |= port_accepts(queue_port(QUEUE, p), UC_STORE);
+    end
+    return result;
+  endfunction
+
+  localparam logic [PICKS-1:0][3:0] PICK_PORT = pick_ports();
+  localparam logic [PICKS-1:0][ROOM_W-1:0] INT_RANK = pick_ranks(RC_INT);
+  localparam logic [PICKS-1:0][ROOM_W-1:0] FP_RANK = pick_ranks(RC_FP);
+  localparam logic [PICKS-1:0] INT_DIVIDER = pick_dividers(1'b0);
+  localparam logic [PICKS-1:0] FP_DIVIDER = pick_dividers(1'b1);
+  localparam logic [PICKS-1:0][3:0] DIVIDER_BUS = pick_buses();
+  localparam logic [PICKS-1:0][$bits(ldep_t)-1:0] OWN_LDEP = pick_own_ldep();
+  localparam int MAX_LAT = int'(queue_max_latency());
+  localparam int RES_W = (MAX_LAT > 2) ? MAX_LAT : 2;
+  localparam int WAKE_DEPTH = (MAX_LAT > 3) ? MAX_LAT - 1 : 2;
+  localparam bit BROADCAST = QUEUE != Q_ST;
+  localparam bit HOLDS_FP = queue_holds_fp();
 
   typedef struct packed {
     logic valid;
@@ -128,41 +167,82 @@ module spk_iq
     return result;
   endfunction
 
+  // Exactly one bit set, as a balanced tree of (any, many) pairs
+  function automatic logic exactly_one(logic [ENTRIES-1:0] vec);
+    logic [TREE-1:0] any;
+    logic [TREE-1:0] many;
+    any  = TREE'(vec);
+    many = '0;
+    for (int width = TREE >> 1; width >= 1; width = width >> 1) begin
+      for (int n = 0; n < width; n++) begin
+        many[n] = many[2*n] | many[2*n+1] | (any[2*n] & any[2*n+1]);
+        any[n]  = any[2*n] | any[2*n+1];
+      end
+    end
+    return any[0] & !many[0];
+  endfunction
+
   // Entry state
-  logic       [   ENTRIES-1:0]                        entry_valid_q;
-  logic       [   ENTRIES-1:0]                        entry_issued_q;
-  logic       [   ENTRIES-1:0][ENTRIES-1:0]           entry_older_q;
-  logic       [   ENTRIES-1:0][NUM_SRC-1:0]           src_ready_q;
-  logic       [   ENTRIES-1:0][NUM_SRC-1:0]           src_captured_q;
-  ldep_t      [   ENTRIES-1:0][NUM_SRC-1:0]           src_ldep_q;
-  uop_ctl_t   [   ENTRIES-1:0]                        entry_info_q;
-  ptag_t      [   ENTRIES-1:0][NUM_SRC-1:0]           src_tag_q;
-  logic       [   ENTRIES-1:0][NUM_SRC-1:0][XLEN-1:0] src_value_q;
+  logic       [ ENTRIES-1:0]                           entry_valid_q;
+  logic       [ ENTRIES-1:0]                           entry_issued_q;
+  logic       [ ENTRIES-1:0][   ENTRIES-1:0]           entry_older_q;
+  logic       [ ENTRIES-1:0][   NUM_SRC-1:0]           src_ready_q;
+  logic       [ ENTRIES-1:0][   NUM_SRC-1:0]           src_captured_q;
+  ldep_t      [ ENTRIES-1:0][   NUM_SRC-1:0]           src_ldep_q;
+  uop_ctl_t   [ ENTRIES-1:0]                           entry_info_q;
+  ptag_t      [ ENTRIES-1:0][   NUM_SRC-1:0]           src_tag_q;
+  logic       [ ENTRIES-1:0][   NUM_SRC-1:0][XLEN-1:0] src_value_q;
 
-  logic                                               exe_ready_q;
-  logic       [     RES_W-1:0]                        bus_busy_q;
-  ldep_t      [     RES_W-1:0]                        bus_ldep_q;
-  wake_slot_t [WAKE_DEPTH-1:0]                        wake_delay_q;
-  logic       [     OCC_W-1:0]                        count_q;
-  logic                                               pl_valid_q;
-  iq_uop_t                                            pl_uop_q;
+  // Port state of each pick
+  logic       [   PICKS-1:0]                           exe_ready_q;
+  logic       [   PICKS-1:0][     RES_W-1:0]           bus_busy_q;
+  ldep_t      [   PICKS-1:0][     RES_W-1:0]           bus_ldep_q;
+  wake_slot_t [   PICKS-1:0][WAKE_DEPTH-1:0]           wake_delay_q;
+  logic       [   PICKS-1:0]                           divider_busy_q;
+  rob_id_t    [   PICKS-1:0]                           divider_rob_q;
+  ldep_t      [   PICKS-1:0]                           divider_ldep_q;
+  logic       [   PICKS-1:0]                           pl_valid_q;
+  iq_uop_t    [   PICKS-1:0]                           pl_uop_q;
+  logic       [IQ_OCC_W-1:0]                           count_q;
 
-  // Free entries for the two writes
-  logic       [   ENTRIES-1:0]                        free_is;
-  logic       [ IQ_WRITES-1:0][ENTRIES-1:0]           write_hot_is;
-  logic       [ IQ_WRITES-1:0][ENTRIES-1:0]           write_keep_is;
-  logic       [   ENTRIES-1:0]                        write_any_is;
+  // Free entries for the writes, taken from both ends
+  logic       [ ENTRIES-1:0]                           free_is;
+  logic       [  WRITES-1:0][   ENTRIES-1:0]           write_hot_is;
+  logic       [  WRITES-1:0][   ENTRIES-1:0]           write_keep_is;
+  logic       [  WRITES-1:0][   ENTRIES-1:0]           write_before_is;
+  logic       [ ENTRIES-1:0]                           write_any_is;
+  logic       [ ENTRIES-1:0]                           write_kept_is;
 
   always_comb begin
-    free_is = ~entry_valid_q;
-    write_hot_is[0] = lowest_one(free_is) & {ENTRIES{dsp_iq_write_ds[0].valid}};
-    write_hot_is[1] = reverse(lowest_one(reverse(free_is))) & {ENTRIES{dsp_iq_write_ds[1].valid}};
-    for (int k = 0; k < IQ_WRITES; k++) begin
+    logic [ENTRIES-1:0] low_left;
+    logic [ENTRIES-1:0] high_left;
+    logic [ENTRIES-1:0] earlier;
+    free_is   = ~entry_valid_q;
+    low_left  = free_is;
+    high_left = free_is;
+    for (int k = 0; k < WRITES; k++) begin
+      if (k < WRITES / 2) begin
+        write_hot_is[k] = lowest_one(low_left);
+        low_left = low_left & ~write_hot_is[k];
+      end else begin
+        write_hot_is[k] = reverse(lowest_one(reverse(high_left)));
+        high_left = high_left & ~write_hot_is[k];
+      end
+      write_hot_is[k] = write_hot_is[k] & {ENTRIES{dsp_iq_write_ds[k].valid}};
+    end
+
+    earlier = '0;
+    write_any_is = '0;
+    write_kept_is = '0;
+    for (int k = 0; k < WRITES; k++) begin
+      write_before_is[k] = earlier;
+      earlier = earlier | write_hot_is[k];
       write_keep_is[k] = write_hot_is[k] &
           {ENTRIES{!is_flushed(dsp_iq_write_ds[k].uop.ctl.rob, rcv_all_restore_rs.valid,
                                rcv_all_restore_rs.flush_rob)}};
+      write_any_is = write_any_is | write_hot_is[k];
+      write_kept_is = write_kept_is | write_keep_is[k];
     end
-    write_any_is = write_hot_is[0] | write_hot_is[1];
   end
 
   // Flush of entries by a restore
@@ -205,7 +285,8 @@ module spk_iq
         wake_hit_is[i][s]  = 1'b0;
         wake_ldep_is[i][s] = '0;
         for (int b = 0; b < NUM_BUSES; b++) begin
-          if (iq_all_wake_is[b].valid && iq_all_wake_is[b].tag == src_tag_q[i][s]
+          if ((b < NUM_INT_BUSES || HOLDS_FP) && iq_all_wake_is[b].valid
+              && iq_all_wake_is[b].tag == src_tag_q[i][s]
               && src_tag_q[i][s].rclass == ((b < NUM_INT_BUSES) ? RC_INT : RC_FP)) begin
             wake_hit_is[i][s]  = 1'b1;
             wake_ldep_is[i][s] = wake_ldep_is[i][s] | iq_all_wake_is[b].ldep;
@@ -239,37 +320,39 @@ module spk_iq
     end
   end
 
-  // Room check per bank against this port's rank
-  logic [NUM_BANKS-1:0] int_room_ok_is;
-  logic [NUM_BANKS-1:0] fp_room_ok_is;
+  // Room per bank against the rank of each pick's port
+  logic [PICKS-1:0][NUM_BANKS-1:0] int_room_ok_is;
+  logic [PICKS-1:0][NUM_BANKS-1:0] fp_room_ok_is;
 
-  if (INT_RANK != '0) begin : g_int_room
-    always_comb begin
-      for (int b = 0; b < NUM_BANKS; b++) int_room_ok_is[b] = prf_iq_int_room_wb[b] >= INT_RANK;
+  for (genvar p = 0; p < PICKS; p++) begin : g_room
+    if (INT_RANK[p] != '0) begin : g_int
+      always_comb begin
+        for (int b = 0; b < NUM_BANKS; b++) begin
+          int_room_ok_is[p][b] = prf_iq_int_room_wb[b] >= INT_RANK[p];
+        end
+      end
+    end else begin : g_no_int
+      assign int_room_ok_is[p] = '1;
     end
-  end else begin : g_no_int_room
-    assign int_room_ok_is = '1;
+
+    if (FP_RANK[p] != '0) begin : g_fp
+      always_comb begin
+        for (int b = 0; b < NUM_BANKS; b++)
+        fp_room_ok_is[p][b] = prf_iq_fp_room_wb[b] >= FP_RANK[p];
+      end
+    end else begin : g_no_fp
+      assign fp_room_ok_is[p] = '1;
+    end
   end
 
-  if (FP_RANK != '0) begin : g_fp_room
-    always_comb begin
-      for (int b = 0; b < NUM_BANKS; b++) fp_room_ok_is[b] = prf_iq_fp_room_wb[b] >= FP_RANK;
-    end
-  end else begin : g_no_fp_room
-    assign fp_room_ok_is = '1;
-  end
-
-  // Select requests
+  // Entry decode, from flops only
   logic [ENTRIES-1:0][LAT_W-1:0] latency_is;
   logic [ENTRIES-1:0] fixed_is;
   logic [ENTRIES-1:0] writes_dst_is;
   logic [ENTRIES-1:0] serial_is;
-  logic [ENTRIES-1:0] ordered_is;
+  logic [ENTRIES-1:0] divide_is;
   logic [ENTRIES-1:0] wake_now_is;
-  logic [ENTRIES-1:0] room_ok_is;
-  logic [ENTRIES-1:0] bus_ok_is;
-  logic [ENTRIES-1:0] candidate_is;
-  logic [ENTRIES-1:0] request_is;
+  logic [ENTRIES-1:0] eligible_is;
 
   always_comb begin
     for (int i = 0; i < ENTRIES; i++) begin
@@ -277,39 +360,105 @@ module spk_iq
       fixed_is[i] = latency_is[i] != '0;
       writes_dst_is[i] = entry_info_q[i].dst.rclass inside {RC_INT, RC_FP};
       serial_is[i] = entry_info_q[i].uclass == UC_SYS;
-      ordered_is[i] = rcv_iq_order_rt && entry_info_q[i].uclass == UC_LOAD;
+      divide_is[i] = entry_info_q[i].uclass inside {UC_DIV, UC_FDIV};
       wake_now_is[i] = BROADCAST && fixed_is[i] && writes_dst_is[i] && latency_is[i] == LAT_W'(1);
 
-      room_ok_is[i] = 1'b1;
-      if (fixed_is[i] && writes_dst_is[i]) begin
-        room_ok_is[i] = (entry_info_q[i].dst.rclass == RC_FP) ?
-            fp_room_ok_is[preg_bank(entry_info_q[i].dst.idx)] :
-            int_room_ok_is[preg_bank(entry_info_q[i].dst.idx)];
-      end
-
-      bus_ok_is[i] = 1'b1;
-      for (int k = 0; k < RES_W; k++) begin
-        if (fixed_is[i] && latency_is[i] == LAT_W'(k + 1) && bus_busy_q[k]) bus_ok_is[i] = 1'b0;
-      end
-
       // The registered cancel masks the select of an entry that it returns to waiting
-      candidate_is[i] = entry_valid_q[i] && !entry_issued_q[i] && !cancel_entry_is[i]
-          && (&src_ready_q[i]) && bus_ok_is[i]
-          && (!serial_is[i] || (entry_info_q[i].rob == rob_all_head_rt && rob_iq_drained_rt)) &&
-          (!ordered_is[i] || entry_info_q[i].rob == rob_all_scan_rt) && exe_ready_q;
-      request_is[i] = candidate_is[i] && room_ok_is[i];
+      eligible_is[i] = entry_valid_q[i] && !entry_issued_q[i] && !cancel_entry_is[i]
+          && (&src_ready_q[i])
+          && (!serial_is[i] || (entry_info_q[i].rob == rob_all_head_rt && rob_iq_drained_rt))
+          && (!(rcv_iq_order_rt && entry_info_q[i].uclass == UC_LOAD)
+              || entry_info_q[i].rob == rob_all_scan_rt);
     end
   end
 
-  // Oldest-first grant from the age matrix
-  logic [ENTRIES-1:0] grant_is;
-  logic               select_is;
+  // Select requests of each pick
+  logic [PICKS-1:0][ENTRIES-1:0] accept_is;
+  logic [PICKS-1:0][ENTRIES-1:0] room_ok_is;
+  logic [PICKS-1:0][ENTRIES-1:0] bus_ok_is;
+  logic [PICKS-1:0][ENTRIES-1:0] candidate_is;
+  logic [PICKS-1:0][ENTRIES-1:0] request_is;
 
   always_comb begin
-    for (int i = 0; i < ENTRIES; i++) begin
-      grant_is[i] = request_is[i] && !(|(request_is & entry_older_q[i]));
+    for (int p = 0; p < PICKS; p++) begin
+      for (int i = 0; i < ENTRIES; i++) begin
+        accept_is[p][i]  = port_accepts(port_e'(PICK_PORT[p]), entry_info_q[i].uclass);
+
+        room_ok_is[p][i] = 1'b1;
+        if (fixed_is[i] && writes_dst_is[i]) begin
+          room_ok_is[p][i] = (entry_info_q[i].dst.rclass == RC_FP) ?
+              fp_room_ok_is[p][preg_bank(entry_info_q[i].dst.idx)] :
+              int_room_ok_is[p][preg_bank(entry_info_q[i].dst.idx)];
+        end
+
+        bus_ok_is[p][i] = !(divide_is[i] && divider_busy_q[p]);
+        for (int k = 0; k < RES_W; k++) begin
+          if (fixed_is[i] && latency_is[i] == LAT_W'(k + 1) && bus_busy_q[p][k]) begin
+            bus_ok_is[p][i] = 1'b0;
+          end
+        end
+
+        candidate_is[p][i] = eligible_is[i] && accept_is[p][i] && bus_ok_is[p][i] && exe_ready_q[p];
+        request_is[p][i] = candidate_is[p][i] && room_ok_is[p][i];
+      end
     end
-    select_is = |request_is;
+  end
+
+  // Oldest request of each pick, and the second oldest of pick 1
+  logic [PICKS-1:0][ENTRIES-1:0] lead_is;
+  logic [ENTRIES-1:0] second_is;
+  logic conflict_is;
+  logic [PICKS-1:0][ENTRIES-1:0] grant_is;
+  logic [PICKS-1:0] select_is;
+
+  always_comb begin
+    second_is = '0;
+    for (int p = 0; p < PICKS; p++) begin
+      for (int i = 0; i < ENTRIES; i++) begin
+        lead_is[p][i] = request_is[p][i] && !(|(request_is[p] & entry_older_q[i]));
+      end
+    end
+    if (PICKS > 1) begin
+      for (int i = 0; i < ENTRIES; i++) begin
+        second_is[i] = request_is[1][i] && exactly_one(request_is[1] & entry_older_q[i]);
+      end
+    end
+
+    // Pick 1 falls back to its second oldest when its oldest is pick 0's grant
+    conflict_is = (PICKS > 1) && |(lead_is[0] & lead_is[PICKS-1]);
+    for (int p = 0; p < PICKS; p++) begin
+      grant_is[p]  = (p > 0 && conflict_is) ? second_is : lead_is[p];
+      select_is[p] = |grant_is[p];
+    end
+  end
+
+  // Immediate broadcast of each pick
+  // Pick 1 muxes the tags of both of its choices and takes one by the conflict,
+  // so that its tag is ready one grant depth after the requests.
+  logic  [PICKS-1:0] now_valid_is;
+  ptag_t [PICKS-1:0] now_tag_is;
+
+  always_comb begin
+    for (int p = 0; p < PICKS; p++) begin
+      logic  lead_valid;
+      logic  second_valid;
+      ptag_t lead_tag;
+      ptag_t second_tag;
+      lead_valid   = 1'b0;
+      second_valid = 1'b0;
+      lead_tag     = '0;
+      second_tag   = '0;
+      for (int i = 0; i < ENTRIES; i++) begin
+        lead_valid |= lead_is[p][i] && wake_now_is[i];
+        lead_tag |= {$bits(ptag_t) {lead_is[p][i]}} & entry_info_q[i].dst;
+        if (p > 0) begin
+          second_valid |= second_is[i] && wake_now_is[i];
+          second_tag |= {$bits(ptag_t) {second_is[i]}} & entry_info_q[i].dst;
+        end
+      end
+      now_valid_is[p] = (p > 0 && conflict_is) ? second_valid : lead_valid;
+      now_tag_is[p]   = (p > 0 && conflict_is) ? second_tag : lead_tag;
+    end
   end
 
   // Entry view with this cycle's capture merged
@@ -329,57 +478,64 @@ module spk_iq
     end
   end
 
-  // Selected micro-op
-  logic    [UOP_W-1:0] select_bits_is;
-  iq_uop_t             select_uop_is;
-  logic    [LAT_W-1:0] select_latency_is;
-  logic                select_fixed_is;
-  logic                select_writes_is;
-  logic                select_wake_now_is;
-  logic                select_kept_is;
-  logic                select_leave_is;
-  ldep_t               select_ldep_is;
+  // Selected micro-op of each pick
+  iq_uop_t [PICKS-1:0]            select_uop_is;
+  logic    [PICKS-1:0][LAT_W-1:0] select_latency_is;
+  logic    [PICKS-1:0]            select_fixed_is;
+  logic    [PICKS-1:0]            select_writes_is;
+  logic    [PICKS-1:0]            select_kept_is;
+  logic    [PICKS-1:0]            select_leave_is;
+  logic    [PICKS-1:0]            select_divide_is;
+  ldep_t   [PICKS-1:0]            select_ldep_is;
 
   always_comb begin
-    select_bits_is = '0;
-    select_latency_is = '0;
-    select_ldep_is = '0;
-    for (int i = 0; i < ENTRIES; i++) begin
-      select_bits_is |= {UOP_W{grant_is[i]}} & UOP_W'(merged_uop_is[i]);
-      select_latency_is |= {LAT_W{grant_is[i]}} & latency_is[i];
-      select_ldep_is |= {$bits(ldep_t) {grant_is[i]}} & entry_ldep_is[i];
+    for (int p = 0; p < PICKS; p++) begin
+      logic [UOP_W-1:0] bits;
+      bits = '0;
+      select_latency_is[p] = '0;
+      select_ldep_is[p] = '0;
+      for (int i = 0; i < ENTRIES; i++) begin
+        bits |= {UOP_W{grant_is[p][i]}} & UOP_W'(merged_uop_is[i]);
+        select_latency_is[p] |= {LAT_W{grant_is[p][i]}} & latency_is[i];
+        select_ldep_is[p] |= {$bits(ldep_t) {grant_is[p][i]}} & entry_ldep_is[i];
+      end
+      select_uop_is[p] = iq_uop_t'(bits);
+      select_fixed_is[p] = |(grant_is[p] & fixed_is);
+      select_writes_is[p] = |(grant_is[p] & writes_dst_is);
+      select_kept_is[p] = |(grant_is[p] & ~squash_is);
+      select_leave_is[p] = |(grant_is[p] & ~squash_is & ~shadow_is);
+      select_divide_is[p] = |(grant_is[p] & divide_is & ~squash_is);
     end
-    select_uop_is = iq_uop_t'(select_bits_is);
-    select_fixed_is = |(grant_is & fixed_is);
-    select_writes_is = |(grant_is & writes_dst_is);
-    select_wake_now_is = |(grant_is & wake_now_is);
-    select_kept_is = |(grant_is & ~squash_is);
-    select_leave_is = |(grant_is & ~squash_is & ~shadow_is);
   end
 
-  // Select report, serial issue and own broadcast
+  // Select report, serial issue and own broadcast of each pick
+  logic [PICKS-1:0] wake_delay_valid_is;
+
   always_comb begin
-    iq_prf_select_is.valid = select_fixed_is && select_writes_is;
-    iq_prf_select_is.dst = select_uop_is.ctl.dst;
-    iq_prf_select_is.latency = select_latency_is;
+    for (int p = 0; p < PICKS; p++) begin
+      wake_delay_valid_is[p] = wake_delay_q[p][0].valid;
+      iq_prf_select_is[p].valid = select_fixed_is[p] && select_writes_is[p];
+      iq_prf_select_is[p].dst = select_uop_is[p].ctl.dst;
+      iq_prf_select_is[p].latency = select_latency_is[p];
 
-    iq_serial_issued_is = |(grant_is & serial_is);
-
-    if (select_wake_now_is) begin
-      iq_wake_is.valid = 1'b1;
-      iq_wake_is.tag   = select_uop_is.ctl.dst;
-      iq_wake_is.ldep  = ldep_age(select_ldep_is);
-    end else begin
-      iq_wake_is.valid = wake_delay_q[0].valid &&
-          !ldep_cancelled(wake_delay_q[0].ldep, byp_all_cancel_is);
-      iq_wake_is.tag = wake_delay_q[0].tag;
-      iq_wake_is.ldep = ldep_age(wake_delay_q[0].ldep) | OWN_LDEP;
+      if (now_valid_is[p]) begin
+        iq_wake_is[p].valid = 1'b1;
+        iq_wake_is[p].tag   = now_tag_is[p];
+        iq_wake_is[p].ldep  = ldep_age(select_ldep_is[p]);
+      end else begin
+        iq_wake_is[p].valid = wake_delay_q[p][0].valid &&
+            !ldep_cancelled(wake_delay_q[p][0].ldep, byp_all_cancel_is);
+        iq_wake_is[p].tag = wake_delay_q[p][0].tag;
+        iq_wake_is[p].ldep = ldep_age(wake_delay_q[p][0].ldep) | ldep_t'(OWN_LDEP[p]);
+      end
     end
+    iq_serial_issued_is = |(grant_is[0] & serial_is);
   end
 
   // Next entry state
   // An entry selected inside a load shadow stays, issued, until the shadow
   // has passed. A cancel in that time returns it to waiting.
+  logic [ENTRIES-1:0] grant_any_is;
   logic [ENTRIES-1:0] resolve_is;
   logic [ENTRIES-1:0] valid_d;
   logic [ENTRIES-1:0] issued_d;
@@ -387,22 +543,27 @@ module spk_iq
   logic [ENTRIES-1:0][ENTRIES-1:0] older_d;
   logic [ENTRIES-1:0][NUM_SRC-1:0] ready_d;
   logic [ENTRIES-1:0][NUM_SRC-1:0] captured_d;
-  logic [OCC_W-1:0] count_d;
+  logic [IQ_OCC_W-1:0] count_d;
 
   always_comb begin
+    grant_any_is = '0;
+    for (int p = 0; p < PICKS; p++) grant_any_is = grant_any_is | grant_is[p];
     resolve_is = entry_issued_q & ~cancel_entry_is & ~shadow_is;
-    valid_d = (entry_valid_q & ~(grant_is & ~shadow_is) & ~resolve_is & ~squash_is) |
-        write_keep_is[0] | write_keep_is[1];
-    issued_d = ((grant_is & shadow_is) | (entry_issued_q & ~cancel_entry_is & ~resolve_is)) &
+    valid_d = (entry_valid_q & ~(grant_any_is & ~shadow_is) & ~resolve_is & ~squash_is) |
+        write_kept_is;
+    issued_d = ((grant_any_is & shadow_is) | (entry_issued_q & ~cancel_entry_is & ~resolve_is)) &
         ~squash_is & ~write_any_is;
-    count_d = OCC_W'($countones((entry_valid_q & ~squash_is & ~resolve_is) | write_keep_is[0] |
-                                write_keep_is[1])) - OCC_W'(select_leave_is);
+    count_d = IQ_OCC_W'($countones((entry_valid_q & ~squash_is & ~resolve_is) | write_kept_is));
+    for (int p = 0; p < PICKS; p++) count_d = count_d - IQ_OCC_W'(select_leave_is[p]);
 
     // Rewrite the row of a new entry and clear its column, row first
     for (int i = 0; i < ENTRIES; i++) begin
       for (int j = 0; j < ENTRIES; j++) begin
         if (write_any_is[i]) begin
-          older_d[i][j] = entry_valid_q[j] || (write_hot_is[1][i] && write_hot_is[0][j]);
+          older_d[i][j] = entry_valid_q[j];
+          for (int k = 0; k < WRITES; k++) begin
+            older_d[i][j] = older_d[i][j] || (write_hot_is[k][i] && write_before_is[k][j]);
+          end
         end else if (write_any_is[j]) begin
           older_d[i][j] = 1'b0;
         end else begin
@@ -413,68 +574,97 @@ module spk_iq
 
     for (int i = 0; i < ENTRIES; i++) begin
       for (int s = 0; s < NUM_SRC; s++) begin
-        if (write_hot_is[0][i]) begin
-          ready_d[i][s] = dsp_iq_write_ds[0].uop.opnd[s].ready;
-          captured_d[i][s] = dsp_iq_write_ds[0].uop.opnd[s].captured;
-          ldep_d[i][s] = dsp_iq_write_ds[0].uop.opnd[s].ldep;
-        end else if (write_hot_is[1][i]) begin
-          ready_d[i][s] = dsp_iq_write_ds[1].uop.opnd[s].ready;
-          captured_d[i][s] = dsp_iq_write_ds[1].uop.opnd[s].captured;
-          ldep_d[i][s] = dsp_iq_write_ds[1].uop.opnd[s].ldep;
-        end else if (cancel_src_is[i][s]) begin
+        ready_d[i][s] = src_ready_q[i][s] || wake_hit_is[i][s] || capture_is[i][s];
+        captured_d[i][s] = src_captured_q[i][s] || capture_is[i][s];
+        ldep_d[i][s] = captured_d[i][s] ? '0 : ldep_age(src_ldep_q[i][s]) | wake_ldep_is[i][s];
+        if (cancel_src_is[i][s]) begin
           ready_d[i][s] = capture_is[i][s];
-          captured_d[i][s] = src_captured_q[i][s] || capture_is[i][s];
-          ldep_d[i][s] = '0;
-        end else begin
-          ready_d[i][s] = src_ready_q[i][s] || wake_hit_is[i][s] || capture_is[i][s];
-          captured_d[i][s] = src_captured_q[i][s] || capture_is[i][s];
-          ldep_d[i][s] = captured_d[i][s] ? '0 : ldep_age(src_ldep_q[i][s]) | wake_ldep_is[i][s];
+          ldep_d[i][s]  = '0;
+        end
+        for (int k = 0; k < WRITES; k++) begin
+          if (write_hot_is[k][i]) begin
+            ready_d[i][s] = dsp_iq_write_ds[k].uop.opnd[s].ready;
+            captured_d[i][s] = dsp_iq_write_ds[k].uop.opnd[s].captured;
+            ldep_d[i][s] = dsp_iq_write_ds[k].uop.opnd[s].ldep;
+          end
         end
       end
     end
   end
 
-  // Reservation of result-bus cycles and delayed broadcasts
-  // A reservation or broadcast whose micro-op the registered cancel kills is dropped
-  logic [RES_W-1:0] bus_busy_d;
-  ldep_t [RES_W-1:0] bus_ldep_d;
-  wake_slot_t [WAKE_DEPTH-1:0] wake_delay_d;
+  // Result-bus reservation, delayed broadcasts and divider of each pick
+  // A reservation, broadcast or divide whose micro-op the registered cancel
+  // kills is dropped.
+  logic       [PICKS-1:0][     RES_W-1:0] bus_busy_d;
+  ldep_t      [PICKS-1:0][     RES_W-1:0] bus_ldep_d;
+  wake_slot_t [PICKS-1:0][WAKE_DEPTH-1:0] wake_delay_d;
+  logic       [PICKS-1:0]                 divider_done_is;
+  logic       [PICKS-1:0]                 divider_busy_d;
+  rob_id_t    [PICKS-1:0]                 divider_rob_d;
+  ldep_t      [PICKS-1:0]                 divider_ldep_d;
 
   always_comb begin
-    for (int k = 0; k < RES_W; k++) begin
-      if (k + 1 < RES_W) begin
-        bus_busy_d[k] = bus_busy_q[k+1] && !ldep_cancelled(bus_ldep_q[k+1], byp_all_cancel_is);
-        bus_ldep_d[k] = ldep_age(bus_ldep_q[k+1]);
-      end else begin
-        bus_busy_d[k] = 1'b0;
-        bus_ldep_d[k] = '0;
+    for (int p = 0; p < PICKS; p++) begin
+      for (int k = 0; k < RES_W; k++) begin
+        if (k + 1 < RES_W) begin
+          bus_busy_d[p][k] = bus_busy_q[p][k+1] &&
+              !ldep_cancelled(bus_ldep_q[p][k+1], byp_all_cancel_is);
+          bus_ldep_d[p][k] = ldep_age(bus_ldep_q[p][k+1]);
+        end else begin
+          bus_busy_d[p][k] = 1'b0;
+          bus_ldep_d[p][k] = '0;
+        end
+        if (select_is[p] && select_fixed_is[p] && select_latency_is[p] == LAT_W'(k + 2)) begin
+          bus_busy_d[p][k] = 1'b1;
+          bus_ldep_d[p][k] = ldep_age(select_ldep_is[p]);
+        end
       end
-      if (select_is && select_fixed_is && select_latency_is == LAT_W'(k + 2)) begin
-        bus_busy_d[k] = 1'b1;
-        bus_ldep_d[k] = ldep_age(select_ldep_is);
-      end
-    end
 
-    for (int d = 0; d < WAKE_DEPTH; d++) begin
-      if (d + 1 < WAKE_DEPTH) begin
-        wake_delay_d[d] = wake_delay_q[d+1];
-        wake_delay_d[d].valid = wake_delay_q[d+1].valid &&
-            !ldep_cancelled(wake_delay_q[d+1].ldep, byp_all_cancel_is);
-        wake_delay_d[d].ldep = ldep_age(wake_delay_q[d+1].ldep);
+      for (int d = 0; d < WAKE_DEPTH; d++) begin
+        if (d + 1 < WAKE_DEPTH) begin
+          wake_delay_d[p][d] = wake_delay_q[p][d+1];
+          wake_delay_d[p][d].valid = wake_delay_q[p][d+1].valid &&
+              !ldep_cancelled(wake_delay_q[p][d+1].ldep, byp_all_cancel_is);
+          wake_delay_d[p][d].ldep = ldep_age(wake_delay_q[p][d+1].ldep);
+        end else begin
+          wake_delay_d[p][d] = '0;
+        end
+        if (BROADCAST && select_fixed_is[p] && select_writes_is[p]
+            && select_latency_is[p] == LAT_W'(d + 2)) begin
+          wake_delay_d[p][d].valid = 1'b1;
+          wake_delay_d[p][d].tag   = select_uop_is[p].ctl.dst;
+          wake_delay_d[p][d].rob   = select_uop_is[p].ctl.rob;
+          wake_delay_d[p][d].ldep  = ldep_age(select_ldep_is[p]);
+        end
+        if (!BROADCAST || is_flushed(
+                wake_delay_d[p][d].rob, rcv_all_restore_rs.valid, rcv_all_restore_rs.flush_rob
+            )) begin
+          wake_delay_d[p][d].valid = 1'b0;
+        end
+      end
+
+      // Free the divider when its result is in the port's own result register
+      if (FP_DIVIDER[p]) begin
+        divider_done_is[p] = byp_all_fp_wb[DIVIDER_BUS[p]].valid
+            && byp_all_fp_wb[DIVIDER_BUS[p]].rob == divider_rob_q[p];
       end else begin
-        wake_delay_d[d] = '0;
+        divider_done_is[p] = byp_all_int_wb[DIVIDER_BUS[p]].valid
+            && byp_all_int_wb[DIVIDER_BUS[p]].rob == divider_rob_q[p];
       end
-      if (BROADCAST && select_fixed_is && select_writes_is
-          && select_latency_is == LAT_W'(d + 2)) begin
-        wake_delay_d[d].valid = 1'b1;
-        wake_delay_d[d].tag   = select_uop_is.ctl.dst;
-        wake_delay_d[d].rob   = select_uop_is.ctl.rob;
-        wake_delay_d[d].ldep  = ldep_age(select_ldep_is);
+      divider_busy_d[p] = divider_busy_q[p] && !divider_done_is[p] &&
+          !ldep_cancelled(divider_ldep_q[p], byp_all_cancel_is) &&
+          !is_flushed(divider_rob_q[p], rcv_all_restore_rs.valid, rcv_all_restore_rs.flush_rob);
+      divider_rob_d[p] = divider_rob_q[p];
+      divider_ldep_d[p] = ldep_age(divider_ldep_q[p]);
+      if (select_divide_is[p]) begin
+        divider_busy_d[p] = 1'b1;
+        divider_rob_d[p]  = select_uop_is[p].ctl.rob;
+        divider_ldep_d[p] = ldep_age(select_ldep_is[p]);
       end
-      if (!BROADCAST || is_flushed(
-              wake_delay_d[d].rob, rcv_all_restore_rs.valid, rcv_all_restore_rs.flush_rob
-          )) begin
-        wake_delay_d[d].valid = 1'b0;
+      if (!INT_DIVIDER[p] && !FP_DIVIDER[p]) begin
+        divider_busy_d[p] = 1'b0;
+        divider_rob_d[p]  = '0;
+        divider_ldep_d[p] = '0;
       end
     end
   end
@@ -488,12 +678,15 @@ module spk_iq
       src_ready_q <= '0;
       src_captured_q <= '0;
       src_ldep_q <= '0;
-      exe_ready_q <= 1'b0;
+      exe_ready_q <= '0;
       bus_busy_q <= '0;
       bus_ldep_q <= '0;
       wake_delay_q <= '0;
+      divider_busy_q <= '0;
+      divider_rob_q <= '0;
+      divider_ldep_q <= '0;
       count_q <= '0;
-      pl_valid_q <= 1'b0;
+      pl_valid_q <= '0;
     end else begin
       entry_valid_q <= valid_d;
       entry_issued_q <= issued_d;
@@ -505,31 +698,28 @@ module spk_iq
       bus_busy_q <= bus_busy_d;
       bus_ldep_q <= bus_ldep_d;
       wake_delay_q <= wake_delay_d;
+      divider_busy_q <= divider_busy_d;
+      divider_rob_q <= divider_rob_d;
+      divider_ldep_q <= divider_ldep_d;
       count_q <= count_d;
       pl_valid_q <= select_kept_is;
     end
   end
 
   // Entry payload
-  uop_ctl_t [IQ_WRITES-1:0] write_info_ds;
-
-  always_comb begin
-    for (int k = 0; k < IQ_WRITES; k++) begin
-      write_info_ds[k] = dsp_iq_write_ds[k].uop.ctl;
-    end
-  end
-
   always_ff @(posedge clk) begin
     for (int i = 0; i < ENTRIES; i++) begin
-      if (write_any_is[i]) begin
-        entry_info_q[i] <= write_hot_is[0][i] ? write_info_ds[0] : write_info_ds[1];
+      for (int k = 0; k < WRITES; k++) begin
+        if (write_hot_is[k][i]) entry_info_q[i] <= dsp_iq_write_ds[k].uop.ctl;
       end
       for (int s = 0; s < NUM_SRC; s++) begin
         if (write_any_is[i]) begin
-          src_tag_q[i][s] <= write_hot_is[0][i] ? dsp_iq_write_ds[0].uop.opnd[s].tag
-                                                 : dsp_iq_write_ds[1].uop.opnd[s].tag;
-          src_value_q[i][s] <= write_hot_is[0][i] ? dsp_iq_write_ds[0].uop.opnd[s].value
-                                                   : dsp_iq_write_ds[1].uop.opnd[s].value;
+          for (int k = 0; k < WRITES; k++) begin
+            if (write_hot_is[k][i]) begin
+              src_tag_q[i][s]   <= dsp_iq_write_ds[k].uop.opnd[s].tag;
+              src_value_q[i][s] <= dsp_iq_write_ds[k].uop.opnd[s].value;
+            end
+          end
         end else if (capture_is[i][s]) begin
           src_value_q[i][s] <= capture_value_is[i][s];
         end
@@ -537,20 +727,31 @@ module spk_iq
     end
   end
 
-  // PL register, with the load dependence moved on to the PL cycle
-  iq_uop_t pl_uop_d;
+  // PL register of each pick, with the load dependence moved on to the PL cycle
+  iq_uop_t [PICKS-1:0] pl_uop_d;
 
   always_comb begin
-    pl_uop_d = select_uop_is;
-    for (int s = 0; s < NUM_SRC; s++) pl_uop_d.opnd[s].ldep = ldep_age(select_uop_is.opnd[s].ldep);
+    for (int p = 0; p < PICKS; p++) begin
+      pl_uop_d[p] = select_uop_is[p];
+      for (int s = 0; s < NUM_SRC; s++) begin
+        pl_uop_d[p].opnd[s].ldep = ldep_age(select_uop_is[p].opnd[s].ldep);
+      end
+    end
   end
 
   always_ff @(posedge clk) begin
-    if (select_is) pl_uop_q <= pl_uop_d;
+    for (int p = 0; p < PICKS; p++) begin
+      if (select_is[p]) pl_uop_q[p] <= pl_uop_d[p];
+    end
   end
 
   assign iq_dsp_count_ds = count_q;
-  assign iq_byp_uop_pl.valid = pl_valid_q;
-  assign iq_byp_uop_pl.uop = pl_uop_q;
+
+  always_comb begin
+    for (int p = 0; p < PICKS; p++) begin
+      iq_byp_uop_pl[p].valid = pl_valid_q[p];
+      iq_byp_uop_pl[p].uop   = pl_uop_q[p];
+    end
+  end
 
 endmodule
