@@ -322,27 +322,135 @@ decode-time exception) are marked complete when the ROB allocates them.
 Steering
 --------
 
-DS ranks the capable queues of each steering class once a cycle by the
-occupancy that each queue reported in the previous cycle plus the writes DS
-made to it in that cycle, lower port first on a tie. The live occupancy
-arrives too late in the cycle for the steering behind it, so the ranks miss
-the issues of the previous cycle. A queue takes at most two writes a cycle,
-one while it holds 15 entries and none when it is full, judged on the live
-occupancy. Branch, serializing, multiply, divide, FP-to-integer, load, store
-and FP divide micro-ops place the queues that are full now after the others,
-and send the k-th micro-op of their class in the DS group to the queue of
-rank k modulo the number of capable queues that are not full (rank 0 when
-at most one is open). None of these classes has more than two queues. ALU
-and FP arithmetic micro-ops then fill the write slots that are left. The
-queues of the class deal their free write slots, less those given to the
-other classes, one slot per queue in rank order and then the second slots in
-rank order, and the k-th micro-op goes to the queue holding the k-th slot
-dealt. Two micro-ops of one class in a group therefore go to different
-queues whenever both have room, so that both can be selected in the same
-cycle. One that finds no offered slot takes the slot it would get if its
-class were alone in the group, dealt the same way. Each queue takes its
-arrivals in slot order, and the first micro-op that does not fit waits in DS
-with every younger one.
+DS writes each micro-op into one of five issue queues. The class of the
+micro-op decides the queue, except that ALU micro-ops go to IA or IB.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Queue
+     - Ports
+     - Entries
+     - Writes a cycle
+     - Classes
+   * - IA
+     - I0, I1
+     - 32
+     - 4
+     - ALU (shared with IB), branch, JAL, JALR, ``UC_SYS``
+   * - IB
+     - I2, I3
+     - 32
+     - 4
+     - ALU (shared with IA), multiply, divide, FP-to-integer
+   * - LD
+     - L0, L1
+     - 32
+     - 4
+     - loads
+   * - FP
+     - F0, F1
+     - 32
+     - 4
+     - FP arithmetic, FP divide and square root
+   * - ST
+     - S0
+     - 16
+     - 2
+     - stores
+
+The first ALU micro-op in DS goes to whichever of IA and IB holds fewer
+entries by its registered count (``iq_dsp_count_ds``), IA on a tie, and the
+ALU micro-ops after it alternate between the two queues in slot order. The
+count is the occupancy at the start of the cycle, so the choice does not see
+the entries that issue or are written in the same cycle. Micro-ops without a
+queue (``UC_NOP`` and those with a decode-time exception) take no write and
+do not count in the alternation.
+
+A queue takes its arrivals in slot order, up to its writes a cycle and never
+past its free entries. The first micro-op that does not fit waits in DS with
+every younger one, and the older ones are written. The micro-ops left in DS
+are the next cycle's group, so the oldest ALU micro-op among them is again
+the first of its group. For example, with IA at 30 entries and IB at 4, six
+ALU micro-ops go to IB, IA, IB, IA, IB and IA. The third one for IA finds no
+free entry and waits, and in the next cycle it goes to IB.
+
+Write k of a queue (``dsp_iq_write_ds[q][k]``) carries its k-th arrival, so
+the valid writes are a prefix with the oldest in k = 0. The payload of each
+write is selected from the steering alone, and only the valid bit waits for
+the prefix decision, so the wide payload mux is kept off the prefix path.
+
+Issue queues
+------------
+
+Each of IA, IB, LD and FP holds 32 entries and selects for both of its ports
+in every cycle. Pick 0 serves the lower port of the pair (I0, I2, L0, F0) and
+pick 1 the higher one (I1, I3, L1, F1). ST holds 16 entries and has one pick,
+for S0. Each queue is one ``spk_iq``, with the queue as its parameter. An
+entry holds its micro-op and operand values from the queue write until it
+leaves, and an age matrix orders the entries by write.
+
+An entry requests a port when all of the following hold:
+
+- it is valid, not issued, every source is ready and no registered cancel
+  hits it
+- the port executes its class (I0 alone takes ``UC_SYS``, I3 alone multiply,
+  divide and FP-to-integer, F1 alone FP divide)
+- the port's ready input was high in the previous cycle
+- the port's own result-bus cycle for the micro-op's latency is free, and
+  for a divide the port's divider is free
+- for a fixed-latency writer, the room of the destination bank is at least
+  the port's writer rank (``port_rank`` in ``spk_pkg``)
+- a ``UC_SYS`` micro-op is at the ROB head with the ROB drained, and a load
+  in ordered mode is at the scan pointer
+
+Pick 0 takes the oldest request of its port. Pick 1 takes the oldest request
+of its port, unless that entry is pick 0's grant, and then its second-oldest
+request, so the two picks never name one entry and an entry that both ports
+can take goes to pick 0. Both choices of pick 1 are made beside pick 0's
+grant, and their destination tags are muxed by whether pick 0 took the same
+entry. The loop therefore has one select depth and one extra 2:1 mux. Note
+that pick 0 always takes its oldest request. A multiply behind an ALU
+micro-op in IB issues on I3 in the same cycle as the ALU micro-op on I2, but
+a ``UC_SYS`` micro-op behind an ALU micro-op in IA waits a cycle, because I0
+takes the ALU micro-op.
+
+Each port keeps its own state, and the two ports of a pair never share it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Meaning
+   * - ``exe_ready_q``
+     - the port's ready input of the previous cycle, which gates its select
+   * - ``bus_busy_q``, ``bus_ldep_q``
+     - result-bus cycles already booked on the port's bus, set at select from
+       the micro-op's latency, with the load dependence of the booking
+       micro-op
+   * - ``wake_delay_q``
+     - delayed broadcasts of the port's producers of latency 2 or more
+   * - ``divider_busy_q``, ``divider_rob_q``, ``divider_ldep_q``
+     - a divide is in flight on I3 or F1, with its ROB id and load dependence
+   * - ``pl_valid_q``, ``pl_uop_q``
+     - the PL register of the port
+
+The divider bit is set when the port selects a divide that the same cycle's
+restore does not flush. It is cleared when a result with the divide's ROB id
+is in the port's own result register (integer bus 3 for I3, FP bus 1 for
+F1), when a restore flushes the divide, or when the registered cancel hits
+its load dependence. While it is set, the port skips divides only, so ALU,
+multiply and FP-to-integer micro-ops still issue on I3.
+
+A queue takes up to four writes a cycle (ST two). The valid writes form a
+prefix, and a lower index is older. The first half of the writes take the
+lowest free entries and the second half the highest, so no write waits for
+another's choice. The row of a new entry marks as older every entry valid at
+the start of the cycle and every older write of the same cycle.
+``iq_dsp_count_ds`` is a register holding the number of occupied entries at
+the start of the cycle, entries kept issued in a load shadow included. You
+must write at most the entries minus this count, because the queue does not
+check it. An entry that leaves in a cycle is free from the next cycle.
 
 Wakeup and load speculation
 ---------------------------
@@ -369,7 +477,8 @@ has been acted on.
      - each source woken by a broadcast
    * - tag broadcast (``wake_t``)
      - the union of the producer's sources, plus the load itself on L0 and L1
-   * - delayed broadcasts and result-bus reservations (``spk_iq``)
+   * - delayed broadcasts, result-bus reservations and the divider bit of
+       each port (``spk_iq``)
      - the selected micro-op
    * - PL register (``spk_iq``)
      - each source, one place on
@@ -379,7 +488,8 @@ A miss is reported in cycle t+2 for a load on its port in cycle t, and
 cancel acts on every holder of the oldest bit of its port. Sources in the
 queues and in the snoop registers lose their ready bit, entries with such a
 source are not selected, and delayed broadcasts and bus reservations of the
-micro-ops it kills are dropped. The miss data wakes those sources later by
+micro-ops it kills are dropped, and a divider that such a divide holds is
+freed. The miss data wakes those sources later by
 capture. A micro-op selected in t+1 is in PL during the cancel cycle, and one
 selected in t+2 is in PL in t+3. The kill flop of each port is loaded from
 the cancel input for the first and from the registered cancel for the
@@ -388,18 +498,21 @@ second, so ``spk_exe_kill_ex`` arrives with the micro-op on its port.
 An entry selected while its load dependence has a bit that the next cycle
 still holds stays in its queue, marked issued and not selectable, until that
 bit has aged out, and is then freed. A cancel in that time returns it to
-waiting. The queue occupancy counts it throughout, so dispatch never writes
+waiting. The cancel acts on each entry by its own load dependence, so when
+it hits one pick of a pair, the other pick of the same cycle stays issued. The queue occupancy counts it throughout, so dispatch never writes
 into an entry that may be needed again.
 
-The wakeup-select loop (16-entry age-matrix select, grant mux of the tag,
-broadcast to nine queues over ten slots, compare, ready flop) is the long
-path of the block, and the speculation adds only inputs that settle early in
-the cycle. The issued bit and the registered cancel come from flops and join
-the ready bits in the select request. The load dependence passes the same grant mux as the tag and
-is stored next to the ready bit after the compare. Load broadcasts raise the
-compare slots from six to ten. The cancel input reaches only the kill flops,
-through one AND-OR level, well inside the input budget of
-``syn/constraints.sdc``.
+The wakeup-select loop (age-matrix select of two picks over 32 entries,
+AND-OR mux of the tag, broadcast to five queues over ten slots, compare,
+ready flop) is the long path of the block, and the speculation adds only
+inputs that settle early in the cycle. The request of an entry is formed
+from flops and registered inputs only. The issued bit, the registered
+cancel, the port's bus and divider state and the bank room join the ready
+bits there. The load dependence passes the same grant mux as the tag and is
+stored next to the ready bit after the compare. IA and LD hold integer
+sources only and compare the six integer slots, and IB, FP and ST compare
+all ten. The cancel input reaches only the kill flops, through one AND-OR
+level, well inside the input budget of ``syn/constraints.sdc``.
 
 Write queue room
 ----------------
@@ -466,10 +579,15 @@ A select on a port of rank r takes a fixed-latency candidate for bank b only
 while room(b) is at least r, and a variable-latency writer of rank r presents
 a result for bank b only while room(b) is at least r. Lower ranks therefore
 go first when more writers want a bank than its room lets through, and a
-writer of a higher rank waits until the room reaches its rank. The ranks and
-the latencies that ``spk_prf`` derives from the classes of each port are
-these, with ``CFG_SERVER``. Every class that writes a register is in the
-table, so no writer of a file goes uncounted.
+writer of a higher rank waits until the room reaches its rank. The writer
+ranks of every port are one table in ``spk_pkg`` (``PORT_INT_RANK`` and
+``PORT_FP_RANK``), which the select of each queue and ``spk_prf`` both read.
+``spk_prf`` derives the fixed latencies of a rank from the classes that its
+port executes (``port_accepts``), and marks a rank variable when its port
+executes a class that writes the file with no fixed latency (divide, FP
+divide, and loads, whose miss data returns late). With ``CFG_SERVER`` the
+table gives the ranks below. Every class that writes a register is in it, so
+no writer of a file goes uncounted.
 
 .. list-table::
    :header-rows: 1

@@ -25,10 +25,10 @@ module spk_dispatch
     output logic                                            dsp_arb_stall_rr,
 
     // Queue write
-    input  opnd_t     [DEC_WIDTH-1:0][  NUM_SRC-1:0] rdy_dsp_opnd_ds,
-    output logic      [DEC_WIDTH-1:0]                dsp_all_adv_ds,
-    output iq_write_t [NUM_PORTS-1:0][IQ_WRITES-1:0] dsp_iq_write_ds,
-    input  logic      [NUM_PORTS-1:0][          4:0] iq_dsp_count_ds,
+    input  opnd_t     [ DEC_WIDTH-1:0][      NUM_SRC-1:0] rdy_dsp_opnd_ds,
+    output logic      [ DEC_WIDTH-1:0]                    dsp_all_adv_ds,
+    output iq_write_t [NUM_QUEUES-1:0][MAX_IQ_WRITES-1:0] dsp_iq_write_ds,
+    input  logic      [NUM_QUEUES-1:0][     IQ_OCC_W-1:0] iq_dsp_count_ds,
 
     // Recovery
     output logic     [LQ_W-1:0] dsp_rcv_lq_tail_rs,
@@ -38,15 +38,10 @@ module spk_dispatch
 
   localparam int PTR_W = (LQ_W > SQ_W) ? LQ_W : SQ_W;
   localparam int CNT_W = $clog2(DEC_WIDTH + 1);
-  localparam int RANK_W = 2;
-  localparam int NUM_RANKS = 1 << RANK_W;
-  localparam int FILL_W = $clog2(NUM_RANKS * IQ_WRITES + 1);
-  localparam int COUNT_W_IQ = 5;
+  localparam int WRITE_ROOM_W = $clog2(MAX_IQ_WRITES + 1);
   localparam int NUM_LSQ = 2;
   localparam int LSQ_LOAD = 0;
   localparam int LSQ_STORE = 1;
-  localparam int NUM_STEER = 8;
-  localparam int unsigned IQ_ENTRIES = CFG.iq_entries;
   localparam int unsigned CKPT_SLOTS = CFG.ckpt_slots;
 
   typedef struct packed {
@@ -59,74 +54,29 @@ module spk_dispatch
     logic [CKPT_W-1:0] slot;
   } last_ckpt_t;
 
-  // Micro-op classes that share one set of capable queues
-  typedef enum logic [2:0] {
-    STEER_ALU    = 3'd0,
-    STEER_BRANCH = 3'd1,
-    STEER_SYS    = 3'd2,
-    STEER_INT    = 3'd3,
-    STEER_LOAD   = 3'd4,
-    STEER_STORE  = 3'd5,
-    STEER_FPU    = 3'd6,
-    STEER_FDIV   = 3'd7
-  } steer_e;
-
-  function automatic steer_e steer_of(uclass_e uclass);
-    case (uclass)
-      UC_BRANCH, UC_JAL, UC_JALR: return STEER_BRANCH;
-      UC_SYS: return STEER_SYS;
-      UC_MUL, UC_DIV, UC_F2I: return STEER_INT;
-      UC_LOAD: return STEER_LOAD;
-      UC_STORE: return STEER_STORE;
-      UC_FPU: return STEER_FPU;
-      UC_FDIV: return STEER_FDIV;
-      default: return STEER_ALU;
-    endcase
-  endfunction
-
-  function automatic logic [NUM_STEER-1:0][NUM_PORTS-1:0] steer_port_table();
-    logic [NUM_STEER-1:0][NUM_PORTS-1:0] table_ports;
-    uclass_e member;
-    for (int g = 0; g < NUM_STEER; g++) begin
-      case (steer_e'(g))
-        STEER_BRANCH: member = UC_BRANCH;
-        STEER_SYS: member = UC_SYS;
-        STEER_INT: member = UC_MUL;
-        STEER_LOAD: member = UC_LOAD;
-        STEER_STORE: member = UC_STORE;
-        STEER_FPU: member = UC_FPU;
-        STEER_FDIV: member = UC_FDIV;
-        default: member = UC_ALU;
-      endcase
-      for (int p = 0; p < NUM_PORTS; p++) table_ports[g][p] = port_accepts(port_e'(p), member);
-    end
-    return table_ports;
-  endfunction
-
-  // Capable queues of every steering class
-  localparam logic [NUM_STEER-1:0][NUM_PORTS-1:0] STEER_PORTS = steer_port_table();
-
-  // Classes that take the write slots left over by the others
-  localparam logic [NUM_STEER-1:0] STEER_FILL = NUM_STEER'((1 << STEER_ALU) | (1 << STEER_FPU));
-
-  function automatic int most_fixed_queues();
-    int most;
-    most = 0;
-    for (int g = 0; g < NUM_STEER; g++) begin
-      if (!STEER_FILL[g] && $countones(STEER_PORTS[g]) > most) most = $countones(STEER_PORTS[g]);
-    end
-    return most;
-  endfunction
-
-  // Stop the build if a class with few queues has more than two, because its
-  // micro-ops alternate over two ranks at most
-  if (most_fixed_queues() > 2) begin : g_fixed_queues_check
-    $error("spk_dispatch needs at most two queues for a class that does not fill");
-  end
-
   function automatic logic has_queue(uclass_e uclass, logic exc_valid);
     return !exc_valid && uclass inside {UC_ALU, UC_BRANCH, UC_JAL, UC_JALR, UC_MUL, UC_DIV,
                                         UC_LOAD, UC_STORE, UC_FPU, UC_FDIV, UC_F2I, UC_SYS};
+  endfunction
+
+  // Queue of every class that has only one
+  function automatic queue_e fixed_queue(uclass_e uclass);
+    case (uclass)
+      UC_MUL, UC_DIV, UC_F2I: return Q_IB;
+      UC_LOAD: return Q_LD;
+      UC_STORE: return Q_ST;
+      UC_FPU, UC_FDIV: return Q_FP;
+      default: return Q_IA;
+    endcase
+  endfunction
+
+  // Write slots a queue can take this cycle
+  function automatic logic [WRITE_ROOM_W-1:0] queue_room(queue_e queue, logic [IQ_OCC_W-1:0] count);
+    int free;
+    free = int'(queue_entries(CFG, queue)) - int'(count);
+    if (free <= 0) return '0;
+    if (free < int'(queue_writes(queue))) return WRITE_ROOM_W'(free);
+    return WRITE_ROOM_W'(queue_writes(queue));
   endfunction
 
   // Pointer arithmetic with a wrap bit, entries need not be a power of two
@@ -152,51 +102,33 @@ module spk_dispatch
   endfunction
 
   // DS register
-  logic       [DEC_WIDTH-1:0]                             valid_ds;
-  ren_uop_t   [DEC_WIDTH-1:0]                             uop_ds;
-  logic       [DEC_WIDTH-1:0][   NUM_SRC-1:0][  XLEN-1:0] value_ds;
-  logic       [DEC_WIDTH-1:0]                             valid_rr;
-  logic                                                   load_ds;
+  logic       [ DEC_WIDTH-1:0]                              valid_ds;
+  ren_uop_t   [ DEC_WIDTH-1:0]                              uop_ds;
+  logic       [ DEC_WIDTH-1:0][     NUM_SRC-1:0][ XLEN-1:0] value_ds;
+  logic       [ DEC_WIDTH-1:0]                              valid_rr;
+  logic                                                     load_ds;
 
   // Steering
-  logic       [DEC_WIDTH-1:0]                             queued_ds;
-  steer_e     [DEC_WIDTH-1:0]                             steer_ds;
-  logic       [DEC_WIDTH-1:0][     CNT_W-1:0]             class_order_ds;
-  logic       [DEC_WIDTH-1:0][    RANK_W-1:0]             want_rank_ds;
-  logic       [NUM_PORTS-1:0][COUNT_W_IQ-1:0]             count_seen_q;
-  logic       [NUM_PORTS-1:0][           1:0]             wrote_ds;
-  logic       [NUM_PORTS-1:0][           1:0]             wrote_q;
-  logic       [NUM_PORTS-1:0][COUNT_W_IQ-1:0]             rank_count_ds;
-  logic       [NUM_PORTS-1:0]                             full_ds;
-  logic       [NUM_PORTS-1:0][ NUM_PORTS-1:0]             ahead_ds;
-  logic       [NUM_PORTS-1:0][ NUM_PORTS-1:0]             ahead_fixed_ds;
-  logic       [NUM_STEER-1:0][ NUM_PORTS-1:0][RANK_W-1:0] rank_ds;
-  logic       [DEC_WIDTH-1:0][ NUM_PORTS-1:0]             fixed_target_ds;
-  logic       [NUM_PORTS-1:0][           1:0]             spare_ds;
-  logic       [NUM_STEER-1:0][           1:0]             open_ds;
-  logic       [NUM_STEER-1:0][    FILL_W-1:0]             spare_total_ds;
-  logic       [NUM_STEER-1:0][    FILL_W-1:0]             spare_first_total_ds;
-  logic       [NUM_STEER-1:0][    FILL_W-1:0]             room_first_total_ds;
-  logic       [NUM_STEER-1:0][ NUM_PORTS-1:0][FILL_W-1:0] spare_first_ds;
-  logic       [NUM_STEER-1:0][ NUM_PORTS-1:0][FILL_W-1:0] spare_second_ds;
-  logic       [NUM_STEER-1:0][ NUM_PORTS-1:0][FILL_W-1:0] room_first_ds;
-  logic       [NUM_STEER-1:0][ NUM_PORTS-1:0][FILL_W-1:0] room_second_ds;
-  logic       [DEC_WIDTH-1:0][ NUM_PORTS-1:0]             target_ds;
-  logic       [DEC_WIDTH-1:0][ NUM_PORTS-1:0][ CNT_W-1:0] arrival_ds;
-  logic       [NUM_PORTS-1:0][           1:0]             room_ds;
-  logic       [DEC_WIDTH-1:0]                             fits_ds;
-  logic       [DEC_WIDTH-1:0]                             adv_ds;
-  iq_uop_t    [DEC_WIDTH-1:0]                             iq_uop_ds;
+  logic       [ DEC_WIDTH-1:0]                              queued_ds;
+  logic       [ DEC_WIDTH-1:0]                              alu_ds;
+  logic       [ DEC_WIDTH-1:0]                              alu_other_ds;
+  logic                                                     ib_emptier_ds;
+  logic       [ DEC_WIDTH-1:0][  NUM_QUEUES-1:0]            target_ds;
+  logic       [ DEC_WIDTH-1:0][  NUM_QUEUES-1:0][CNT_W-1:0] arrival_ds;
+  logic       [NUM_QUEUES-1:0][WRITE_ROOM_W-1:0]            room_ds;
+  logic       [ DEC_WIDTH-1:0]                              fits_ds;
+  logic       [ DEC_WIDTH-1:0]                              adv_ds;
+  iq_uop_t    [ DEC_WIDTH-1:0]                              iq_uop_ds;
 
   // Load-store queue state
-  logic       [DEC_WIDTH-1:0]                             valid_rn2;
-  logic                                                   fire_rn2;
-  logic                                                   use_retired_rs;
-  logic                                                   close_write_rn2;
-  last_ckpt_t                                             last_ckpt_rn2;
-  lsq_ptr_t   [  NUM_LSQ-1:0]                             tail_rn2;
-  logic       [  NUM_LSQ-1:0][ DEC_WIDTH-1:0][ PTR_W-1:0] index_rn2;
-  logic       [  NUM_LSQ-1:0][       PTR_W:0]             free_rn1;
+  logic       [ DEC_WIDTH-1:0]                              valid_rn2;
+  logic                                                     fire_rn2;
+  logic                                                     use_retired_rs;
+  logic                                                     close_write_rn2;
+  last_ckpt_t                                               last_ckpt_rn2;
+  lsq_ptr_t   [   NUM_LSQ-1:0]                              tail_rn2;
+  logic       [   NUM_LSQ-1:0][   DEC_WIDTH-1:0][PTR_W-1:0] index_rn2;
+  logic       [   NUM_LSQ-1:0][         PTR_W:0]            free_rn1;
 
   // Take the RR group when DS passes its whole group on
   always_comb begin
@@ -233,197 +165,56 @@ module spk_dispatch
   end
 
   // Classify the slots
+  // An ALU micro-op with an odd number of older ALU micro-ops in DS takes the
+  // queue that is not the emptier one.
   always_comb begin
+    logic older_odd;
+    older_odd = 1'b0;
     for (int s = 0; s < DEC_WIDTH; s++) begin
       queued_ds[s] = valid_ds[s] && has_queue(uop_ds[s].uclass, uop_ds[s].exc_valid);
-      steer_ds[s]  = steer_of(uop_ds[s].uclass);
+      alu_ds[s] = queued_ds[s] && uop_ds[s].uclass == UC_ALU;
+      alu_other_ds[s] = older_odd;
+      older_odd = older_odd ^ alu_ds[s];
     end
   end
 
-  // Count the older slots of the same steering class
+  // Pick the emptier of IA and IB, IA on a tie
+  assign ib_emptier_ds = iq_dsp_count_ds[Q_IB] < iq_dsp_count_ds[Q_IA];
+
+  // Steer each slot to one queue
   always_comb begin
     for (int s = 0; s < DEC_WIDTH; s++) begin
-      class_order_ds[s] = '0;
-      for (int o = 0; o < s; o++) begin
-        if (queued_ds[o] && steer_ds[o] == steer_ds[s]) begin
-          class_order_ds[s] = class_order_ds[s] + CNT_W'(1);
-        end
+      target_ds[s] = '0;
+      if (alu_ds[s]) begin
+        target_ds[s][Q_IB] = ib_emptier_ds ^ alu_other_ds[s];
+        target_ds[s][Q_IA] = !(ib_emptier_ds ^ alu_other_ds[s]);
+      end else if (queued_ds[s]) begin
+        target_ds[s][fixed_queue(uop_ds[s].uclass)] = 1'b1;
       end
     end
   end
 
-  // Keep the counts of the last cycle and the writes made to them
+  // Count the free write slots of every queue
   always_comb begin
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      wrote_ds[p] = '0;
-      for (int w = 0; w < IQ_WRITES; w++) begin
-        wrote_ds[p] = wrote_ds[p] + 2'(dsp_iq_write_ds[p][w].valid);
-      end
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      room_ds[q] = queue_room(queue_e'(q), iq_dsp_count_ds[q]);
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      count_seen_q <= '0;
-      wrote_q      <= '0;
-    end else begin
-      count_seen_q <= iq_dsp_count_ds;
-      wrote_q      <= wrote_ds;
-    end
-  end
-
-  // Rank the capable queues of every class by occupancy, ties by port number.
-  // Ranks use the counts of the last cycle plus its writes, because the live
-  // counts arrive too late for the steering behind them. The issues of that
-  // cycle are missed, which only skews the balance. Classes that do not fill
-  // also put full queues last, so their oldest micro-op never aims at a full
-  // queue while another one has room.
-  always_comb begin
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      rank_count_ds[p] = count_seen_q[p] + COUNT_W_IQ'(wrote_q[p]);
-      full_ds[p] = iq_dsp_count_ds[p] >= COUNT_W_IQ'(IQ_ENTRIES);
-    end
-    for (int q = 0; q < NUM_PORTS; q++) begin
-      for (int p = 0; p < NUM_PORTS; p++) begin
-        ahead_ds[q][p] = (rank_count_ds[q] < rank_count_ds[p]) ||
-            (rank_count_ds[q] == rank_count_ds[p] && q < p);
-        ahead_fixed_ds[q][p] = (full_ds[q] == full_ds[p]) ? ahead_ds[q][p] : full_ds[p];
-      end
-    end
-    for (int g = 0; g < NUM_STEER; g++) begin
-      for (int p = 0; p < NUM_PORTS; p++) begin
-        rank_ds[g][p] = '0;
-        for (int q = 0; q < NUM_PORTS; q++) begin
-          if (q != p && STEER_PORTS[g][q] && (STEER_FILL[g] ? ahead_ds[q][p] :
-                                                              ahead_fixed_ds[q][p])) begin
-            rank_ds[g][p] = rank_ds[g][p] + RANK_W'(1);
-          end
-        end
-      end
-    end
-  end
-
-  // Count the free write slots of every queue and the open queues of every class,
-  // saturating at two
-  always_comb begin
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      if (full_ds[p]) room_ds[p] = 2'd0;
-      else if (iq_dsp_count_ds[p] == COUNT_W_IQ'(IQ_ENTRIES - 1)) room_ds[p] = 2'd1;
-      else room_ds[p] = 2'd2;
-    end
-    for (int g = 0; g < NUM_STEER; g++) begin
-      open_ds[g] = '0;
-      for (int p = 0; p < NUM_PORTS; p++) begin
-        if (STEER_PORTS[g][p] && !full_ds[p] && open_ds[g] != 2'd2) open_ds[g] = open_ds[g] + 2'd1;
-      end
-    end
-  end
-
-  // Send the k-th micro-op of a class with few queues to rank k modulo its open queues
-  // Full queues rank last, so with one open queue every micro-op aims at rank 0.
+  // Order the arrivals of each queue and keep them within its free slots
   always_comb begin
     for (int s = 0; s < DEC_WIDTH; s++) begin
-      want_rank_ds[s] = '0;
-      fixed_target_ds[s] = '0;
-      for (int g = 0; g < NUM_STEER; g++) begin
-        if (steer_ds[s] == steer_e'(g) && !STEER_FILL[g]) begin
-          if (open_ds[g] >= 2'd2) want_rank_ds[s] = RANK_W'(class_order_ds[s][0]);
-          for (int p = 0; p < NUM_PORTS; p++) begin
-            fixed_target_ds[s][p] = queued_ds[s] && STEER_PORTS[g][p] &&
-                rank_ds[g][p] == want_rank_ds[s];
-          end
-        end
-      end
-    end
-  end
-
-  // Leave the write slots those micro-ops do not use to the filling classes
-  always_comb begin
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      logic [CNT_W-1:0] used;
-      used = '0;
-      for (int s = 0; s < DEC_WIDTH; s++) used = used + CNT_W'(fixed_target_ds[s][p]);
-      spare_ds[p] = (used >= CNT_W'(room_ds[p])) ? 2'd0 : 2'(CNT_W'(room_ds[p]) - used);
-    end
-  end
-
-  // Count the queues ranked ahead of each queue that offer a first and a second slot
-  // Every count takes the ranks straight from the early comparisons, so the late
-  // room of the queues passes through one small adder tree and no rank order.
-  always_comb begin
-    for (int g = 0; g < NUM_STEER; g++) begin
-      spare_first_total_ds[g] = '0;
-      spare_total_ds[g] = '0;
-      room_first_total_ds[g] = '0;
-      for (int p = 0; p < NUM_PORTS; p++) begin
-        if (STEER_PORTS[g][p]) begin
-          spare_first_total_ds[g] = spare_first_total_ds[g] + FILL_W'(spare_ds[p] != 2'd0);
-          spare_total_ds[g] = spare_total_ds[g] + FILL_W'(spare_ds[p]);
-          room_first_total_ds[g] = room_first_total_ds[g] + FILL_W'(room_ds[p] != 2'd0);
-        end
-        spare_first_ds[g][p] = '0;
-        spare_second_ds[g][p] = '0;
-        room_first_ds[g][p] = '0;
-        room_second_ds[g][p] = '0;
-        for (int q = 0; q < NUM_PORTS; q++) begin
-          if (q != p && STEER_PORTS[g][q] && ahead_ds[q][p]) begin
-            spare_first_ds[g][p] = spare_first_ds[g][p] + FILL_W'(spare_ds[q] != 2'd0);
-            spare_second_ds[g][p] = spare_second_ds[g][p] + FILL_W'(spare_ds[q] == 2'd2);
-            room_first_ds[g][p] = room_first_ds[g][p] + FILL_W'(room_ds[q] != 2'd0);
-            room_second_ds[g][p] = room_second_ds[g][p] + FILL_W'(room_ds[q] == 2'd2);
-          end
-        end
-      end
-    end
-  end
-
-  // Deal the spare slots of a filling class one a queue in rank order, then the second ones,
-  // and send its k-th micro-op to the k-th slot dealt. Two micro-ops of the class in one group
-  // then go to different queues and can issue in the same cycle. One that finds no spare slot
-  // takes the free slot it would get alone, so the oldest micro-op in DS never waits behind
-  // slots that younger ones hold.
-  always_comb begin
-    for (int s = 0; s < DEC_WIDTH; s++) begin
-      logic [FILL_W-1:0] order;
-      order = FILL_W'(class_order_ds[s]);
-      target_ds[s] = fixed_target_ds[s];
-      for (int g = 0; g < NUM_STEER; g++) begin
-        logic use_spare;
-        use_spare = order < spare_total_ds[g];
-        for (int p = 0; p < NUM_PORTS; p++) begin
-          logic first_hit;
-          logic second_hit;
-          if (use_spare) begin
-            first_hit = spare_ds[p] != 2'd0 && order == spare_first_ds[g][p];
-            second_hit = spare_ds[p] == 2'd2 &&
-                order == spare_first_total_ds[g] + spare_second_ds[g][p];
-          end else begin
-            first_hit = room_ds[p] != 2'd0 && order == room_first_ds[g][p];
-            second_hit = room_ds[p] == 2'd2 &&
-                order == room_first_total_ds[g] + room_second_ds[g][p];
-          end
-          if (STEER_FILL[g] && queued_ds[s] && steer_ds[s] == steer_e'(g)) begin
-            target_ds[s][p] = STEER_PORTS[g][p] && (first_hit || second_hit);
-          end
-        end
-      end
-    end
-  end
-
-  // Order the writes of each queue and keep them within its free slots
-  always_comb begin
-    for (int s = 0; s < DEC_WIDTH; s++) begin
-      for (int p = 0; p < NUM_PORTS; p++) begin
-        arrival_ds[s][p] = '0;
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        arrival_ds[s][q] = '0;
         for (int o = 0; o < s; o++) begin
-          arrival_ds[s][p] = arrival_ds[s][p] + CNT_W'(target_ds[o][p]);
+          arrival_ds[s][q] = arrival_ds[s][q] + CNT_W'(target_ds[o][q]);
         end
       end
     end
     for (int s = 0; s < DEC_WIDTH; s++) begin
       fits_ds[s] = !queued_ds[s];
-      for (int p = 0; p < NUM_PORTS; p++) begin
-        if (target_ds[s][p] && arrival_ds[s][p] < CNT_W'(room_ds[p])) fits_ds[s] = 1'b1;
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        if (target_ds[s][q] && arrival_ds[s][q] < CNT_W'(room_ds[q])) fits_ds[s] = 1'b1;
       end
     end
   end
@@ -473,15 +264,18 @@ module spk_dispatch
   // Route each slot to its queue write port, older arrival on port 0
   // The payload follows the target alone and only the valid bit waits for the
   // advance, so the wide payload mux does not sit behind the prefix. A queue
-  // ignores the payload of a write that is not valid.
+  // ignores the payload of a write that is not valid. Write w can only take
+  // slot w or a younger one.
   always_comb begin
     dsp_iq_write_ds = '0;
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      for (int w = 0; w < IQ_WRITES; w++) begin
-        for (int s = 0; s < DEC_WIDTH; s++) begin
-          if (target_ds[s][p] && arrival_ds[s][p] == CNT_W'(w)) begin
-            dsp_iq_write_ds[p][w].valid = dsp_iq_write_ds[p][w].valid | dsp_all_adv_ds[s];
-            dsp_iq_write_ds[p][w].uop   = iq_uop_t'(dsp_iq_write_ds[p][w].uop | iq_uop_ds[s]);
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      for (int w = 0; w < MAX_IQ_WRITES; w++) begin
+        if (w < int'(queue_writes(queue_e'(q)))) begin
+          for (int s = w; s < DEC_WIDTH; s++) begin
+            if (target_ds[s][q] && arrival_ds[s][q] == CNT_W'(w)) begin
+              dsp_iq_write_ds[q][w].valid = dsp_iq_write_ds[q][w].valid | dsp_all_adv_ds[s];
+              dsp_iq_write_ds[q][w].uop   = iq_uop_t'(dsp_iq_write_ds[q][w].uop | iq_uop_ds[s]);
+            end
           end
         end
       end

@@ -27,32 +27,35 @@ module spk_prf
 
   localparam int ROWS = ENTRIES / NUM_BANKS;
   localparam int HELD = 2;
+  localparam int RANKS = (FILE_CLASS == RC_FP) ? NUM_FP_RANKS : NUM_INT_RANKS;
 
-  // Mark variable-latency ranks
-  // Divide sits on I3 (rank 4) and F1 (rank 2), and the load buses rank above
-  // them, so every rank from the divide port up can return at any time.
-  localparam int FIRST_VARIABLE = (FILE_CLASS == RC_FP) ? 2 : 4;
-  localparam logic [WRITERS-1:0] VARIABLE_RANKS = ~WRITERS'((1 << (FIRST_VARIABLE - 1)) - 1);
+  // Stop the build unless the rank table names one port for every writer of the file
+  if (WRITERS != RANKS) begin : g_writers_check
+    $error("spk_prf has %0d writers, the rank table %0d", WRITERS, RANKS);
+  end
 
-  // Port that writes this file with each rank
-  function automatic port_e rank_port(int rank);
-    if (FILE_CLASS == RC_FP) begin
-      unique case (rank)
-        1: return PORT_F0;
-        2: return PORT_F1;
-        3: return PORT_L0;
-        default: return PORT_L1;
-      endcase
-    end
-    unique case (rank)
-      1: return PORT_I0;
-      2: return PORT_I1;
-      3: return PORT_I2;
-      4: return PORT_I3;
-      5: return PORT_L0;
-      default: return PORT_L1;
-    endcase
+  // Classes whose results this file takes
+  function automatic logic class_writes_file(uclass_e uclass);
+    if (uclass == UC_LOAD) return 1'b1;
+    if (FILE_CLASS == RC_FP) return uclass inside {UC_FPU, UC_FDIV};
+    return uclass inside {UC_ALU, UC_BRANCH, UC_JAL, UC_JALR, UC_MUL, UC_DIV, UC_F2I, UC_SYS};
   endfunction
+
+  // Mark the ranks whose port returns variable-latency results to this file
+  // A load counts, because a miss returns its data late.
+  function automatic logic [WRITERS-1:0] variable_ranks();
+    logic [WRITERS-1:0] ranks = '0;
+    for (int r = 1; r <= WRITERS; r++) begin
+      for (int c = 0; c < 16; c++) begin
+        logic variable;
+        variable = class_writes_file(uclass_e'(c)) && class_latency(CFG, uclass_e'(c)) == 0;
+        if (variable && port_accepts(rank_port(FILE_CLASS, r), uclass_e'(c))) ranks[r-1] = 1'b1;
+      end
+    end
+    return ranks;
+  endfunction
+
+  localparam logic [WRITERS-1:0] VARIABLE_RANKS = variable_ranks();
 
   // Mark the fixed latencies of each rank, loads at the hit latency
   function automatic logic [WRITERS-1:0][7:0] select_latencies();
@@ -61,7 +64,8 @@ module spk_prf
       for (int c = 0; c < 16; c++) begin
         int unsigned latency;
         latency = (uclass_e'(c) == UC_LOAD) ? CFG.lat_load : class_latency(CFG, uclass_e'(c));
-        if (port_accepts(rank_port(r), uclass_e'(c)) && latency != 0) sets[r-1][latency] = 1'b1;
+        if (port_accepts(rank_port(FILE_CLASS, r), uclass_e'(c)) && latency != 0)
+          sets[r-1][latency] = 1'b1;
       end
     end
     return sets;

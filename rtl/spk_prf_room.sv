@@ -11,14 +11,14 @@ module spk_prf_room
     // Bit L of entry r-1 is set when the port of rank r selects writers of this file at latency L
     parameter logic [WRITERS-1:0][7:0] SELECT_LATENCIES = '0,
     localparam int QUEUE_W = $clog2(WQ_ENTRIES + 1),
-    localparam int RANK_W = $clog2(WRITERS + 1)
+    localparam int WRITER_COUNT_W = $clog2(WRITERS + 1)
 ) (
     input logic clk,
     input logic rst_n,
 
     // Queue state of the bank
     input logic [QUEUE_W-1:0] bank_room_queued_wb,
-    input logic [ RANK_W-1:0] bank_room_written_wb,
+    input logic [WRITER_COUNT_W-1:0] bank_room_written_wb,
 
     // Fixed-latency selects that target the bank
     input logic [SELECTS-1:0]      prf_room_select_valid_is,
@@ -58,17 +58,17 @@ module spk_prf_room
     return count;
   endfunction
 
-  logic [SCHEDULE-1:0][ARRIVE_W-1:0] arrive_q;
-  logic [SCHEDULE-1:0][ARRIVE_W-1:0] arrive_d;
-  logic [SCHEDULE-1:0][ARRIVE_W-1:0] select_due;
-  logic [  RANK_W-1:0]               variable_count;
-  logic [ BOUND_W-1:0]               bound_early;
-  logic [SCHEDULE:0][1:0]            free_early;
-  logic [ARRIVE_W-1:0]               select_need;
-  logic [ BOUND_W-1:0]               slack_early;
-  logic [ WRITERS:1]                 rank_fits;
-  logic [  ROOM_W-1:0]               room_q;
-  logic [  ROOM_W-1:0]               room_d;
+  logic [      SCHEDULE-1:0][ARRIVE_W-1:0] arrive_q;
+  logic [      SCHEDULE-1:0][ARRIVE_W-1:0] arrive_d;
+  logic [      SCHEDULE-1:0][ARRIVE_W-1:0] select_due;
+  logic [WRITER_COUNT_W-1:0]               variable_count;
+  logic [       BOUND_W-1:0]               bound_early;
+  logic [        SCHEDULE:0][         1:0] free_early;
+  logic [      ARRIVE_W-1:0]               select_need;
+  logic [       BOUND_W-1:0]               slack_early;
+  logic [         WRITERS:1]               rank_fits;
+  logic [        ROOM_W-1:0]               room_q;
+  logic [        ROOM_W-1:0]               room_d;
 
   // Count this cycle's selects by latency
   always_comb begin
@@ -105,7 +105,7 @@ module spk_prf_room
     variable_count = '0;
     for (int r = 1; r <= WRITERS; r++) begin
       if (VARIABLE_RANKS[r-1] && (room_q >= ROOM_W'(r))) begin
-        variable_count = variable_count + RANK_W'(1);
+        variable_count = variable_count + WRITER_COUNT_W'(1);
       end
     end
   end
@@ -121,14 +121,13 @@ module spk_prf_room
       if (j < SCHEDULE) due = BOUND_W'(arrive_q[j]);
       if (j == 0) due = due + BOUND_W'(variable_count);
       if (due > BOUND_W'(BANK_WRITE_PORTS)) begin
-        bound_early = bound_early + due - BOUND_W'(BANK_WRITE_PORTS);
+        bound_early   = bound_early + due - BOUND_W'(BANK_WRITE_PORTS);
         free_early[j] = 2'd0;
       end else begin
         free_early[j] = 2'(BOUND_W'(BANK_WRITE_PORTS) - due);
       end
     end
-    slack_early = (bound_early >= BOUND_W'(WQ_ENTRIES)) ? '0 :
-        BOUND_W'(WQ_ENTRIES) - bound_early;
+    slack_early = (bound_early >= BOUND_W'(WQ_ENTRIES)) ? '0 : BOUND_W'(WQ_ENTRIES) - bound_early;
   end
 
   // Add the entries that this cycle's selects need past the free ports of their cycle

@@ -142,6 +142,7 @@ module spk_top
   logic                                                             rob_rcv_empty_rt;
   logic                                                             iq_rcv_serial_issued_is;
   wake_t        [     NUM_PORTS-1:0]                                iq_wake_is;
+  logic         [    NUM_QUEUES-1:0]                                iq_serial_issued_is;
 
   // Rename stall reason for the event counters
   perf_stall_t                                                      rat_perf_stall_rn2;
@@ -351,18 +352,13 @@ module spk_top
     wake_t   [PICKS-1:0] queue_wake_is;
     select_t [PICKS-1:0] queue_select_is;
     pl_uop_t [PICKS-1:0] queue_uop_pl;
-    logic                queue_serial_issued_is;
 
     for (genvar pick = 0; pick < PICKS; pick++) begin : g_pick
       localparam port_e PORT = queue_port(QUEUE, pick);
-      assign exe_iq_ready_is[pick]   = exe_spk_ready_is[PORT];
-      assign iq_wake_is[PORT]        = queue_wake_is[pick];
-      assign iq_prf_select_is[PORT]  = queue_select_is[pick];
-      assign iq_byp_uop_pl[PORT]     = queue_uop_pl[pick];
-    end
-
-    if (QUEUE == Q_IA) begin : g_serial
-      assign iq_rcv_serial_issued_is = queue_serial_issued_is;
+      assign exe_iq_ready_is[pick]  = exe_spk_ready_is[PORT];
+      assign iq_wake_is[PORT]       = queue_wake_is[pick];
+      assign iq_prf_select_is[PORT] = queue_select_is[pick];
+      assign iq_byp_uop_pl[PORT]    = queue_uop_pl[pick];
     end
 
     spk_iq #(
@@ -387,10 +383,12 @@ module spk_top
         .rcv_iq_order_rt    (rcv_iq_order_rt),
         .iq_prf_select_is   (queue_select_is),
         .iq_byp_uop_pl      (queue_uop_pl),
-        .iq_serial_issued_is(queue_serial_issued_is),
+        .iq_serial_issued_is(iq_serial_issued_is[queue]),
         .rcv_all_restore_rs (rcv_all_restore_rs)
     );
   end
+
+  assign iq_rcv_serial_issued_is = iq_serial_issued_is[Q_IA];
 
   // Tag broadcasts by result bus
   // I0 to I3 broadcast on integer buses 0 to 3 and F0 and F1 on FP buses 0

@@ -5,8 +5,8 @@ interface spk_tb_if (
 );
   import spk_pkg::*;
 
-  localparam int WRITE_PROBES = NUM_PORTS * IQ_WRITES;
-  localparam int IQ_ENTRIES = int'(CFG_SERVER.iq_entries);
+  localparam int WRITE_PROBES = NUM_QUEUES * MAX_IQ_WRITES;
+  localparam int IQ_ENTRIES = int'(CFG_SERVER.iq_pair_entries);
 
   logic                                          rst_n;
 
@@ -102,7 +102,8 @@ interface spk_tb_if (
   logic                                          probe_close_rn1;
   ckpt_commit_t                                  probe_commit_rt;
 
-  // Select requests of each queue with and without the room check, for the withheld share
+  // Select requests of each port with and without the room check, for the withheld share.
+  // The store queue is smaller, and its upper bits read zero.
   logic       [       NUM_PORTS-1:0][IQ_ENTRIES-1:0] probe_iq_candidate_is;
   logic       [       NUM_PORTS-1:0][IQ_ENTRIES-1:0] probe_iq_request_is;
 

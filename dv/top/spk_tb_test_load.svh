@@ -32,7 +32,7 @@
         end
       end
     end
-    for (int w = 0; w < NUM_PORTS * IQ_WRITES; w++)
+    for (int w = 0; w < NUM_QUEUES * MAX_IQ_WRITES; w++)
     if (vif.probe_write_valid_ds[w]) begin
       spk_tb_uop u;
       u = uop_at_ftag(vif.probe_write_ftag_ds[w]);

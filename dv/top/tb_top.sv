@@ -94,10 +94,16 @@ module tb_top;
   assign tb_if.probe_close_rn1       = u_dut.u_rat.close_rn1;
   assign tb_if.probe_commit_rt       = u_dut.rob_all_commit_rt;
 
-  // Select requests inside each issue queue, for the share withheld for room
-  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_room_probe
-    assign tb_if.probe_iq_candidate_is[p] = u_dut.g_iq[p].u_iq.candidate_is;
-    assign tb_if.probe_iq_request_is[p]   = u_dut.g_iq[p].u_iq.request_is;
+  // Select requests of each port inside its issue queue, for the share withheld for room
+  localparam int PROBE_ENTRIES = int'(CFG_SERVER.iq_pair_entries);
+
+  for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_room_probe
+    for (genvar pick = 0; pick < int'(queue_picks(queue_e'(q))); pick++) begin : g_pick
+      localparam port_e PORT = queue_port(queue_e'(q), pick);
+      assign tb_if.probe_iq_candidate_is[PORT] =
+          PROBE_ENTRIES'(u_dut.g_iq[q].u_iq.candidate_is[pick]);
+      assign tb_if.probe_iq_request_is[PORT] = PROBE_ENTRIES'(u_dut.g_iq[q].u_iq.request_is[pick]);
+    end
   end
 
   // Decode-queue head, RR register and queue writes, for the stage of each micro-op
@@ -106,16 +112,19 @@ module tb_top;
     assign tb_if.probe_group_valid_rr[s] = u_dut.arb_dsp_group_rr[s].valid;
     assign tb_if.probe_group_ftag_rr[s]  = u_dut.arb_dsp_group_rr[s].ftag;
   end
-  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_write_probe
-    for (genvar w = 0; w < IQ_WRITES; w++) begin : g_slot
-      assign tb_if.probe_write_valid_ds[p*IQ_WRITES+w] = u_dut.dsp_iq_write_ds[p][w].valid;
-      assign tb_if.probe_write_ftag_ds[p*IQ_WRITES+w]  = u_dut.dsp_iq_write_ds[p][w].uop.ctl.ftag;
+  for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_write_probe
+    for (genvar w = 0; w < MAX_IQ_WRITES; w++) begin : g_slot
+      assign tb_if.probe_write_valid_ds[q*MAX_IQ_WRITES+w] = u_dut.dsp_iq_write_ds[q][w].valid;
+      assign tb_if.probe_write_ftag_ds[q*MAX_IQ_WRITES+w]  = u_dut.dsp_iq_write_ds[q][w].uop.ctl.ftag;
     end
   end
 
-  // Select of every issue queue, for the split of the issue delay
-  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_select_probe
-    assign tb_if.probe_select_is[p] = u_dut.g_iq[p].u_iq.select_is;
+  // Select of every port, for the split of the issue delay
+  for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_select_probe
+    for (genvar pick = 0; pick < int'(queue_picks(queue_e'(q))); pick++) begin : g_pick
+      assign tb_if.probe_select_is[queue_port(queue_e'(q), pick)] =
+          u_dut.g_iq[q].u_iq.select_is[pick];
+    end
   end
 
   // Generate the clock

@@ -8,26 +8,37 @@ module spk_dispatch_chk
 #(
     parameter cfg_t CFG = CFG_SERVER
 ) (
-    input logic                                     clk,
-    input logic                                     rst_n,
-    input logic      [DEC_WIDTH-1:0]                valid_ds,
-    input logic      [DEC_WIDTH-1:0]                dsp_all_adv_ds,
-    input logic                                     dsp_arb_stall_rr,
-    input iq_write_t [NUM_PORTS-1:0][IQ_WRITES-1:0] dsp_iq_write_ds,
-    input logic      [NUM_PORTS-1:0][          4:0] iq_dsp_count_ds,
-    input logic      [DEC_WIDTH-1:0][NUM_PORTS-1:0] target_ds,
-    input logic                                     restore_valid_rs,
-    input logic      [       LQ_W:0]                dsp_rat_lq_free_rn1,
-    input logic      [       SQ_W:0]                dsp_rat_sq_free_rn1,
-    input logic                                     rn2_first_valid,
-    input logic                                     fire_rn2
+    input logic                                          clk,
+    input logic                                          rst_n,
+    input logic      [ DEC_WIDTH-1:0]                    valid_ds,
+    input logic      [ DEC_WIDTH-1:0]                    dsp_all_adv_ds,
+    input logic                                          dsp_arb_stall_rr,
+    input iq_write_t [NUM_QUEUES-1:0][MAX_IQ_WRITES-1:0] dsp_iq_write_ds,
+    input logic      [NUM_QUEUES-1:0][     IQ_OCC_W-1:0] iq_dsp_count_ds,
+    input logic      [ DEC_WIDTH-1:0][   NUM_QUEUES-1:0] target_ds,
+    input logic                                          restore_valid_rs,
+    input logic      [        LQ_W:0]                    dsp_rat_lq_free_rn1,
+    input logic      [        SQ_W:0]                    dsp_rat_sq_free_rn1,
+    input logic                                          rn2_first_valid,
+    input logic                                          fire_rn2
 );
 
-  logic [DEC_WIDTH-1:0] prefix_ds;
-  logic [NUM_PORTS-1:0][2:0] writes_ds;
-  logic [NUM_PORTS-1:0][2:0] steered_ds;
-  logic [NUM_PORTS-1:0] order_ok_ds;
-  logic [DEC_WIDTH-1:0] one_target_ds;
+  localparam int WRITE_W = $clog2(DEC_WIDTH + 1);
+
+  // Classes that some port of a queue executes
+  function automatic logic queue_accepts(queue_e queue, uclass_e uclass);
+    logic accepted = 1'b0;
+    for (int pick = 0; pick < int'(queue_picks(queue)); pick++) begin
+      accepted |= port_accepts(queue_port(queue, pick), uclass);
+    end
+    return accepted;
+  endfunction
+
+  logic [ DEC_WIDTH-1:0]              prefix_ds;
+  logic [NUM_QUEUES-1:0][WRITE_W-1:0] writes_ds;
+  logic [NUM_QUEUES-1:0][WRITE_W-1:0] steered_ds;
+  logic [NUM_QUEUES-1:0]              order_ok_ds;
+  logic [ DEC_WIDTH-1:0]              one_target_ds;
 
   // Compute the reference prefix and the write counts
   always_comb begin
@@ -38,16 +49,20 @@ module spk_dispatch_chk
       if (valid_ds[s] && !dsp_all_adv_ds[s]) older = 1'b0;
       one_target_ds[s] = $countones(target_ds[s]) <= 1;
     end
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      writes_ds[p]  = '0;
-      steered_ds[p] = '0;
-      for (int w = 0; w < IQ_WRITES; w++) begin
-        writes_ds[p] = writes_ds[p] + 3'(dsp_iq_write_ds[p][w].valid);
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      logic earlier;
+      writes_ds[q] = '0;
+      steered_ds[q] = '0;
+      order_ok_ds[q] = 1'b1;
+      earlier = 1'b1;
+      for (int w = 0; w < MAX_IQ_WRITES; w++) begin
+        writes_ds[q] = writes_ds[q] + WRITE_W'(dsp_iq_write_ds[q][w].valid);
+        if (dsp_iq_write_ds[q][w].valid && !earlier) order_ok_ds[q] = 1'b0;
+        earlier = dsp_iq_write_ds[q][w].valid;
       end
       for (int s = 0; s < DEC_WIDTH; s++) begin
-        steered_ds[p] = steered_ds[p] + 3'(dsp_all_adv_ds[s] && target_ds[s][p]);
+        steered_ds[q] = steered_ds[q] + WRITE_W'(dsp_all_adv_ds[s] && target_ds[s][q]);
       end
-      order_ok_ds[p] = !dsp_iq_write_ds[p][1].valid || dsp_iq_write_ds[p][0].valid;
     end
   end
 
@@ -69,24 +84,31 @@ module spk_dispatch_chk
   a_one_target :
   assert property (@(posedge clk) disable iff (!rst_n) &one_target_ds);
 
-  // Write each queue at most twice, older first, and never past its free entries
-  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
+  // Write each queue as a prefix of its write ports, within its write count and free entries
+  for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_queue
+    localparam queue_e QUEUE = queue_e'(q);
+
     a_write_order :
-    assert property (@(posedge clk) disable iff (!rst_n) order_ok_ds[p]);
+    assert property (@(posedge clk) disable iff (!rst_n) order_ok_ds[q]);
 
     a_write_count :
-    assert property (@(posedge clk) disable iff (!rst_n) writes_ds[p] == steered_ds[p]);
+    assert property (@(posedge clk) disable iff (!rst_n) writes_ds[q] == steered_ds[q]);
+
+    a_write_limit :
+    assert property (@(posedge clk) disable iff (!rst_n) 32'(writes_ds[q]) <= queue_writes(QUEUE));
 
     a_write_room :
     assert property (@(posedge clk) disable iff (!rst_n)
-                     32'(writes_ds[p]) + 32'(iq_dsp_count_ds[p]) <= CFG.iq_entries);
+                     32'(writes_ds[q]) + 32'(iq_dsp_count_ds[q]) <= queue_entries(
+        CFG, QUEUE
+    ));
 
-    for (genvar w = 0; w < IQ_WRITES; w++) begin : g_write
+    for (genvar w = 0; w < MAX_IQ_WRITES; w++) begin : g_write
       a_write_accepts :
       assert property (@(posedge clk) disable iff (!rst_n)
-                       dsp_iq_write_ds[p][w].valid |->
-                       port_accepts(
-          port_e'(p), dsp_iq_write_ds[p][w].uop.ctl.uclass
+                       dsp_iq_write_ds[q][w].valid |->
+                       queue_accepts(
+          QUEUE, dsp_iq_write_ds[q][w].uop.ctl.uclass
       ));
     end
   end

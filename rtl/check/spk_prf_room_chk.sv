@@ -5,17 +5,17 @@ module spk_prf_room_chk
 #(
     parameter int WQ_ENTRIES = 8,
     parameter int QUEUE_W = 4,
-    parameter int RANK_W = 3,
+    parameter int WRITER_COUNT_W = 3,
     parameter int ARRIVE_W = 4
 ) (
-    input logic                clk,
-    input logic                rst_n,
-    input logic [ QUEUE_W-1:0] queued,
-    input logic [  RANK_W-1:0] written,
-    input logic [ARRIVE_W-1:0] arrive_next,
-    input logic [  RANK_W-1:0] variable_count,
-    input logic [  ROOM_W-1:0] room_d,
-    input logic [  ROOM_W-1:0] room_q
+    input logic                      clk,
+    input logic                      rst_n,
+    input logic [       QUEUE_W-1:0] queued,
+    input logic [WRITER_COUNT_W-1:0] written,
+    input logic [      ARRIVE_W-1:0] arrive_next,
+    input logic [WRITER_COUNT_W-1:0] variable_count,
+    input logic [        ROOM_W-1:0] room_d,
+    input logic [        ROOM_W-1:0] room_q
 );
 
   a_room_range :
@@ -23,8 +23,7 @@ module spk_prf_room_chk
 
   // Room never above the entries free after this cycle's writes
   a_room_free :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      32'(room_d) + 32'(queued) <= 32'(WQ_ENTRIES))
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(room_d) + 32'(queued) <= 32'(WQ_ENTRIES))
   else $error("room %0d with %0d entries queued", room_d, queued);
 
   // Writes arrive only as scheduled or as the room allowed
@@ -50,10 +49,10 @@ module spk_prf_room_chk
 endmodule
 
 bind spk_prf_room spk_prf_room_chk #(
-    .WQ_ENTRIES(WQ_ENTRIES),
-    .QUEUE_W   (QUEUE_W),
-    .RANK_W    (RANK_W),
-    .ARRIVE_W  (ARRIVE_W)
+    .WQ_ENTRIES    (WQ_ENTRIES),
+    .QUEUE_W       (QUEUE_W),
+    .WRITER_COUNT_W(WRITER_COUNT_W),
+    .ARRIVE_W      (ARRIVE_W)
 ) u_prf_room_chk (
     .clk           (clk),
     .rst_n         (rst_n),

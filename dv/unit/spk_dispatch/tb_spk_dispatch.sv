@@ -5,7 +5,7 @@ module tb_spk_dispatch;
 
   localparam cfg_t CFG = CFG_SERVER;
   localparam int SLOTS = CFG.ckpt_slots;
-  localparam int IQ_SIZE = CFG.iq_entries;
+  localparam int NUM_Q = 5;
   localparam int CYCLES = 30000;
   localparam int HANG_LIMIT = 200;
 
@@ -39,8 +39,8 @@ module tb_spk_dispatch;
   logic dsp_arb_stall_rr;
   opnd_t [DEC_WIDTH-1:0][NUM_SRC-1:0] rdy_dsp_opnd_ds;
   logic [DEC_WIDTH-1:0] dsp_all_adv_ds;
-  iq_write_t [NUM_PORTS-1:0][IQ_WRITES-1:0] dsp_iq_write_ds;
-  logic [NUM_PORTS-1:0][4:0] iq_dsp_count_ds;
+  iq_write_t [NUM_QUEUES-1:0][MAX_IQ_WRITES-1:0] dsp_iq_write_ds;
+  logic [NUM_QUEUES-1:0][IQ_OCC_W-1:0] iq_dsp_count_ds;
   logic [LQ_W-1:0] dsp_rcv_lq_tail_rs;
   logic [SQ_W-1:0] dsp_rcv_sq_tail_rs;
   restore_t rcv_all_restore_rs;
@@ -86,9 +86,21 @@ module tb_spk_dispatch;
   bit ds_valid[DEC_WIDTH];
   ren_uop_t ds_uop[DEC_WIDTH];
   logic [XLEN-1:0] ds_value[DEC_WIDTH][NUM_SRC];
-  int occupancy[NUM_PORTS];
-  int rank_occupancy[NUM_PORTS];
-  int drain_percent[NUM_PORTS];
+  int occupancy[NUM_Q];
+  int drain_percent[NUM_Q];
+  bit occupancy_frozen;
+  int alu_percent;
+  int heavy_percent;
+  bit rr_off;
+  uclass_e directed_group[$];
+  bit last_adv[DEC_WIDTH];
+  int last_target[DEC_WIDTH];
+  int directed_count;
+  int jump_percent;
+  int full_writes[NUM_Q];
+  int partial_count;
+  int ib_first_count;
+  int tie_count;
 
   // Load-store model: allocation, retire and return counts per queue
   int entries[2];
@@ -117,27 +129,21 @@ module tb_spk_dispatch;
     end
   endtask
 
-  // Capable queues of a class, from the interface guide
-  function automatic void capable(uclass_e uclass, ref int ports[$]);
-    ports.delete();
-    case (uclass)
-      UC_ALU: ports = '{0, 1, 2, 3};
-      UC_BRANCH, UC_JAL, UC_JALR: ports = '{0, 1};
-      UC_SYS: ports = '{0};
-      UC_MUL, UC_DIV, UC_F2I: ports = '{3};
-      UC_LOAD: ports = '{4, 5};
-      UC_STORE: ports = '{6};
-      UC_FPU: ports = '{7, 8};
-      UC_FDIV: ports = '{8};
-      default: ;
-    endcase
-  endfunction
+  // Queues IA, IB, LD, FP and ST with their sizes and write limits, from the microarchitecture
+  // guide
+  localparam int Q_ENTRIES[NUM_Q] = '{32, 32, 32, 32, 16};
+  localparam int Q_WRITES[NUM_Q] = '{4, 4, 4, 4, 2};
+  localparam string Q_NAME[NUM_Q] = '{"IA", "IB", "LD", "FP", "ST"};
 
-  function automatic int steer_group(uclass_e uclass);
+  // Queue of a class that has one, or -1 for ALU micro-ops and classes with no queue
+  function automatic int class_queue(uclass_e uclass);
     case (uclass)
-      UC_BRANCH, UC_JAL, UC_JALR: return 1;
-      UC_MUL, UC_DIV, UC_F2I: return 3;
-      default: return int'(uclass) + 10;
+      UC_BRANCH, UC_JAL, UC_JALR, UC_SYS: return 0;
+      UC_MUL, UC_DIV, UC_F2I: return 1;
+      UC_LOAD: return 2;
+      UC_FPU, UC_FDIV: return 3;
+      UC_STORE: return 4;
+      default: return -1;
     endcase
   endfunction
 
@@ -178,99 +184,34 @@ module tb_spk_dispatch;
     return entry;
   endfunction
 
-  // Steer the DS group. Queues are sorted by the occupancy seen a cycle earlier plus the writes
-  // of that cycle, and room comes from the occupancy now. A class with few queues also sorts the
-  // queues that are full now last, and sends its k-th micro-op to rank k modulo the queues that
-  // are not full. ALU and FP micro-ops fill the write slots left over: one slot of every queue in
-  // rank order, then the second slots in rank order. A filling micro-op with no spare slot left
-  // takes the free slot it would get alone, dealt the same way.
-  function automatic bit fills(uclass_e uclass);
-    return uclass inside {UC_ALU, UC_FPU};
-  endfunction
-
+  // Steer the DS group. ALU micro-ops alternate between IA and IB, the first one of the
+  // group to the queue with fewer entries (IA on a tie). Each queue takes its arrivals in
+  // slot order up to its write limit and its free entries, and the first micro-op that does
+  // not fit waits with every younger one.
   task automatic expect_dispatch(output bit adv[DEC_WIDTH], output int target[DEC_WIDTH]);
-    int order[int];
-    int room[NUM_PORTS];
-    int used[NUM_PORTS];
-    int arrivals[NUM_PORTS];
-    bit queued[DEC_WIDTH];
+    int arrivals [NUM_Q];
+    int emptier;
+    int alu_seen;
     bit older_ok;
-    foreach (room[p]) begin
-      room[p] = IQ_SIZE - occupancy[p] < 2 ? IQ_SIZE - occupancy[p] : 2;
-      used[p] = 0;
-      arrivals[p] = 0;
-    end
-
-    // Classes with few queues first
-    for (int s = 0; s < DEC_WIDTH; s++) begin
-      target[s] = -1;
-      queued[s] = ds_valid[s] && !ds_uop[s].exc_valid && ds_uop[s].uclass != UC_NOP;
-      if (queued[s] && !fills(ds_uop[s].uclass)) begin
-        int ports [$];
-        int group;
-        int k;
-        int rank;
-        int open;
-        capable(ds_uop[s].uclass, ports);
-        ports.sort() with ((occupancy[item] >= IQ_SIZE) * 1024 + rank_occupancy[item] * 16 + item);
-        group = steer_group(ds_uop[s].uclass);
-        k = order.exists(group) ? order[group] : 0;
-        order[group] = k + 1;
-        open = 0;
-        foreach (ports[r]) if (occupancy[ports[r]] < IQ_SIZE) open++;
-        rank = open > 1 ? k % open : 0;
-        target[s] = ports[rank];
-        used[target[s]]++;
-      end
-    end
-
-    // Filling classes take the k-th spare write slot in rank order
-    for (int s = 0; s < DEC_WIDTH; s++) begin
-      if (queued[s] && fills(ds_uop[s].uclass)) begin
-        int ports [$];
-        int group;
-        int k;
-        int seen;
-        capable(ds_uop[s].uclass, ports);
-        ports.sort() with (rank_occupancy[item] * 16 + item);
-        group = steer_group(ds_uop[s].uclass);
-        k = order.exists(group) ? order[group] : 0;
-        order[group] = k + 1;
-        seen = 0;
-        for (int pass = 1; pass <= 2; pass++) begin
-          foreach (ports[r]) begin
-            int spare;
-            spare = room[ports[r]] - used[ports[r]];
-            if (spare >= pass) begin
-              if (target[s] < 0 && k == seen) target[s] = ports[r];
-              seen++;
-            end
-          end
-        end
-
-        // Without a spare slot, take the free slot it would get with no other class
-        if (k >= seen) begin
-          target[s] = -1;
-          seen = 0;
-          for (int pass = 1; pass <= 2; pass++) begin
-            foreach (ports[r]) begin
-              if (room[ports[r]] >= pass) begin
-                if (target[s] < 0 && k == seen) target[s] = ports[r];
-                seen++;
-              end
-            end
-          end
-        end
-      end
-    end
-
-    // Advance the prefix that fits
+    foreach (arrivals[q]) arrivals[q] = 0;
+    emptier  = occupancy[1] < occupancy[0] ? 1 : 0;
+    alu_seen = 0;
     older_ok = 1;
     for (int s = 0; s < DEC_WIDTH; s++) begin
+      bit queued;
       bit fit;
-      fit = !queued[s];
-      if (queued[s] && target[s] >= 0) begin
-        fit = arrivals[target[s]] < room[target[s]];
+      queued = ds_valid[s] && !ds_uop[s].exc_valid && ds_uop[s].uclass != UC_NOP;
+      target[s] = -1;
+      if (queued && ds_uop[s].uclass == UC_ALU) begin
+        target[s] = alu_seen % 2 == 0 ? emptier : 1 - emptier;
+        alu_seen++;
+      end else if (queued) begin
+        target[s] = class_queue(ds_uop[s].uclass);
+      end
+      fit = 1;
+      if (target[s] >= 0) begin
+        fit = arrivals[target[s]] < Q_WRITES[target[s]] &&
+            occupancy[target[s]] + arrivals[target[s]] < Q_ENTRIES[target[s]];
         arrivals[target[s]]++;
       end
       older_ok = older_ok && fit;
@@ -278,19 +219,31 @@ module tb_spk_dispatch;
     end
   endtask
 
-  // Random RR group with holes
+  // Random RR group with holes, or the next directed group
   function automatic void make_rr_group();
+    bit directed;
+    uclass_e heavy;
+    uclass_e heavy_classes[6] = '{UC_ALU, UC_LOAD, UC_STORE, UC_FPU, UC_BRANCH, UC_MUL};
+    directed = directed_group.size() > 0;
+    heavy = heavy_classes[$urandom_range(0, 5)];
     for (int s = 0; s < DEC_WIDTH; s++) begin
       ren_uop_t uop;
       int roll;
       uop = '0;
       uop.valid = $urandom_range(0, 99) < 80;
       roll = $urandom_range(0, 99);
-      uop.uclass = roll < 40 ? UC_ALU : roll < 46 ? UC_NOP : uclass_e'($urandom_range(1, 12));
+      uop.uclass = roll < alu_percent ? UC_ALU : roll < alu_percent + 6 ? UC_NOP :
+          uclass_e'($urandom_range(1, 12));
+      if ($urandom_range(0, 99) < heavy_percent) uop.uclass = heavy;
+      uop.exc_valid = $urandom_range(0, 99) < 4;
+      if (directed) begin
+        uop.valid = s < directed_group.size();
+        uop.uclass = uop.valid ? directed_group[s] : UC_NOP;
+        uop.exc_valid = 1'b0;
+      end
       uop.func = FUNC_W'($urandom());
       uop.imm = $urandom();
       uop.ftag = {$urandom(), $urandom()};
-      uop.exc_valid = $urandom_range(0, 99) < 4;
       uop.exc_cause = CAUSE_W'($urandom());
       for (int i = 0; i < NUM_SRC; i++) begin
         uop.src[i].tag.rclass = rclass_e'($urandom_range(0, 2));
@@ -308,6 +261,7 @@ module tb_spk_dispatch;
         prf_dsp_fp_value_rr[s][i]  = {$urandom(), $urandom()};
       end
     end
+    directed_group.delete();
   endfunction
 
   function automatic longint free_model(int q);
@@ -477,15 +431,23 @@ module tb_spk_dispatch;
     bit any_rr;
     bit fire;
     bit restore;
-    int writes[NUM_PORTS];
+    int writes[NUM_Q];
     longint expect_free[2];
 
     @(posedge clk);
     #1;
     cycle_count++;
 
+    // Move the queue counts anywhere in range, often close to full
+    for (int q = 0; q < NUM_Q; q++) begin
+      if ($urandom_range(0, 99) < jump_percent) begin
+        occupancy[q] = $urandom_range(0, 1) ? $urandom_range(0, Q_ENTRIES[q]) :
+            $urandom_range(Q_ENTRIES[q] - 4, Q_ENTRIES[q]);
+      end
+    end
+
     // Drive this cycle
-    for (int p = 0; p < NUM_PORTS; p++) iq_dsp_count_ds[p] = 5'(occupancy[p]);
+    for (int q = 0; q < NUM_Q; q++) iq_dsp_count_ds[q] = IQ_OCC_W'(occupancy[q]);
     for (int s = 0; s < DEC_WIDTH; s++) begin
       for (int i = 0; i < NUM_SRC; i++) begin
         rdy_dsp_opnd_ds[s][i] = '{
@@ -497,7 +459,8 @@ module tb_spk_dispatch;
         };
       end
     end
-    if (want_rr) make_rr_group();
+    if (rr_off) arb_dsp_group_rr = '0;
+    else if (want_rr) make_rr_group();
     if (want_rn2) make_rn2_group();
     if (clear_rn2) rat_all_group_rn2 = '0;
     clear_rn2 = 0;
@@ -529,17 +492,6 @@ module tb_spk_dispatch;
       if (ds_valid[s] && !adv[s]) stall = 1;
       if (arb_dsp_group_rr[s].valid) any_rr = 1;
     end
-    for (int s = 0; s < DEC_WIDTH; s++) begin
-      if (ds_valid[s]) begin
-        int ports[$];
-        bit room;
-        capable(ds_uop[s].uclass, ports);
-        room = ds_uop[s].exc_valid || ports.size() == 0;
-        foreach (ports[i]) if (occupancy[ports[i]] < IQ_SIZE) room = 1;
-        if (room && !adv[s]) fail($sformatf("oldest slot %0d held with room in a queue", s));
-        break;
-      end
-    end
     if (dsp_arb_stall_rr !== stall)
       fail($sformatf("stall %0b, expected %0b", dsp_arb_stall_rr, stall));
     foreach (writes[p]) writes[p] = 0;
@@ -553,16 +505,34 @@ module tb_spk_dispatch;
         iq_write_t write;
         write = dsp_iq_write_ds[target[s]][writes[target[s]]];
         if (!write.valid || write.uop !== expect_entry(s)) begin
-          fail($sformatf("slot %0d: write %0d of queue %0d differs", s, writes[target[s]], target[s]
+          fail($sformatf(
+               "slot %0d (%s): write %0d of %s missing or different",
+               s,
+               ds_uop[s].uclass.name(),
+               writes[target[s]],
+               Q_NAME[target[s]]
                ));
         end
         writes[target[s]]++;
         written_count++;
       end
     end
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      for (int w = writes[p]; w < IQ_WRITES; w++) begin
-        if (dsp_iq_write_ds[p][w].valid) fail($sformatf("unexpected write %0d to queue %0d", w, p));
+    for (int q = 0; q < NUM_Q; q++) begin
+      for (int w = writes[q]; w < MAX_IQ_WRITES; w++) begin
+        if (dsp_iq_write_ds[q][w].valid)
+          fail($sformatf("unexpected write %0d to %s", w, Q_NAME[q]));
+      end
+    end
+    last_adv = adv;
+    last_target = target;
+
+    // Count the cases the run reached
+    for (int q = 0; q < NUM_Q; q++) if (writes[q] == Q_WRITES[q]) full_writes[q]++;
+    if (stall && adv[0] && !restore) partial_count++;
+    for (int s = 0; s < DEC_WIDTH; s++) begin
+      if (target[s] >= 0 && ds_uop[s].uclass == UC_ALU && adv[s] && !restore) begin
+        if (occupancy[1] < occupancy[0]) ib_first_count++;
+        if (occupancy[1] == occupancy[0]) tie_count++;
       end
     end
 
@@ -625,11 +595,10 @@ module tb_spk_dispatch;
     if (stall) stall_cycles++;
     wait_cycles = stall ? wait_cycles + 1 : 0;
     if (wait_cycles > HANG_LIMIT) fail("DS made no progress");
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      occupancy[p] += writes[p];
-      rank_occupancy[p] = occupancy[p];
-      if (occupancy[p] > 0 && $urandom_range(0, 99) < drain_percent[p]) begin
-        occupancy[p] -= $urandom_range(1, occupancy[p] > 2 ? 2 : occupancy[p]);
+    for (int q = 0; q < NUM_Q && !occupancy_frozen; q++) begin
+      occupancy[q] += writes[q];
+      if (occupancy[q] > 0 && $urandom_range(0, 99) < drain_percent[q]) begin
+        occupancy[q] -= $urandom_range(1, occupancy[q] > 2 ? 2 : occupancy[q]);
       end
     end
 
@@ -657,6 +626,160 @@ module tb_spk_dispatch;
     end
   endtask
 
+  localparam int IA = 0;
+  localparam int IB = 1;
+  localparam int LD = 2;
+  localparam int FP = 3;
+  localparam int ST = 4;
+  localparam int NONE = -1;
+
+  // Compare the last cycle with a hand-worked expectation, slot by slot
+  task automatic expect_cycle(string name, int queues[DEC_WIDTH], bit adv[DEC_WIDTH]);
+    for (int s = 0; s < DEC_WIDTH; s++) begin
+      if (last_target[s] != queues[s] || last_adv[s] != adv[s] ||
+          dsp_all_adv_ds[s] !== adv[s]) begin
+        fail($sformatf(
+             "%s: slot %0d to %s advance %0b, expected %s advance %0b",
+             name,
+             s,
+             last_target[s] < 0 ? "none" : Q_NAME[last_target[s]],
+             dsp_all_adv_ds[s],
+             queues[s] < 0 ? "none" : Q_NAME[queues[s]],
+             adv[s]
+             ));
+      end
+    end
+    directed_count++;
+  endtask
+
+  // Empty DS, then load a group of the given classes
+  task automatic load_group(uclass_e classes[$]);
+    int waited;
+    rr_off = 1;
+    occupancy_frozen = 0;
+    foreach (occupancy[q]) occupancy[q] = 0;
+    waited = 0;
+    while (waited < 20) begin
+      bit busy;
+      busy = 0;
+      foreach (ds_valid[s]) busy |= ds_valid[s];
+      if (!busy) break;
+      step(1'b0);
+      waited++;
+    end
+    if (waited == 20) fail("DS did not drain before a directed group");
+    directed_group = classes;
+    want_rr = 1;
+    rr_off = 0;
+    step(1'b0);
+    rr_off = 1;
+  endtask
+
+  // Hold the queue counts at the given values for the next cycles
+  task automatic hold_counts(int ia, int ib, int ld, int fp, int st);
+    occupancy = '{ia, ib, ld, fp, st};
+    occupancy_frozen = 1;
+  endtask
+
+  task automatic directed_cases();
+    $display("phase 5: directed steering cases");
+
+    // Uneven IA and IB: the first ALU micro-op goes to the emptier queue and they alternate
+    load_group('{UC_ALU, UC_ALU, UC_ALU, UC_ALU});
+    hold_counts(30, 4, 0, 0, 0);
+    step(1'b0);
+    expect_cycle("IA 30 IB 4, four ALU", '{IB, IA, IB, IA, NONE, NONE}, '{1, 1, 1, 1, 0, 0});
+
+    load_group('{UC_ALU, UC_ALU, UC_ALU, UC_ALU});
+    hold_counts(4, 30, 0, 0, 0);
+    step(1'b0);
+    expect_cycle("IA 4 IB 30, four ALU", '{IA, IB, IA, IB, NONE, NONE}, '{1, 1, 1, 1, 0, 0});
+
+    // Six ALU micro-ops against two free IA entries: the third one for IA waits, and alone
+    // in DS it is the first of its group and takes IB
+    load_group('{UC_ALU, UC_ALU, UC_ALU, UC_ALU, UC_ALU, UC_ALU});
+    hold_counts(30, 4, 0, 0, 0);
+    step(1'b0);
+    expect_cycle("IA 30 IB 4, six ALU", '{IB, IA, IB, IA, IB, IA}, '{1, 1, 1, 1, 1, 0});
+    step(1'b0);
+    expect_cycle("IA 30 IB 4, last ALU", '{NONE, NONE, NONE, NONE, NONE, IB}, '{0, 0, 0, 0, 0, 1});
+
+    // Both full: nothing moves, IA is the target on the tie, then one IB entry frees
+    load_group('{UC_ALU, UC_ALU, UC_ALU, UC_ALU});
+    hold_counts(32, 32, 0, 0, 0);
+    step(1'b0);
+    expect_cycle("both full", '{IA, IB, IA, IB, NONE, NONE}, '{0, 0, 0, 0, 0, 0});
+    step(1'b0);
+    expect_cycle("both full, held", '{IA, IB, IA, IB, NONE, NONE}, '{0, 0, 0, 0, 0, 0});
+    hold_counts(32, 31, 0, 0, 0);
+    step(1'b0);
+    expect_cycle("IA full, IB 31", '{IB, IA, IB, IA, NONE, NONE}, '{1, 0, 0, 0, 0, 0});
+    hold_counts(31, 32, 0, 0, 0);
+    step(1'b0);
+    expect_cycle("IA 31, IB full", '{NONE, IA, IB, IA, NONE, NONE}, '{0, 1, 0, 0, 0, 0});
+
+    // ST takes two writes a cycle and stops at its 16 entries
+    load_group('{UC_STORE, UC_STORE, UC_STORE, UC_STORE, UC_STORE});
+    hold_counts(0, 0, 0, 0, 0);
+    step(1'b0);
+    expect_cycle("five stores", '{ST, ST, ST, ST, ST, NONE}, '{1, 1, 0, 0, 0, 0});
+    hold_counts(0, 0, 0, 0, 15);
+    step(1'b0);
+    expect_cycle("stores, ST 15", '{NONE, NONE, ST, ST, ST, NONE}, '{0, 0, 1, 0, 0, 0});
+    hold_counts(0, 0, 0, 0, 0);
+    step(1'b0);
+    expect_cycle("stores, ST empty", '{NONE, NONE, NONE, ST, ST, NONE}, '{0, 0, 0, 1, 1, 0});
+
+    // Branches and ALU micro-ops overflow the four IA writes
+    load_group('{UC_BRANCH, UC_ALU, UC_JAL, UC_ALU, UC_JALR, UC_ALU});
+    hold_counts(10, 10, 0, 0, 0);
+    step(1'b0);
+    expect_cycle("branches and ALU over four IA writes", '{IA, IA, IA, IB, IA, IA},
+                 '{1, 1, 1, 1, 1, 0});
+    step(1'b0);
+    expect_cycle("last ALU after the IA overflow", '{NONE, NONE, NONE, NONE, NONE, IA},
+                 '{0, 0, 0, 0, 0, 1});
+
+    load_group('{UC_BRANCH, UC_BRANCH, UC_BRANCH, UC_BRANCH, UC_BRANCH, UC_ALU});
+    hold_counts(10, 10, 0, 0, 0);
+    step(1'b0);
+    expect_cycle("five branches", '{IA, IA, IA, IA, IA, IA}, '{1, 1, 1, 1, 0, 0});
+
+    load_group('{UC_BRANCH, UC_SYS, UC_MUL, UC_ALU, UC_ALU, UC_F2I});
+    hold_counts(20, 20, 0, 0, 0);
+    step(1'b0);
+    expect_cycle("branch, SYS, MUL, two ALU, F2I", '{IA, IA, IB, IA, IB, IB}, '{1, 1, 1, 1, 1, 1});
+
+    // A full queue holds its micro-op and every younger one, older ones leave
+    load_group('{UC_ALU, UC_ALU, UC_LOAD, UC_ALU, UC_STORE, UC_FPU});
+    hold_counts(0, 0, 32, 0, 0);
+    step(1'b0);
+    expect_cycle("LD full", '{IA, IB, LD, IA, ST, FP}, '{1, 1, 0, 0, 0, 0});
+    hold_counts(0, 0, 31, 0, 0);
+    step(1'b0);
+    expect_cycle("LD 31", '{NONE, NONE, LD, IA, ST, FP}, '{0, 0, 1, 1, 1, 1});
+
+    load_group('{UC_FDIV, UC_DIV, UC_LOAD, UC_LOAD, UC_LOAD, UC_LOAD});
+    hold_counts(0, 0, 29, 32, 0);
+    step(1'b0);
+    expect_cycle("FP full", '{FP, IB, LD, LD, LD, LD}, '{0, 0, 0, 0, 0, 0});
+    hold_counts(0, 0, 29, 0, 0);
+    step(1'b0);
+    expect_cycle("FP free, LD 29", '{FP, IB, LD, LD, LD, LD}, '{1, 1, 1, 1, 1, 0});
+
+    // Micro-ops with no queue take no write slot and do not count in the alternation
+    load_group('{UC_NOP, UC_ALU, UC_NOP, UC_ALU, UC_ALU, UC_NOP});
+    hold_counts(5, 3, 0, 0, 0);
+    step(1'b0);
+    expect_cycle("ALU between NOPs", '{NONE, IB, NONE, IA, IB, NONE}, '{1, 1, 1, 1, 1, 1});
+
+    occupancy_frozen = 0;
+    rr_off = 0;
+    want_rr = 1;
+    $display("cycle %0d: %0d directed cycles, %0d errors", cycle_count, directed_count,
+             error_count);
+  endtask
+
   initial begin
     int seed;
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
@@ -680,8 +803,13 @@ module tb_spk_dispatch;
     retired_past_commit = 0;
     committed_restorable = 1;
     foreach (ds_valid[s]) ds_valid[s] = 0;
-    foreach (occupancy[p]) occupancy[p] = 0;
-    foreach (rank_occupancy[p]) rank_occupancy[p] = 0;
+    foreach (occupancy[q]) occupancy[q] = 0;
+    foreach (full_writes[q]) full_writes[q] = 0;
+    occupancy_frozen = 0;
+    alu_percent = 40;
+    heavy_percent = 0;
+    jump_percent = 0;
+    rr_off = 0;
     rat_all_group_rn2 = '0;
     arb_rat_stall_rn2 = 1'b0;
     lsu_dsp_credit_rt = '0;
@@ -700,28 +828,48 @@ module tb_spk_dispatch;
 
     // Uneven drain: queues fill at different rates, DS must keep moving
     $display("phase 1: uneven queue occupancy");
-    foreach (drain_percent[p]) drain_percent[p] = 10 + 10 * p;
-    for (int n = 0; n < CYCLES / 3; n++) step(1'b0);
+    foreach (drain_percent[q]) drain_percent[q] = 10 + 15 * q;
+    for (int n = 0; n < CYCLES / 4; n++) step(1'b0);
     $display("cycle %0d: %0d written, %0d stall cycles, %0d errors", cycle_count, written_count,
              stall_cycles, error_count);
 
     // Slow queues and restores
     $display("phase 2: slow queues with restores");
-    foreach (drain_percent[p]) drain_percent[p] = $urandom_range(10, 60);
-    for (int n = 0; n < CYCLES / 3; n++) step(1'b1);
+    foreach (drain_percent[q]) drain_percent[q] = $urandom_range(10, 60);
+    for (int n = 0; n < CYCLES / 4; n++) step(1'b1);
     $display("cycle %0d: %0d written, %0d restores, %0d closes, %0d errors", cycle_count,
              written_count, restore_count, close_count, error_count);
 
     // Fast queues and restores
     $display("phase 3: fast queues with restores");
-    foreach (drain_percent[p]) drain_percent[p] = 90;
-    for (int n = 0; n < CYCLES / 3; n++) step(1'b1);
+    foreach (drain_percent[q]) drain_percent[q] = 90;
+    for (int n = 0; n < CYCLES / 4; n++) step(1'b1);
     $display("cycle %0d: %0d written, %0d restores, %0d closes, %0d errors", cycle_count,
              written_count, restore_count, close_count, error_count);
 
-    if (written_count == 0 || restore_count == 0 || close_count == 0) begin
-      fail("run did not exercise writes, restores and closes");
+    // Groups heavy in one class, with queue counts that jump, often near full and near a tie
+    $display("phase 4: groups heavy in one class, counts anywhere in range");
+    heavy_percent = 70;
+    jump_percent  = 30;
+    for (int n = 0; n < CYCLES / 4; n++) step(1'b1);
+    jump_percent  = 0;
+    heavy_percent = 0;
+    $display("cycle %0d: %0d written, %0d partial advances, %0d errors", cycle_count,
+             written_count, partial_count, error_count);
+
+    directed_cases();
+    for (int n = 0; n < 200; n++) step(1'b1);
+
+    $display("full write cycles IA %0d IB %0d LD %0d FP %0d ST %0d", full_writes[0],
+             full_writes[1], full_writes[2], full_writes[3], full_writes[4]);
+    $display("ALU micro-ops to IB as the emptier queue %0d, on a tie %0d", ib_first_count,
+             tie_count);
+    if (written_count == 0 || restore_count == 0 || close_count == 0 || partial_count == 0 ||
+        ib_first_count == 0 || tie_count == 0 || directed_count == 0) begin
+      fail("run did not exercise writes, restores, closes, partial advances or both ALU choices");
     end
+    foreach (full_writes[q])
+    if (full_writes[q] == 0) fail($sformatf("%s never took its full writes", Q_NAME[q]));
     if (error_count != 0) begin
       $display("TEST FAILED: %0d mismatches", error_count);
       $fatal(1, "tb_spk_dispatch failed");

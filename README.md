@@ -31,8 +31,8 @@ Architecture" (Sections 3, 3.1 and 3.2).
             +--------------+                |
                    |                 +-------------+
        +-----------+-----------+     |   bypass    |  WB
-       | 9 issue queues        |<----| result regs |
-       | I0-I3 L0 L1 S0 F0 F1  |     +-------------+
+       | 5 issue queues        |<----| result regs |
+       | IA IB LD FP ST        |     +-------------+
        +-----------+-----------+            ^
                    | issue (9 ports)        |
                    v                        |
@@ -63,9 +63,12 @@ is in `rtl/` (file list `rtl/spk.f`) and its bound assertion checkers in
 - Bank arbitration right after rename, oldest first, with read sharing and
   prefix advance, and 2-read, 2-write banks with an 8-entry write queue that
   writes in arrival order and forwards the youngest match.
-- Nine 16-entry issue queues holding operand values, with one-cycle
-  wakeup-select, late forward from the result buses and result registers,
-  rank-based write-queue room withholding and steering by queue rank.
+- Five issue queues holding operand values: IA, IB, LD and FP with 32
+  entries, two ports and up to four writes a cycle each, and ST with 16
+  entries, one port and two writes. Each queue has one-cycle wakeup-select,
+  late forward from the result buses and result registers and rank-based
+  write-queue room withholding. ALU micro-ops go to the emptier of IA and IB,
+  alternating within a group.
 - Load consumers woken for the hit latency (load to use in three cycles),
   with a load-miss cancel that clears every source the load woke, directly
   or through other micro-ops, and a kill output for those already issued.
