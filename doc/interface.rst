@@ -310,6 +310,17 @@ valid for loads and ``sq`` for stores.
 Dependent single-cycle micro-ops issue in consecutive cycles: a consumer of
 an ALU micro-op on any port can be presented in the cycle after its producer.
 
+The divide units on I3 (``UC_DIV``) and F1 (``UC_FDIV``) need not be
+pipelined, because at most one divide is in flight on each of these ports.
+After a divide is presented, the next divide on the same port is presented
+only once the previous result has been presented on the port's own result bus
+(integer bus 3 for I3, FP bus 1 for F1) and registered, so no earlier than
+four cycles after that result. A divide that a redirect flushes or that the
+kill output drops frees its unit as well, and the next divide can then arrive
+as soon as two cycles after it. The unit must drop such a divide and accept
+the next one. ALU, multiply and FP-to-integer micro-ops on I3, and FP arithmetic on
+F1, keep issuing while a divide is in flight.
+
 Result buses
 ------------
 

@@ -8,7 +8,8 @@ module tb_spk_iq;
   localparam int RING = 4096;
   localparam int WIN = 64;
   localparam int NEVER = 32'h3fff_ffff;
-  localparam int ENTRIES = 16;
+  localparam int PAIR_ENTRIES = 32;
+  localparam int STORE_ENTRIES = 16;
   localparam int PEND_MAX = 8;
   localparam int WINDOW_MAX = 190;
   localparam int RECENT_MAX = 12;
@@ -25,55 +26,73 @@ module tb_spk_iq;
 
   always #5 clk = ~clk;
 
-  // Design signals
-  iq_write_t [     NUM_PORTS-1:0][IQ_WRITES-1:0] dsp_iq_write_ds;
-  logic      [     NUM_PORTS-1:0][          4:0] iq_dsp_count_ds;
-  wake_t     [     NUM_BUSES-1:0]                iq_all_wake_is;
-  wake_t     [     NUM_PORTS-1:0]                iq_wake_is;
-  select_t   [     NUM_PORTS-1:0]                iq_prf_select_is;
-  pl_uop_t   [     NUM_PORTS-1:0]                iq_byp_uop_pl;
-  logic      [     NUM_PORTS-1:0]                iq_serial_issued_is;
-  logic      [     NUM_PORTS-1:0]                exe_iq_ready_is;
-  logic      [     NUM_BANKS-1:0][   ROOM_W-1:0] int_room_wb;
-  logic      [     NUM_BANKS-1:0][   ROOM_W-1:0] fp_room_wb;
-  rob_id_t                                       rob_all_head_rt;
-  rob_id_t                                       rob_all_scan_rt;
-  logic                                          rcv_iq_order_rt;
-  restore_t                                      rcv_all_restore_rs;
-  result_t   [ NUM_INT_BUSES-1:0]                exe_int_result;
-  result_t   [  NUM_FP_BUSES-1:0]                exe_fp_result;
-  result_t   [ NUM_INT_BUSES-1:0]                byp_all_int_wb;
-  result_t   [  NUM_FP_BUSES-1:0]                byp_all_fp_wb;
-  logic      [     NUM_PORTS-1:0]                byp_exe_valid_ex;
-  iss_uop_t  [     NUM_PORTS-1:0]                byp_exe_uop_ex;
-  cancel_t   [NUM_LOAD_PORTS-1:0]                lsu_cancel_ex;
-  logic      [NUM_LOAD_PORTS-1:0]                byp_all_cancel_is;
-  logic      [     NUM_PORTS-1:0]                byp_exe_kill_ex;
+  // Design signals, by queue and by port
+  iq_write_t [    NUM_QUEUES-1:0][MAX_IQ_WRITES-1:0] dsp_iq_write_ds;
+  logic      [    NUM_QUEUES-1:0][     IQ_OCC_W-1:0] iq_dsp_count_ds;
+  logic      [    NUM_QUEUES-1:0]                    iq_serial_issued_is;
+  wake_t     [     NUM_BUSES-1:0]                    iq_all_wake_is;
+  wake_t     [     NUM_PORTS-1:0]                    iq_wake_is;
+  select_t   [     NUM_PORTS-1:0]                    iq_prf_select_is;
+  pl_uop_t   [     NUM_PORTS-1:0]                    iq_byp_uop_pl;
+  logic      [     NUM_PORTS-1:0]                    exe_iq_ready_is;
+  logic      [     NUM_BANKS-1:0][       ROOM_W-1:0] int_room_wb;
+  logic      [     NUM_BANKS-1:0][       ROOM_W-1:0] fp_room_wb;
+  rob_id_t                                           rob_all_head_rt;
+  rob_id_t                                           rob_all_scan_rt;
+  logic                                              rcv_iq_order_rt;
+  restore_t                                          rcv_all_restore_rs;
+  result_t   [ NUM_INT_BUSES-1:0]                    exe_int_result;
+  result_t   [  NUM_FP_BUSES-1:0]                    exe_fp_result;
+  result_t   [ NUM_INT_BUSES-1:0]                    byp_all_int_wb;
+  result_t   [  NUM_FP_BUSES-1:0]                    byp_all_fp_wb;
+  logic      [     NUM_PORTS-1:0]                    byp_exe_valid_ex;
+  iss_uop_t  [     NUM_PORTS-1:0]                    byp_exe_uop_ex;
+  cancel_t   [NUM_LOAD_PORTS-1:0]                    lsu_cancel_ex;
+  logic      [NUM_LOAD_PORTS-1:0]                    byp_all_cancel_is;
+  logic      [     NUM_PORTS-1:0]                    byp_exe_kill_ex;
 
-  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_iq
+  // Five queues, wired to their ports as in the top level
+  for (genvar queue = 0; queue < NUM_QUEUES; queue++) begin : g_iq
+    localparam queue_e QUEUE = queue_e'(queue);
+    localparam int PICKS = int'(queue_picks(QUEUE));
+    localparam int WRITES = int'(queue_writes(QUEUE));
+
+    logic    [PICKS-1:0] ready_is;
+    wake_t   [PICKS-1:0] wake_is;
+    select_t [PICKS-1:0] select_is;
+    pl_uop_t [PICKS-1:0] uop_pl;
+
+    for (genvar pick = 0; pick < PICKS; pick++) begin : g_pick
+      localparam port_e PORT = queue_port(QUEUE, pick);
+      assign ready_is[pick]         = exe_iq_ready_is[PORT];
+      assign iq_wake_is[PORT]       = wake_is[pick];
+      assign iq_prf_select_is[PORT] = select_is[pick];
+      assign iq_byp_uop_pl[PORT]    = uop_pl[pick];
+    end
+
     spk_iq #(
-        .CFG (CFG_SERVER),
-        .PORT(port_e'(port))
+        .CFG  (CFG_SERVER),
+        .QUEUE(QUEUE)
     ) u_iq (
         .clk                (clk),
         .rst_n              (rst_n),
-        .dsp_iq_write_ds    (dsp_iq_write_ds[port]),
-        .iq_dsp_count_ds    (iq_dsp_count_ds[port]),
+        .dsp_iq_write_ds    (dsp_iq_write_ds[queue][WRITES-1:0]),
+        .iq_dsp_count_ds    (iq_dsp_count_ds[queue]),
         .iq_all_wake_is     (iq_all_wake_is),
-        .iq_wake_is         (iq_wake_is[port]),
+        .iq_wake_is         (wake_is),
         .byp_all_int_wb     (byp_all_int_wb),
         .byp_all_fp_wb      (byp_all_fp_wb),
         .byp_all_cancel_is  (byp_all_cancel_is),
-        .exe_iq_ready_is    (exe_iq_ready_is[port]),
+        .exe_iq_ready_is    (ready_is),
         .prf_iq_int_room_wb (int_room_wb),
         .prf_iq_fp_room_wb  (fp_room_wb),
         .rob_all_head_rt    (rob_all_head_rt),
         .rob_iq_drained_rt  (1'b1),
         .rob_all_scan_rt    (rob_all_scan_rt),
         .rcv_iq_order_rt    (rcv_iq_order_rt),
-        .iq_prf_select_is   (iq_prf_select_is[port]),
-        .iq_byp_uop_pl      (iq_byp_uop_pl[port]),
-        .iq_serial_issued_is(iq_serial_issued_is[port]),
+        .iq_prf_select_is   (select_is),
+        .iq_byp_uop_pl      (uop_pl),
+        .iq_serial_issued_is(iq_serial_issued_is[queue]),
         .rcv_all_restore_rs (rcv_all_restore_rs)
     );
   end
@@ -119,6 +138,7 @@ module tb_spk_iq;
     int seq;
     rob_id_t rob;
     uclass_e uclass;
+    int queue;
     int port;
     ptag_t dst;
     logic [FUNC_W-1:0] func;
@@ -163,7 +183,7 @@ module tb_spk_iq;
   rob_id_t next_rob;
   int inflight[$];
   int pend[$];
-  int queue[NUM_PORTS][$];
+  int queue[NUM_QUEUES][$];
   int var_pend[$];
   int recent_int[$];
   int recent_fp[$];
@@ -174,7 +194,7 @@ module tb_spk_iq;
 
   bit exe_ready_prev[NUM_PORTS];
   bit exe_ready_now[NUM_PORTS];
-  int count_start[NUM_PORTS];
+  int count_start[NUM_QUEUES];
   int sel_now[NUM_PORTS];
   int sel_prev[NUM_PORTS];
   int bus_seq[NUM_BUSES][WIN];
@@ -193,7 +213,9 @@ module tb_spk_iq;
   int live_seq[NUM_BUSES];
   bit live_zombie[NUM_BUSES];
   int held_seq[NUM_BUSES];
-  int write_port[$];
+  int div_seq[NUM_PORTS];
+  int div_until[NUM_PORTS];
+  int write_queue[$];
   int write_seq[$];
   bit restore_now;
   int restore_seq;
@@ -210,6 +232,7 @@ module tb_spk_iq;
   int dep_pct;
   int restore_per_mille;
   int miss_pct;
+  int stall_queue;
   bit draining;
 
   // Coverage counts
@@ -229,7 +252,7 @@ module tb_spk_iq;
   int cov_restore;
   int cov_restore_kept;
   int cov_zombie;
-  int cov_full;
+  int cov_full[NUM_QUEUES];
   int cov_load_to_use;
   int cov_cancel_waiting;
   int cov_cancel_snoop;
@@ -243,6 +266,13 @@ module tb_spk_iq;
   int cov_order_wait;
   int cov_order_load;
   int cov_order_other;
+  int cov_both_picks;
+  int cov_second_pick;
+  int cov_rank_split;
+  int cov_divider_wait;
+  int cov_divider_flush;
+  int cov_divider_kill;
+  int cov_four_writes;
   int selected_total;
   int issued_total;
 
@@ -258,6 +288,7 @@ module tb_spk_iq;
     return seq % RING;
   endfunction
 
+  // Writer ranks, port classes and queues from the architecture tables
   function automatic int int_rank(int port);
     case (port)
       PORT_I0: return 1;
@@ -280,6 +311,42 @@ module tb_spk_iq;
     endcase
   endfunction
 
+  function automatic bit executes(int port, uclass_e uclass);
+    case (port)
+      PORT_I0: return uclass inside {UC_ALU, UC_BRANCH, UC_JAL, UC_JALR, UC_SYS};
+      PORT_I1: return uclass inside {UC_ALU, UC_BRANCH, UC_JAL, UC_JALR};
+      PORT_I2: return uclass == UC_ALU;
+      PORT_I3: return uclass inside {UC_ALU, UC_MUL, UC_DIV, UC_F2I};
+      PORT_L0, PORT_L1: return uclass == UC_LOAD;
+      PORT_S0: return uclass == UC_STORE;
+      PORT_F0: return uclass == UC_FPU;
+      PORT_F1: return uclass inside {UC_FPU, UC_FDIV};
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  function automatic int picks_of(int q);
+    return (q == Q_ST) ? 1 : 2;
+  endfunction
+
+  function automatic int port_of(int q, int pick);
+    case (q)
+      Q_IA: return (pick == 0) ? PORT_I0 : PORT_I1;
+      Q_IB: return (pick == 0) ? PORT_I2 : PORT_I3;
+      Q_LD: return (pick == 0) ? PORT_L0 : PORT_L1;
+      Q_FP: return (pick == 0) ? PORT_F0 : PORT_F1;
+      default: return PORT_S0;
+    endcase
+  endfunction
+
+  function automatic int entries_of(int q);
+    return (q == Q_ST) ? STORE_ENTRIES : PAIR_ENTRIES;
+  endfunction
+
+  function automatic int writes_of(int q);
+    return (q == Q_ST) ? 2 : 4;
+  endfunction
+
   // Fixed latency from the interface class table, zero for variable
   function automatic int latency_of(uclass_e uclass);
     case (uclass)
@@ -294,6 +361,10 @@ module tb_spk_iq;
 
   function automatic bit broadcasts(int port);
     return port != PORT_S0;
+  endfunction
+
+  function automatic bit is_divide(uclass_e uclass);
+    return uclass inside {UC_DIV, UC_FDIV};
   endfunction
 
   // Result bus of a micro-op: integer buses 0 to 5, FP buses at 6 to 9
@@ -318,9 +389,20 @@ module tb_spk_iq;
     end
   endfunction
 
-  // Pick a class and a port for it
+  // Pick a class and the queue that takes it
   function automatic uclass_e pick_class();
     int roll = rnd(100);
+
+    // Feed the stalled queue so that it fills
+    if (stall_queue >= 0 && rnd(100) < 25) begin
+      case (stall_queue)
+        Q_IA: return UC_BRANCH;
+        Q_IB: return UC_MUL;
+        Q_LD: return UC_LOAD;
+        Q_FP: return UC_FPU;
+        default: return UC_STORE;
+      endcase
+    end
     if (mode == 3) begin
       if (roll < 70) return UC_ALU;
       if (roll < 80) return UC_MUL;
@@ -336,6 +418,14 @@ module tb_spk_iq;
       if (roll < 92) return UC_BRANCH;
       return UC_FPU;
     end
+    if (mode == 5) begin
+      if (roll < 30) return UC_ALU;
+      if (roll < 45) return UC_DIV;
+      if (roll < 50) return UC_MUL;
+      if (roll < 60) return UC_FDIV;
+      if (roll < 75) return UC_FPU;
+      return UC_LOAD;
+    end
     if (roll < 38) return UC_ALU;
     if (roll < 43) return UC_BRANCH;
     if (roll < 45) return UC_JAL;
@@ -350,12 +440,15 @@ module tb_spk_iq;
     return UC_FDIV;
   endfunction
 
-  function automatic int pick_port(uclass_e uclass);
-    int choices[$];
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      if (port_accepts(port_e'(p), uclass)) choices.push_back(p);
-    end
-    return choices[rnd(choices.size())];
+  function automatic int pick_queue(uclass_e uclass);
+    case (uclass)
+      UC_ALU: return (rnd(2) == 0) ? Q_IA : Q_IB;
+      UC_BRANCH, UC_JAL, UC_JALR, UC_SYS: return Q_IA;
+      UC_MUL, UC_DIV, UC_F2I: return Q_IB;
+      UC_LOAD: return Q_LD;
+      UC_STORE: return Q_ST;
+      default: return Q_FP;
+    endcase
   endfunction
 
   // Class of destination and of each source
@@ -396,7 +489,8 @@ module tb_spk_iq;
     r.seq = next_seq;
     r.rob = next_rob;
     r.uclass = pick_class();
-    r.port = pick_port(r.uclass);
+    r.queue = pick_queue(r.uclass);
+    r.port = -1;
     r.func = FUNC_W'($urandom);
     r.imm = $urandom;
     r.ftag = {$urandom, $urandom};
@@ -440,7 +534,7 @@ module tb_spk_iq;
     r.holds_refs = 1'b1;
 
     r.lat = latency_of(r.uclass);
-    r.bus = bus_of(r.port, r.dst, r.uclass);
+    r.bus = -1;
     r.write_cycle = NEVER;
     r.sel_cycle = NEVER;
     r.bus_cycle = NEVER;
@@ -541,18 +635,19 @@ module tb_spk_iq;
     return 1'b1;
   endfunction
 
-  function automatic bit room_ok(int seq);
+  function automatic bit room_ok(int seq, int port);
     rec_t r = rec[slot(seq)];
     if (r.lat == 0 || r.dst.rclass == RC_NONE) return 1'b1;
-    if (r.dst.rclass == RC_FP) return int'(fp_room_wb[r.dst.idx%8]) >= fp_rank(r.port);
-    return int'(int_room_wb[r.dst.idx%8]) >= int_rank(r.port);
+    if (r.dst.rclass == RC_FP) return int'(fp_room_wb[r.dst.idx%8]) >= fp_rank(port);
+    return int'(int_room_wb[r.dst.idx%8]) >= int_rank(port);
   endfunction
 
-  function automatic bit bus_free(int seq, int c);
+  function automatic bit bus_free(int seq, int port, int c);
     rec_t r = rec[slot(seq)];
     int   when = c + r.lat + 1;
+    int   bus = bus_of(port, r.dst, r.uclass);
     if (r.lat == 0) return 1'b1;
-    return bus_cyc[r.bus][when%WIN] != when || c > bus_release[r.bus][when%WIN];
+    return bus_cyc[bus][when%WIN] != when || c > bus_release[bus][when%WIN];
   endfunction
 
   function automatic rob_id_t head_rob();
@@ -561,56 +656,86 @@ module tb_spk_iq;
     return rec[slot(inflight[0])].rob;
   endfunction
 
-  // Predict the select of one queue in cycle c
-  function automatic int predict_select(int p, int c, rob_id_t head);
-    bit room_blocked = 1'b0;
-    bit bus_blocked = 1'b0;
-    bit serial_blocked = 1'b0;
-    bit order_blocked = 1'b0;
-    bit any_ready = 1'b0;
-    foreach (queue[p][n]) begin
-      int   seq = queue[p][n];
-      rec_t r = rec[slot(seq)];
-      if (r.held || r.write_cycle > c - 1 || !all_ready(seq, c)) continue;
-      any_ready = 1'b1;
-      if (!exe_ready_prev[p]) continue;
-      if (r.uclass == UC_SYS && r.rob != head) begin
-        serial_blocked = 1'b1;
-        continue;
-      end
-      if (!room_ok(seq)) begin
-        room_blocked = 1'b1;
-        continue;
-      end
-      if (!bus_free(seq, c)) begin
-        bus_blocked = 1'b1;
-        continue;
-      end
+  // Why an entry could not be selected on a port, zero when it can
+  typedef enum int {
+    WHY_NONE,
+    WHY_WAIT,
+    WHY_PORT,
+    WHY_READY,
+    WHY_SERIAL,
+    WHY_ROOM,
+    WHY_BUS,
+    WHY_DIVIDER,
+    WHY_ORDER
+  } why_e;
 
-      // Hold back a load in order mode unless it is the oldest incomplete micro-op
-      if (order_now && r.uclass == UC_LOAD && r.rob != head) begin
-        order_blocked = 1'b1;
-        continue;
-      end
-      if (order_now && r.uclass == UC_LOAD) cov_order_load++;
-      if (order_now && r.uclass != UC_LOAD && r.rob != head) cov_order_other++;
+  function automatic why_e blocked(int seq, int port, int c, rob_id_t head);
+    rec_t r = rec[slot(seq)];
+    if (r.held || r.write_cycle > c - 1 || !all_ready(seq, c)) return WHY_WAIT;
+    if (!executes(port, r.uclass)) return WHY_PORT;
+    if (!exe_ready_prev[port]) return WHY_READY;
+    if (r.uclass == UC_SYS && r.rob != head) return WHY_SERIAL;
+    if (!room_ok(seq, port)) return WHY_ROOM;
+    if (!bus_free(seq, port, c)) return WHY_BUS;
+    if (is_divide(r.uclass) && c <= div_until[port]) return WHY_DIVIDER;
 
-      if (room_blocked) cov_room_block++;
-      if (bus_blocked) cov_bus_block++;
-      if (serial_blocked) cov_serial_wait++;
-      if (order_blocked) cov_order_wait++;
-      return seq;
+    // Hold back a load in order mode unless it is the oldest incomplete micro-op
+    if (order_now && r.uclass == UC_LOAD && r.rob != head) return WHY_ORDER;
+    return WHY_NONE;
+  endfunction
+
+  // Predict the selects of one queue in cycle c: each port takes its oldest
+  // entry, and the second port never the one that the first took
+  function automatic void predict_select(int q, int c, rob_id_t head);
+    int first[2];
+    for (int pick = 0; pick < picks_of(q); pick++) begin
+      int port = port_of(q, pick);
+      bit [WHY_ORDER:0] seen = '0;
+      bit passed = 1'b0;
+      first[pick] = -1;
+      foreach (queue[q][n]) begin
+        int   seq = queue[q][n];
+        why_e why;
+        why = blocked(seq, port, c, head);
+        if (pick == 1 && seq == sel_now[port_of(q, 0)]) begin
+          if (first[1] < 0 && why == WHY_NONE) passed = 1'b1;
+          continue;
+        end
+        if (why == WHY_NONE) begin
+          if (first[pick] < 0) begin
+            sel_now[port] = seq;
+            first[pick]   = seq;
+            if (passed) cov_second_pick++;
+            if (order_now && rec[slot(seq)].uclass == UC_LOAD) cov_order_load++;
+            if (order_now && rec[slot(seq)].uclass != UC_LOAD && rec[slot(seq)].rob != head)
+              cov_order_other++;
+          end
+          if (pick == 0 && picks_of(
+                  q
+              ) > 1 && !room_ok(
+                  seq, port_of(q, 1)
+              ) && rec[slot(
+                  seq
+              )].lat != 0 && executes(
+                  port_of(q, 1), rec[slot(seq)].uclass
+              ))
+            cov_rank_split++;
+        end else if (first[pick] < 0) begin
+          seen[why] = 1'b1;
+        end
+      end
+      if (seen[WHY_ROOM]) cov_room_block++;
+      if (seen[WHY_BUS]) cov_bus_block++;
+      if (seen[WHY_SERIAL]) cov_serial_wait++;
+      if (seen[WHY_ORDER]) cov_order_wait++;
+      if (seen[WHY_READY] && first[pick] < 0) cov_ready_block++;
+      if (seen[WHY_DIVIDER]) cov_divider_wait++;
     end
-    if (room_blocked) cov_room_block++;
-    if (bus_blocked) cov_bus_block++;
-    if (serial_blocked) cov_serial_wait++;
-    if (order_blocked) cov_order_wait++;
-    if (any_ready && !exe_ready_prev[p]) cov_ready_block++;
-    return -1;
+    if (picks_of(q) > 1 && first[0] >= 0 && first[1] >= 0) cov_both_picks++;
   endfunction
 
   // Record the effects of a select
-  function automatic void take_select(int p, int seq, int c);
+  function automatic void take_select(int q, int p, int seq, int c);
     rec_t r = rec[slot(seq)];
     int n;
     int poison;
@@ -644,10 +769,12 @@ module tb_spk_iq;
       end
     end
 
+    r.port = p;
+    r.bus = bus_of(p, r.dst, r.uclass);
     r.sel_cycle = c;
     if (r.uclass == UC_LOAD) begin
       r.miss = !killed && rnd(100) < miss_pct;
-      if (r.miss) miss_cyc[r.port-int'(PORT_L0)][(c+2)%WIN] = c + 2;
+      if (r.miss) miss_cyc[p-int'(PORT_L0)][(c+2)%WIN] = c + 2;
     end
     if (r.lat != 0) begin
       int when = c + r.lat + 1;
@@ -663,7 +790,7 @@ module tb_spk_iq;
       if (broadcasts(p) && r.dst.rclass != RC_NONE) begin
         int bcast = c + r.lat - 1;
         bit [5:0] ev = roots_move(roots, c - 1, bcast);
-        if (r.uclass == UC_LOAD) ev[(r.port-int'(PORT_L0))*LDEP_AGES] = 1'b1;
+        if (r.uclass == UC_LOAD) ev[(p-int'(PORT_L0))*LDEP_AGES] = 1'b1;
         if (!(killed && poison <= bcast)) begin
           r.ev_cycle  = bcast;
           r.ev_roots  = ev;
@@ -675,6 +802,14 @@ module tb_spk_iq;
         end
       end
     end
+
+    // Occupy the port's divider unless the same cycle's restore flushes the divide
+    if (is_divide(r.uclass) && !(restore_now && seq >= restore_seq)) begin
+      if (c <= div_until[p]) fail($sformatf("model divide seq %0d on a busy divider", seq));
+      div_seq[p]   = seq;
+      div_until[p] = poison;
+    end
+
     issue_seq[p][(c+2)%WIN]  = seq;
     issue_cyc[p][(c+2)%WIN]  = c + 2;
     issue_kill[p][(c+2)%WIN] = killed;
@@ -686,6 +821,7 @@ module tb_spk_iq;
     end
     if (r.uclass == UC_SYS) cov_serial++;
     if (killed && grandchild) cov_kill_grandchild++;
+    if (killed && is_divide(r.uclass)) cov_divider_kill++;
     if (r.was_killed && !killed) cov_reissue++;
     r.was_killed = r.was_killed || killed;
     for (int k = 0; k < NUM_SRC; k++) begin
@@ -711,8 +847,8 @@ module tb_spk_iq;
     rec[slot(seq)] = r;
     if (!held) begin
       n = -1;
-      foreach (queue[p][i]) if (queue[p][i] == seq) n = i;
-      queue[p].delete(n);
+      foreach (queue[q][i]) if (queue[q][i] == seq) n = i;
+      queue[q].delete(n);
     end
     selected_total++;
   endfunction
@@ -756,15 +892,17 @@ module tb_spk_iq;
     return w;
   endfunction
 
-  // Choose the stimulus mode of a phase
-  function automatic void choose_mode();
-    mode = rnd(5);
+  // Choose the stimulus mode of a phase, and stall the ports of each queue
+  // in turn in every second phase
+  function automatic void choose_mode(int phase);
+    mode = rnd(6);
     ready_pct = 95;
     room_low_pct = 10;
     dispatch_pct = 90;
     dep_pct = 60;
     restore_per_mille = 4;
     miss_pct = 10;
+    stall_queue = (phase % 2 == 1) ? (phase / 2) % NUM_QUEUES : -1;
     case (mode)
       1: begin
         ready_pct = 60;
@@ -777,24 +915,34 @@ module tb_spk_iq;
         miss_pct = 35;
         restore_per_mille = 10;
       end
+      5: begin
+        dep_pct = 70;
+        miss_pct = 30;
+        restore_per_mille = 8;
+      end
       default: ;
     endcase
-    $display("[%0d] phase: mode %0d, ready %0d%%, low room %0d%%, dependences %0d%%, misses %0d%%",
-             cycle, mode, ready_pct, room_low_pct, dep_pct, miss_pct);
+    $display(
+        "[%0d] phase: mode %0d, ready %0d%%, low room %0d%%, dependences %0d%%, misses %0d%%, stalled queue %0d",
+        cycle, mode, ready_pct, room_low_pct, dep_pct, miss_pct, stall_queue);
   endfunction
 
   // Drive the inputs of cycle c and predict its outputs
   task automatic plan_cycle(int c);
     rob_id_t head = head_rob();
-    int writes_port[NUM_PORTS];
+    int writes_queue[NUM_QUEUES];
     int total;
     bit cancel_due;
 
-    for (int p = 0; p < NUM_PORTS; p++) count_start[p] = queue[p].size();
+    for (int q = 0; q < NUM_QUEUES; q++) count_start[q] = queue[q].size();
 
     // Choose port ready, room and restore
     for (int p = 0; p < NUM_PORTS; p++) begin
-      exe_ready_now[p] = draining || rnd(100) < ready_pct;
+      int pct = ready_pct;
+      if (stall_queue >= 0 && (port_of(stall_queue, 0) == p || port_of(stall_queue, 1) == p)) begin
+        pct = 5;
+      end
+      exe_ready_now[p] = draining || rnd(100) < pct;
     end
     for (int b = 0; b < NUM_BANKS; b++) begin
       int_room_wb[b] = (!draining && rnd(100) < room_low_pct) ? ROOM_W'(rnd(9)) : ROOM_W'(8);
@@ -833,10 +981,14 @@ module tb_spk_iq;
       order_until = c + ORDER_MIN + rnd(ORDER_SPAN);
     end
 
-    // Predict the selects
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      sel_now[p] = predict_select(p, c, head);
-      if (sel_now[p] >= 0) take_select(p, sel_now[p], c);
+    // Predict the selects of both picks of each queue, then record them
+    for (int p = 0; p < NUM_PORTS; p++) sel_now[p] = -1;
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      predict_select(q, c, head);
+      for (int pick = 0; pick < picks_of(q); pick++) begin
+        int p = port_of(q, pick);
+        if (sel_now[p] >= 0) take_select(q, p, sel_now[p], c);
+      end
     end
 
     // Hand issued micro-ops to the execution models
@@ -921,38 +1073,51 @@ module tb_spk_iq;
       else exe_fp_result[b-NUM_INT_BUSES] = res;
     end
 
-    // Write the queues in program order with the snoop merged
+    // Write the queues in program order with the snoop merged, within the
+    // free entries that the registered count shows
     dsp_iq_write_ds = '0;
-    write_port.delete();
+    write_queue.delete();
     write_seq.delete();
-    for (int p = 0; p < NUM_PORTS; p++) writes_port[p] = 0;
+    for (int q = 0; q < NUM_QUEUES; q++) writes_queue[q] = 0;
     total = 0;
     while (pend.size() > 0 && total < DEC_WIDTH && rnd(
         100
     ) < dispatch_pct + (draining ? 100 : 0)) begin
       int seq = pend[0];
-      int p = rec[slot(seq)].port;
-      if (writes_port[p] == IQ_WRITES || count_start[p] + writes_port[p] >= ENTRIES) break;
-      dsp_iq_write_ds[p][writes_port[p]] = build_write(seq, c);
-      writes_port[p]++;
+      int q = rec[slot(seq)].queue;
+      if (writes_queue[q] == writes_of(q) || count_start[q] + writes_queue[q] >= entries_of(q))
+        break;
+      dsp_iq_write_ds[q][writes_queue[q]] = build_write(seq, c);
+      writes_queue[q]++;
       total++;
-      write_port.push_back(p);
+      write_queue.push_back(q);
       write_seq.push_back(seq);
       void'(pend.pop_front());
     end
+    for (int q = 0; q < NUM_QUEUES; q++) if (writes_queue[q] == 4) cov_four_writes++;
   endtask
 
   // Compare the outputs of cycle c with the model
   task automatic check_cycle(int c);
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      bit expect_serial;
+      if (int'(iq_dsp_count_ds[q]) != count_start[q]) begin
+        fail($sformatf("queue %0d count %0d, expected %0d", q, iq_dsp_count_ds[q], count_start[q]));
+      end
+      if (count_start[q] == entries_of(q)) cov_full[q]++;
+
+      expect_serial = q == Q_IA && sel_now[PORT_I0] >= 0 &&
+          rec[slot(sel_now[PORT_I0])].uclass == UC_SYS;
+      if (iq_serial_issued_is[q] != expect_serial) begin
+        fail($sformatf(
+             "queue %0d serial issue %0b, expected %0b", q, iq_serial_issued_is[q], expect_serial));
+      end
+    end
+
     for (int p = 0; p < NUM_PORTS; p++) begin
       int seq;
       bit expect_valid;
       bit expect_kill;
-
-      if (int'(iq_dsp_count_ds[p]) != count_start[p]) begin
-        fail($sformatf("port %0d count %0d, expected %0d", p, iq_dsp_count_ds[p], count_start[p]));
-      end
-      if (count_start[p] == ENTRIES) cov_full++;
 
       // PL micro-op from the select of the previous cycle
       seq = sel_prev[p];
@@ -990,12 +1155,16 @@ module tb_spk_iq;
              ));
       end
 
-      // Select report, serial issue and broadcast of this cycle
+      // Select report and broadcast of this cycle
       seq = sel_now[p];
       expect_valid = seq >= 0 && rec[slot(seq)].lat != 0 && rec[slot(seq)].dst.rclass != RC_NONE;
       if (iq_prf_select_is[p].valid != expect_valid) begin
         fail($sformatf(
-             "port %0d select report %0b, expected %0b", p, iq_prf_select_is[p].valid, expect_valid
+             "port %0d select report %0b, expected %0b (seq %0d)",
+             p,
+             iq_prf_select_is[p].valid,
+             expect_valid,
+             seq
              ));
       end else if (expect_valid && (iq_prf_select_is[p].dst != rec[slot(
               seq
@@ -1003,11 +1172,6 @@ module tb_spk_iq;
               seq
           )].lat)) begin
         fail($sformatf("port %0d select report fields", p));
-      end
-      expect_valid = seq >= 0 && rec[slot(seq)].uclass == UC_SYS;
-      if (iq_serial_issued_is[p] != expect_valid) begin
-        fail($sformatf(
-             "port %0d serial issue %0b, expected %0b", p, iq_serial_issued_is[p], expect_valid));
       end
 
       expect_valid = 1'b0;
@@ -1123,11 +1287,19 @@ module tb_spk_iq;
       end
       rec[slot(seq)] = r;
     end
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      for (int n = queue[p].size() - 1; n >= 0; n--) begin
-        if (queue[p][n] >= first) queue[p].delete(n);
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      for (int n = queue[q].size() - 1; n >= 0; n--) begin
+        if (queue[q][n] >= first) queue[q].delete(n);
       end
-      kept += queue[p].size();
+      kept += queue[q].size();
+    end
+
+    // Free a divider whose divide is flushed
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (c <= div_until[p] && div_seq[p] >= first) begin
+        div_until[p] = c;
+        cov_divider_flush++;
+      end
     end
     for (int n = pend.size() - 1; n >= 0; n--) if (pend[n] >= first) pend.delete(n);
     for (int n = var_pend.size() - 1; n >= 0; n--) if (var_pend[n] >= first) var_pend.delete(n);
@@ -1163,24 +1335,24 @@ module tb_spk_iq;
 
   // Apply the end of cycle c to the model
   function automatic void commit_cycle(int c);
-    foreach (write_seq[n]) queue[write_port[n]].push_back(write_seq[n]);
+    foreach (write_seq[n]) queue[write_queue[n]].push_back(write_seq[n]);
     if (restore_now) apply_restore(restore_seq, c);
 
     // Return cancelled entries to waiting and release those whose shadow passed
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      for (int n = queue[p].size() - 1; n >= 0; n--) begin
-        rec_t r = rec[slot(queue[p][n])];
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      for (int n = queue[q].size() - 1; n >= 0; n--) begin
+        rec_t r = rec[slot(queue[q][n])];
         if (r.held && r.hold_poison == c) begin
-          rec[slot(queue[p][n])].held = 1'b0;
+          rec[slot(queue[q][n])].held = 1'b0;
         end else if (r.held && r.hold_until == c) begin
           if (r.holds_refs) begin
             for (int k = 0; k < NUM_SRC; k++) begin
               if (r.src_prod[k] >= 0) rec[slot(r.src_prod[k])].refs--;
             end
-            rec[slot(queue[p][n])].holds_refs = 1'b0;
+            rec[slot(queue[q][n])].holds_refs = 1'b0;
           end
-          rec[slot(queue[p][n])].held = 1'b0;
-          queue[p].delete(n);
+          rec[slot(queue[q][n])].held = 1'b0;
+          queue[q].delete(n);
           cov_shadow_leave++;
         end else if (!r.held && r.write_cycle < c) begin
           for (int k = 0; k < NUM_SRC; k++) begin
@@ -1206,6 +1378,17 @@ module tb_spk_iq;
         if (!(r.flushed && (r.flush_cycle == c || r.flush_cycle == c - 1)))
           held_seq[b] = live_seq[b];
         else if (live_zombie[b]) cov_zombie++;
+      end
+    end
+
+    // Free a divider in the cycle its result is in the port's result register
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (c + 1 <= div_until[p] && div_seq[p] >= 0 && rec[slot(
+              div_seq[p]
+          )].bus >= 0 && held_seq[rec[slot(
+              div_seq[p]
+          )].bus] == div_seq[p]) begin
+        div_until[p] = c + 1;
       end
     end
 
@@ -1236,6 +1419,11 @@ module tb_spk_iq;
         cycle, cov_load_to_use, cov_cancel_sent, cov_kill, cov_kill_grandchild, cov_reissue,
         cov_cancel_waiting, cov_cancel_snoop, cov_shadow_leave, cov_cancel_restore,
         cov_cancel_squashed);
+    $display(
+        "[%0d] pairs: both picks %0d second pick %0d rank split %0d four writes %0d | divider wait %0d flush %0d kill %0d | full IA %0d IB %0d LD %0d FP %0d ST %0d",
+        cycle, cov_both_picks, cov_second_pick, cov_rank_split, cov_four_writes, cov_divider_wait,
+        cov_divider_flush, cov_divider_kill, cov_full[Q_IA], cov_full[Q_IB], cov_full[Q_LD],
+        cov_full[Q_FP], cov_full[Q_ST]);
     $display("[%0d] order mode: load waiting %0d, load at scan %0d, younger non-load %0d", cycle,
              cov_order_wait, cov_order_load, cov_order_other);
   endfunction
@@ -1244,6 +1432,439 @@ module tb_spk_iq;
     if (count == 0) fail($sformatf("case never reached: %s", name));
   endfunction
 
+  // Directed cases
+  // Each case starts from reset, drives the queues alone (no model) and
+  // checks the picks against the rule it names. The expected robs below
+  // follow from the rules, cycle by cycle.
+  int directed_errors;
+  int dcycle;
+
+  function automatic void dfail(string name, string msg);
+    directed_errors++;
+    errors++;
+    $display("[directed %s, cycle %0d] ERROR: %s", name, dcycle, msg);
+  endfunction
+
+  task automatic d_reset();
+    rst_n = 1'b0;
+    dsp_iq_write_ds = '0;
+    exe_iq_ready_is = '1;
+    int_room_wb = {NUM_BANKS{ROOM_W'(8)}};
+    fp_room_wb = {NUM_BANKS{ROOM_W'(8)}};
+    rob_all_head_rt = '0;
+    rob_all_scan_rt = '0;
+    rcv_iq_order_rt = 1'b0;
+    rcv_all_restore_rs = '0;
+    exe_int_result = '0;
+    exe_fp_result = '0;
+    lsu_cancel_ex = '0;
+    repeat (2) @(posedge clk);
+    #2 rst_n = 1'b1;
+    dcycle = 0;
+  endtask
+
+  // Move to the next cycle, with the one-cycle inputs idle
+  task automatic d_next();
+    @(posedge clk);
+    #1;
+    dcycle++;
+    dsp_iq_write_ds = '0;
+    exe_int_result = '0;
+    exe_fp_result = '0;
+    lsu_cancel_ex = '0;
+    rcv_all_restore_rs = '0;
+  endtask
+
+  function automatic rob_id_t d_rob(int n);
+    rob_id_t rob;
+    rob.wrap = 1'b0;
+    rob.idx  = ROB_W'(n);
+    return rob;
+  endfunction
+
+  // A micro-op with every source ready, or with source 0 waiting on tag 250
+  function automatic iq_write_t d_uop(uclass_e uclass, int n, bit ready = 1'b1, int bank = 0);
+    iq_write_t w = '0;
+    w.valid = 1'b1;
+    w.uop.ctl.uclass = uclass;
+    w.uop.ctl.rob = d_rob(n);
+    w.uop.ctl.imm = IMM_W'(n);
+    if (uclass inside {UC_FPU, UC_FDIV}) begin
+      w.uop.ctl.dst = '{rclass: RC_FP, idx: PREG_W'(n * 8 + bank)};
+    end else if (uclass inside {UC_ALU, UC_MUL, UC_DIV, UC_F2I, UC_LOAD, UC_SYS}) begin
+      w.uop.ctl.dst = '{rclass: RC_INT, idx: PREG_W'(n * 8 + bank)};
+    end
+    for (int k = 0; k < NUM_SRC; k++) begin
+      w.uop.opnd[k].ready = 1'b1;
+      w.uop.opnd[k].captured = 1'b1;
+      w.uop.opnd[k].value = XLEN'(n * 16 + k);
+    end
+    if (!ready) begin
+      w.uop.opnd[0].tag = '{rclass: RC_INT, idx: PREG_W'(250)};
+      w.uop.opnd[0].ready = 1'b0;
+      w.uop.opnd[0].captured = 1'b0;
+    end
+    return w;
+  endfunction
+
+  // Check the PL register of a port, which shows the select of the previous cycle
+  function automatic void d_expect_pl(string name, int port, int n);
+    bit valid = iq_byp_uop_pl[port].valid;
+    int got = int'(iq_byp_uop_pl[port].uop.ctl.rob.idx);
+    if (n < 0 && valid)
+      dfail(name, $sformatf("port %0d selected rob %0d, expected none", port, got));
+    if (n >= 0 && !valid)
+      dfail(name, $sformatf("port %0d selected none, expected rob %0d", port, n));
+    if (n >= 0 && valid && got != n) begin
+      dfail(name, $sformatf("port %0d selected rob %0d, expected rob %0d", port, got, n));
+    end
+  endfunction
+
+  function automatic void d_expect_count(string name, int q, int n);
+    if (int'(iq_dsp_count_ds[q]) != n) begin
+      dfail(name, $sformatf("queue %0d count %0d, expected %0d", q, iq_dsp_count_ds[q], n));
+    end
+  endfunction
+
+  // Both picks in one cycle, one entry to one port, and the second-oldest pick
+  task automatic d_pair_picks();
+    string name = "pair picks";
+    d_reset();
+    dsp_iq_write_ds[Q_IA][0] = d_uop(UC_ALU, 1);
+    d_next();
+    d_next();
+    d_expect_pl(name, PORT_I0, 1);
+    d_expect_pl(name, PORT_I1, -1);
+    d_expect_count(name, Q_IA, 0);
+
+    dsp_iq_write_ds[Q_IA][0] = d_uop(UC_ALU, 2);
+    dsp_iq_write_ds[Q_IA][1] = d_uop(UC_ALU, 3);
+    dsp_iq_write_ds[Q_IA][2] = d_uop(UC_ALU, 4);
+    d_next();
+    d_expect_count(name, Q_IA, 3);
+    d_next();
+    d_expect_pl(name, PORT_I0, 2);
+    d_expect_pl(name, PORT_I1, 3);
+    d_expect_count(name, Q_IA, 1);
+    d_next();
+    d_expect_pl(name, PORT_I0, 4);
+    d_expect_pl(name, PORT_I1, -1);
+    d_expect_count(name, Q_IA, 0);
+    $display("directed: %s done", name);
+  endtask
+
+  // Micro-ops for one port of a pair only, behind ALU micro-ops
+  task automatic d_port_only();
+    string name = "port-only classes";
+    d_reset();
+    dsp_iq_write_ds[Q_IB][0] = d_uop(UC_ALU, 1);
+    dsp_iq_write_ds[Q_IB][1] = d_uop(UC_MUL, 2);
+    dsp_iq_write_ds[Q_IB][2] = d_uop(UC_ALU, 3);
+    dsp_iq_write_ds[Q_IB][3] = d_uop(UC_ALU, 4);
+    dsp_iq_write_ds[Q_IA][0] = d_uop(UC_ALU, 5);
+    dsp_iq_write_ds[Q_IA][1] = d_uop(UC_SYS, 6);
+    dsp_iq_write_ds[Q_IA][2] = d_uop(UC_ALU, 7);
+    rob_all_head_rt = d_rob(6);
+    d_next();
+    d_next();
+
+    // I3 takes the multiply behind the ALU micro-op that I2 took
+    d_expect_pl(name, PORT_I2, 1);
+    d_expect_pl(name, PORT_I3, 2);
+    d_expect_pl(name, PORT_I0, 5);
+    d_expect_pl(name, PORT_I1, 7);
+    d_next();
+    d_expect_pl(name, PORT_I2, 3);
+    d_expect_pl(name, PORT_I3, 4);
+    d_expect_pl(name, PORT_I0, 6);
+    d_expect_pl(name, PORT_I1, -1);
+    d_next();
+    for (int p = PORT_I0; p <= PORT_I3; p++) d_expect_pl(name, p, -1);
+
+    // A serializing micro-op waits for I0 even with I1 idle
+    dsp_iq_write_ds[Q_IA][0] = d_uop(UC_ALU, 8);
+    dsp_iq_write_ds[Q_IA][1] = d_uop(UC_SYS, 9);
+    rob_all_head_rt = d_rob(9);
+    d_next();
+    if (iq_serial_issued_is[Q_IA]) dfail(name, "serial issue beside an older ALU micro-op");
+    d_next();
+    if (!iq_serial_issued_is[Q_IA]) dfail(name, "no serial issue in the cycle after the ALU");
+    d_expect_pl(name, PORT_I0, 8);
+    d_expect_pl(name, PORT_I1, -1);
+    d_next();
+    d_expect_pl(name, PORT_I0, 9);
+    d_expect_pl(name, PORT_I1, -1);
+    $display("directed: %s done", name);
+  endtask
+
+  // A cancel that hits one pick of a pair leaves the other issued
+  task automatic d_pick_cancel();
+    string name = "cancel on one pick";
+    iq_write_t load;
+    iq_write_t x;
+    iq_write_t y;
+    d_reset();
+    load = d_uop(UC_LOAD, 0);
+    load.uop.ctl.dst = '{rclass: RC_INT, idx: PREG_W'(240)};
+    dsp_iq_write_ds[Q_LD][0] = load;
+    d_next();
+    d_next();
+    d_expect_pl(name, PORT_L0, 0);
+    d_next();
+    if (!byp_exe_valid_ex[PORT_L0]) dfail(name, "load not on L0");
+    d_next();
+
+    // Rob 1 arrives woken by the L0 load, and rob 2 by an L1 load a cycle later
+    x = d_uop(UC_ALU, 1);
+    x.uop.opnd[0].tag = load.uop.ctl.dst;
+    x.uop.opnd[0].captured = 1'b0;
+    x.uop.opnd[0].ldep[0][1] = 1'b1;
+    y = d_uop(UC_ALU, 2);
+    y.uop.opnd[0].tag = '{rclass: RC_INT, idx: PREG_W'(241)};
+    y.uop.opnd[0].captured = 1'b0;
+    y.uop.opnd[0].ldep[1][0] = 1'b1;
+    dsp_iq_write_ds[Q_IA][0] = x;
+    dsp_iq_write_ds[Q_IA][1] = y;
+    d_next();
+
+    // Both picks inside the load shadows, then the L0 load misses and the L1 load hits
+    lsu_cancel_ex[0].valid = 1'b1;
+    lsu_cancel_ex[0].rob   = load.uop.ctl.rob;
+    d_next();
+    d_expect_pl(name, PORT_I0, 1);
+    d_expect_pl(name, PORT_I1, 2);
+    d_expect_count(name, Q_IA, 2);
+    exe_int_result[5] = '{
+        valid: 1'b1,
+        rob: d_rob(30),
+        dst: y.uop.opnd[0].tag,
+        value: 64'h77,
+        fflags: '0
+    };
+    d_next();
+
+    // Rob 1 is back to waiting, and rob 2 stays issued until its shadow passes
+    d_expect_pl(name, PORT_I0, -1);
+    d_expect_pl(name, PORT_I1, -1);
+    d_expect_count(name, Q_IA, 2);
+    if (byp_exe_kill_ex[PORT_I0] !== 1'b1) dfail(name, "I0 micro-op not killed");
+    if (byp_exe_kill_ex[PORT_I1] !== 1'b0) dfail(name, "I1 micro-op killed");
+    d_next();
+    d_expect_pl(name, PORT_I0, -1);
+    d_expect_pl(name, PORT_I1, -1);
+    d_expect_count(name, Q_IA, 1);
+    exe_int_result[4] = '{
+        valid: 1'b1,
+        rob: load.uop.ctl.rob,
+        dst: load.uop.ctl.dst,
+        value: 64'h5a,
+        fflags: '0
+    };
+    for (int n = 0; n < 4; n++) begin
+      d_next();
+      d_expect_pl(name, PORT_I1, -1);
+      d_expect_pl(name, PORT_I0, (n == 2) ? 1 : -1);
+    end
+    d_expect_count(name, Q_IA, 0);
+    $display("directed: %s done", name);
+  endtask
+
+  // Back-to-back divides on I3 and F1 while I2 and F0 keep issuing
+  task automatic d_divider();
+    string name = "busy divider";
+    d_reset();
+    dsp_iq_write_ds[Q_IB][0] = d_uop(UC_DIV, 1);
+    dsp_iq_write_ds[Q_IB][1] = d_uop(UC_DIV, 2);
+    dsp_iq_write_ds[Q_IB][2] = d_uop(UC_ALU, 3);
+    dsp_iq_write_ds[Q_FP][0] = d_uop(UC_FDIV, 11);
+    dsp_iq_write_ds[Q_FP][1] = d_uop(UC_FDIV, 12);
+    dsp_iq_write_ds[Q_FP][2] = d_uop(UC_FPU, 13);
+    d_next();
+    dsp_iq_write_ds[Q_IB][0] = d_uop(UC_ALU, 4);
+    dsp_iq_write_ds[Q_IB][1] = d_uop(UC_MUL, 5);
+    dsp_iq_write_ds[Q_FP][0] = d_uop(UC_FPU, 14);
+    d_next();
+    d_expect_pl(name, PORT_I2, 3);
+    d_expect_pl(name, PORT_I3, 1);
+    d_expect_pl(name, PORT_F0, 13);
+    d_expect_pl(name, PORT_F1, 11);
+
+    // The second divide waits, and the other classes issue on both ports
+    d_next();
+    d_expect_pl(name, PORT_I2, 4);
+    d_expect_pl(name, PORT_I3, 5);
+    d_expect_pl(name, PORT_F0, 14);
+    d_expect_pl(name, PORT_F1, -1);
+    for (int n = 0; n < 4; n++) begin
+      d_next();
+      d_expect_pl(name, PORT_I3, -1);
+      d_expect_pl(name, PORT_F1, -1);
+    end
+
+    // The first results reach the buses and then the result registers
+    exe_int_result[3] = '{valid: 1'b1, rob: d_rob(1), dst: '0, value: 64'h1, fflags: '0};
+    exe_fp_result[1]  = '{valid: 1'b1, rob: d_rob(11), dst: '0, value: 64'h2, fflags: '0};
+    d_next();
+    d_next();
+    d_expect_pl(name, PORT_I3, -1);
+    d_expect_pl(name, PORT_F1, -1);
+    d_next();
+    d_expect_pl(name, PORT_I3, 2);
+    d_expect_pl(name, PORT_F1, 12);
+
+    // A restore that flushes the divide frees its divider at once
+    d_next();
+    rcv_all_restore_rs.valid = 1'b1;
+    rcv_all_restore_rs.flush_rob = d_rob(2);
+    d_next();
+    dsp_iq_write_ds[Q_IB][0] = d_uop(UC_DIV, 2);
+    d_next();
+    d_next();
+    d_expect_pl(name, PORT_I3, 2);
+    d_expect_count(name, Q_IB, 0);
+    d_expect_count(name, Q_FP, 0);
+    $display("directed: %s done", name);
+  endtask
+
+  // A multiply and a one-cycle micro-op on I3 that would meet on int bus 3
+  task automatic d_bus_meet(bit i2_ready);
+    string name = i2_ready ? "bus reservation of I3, I2 free" : "bus reservation of I3";
+    d_reset();
+    exe_iq_ready_is[PORT_I2] = i2_ready;
+    dsp_iq_write_ds[Q_IB][0] = d_uop(UC_MUL, 1);
+    d_next();
+    d_next();
+    d_expect_pl(name, PORT_I3, 1);
+    dsp_iq_write_ds[Q_IB][0] = d_uop(UC_ALU, 2);
+    d_next();
+
+    // In this cycle the ALU micro-op would reach bus 3 with the multiply
+    d_next();
+    d_expect_pl(name, PORT_I3, -1);
+    d_expect_pl(name, PORT_I2, i2_ready ? 2 : -1);
+    if (!i2_ready) begin
+      d_next();
+      d_expect_pl(name, PORT_I3, 2);
+    end
+    d_expect_count(name, Q_IB, 0);
+    $display("directed: %s done", name);
+  endtask
+
+  // Four writes and two picks in one cycle, a full queue, and three free entries
+  task automatic d_writes();
+    string name = "writes and count";
+    int n = 100;
+    d_reset();
+    exe_iq_ready_is[PORT_I0] = 1'b0;
+    exe_iq_ready_is[PORT_I1] = 1'b0;
+    for (int k = 0; k < 6; k++) begin
+      for (int w = 0; w < 4; w++) dsp_iq_write_ds[Q_IA][w] = d_uop(UC_ALU, n++, 1'b0);
+      d_next();
+    end
+    dsp_iq_write_ds[Q_IA][0] = d_uop(UC_ALU, n++, 1'b0);
+    dsp_iq_write_ds[Q_IA][1] = d_uop(UC_ALU, n++, 1'b0);
+    dsp_iq_write_ds[Q_IA][2] = d_uop(UC_ALU, 1);
+    dsp_iq_write_ds[Q_IA][3] = d_uop(UC_ALU, 2);
+    exe_iq_ready_is[PORT_I0] = 1'b1;
+    exe_iq_ready_is[PORT_I1] = 1'b1;
+    d_next();
+
+    // 28 entries: four writes while both ports pick
+    d_expect_count(name, Q_IA, 28);
+    for (int w = 0; w < 4; w++) dsp_iq_write_ds[Q_IA][w] = d_uop(UC_ALU, 3 + w);
+    exe_iq_ready_is[PORT_I0] = 1'b0;
+    exe_iq_ready_is[PORT_I1] = 1'b0;
+    d_next();
+    d_expect_pl(name, PORT_I0, 1);
+    d_expect_pl(name, PORT_I1, 2);
+    d_expect_count(name, Q_IA, 30);
+    dsp_iq_write_ds[Q_IA][0] = d_uop(UC_ALU, 7);
+    dsp_iq_write_ds[Q_IA][1] = d_uop(UC_ALU, 8);
+    exe_iq_ready_is[PORT_I0] = 1'b1;
+    exe_iq_ready_is[PORT_I1] = 1'b1;
+    d_next();
+
+    // Full, both picks, and the four writes leave in write order
+    d_expect_pl(name, PORT_I0, -1);
+    d_expect_count(name, Q_IA, 32);
+    d_next();
+    d_expect_pl(name, PORT_I0, 3);
+    d_expect_pl(name, PORT_I1, 4);
+    d_expect_count(name, Q_IA, 30);
+    exe_iq_ready_is[PORT_I1] = 1'b0;
+    dsp_iq_write_ds[Q_IA][0] = d_uop(UC_ALU, 9);
+    d_next();
+    d_expect_pl(name, PORT_I0, 5);
+    d_expect_pl(name, PORT_I1, 6);
+    d_expect_count(name, Q_IA, 29);
+
+    // Three free entries take three writes and no more
+    for (int w = 0; w < 3; w++) dsp_iq_write_ds[Q_IA][w] = d_uop(UC_ALU, 10 + w, 1'b0);
+    exe_iq_ready_is[PORT_I0] = 1'b0;
+    d_next();
+    d_expect_pl(name, PORT_I0, 7);
+    d_expect_pl(name, PORT_I1, -1);
+    d_expect_count(name, Q_IA, 31);
+    d_next();
+    d_expect_count(name, Q_IA, 31);
+    d_next();
+    d_expect_pl(name, PORT_I0, -1);
+    d_expect_count(name, Q_IA, 31);
+    $display("directed: %s done", name);
+  endtask
+
+  // Bank room that lets the port of rank 1 through and holds the one of rank 2
+  task automatic d_room_rank();
+    string name = "room by rank";
+    d_reset();
+    int_room_wb[0] = ROOM_W'(1);
+    fp_room_wb[0] = ROOM_W'(1);
+    dsp_iq_write_ds[Q_IA][0] = d_uop(UC_ALU, 1, 1'b1, 0);
+    dsp_iq_write_ds[Q_IA][1] = d_uop(UC_ALU, 2, 1'b1, 0);
+    dsp_iq_write_ds[Q_IA][2] = d_uop(UC_ALU, 3, 1'b1, 1);
+    dsp_iq_write_ds[Q_FP][0] = d_uop(UC_FPU, 4, 1'b1, 0);
+    dsp_iq_write_ds[Q_FP][1] = d_uop(UC_FPU, 5, 1'b1, 0);
+    d_next();
+    d_next();
+    d_expect_pl(name, PORT_I0, 1);
+    d_expect_pl(name, PORT_I1, 3);
+    d_expect_pl(name, PORT_F0, 4);
+    d_expect_pl(name, PORT_F1, -1);
+    d_next();
+    d_expect_pl(name, PORT_I0, 2);
+    d_expect_pl(name, PORT_I1, -1);
+    d_expect_pl(name, PORT_F0, 5);
+    d_expect_pl(name, PORT_F1, -1);
+
+    // With room 2 the second port of each pair takes the bank again
+    int_room_wb[0] = ROOM_W'(2);
+    fp_room_wb[0] = ROOM_W'(2);
+    dsp_iq_write_ds[Q_IA][0] = d_uop(UC_ALU, 6, 1'b1, 0);
+    dsp_iq_write_ds[Q_IA][1] = d_uop(UC_ALU, 7, 1'b1, 0);
+    dsp_iq_write_ds[Q_FP][0] = d_uop(UC_FPU, 8, 1'b1, 0);
+    dsp_iq_write_ds[Q_FP][1] = d_uop(UC_FPU, 9, 1'b1, 0);
+    d_next();
+    d_next();
+    d_expect_pl(name, PORT_I0, 6);
+    d_expect_pl(name, PORT_I1, 7);
+    d_expect_pl(name, PORT_F0, 8);
+    d_expect_pl(name, PORT_F1, 9);
+    $display("directed: %s done", name);
+  endtask
+
+  task automatic run_directed();
+    directed_errors = 0;
+    d_pair_picks();
+    d_port_only();
+    d_pick_cancel();
+    d_divider();
+    d_bus_meet(1'b0);
+    d_bus_meet(1'b1);
+    d_writes();
+    d_room_rank();
+    $display("directed: %0d errors", directed_errors);
+  endtask
+
   initial begin
     int seed;
     int cycles;
@@ -1251,6 +1872,8 @@ module tb_spk_iq;
     if (!$value$plusargs("CYCLES=%d", cycles)) cycles = 20000;
     void'($urandom(seed));
     $display("tb_spk_iq: seed %0d, %0d cycles", seed, cycles);
+
+    run_directed();
 
     // Reset the model
     cycle = -1;
@@ -1269,6 +1892,8 @@ module tb_spk_iq;
     for (int p = 0; p < NUM_PORTS; p++) begin
       exe_ready_prev[p] = 1'b0;
       sel_prev[p] = -1;
+      div_seq[p] = -1;
+      div_until[p] = -1;
       for (int w = 0; w < WIN; w++) begin
         issue_cyc[p][w]  = -1;
         issue_kill[p][w] = 1'b0;
@@ -1290,9 +1915,10 @@ module tb_spk_iq;
       end
     end
     draining = 1'b0;
-    choose_mode();
+    choose_mode(0);
 
     // Hold reset with idle inputs
+    rst_n = 1'b0;
     dsp_iq_write_ds = '0;
     exe_iq_ready_is = '0;
     int_room_wb = '0;
@@ -1319,7 +1945,7 @@ module tb_spk_iq;
         draining = 1'b1;
         $display("[%0d] draining", cycle);
       end else if (cycle > 0 && cycle % PHASE_CYCLES == 0 && !draining) begin
-        choose_mode();
+        choose_mode(cycle / PHASE_CYCLES);
       end
       plan_cycle(cycle);
       #1;
@@ -1331,10 +1957,10 @@ module tb_spk_iq;
     report_progress();
 
     // Everything drains
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      if (queue[p].size() != 0 || iq_dsp_count_ds[p] != 0) begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      if (queue[q].size() != 0 || iq_dsp_count_ds[q] != 0) begin
         fail($sformatf(
-             "port %0d did not drain: model %0d, count %0d", p, queue[p].size(), iq_dsp_count_ds[p]
+             "queue %0d did not drain: model %0d, count %0d", q, queue[q].size(), iq_dsp_count_ds[q]
              ));
       end
     end
@@ -1349,13 +1975,14 @@ module tb_spk_iq;
     require("consumer written one cycle after the broadcast", cov_write1);
     require("consumer written two cycles after the broadcast", cov_write2);
     require("select withheld for bank room", cov_room_block);
-    require("select withheld for the I3 bus reservation", cov_bus_block);
+    require("select withheld for a port's bus reservation", cov_bus_block);
     require("select withheld for port ready", cov_ready_block);
     require("serializing micro-op waiting for the ROB head", cov_serial_wait);
     require("serializing micro-op selected", cov_serial);
     require("restore keeping older entries", cov_restore_kept);
     require("flushed result dropped a cycle after its restore", cov_zombie);
-    require("full queue", cov_full);
+    require("full pair queue", cov_full[Q_IA] + cov_full[Q_IB] + cov_full[Q_LD] + cov_full[Q_FP]);
+    require("full store queue", cov_full[Q_ST]);
     require("load consumer selected in the cycle after the load's wakeup", cov_load_to_use);
     require("cancel of a woken source that was not selected", cov_cancel_waiting);
     require("cancel of a source woken before its queue write", cov_cancel_snoop);
@@ -1368,6 +1995,13 @@ module tb_spk_iq;
     require("load held back in order mode", cov_order_wait);
     require("load at the scan pointer selected in order mode", cov_order_load);
     require("non-load younger than the scan pointer selected in order mode", cov_order_other);
+    require("both picks of a pair in one cycle", cov_both_picks);
+    require("second pick past the first pick's entry", cov_second_pick);
+    require("room for the first port of a pair only", cov_rank_split);
+    require("four writes to one queue in a cycle", cov_four_writes);
+    require("divide waiting for a busy divider", cov_divider_wait);
+    require("divider freed by a restore", cov_divider_flush);
+    require("divide killed by a load cancel", cov_divider_kill);
 
     if (errors != 0) begin
       $display("TEST FAILED: %0d errors", errors);
