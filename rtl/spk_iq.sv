@@ -509,7 +509,10 @@ module spk_iq
   end
 
   // Select report, serial issue and own broadcast of each pick
+  // Only the bound checker reads the delayed broadcast valid bits
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [PICKS-1:0] wake_delay_valid_is;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
     for (int p = 0; p < PICKS; p++) begin
