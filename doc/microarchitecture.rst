@@ -279,24 +279,44 @@ is bound to the previous one. A restore to slot c writes the speculative map,
 the counts and the speculative live column from slot c, returns the
 allocation vectors of c and every younger slot, and frees every younger slot.
 
-Rename allocates slots at the tail of the queue, at most two in a group, and
-never past the committed slot. A slot is freed when the region bound to it
+A rename group takes up to three checkpoints (``MAX_CKPT_PER_GROUP``), at any
+slot positions. Branches, ``JALR``, ``UC_SYS`` micro-ops, the micro-op ahead
+of a ``UC_SYS``, forced closes and the close that a request from retire puts
+on the youngest micro-op taken all count as takers. RN1 gives the k-th taker of the group the k-th free slot
+after the youngest one. In RN2 each of the three copies is built from the
+speculative state and the group's slots up to and including its own micro-op,
+so a checkpoint inside the group holds the map, the counts and the live column
+as they stand after its micro-op and before the younger slots of the same
+group. The three copies are written in the same cycle through three write
+ports of the map store, and the live masks and the count store take three
+column writes.
+
+Every micro-op that takes no checkpoint is bound to the nearest older
+checkpoint, which can be one taken earlier in its own group. The register of a
+micro-op joins the allocation vector of its bound slot in RN1, so a restore to
+the first, second or third checkpoint of a group returns exactly the registers
+of the slots after that checkpoint's micro-op, together with every younger
+vector.
+
+Rename allocates slots at the tail of the queue and never past the committed
+slot. When fewer slots are free than the group has takers, RN1 stops the group
+before the first taker that finds no slot, and that taker and every younger
+micro-op wait in the decode queue. A slot is freed when the region bound to it
 retires. In that cycle the commit list names the new committed slot, and the
 old committed slot and any earlier slot in the list are freed. The room that
 RN1 compares against is the free count plus the slots that the commit list of
 the same cycle frees, so a slot can be allocated again in the cycle that frees
 it. The idle close uses the same room, and is never taken in a cycle that
-applies a restore. The freelist drops the allocation vector of a freed slot
-at the end of that cycle, and an allocation bound to the slot in the same
-cycle is kept, because the allocation vector takes the new bit over the
-drop. A live-mask column is never cleared when its slot is freed. The slot
-only leaves the named set, which merges the columns of the slots from the
-committed one to the tail, so a column written in the cycle that frees its
-slot stands. A group copies its column when it fires from RN2, and the idle
-close writes its column from the speculative column in the cycle it is
-taken. The slot of an idle close joins the named set when the first group
-bound to it fires, and until then the speculative column names its
-registers.
+applies a restore. The freelist drops the allocation vector of a freed slot at
+the end of that cycle, and an allocation bound to the slot in the same cycle
+is kept, because the allocation vector takes the new bit over the drop. A
+live-mask column is never cleared when its slot is freed. The slot only leaves
+the named set, which merges the columns of the slots from the committed one to
+the tail, so a column written in the cycle that frees its slot stands. A group
+copies its column when it fires from RN2, and the idle close writes its column
+from the speculative column in the cycle it is taken. The slot of an idle
+close joins the named set when the first group bound to it fires, and until
+then the speculative column names its registers.
 
 Regions
 -------

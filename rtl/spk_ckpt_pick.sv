@@ -9,7 +9,7 @@ module spk_ckpt_pick
     output logic     [MAX_CKPT_PER_GROUP-1:0][$clog2(DEC_WIDTH)-1:0] pick_index_rn2
 );
 
-  // Find the first and second checkpoint in slot order
+  // List the checkpoints in slot order
   always_comb begin
     pick_valid_rn2 = '0;
     pick_slot_rn2  = '0;

@@ -385,14 +385,18 @@ module spk_freelist_file
 
   always_comb begin
     for (int j = 0; j < SLOTS; j++) begin
+      logic [MAX_CKPT_PER_GROUP-1:0] copy_hit;
+      counts_t copy_data;
+      copy_data = '0;
+      for (int k = 0; k < MAX_CKPT_PER_GROUP; k++) begin
+        copy_hit[k] = group_fire_rn2 && pick_valid_rn2[k] && (pick_slot_rn2[k] == CKPT_W'(j));
+        copy_data   = copy_data | (copy_counts[k] & {$bits(counts_t) {copy_hit[k]}});
+      end
       saved_d[j]  = saved_q[j];
       saved_en[j] = 1'b0;
-      if (group_fire_rn2 && pick_valid_rn2[0] && (pick_slot_rn2[0] == CKPT_W'(j))) begin
+      if (|copy_hit) begin
         saved_en[j] = 1'b1;
-        saved_d[j]  = copy_counts[0];
-      end else if (group_fire_rn2 && pick_valid_rn2[1] && (pick_slot_rn2[1] == CKPT_W'(j))) begin
-        saved_en[j] = 1'b1;
-        saved_d[j]  = copy_counts[1];
+        saved_d[j]  = copy_data;
       end else if (restore_retire_map && (ring_committed_rs == CKPT_W'(j))) begin
         saved_en[j] = 1'b1;
         saved_d[j]  = retire_map_counts;

@@ -146,16 +146,21 @@ module spk_live_file
   // it stands, because no group fires in that cycle.
   assign close_write = rat_live_close_rn2.valid && !rcv_all_restore_rs.valid;
 
+  // The checkpoints of one group name distinct slots, so at most one copy hits a slot
   always_comb begin
     for (int j = 0; j < SLOTS; j++) begin
+      logic [MAX_CKPT_PER_GROUP-1:0] copy_hit;
+      column_t copy_data;
+      copy_data = '0;
+      for (int k = 0; k < MAX_CKPT_PER_GROUP; k++) begin
+        copy_hit[k] = group_fire_rn2 && pick_valid_rn2[k] && (pick_slot_rn2[k] == CKPT_W'(j));
+        copy_data   = copy_data | (copy_column[k] & {ENTRIES{copy_hit[k]}});
+      end
       slot_d[j]  = slot_q[j];
       slot_en[j] = 1'b0;
-      if (group_fire_rn2 && pick_valid_rn2[0] && (pick_slot_rn2[0] == CKPT_W'(j))) begin
+      if (|copy_hit) begin
         slot_en[j] = 1'b1;
-        slot_d[j]  = copy_column[0];
-      end else if (group_fire_rn2 && pick_valid_rn2[1] && (pick_slot_rn2[1] == CKPT_W'(j))) begin
-        slot_en[j] = 1'b1;
-        slot_d[j]  = copy_column[1];
+        slot_d[j]  = copy_data;
       end else if (restore_retire_map && (ring_committed_rs == CKPT_W'(j))) begin
         slot_en[j] = 1'b1;
         slot_d[j]  = retire_d;

@@ -40,7 +40,7 @@ package spk_pkg;
   localparam int PERF_ADDR_W = 8;
   localparam int PERF_DATA_W = 64;
   localparam int IQ_WRITES = 2;
-  localparam int MAX_CKPT_PER_GROUP = 2;
+  localparam int MAX_CKPT_PER_GROUP = 3;
   localparam int MAX_REGION_ENDS = 2;
   localparam int MAX_PREGS = 256;
   localparam int MAX_SLOTS = 33;

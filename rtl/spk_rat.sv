@@ -123,90 +123,86 @@ module spk_rat
   endfunction
 
   // State
-  maps_t                                     rat_spec_q;
-  maps_t                                     rat_retire_q;
-  ren_uop_t     [DEC_WIDTH-1:0]              rat_group_q;
-  close_t                                    rat_close_q;
-  slot_t                                     rat_committed_q;
-  slot_t                                     rat_young_q;
-  slot_t                                     rat_tail_q;
-  slot_t                                     rat_free_q;
-  region_t                                   rat_region_q;
+  maps_t                                                rat_spec_q;
+  maps_t                                                rat_retire_q;
+  ren_uop_t     [         DEC_WIDTH-1:0]                rat_group_q;
+  close_t                                               rat_close_q;
+  slot_t                                                rat_committed_q;
+  slot_t                                                rat_young_q;
+  slot_t                                                rat_tail_q;
+  slot_t                                                rat_free_q;
+  region_t                                              rat_region_q;
 
   // RN1 decode
-  logic         [DEC_WIDTH-1:0]              head_valid_rn1;
-  rclass_e      [DEC_WIDTH-1:0]              head_dst_class_rn1;
-  logic         [DEC_WIDTH-1:0]              head_load_rn1;
-  logic         [DEC_WIDTH-1:0]              head_store_rn1;
-  logic         [DEC_WIDTH-1:0]              head_natural_rn1;
-  logic         [DEC_WIDTH-1:0]              head_forced_rn1;
-  logic         [DEC_WIDTH-1:0]              head_need_rn1;
-  group_count_t [DEC_WIDTH-1:0]              head_ckpt_before_rn1;
+  logic         [         DEC_WIDTH-1:0]                head_valid_rn1;
+  rclass_e      [         DEC_WIDTH-1:0]                head_dst_class_rn1;
+  logic         [         DEC_WIDTH-1:0]                head_load_rn1;
+  logic         [         DEC_WIDTH-1:0]                head_store_rn1;
+  logic         [         DEC_WIDTH-1:0]                head_natural_rn1;
+  logic         [         DEC_WIDTH-1:0]                head_forced_rn1;
+  logic         [         DEC_WIDTH-1:0]                head_need_rn1;
+  group_count_t [         DEC_WIDTH-1:0]                head_ckpt_before_rn1;
 
   // RN1 rename
-  logic         [DEC_WIDTH-1:0][NUM_SRC-1:0] src_zero_rn1;
-  logic         [DEC_WIDTH-1:0][NUM_SRC-1:0] src_dep_rn1;
-  ptag_t        [DEC_WIDTH-1:0][NUM_SRC-1:0] src_tag_rn1;
-  logic         [DEC_WIDTH-1:0][ PREG_W-1:0] dst_prev_rn1;
+  logic         [         DEC_WIDTH-1:0][  NUM_SRC-1:0] src_zero_rn1;
+  logic         [         DEC_WIDTH-1:0][  NUM_SRC-1:0] src_dep_rn1;
+  ptag_t        [         DEC_WIDTH-1:0][  NUM_SRC-1:0] src_tag_rn1;
+  logic         [         DEC_WIDTH-1:0][   PREG_W-1:0] dst_prev_rn1;
 
   // RN1 prefix decision
-  logic                                      rn2_busy_rn1;
-  logic                                      rn1_open_rn1;
-  logic                                      rob_drained_rn1;
-  logic                                      rob_drains_rn1;
-  logic         [  COUNT_W-1:0]              retire_count_rt;
-  region_t                                   region_rn1;
-  logic                                      sys_wait_rn1;
-  slot_t                                     slot_room_rn1;
-  logic         [        ROB_W:0]            rob_room_rn1;
-  group_count_t                              ckpt_limit_rn1;
-  logic         [DEC_WIDTH-1:0]              slot_ok_rn1;
-  logic         [DEC_WIDTH-1:0]              slot_rob_ok_rn1;
-  logic         [DEC_WIDTH-1:0]              slot_ckpt_ok_rn1;
-  logic         [DEC_WIDTH-1:0]              take_rn1;
-  logic         [  COUNT_W-1:0]              take_count_rn1;
-  logic         [DEC_WIDTH-1:0]              take_last_rn1;
-  logic         [DEC_WIDTH-1:0]              take_ckpt_rn1;
-  ckpt_count_t                               alloc_count_rn1;
-  slot_t                                     tail_next_rn1;
-  region_t      [DEC_WIDTH-1:0]              region_after_rn1;
-  logic                                      close_rn1;
-  ren_uop_t     [DEC_WIDTH-1:0]              group_next_rn1;
+  logic                                                 rn2_busy_rn1;
+  logic                                                 rn1_open_rn1;
+  logic                                                 rob_drained_rn1;
+  logic                                                 rob_drains_rn1;
+  logic         [           COUNT_W-1:0]                retire_count_rt;
+  region_t                                              region_rn1;
+  logic                                                 sys_wait_rn1;
+  slot_t                                                slot_room_rn1;
+  logic         [               ROB_W:0]                rob_room_rn1;
+  group_count_t                                         ckpt_limit_rn1;
+  logic         [         DEC_WIDTH-1:0]                slot_ok_rn1;
+  logic         [         DEC_WIDTH-1:0]                slot_rob_ok_rn1;
+  logic         [         DEC_WIDTH-1:0]                slot_ckpt_ok_rn1;
+  logic         [         DEC_WIDTH-1:0]                take_rn1;
+  logic         [           COUNT_W-1:0]                take_count_rn1;
+  logic         [         DEC_WIDTH-1:0]                take_last_rn1;
+  logic         [         DEC_WIDTH-1:0]                take_ckpt_rn1;
+  ckpt_count_t                                          alloc_count_rn1;
+  slot_t        [MAX_CKPT_PER_GROUP-1:0]                ckpt_slot_rn1;
+  region_t      [         DEC_WIDTH-1:0]                region_after_rn1;
+  logic                                                 close_rn1;
+  ren_uop_t     [         DEC_WIDTH-1:0]                group_next_rn1;
 
   // RN2 and restore
-  logic                                      restore_rs;
-  logic                                      fire_rn2;
-  logic         [DEC_WIDTH-1:0]              group_ckpt_rn2;
-  logic         [DEC_WIDTH-1:0]              mask_first_rn2;
-  logic         [DEC_WIDTH-1:0]              mask_second_rn2;
-  logic                                      has_first_rn2;
-  logic                                      has_second_rn2;
-  slot_t                                     slot_first_rn2;
-  slot_t                                     slot_second_rn2;
-  maps_t                                     maps_first_rn2;
-  maps_t                                     maps_second_rn2;
-  maps_t                                     maps_group_rn2;
-  maps_t                                     maps_ckpt_rs;
-  logic         [          1:0]              ckpt_write_rn2;
-  slot_t        [          1:0]              ckpt_write_slot_rn2;
-  maps_t        [          1:0]              ckpt_write_maps_rn2;
+  logic                                                 restore_rs;
+  logic                                                 fire_rn2;
+  logic         [         DEC_WIDTH-1:0]                group_ckpt_rn2;
+  logic         [MAX_CKPT_PER_GROUP-1:0][DEC_WIDTH-1:0] mask_ckpt_rn2;
+  logic         [MAX_CKPT_PER_GROUP-1:0]                has_ckpt_rn2;
+  slot_t        [MAX_CKPT_PER_GROUP-1:0]                slot_ckpt_rn2;
+  maps_t        [MAX_CKPT_PER_GROUP-1:0]                maps_ckpt_rn2;
+  maps_t                                                maps_group_rn2;
+  maps_t                                                maps_ckpt_rs;
+  logic         [MAX_CKPT_PER_GROUP-1:0]                ckpt_write_rn2;
+  slot_t        [MAX_CKPT_PER_GROUP-1:0]                ckpt_write_slot_rn2;
+  maps_t        [MAX_CKPT_PER_GROUP-1:0]                ckpt_write_maps_rn2;
 
   // Retire
-  maps_t                                     retire_next_rt;
-  slot_t                                     committed_next_rt;
-  ckpt_count_t                               commit_count_rt;
+  maps_t                                                retire_next_rt;
+  slot_t                                                committed_next_rt;
+  ckpt_count_t                                          commit_count_rt;
 
   // Stall reason
-  perf_stall_t                               stall_next_rn1;
-  perf_stall_t                               rat_stall_q;
+  perf_stall_t                                          stall_next_rn1;
+  perf_stall_t                                          rat_stall_q;
 
   // Next state
-  logic                                      retire_any_rt;
-  logic                                      ring_update;
-  maps_t                                     spec_next;
-  slot_t                                     young_next;
-  slot_t                                     free_next;
-  region_t                                   region_next;
+  logic                                                 retire_any_rt;
+  logic                                                 ring_update;
+  maps_t                                                spec_next;
+  slot_t                                                young_next;
+  slot_t                                                free_next;
+  region_t                                              region_next;
 
   assign restore_rs = rcv_all_restore_rs.valid;
 
@@ -449,15 +445,22 @@ module spk_rat
       (rob_rat_close_req_rt || sys_wait_rn1);
 
   // Slot assignment and bound per slot
-  assign tail_next_rn1 = slot_inc(rat_tail_q);
+  always_comb begin
+    slot_t slot;
+    slot = rat_tail_q;
+    for (int k = 0; k < MAX_CKPT_PER_GROUP; k++) begin
+      ckpt_slot_rn1[k] = slot;
+      slot = slot_inc(slot);
+    end
+  end
 
+  // A slot past the group limit is never taken, so its bound is left at the last slot
   always_comb begin
     for (int s = 0; s < DEC_WIDTH; s++) begin
-      unique case (head_ckpt_before_rn1[s])
-        group_count_t'(0): rat_fl_bound_rn1[s] = rat_young_q;
-        group_count_t'(1): rat_fl_bound_rn1[s] = rat_tail_q;
-        default: rat_fl_bound_rn1[s] = tail_next_rn1;
-      endcase
+      rat_fl_bound_rn1[s] = rat_young_q;
+      for (int k = 0; k < MAX_CKPT_PER_GROUP; k++) begin
+        if (head_ckpt_before_rn1[s] > group_count_t'(k)) rat_fl_bound_rn1[s] = ckpt_slot_rn1[k];
+      end
     end
   end
 
@@ -493,7 +496,10 @@ module spk_rat
       group_next_rn1[s].dst_lreg = (head_dst_class_rn1[s] == RC_NONE) ? '0 : dq_rat_head_rn1[s].dst.idx;
       group_next_rn1[s].prev = dst_prev_rn1[s];
       group_next_rn1[s].ckpt_valid = take_ckpt_rn1[s];
-      group_next_rn1[s].ckpt = (head_ckpt_before_rn1[s] == '0) ? rat_tail_q : tail_next_rn1;
+      group_next_rn1[s].ckpt = ckpt_slot_rn1[0];
+      for (int k = 1; k < MAX_CKPT_PER_GROUP; k++) begin
+        if (head_ckpt_before_rn1[s] >= group_count_t'(k)) group_next_rn1[s].ckpt = ckpt_slot_rn1[k];
+      end
       group_next_rn1[s].bound = rat_fl_bound_rn1[s];
     end
   end
@@ -502,40 +508,42 @@ module spk_rat
 
   assign fire_rn2 = rn2_busy_rn1 && !arb_rat_stall_rn2 && !restore_rs;
 
-  // Split the group at its first and second checkpoint
+  // Split the group after each of its checkpoints, so the k-th copy takes the
+  // slots up to and including the k-th checkpoint micro-op
   always_comb begin
-    logic [1:0] seen;
+    ckpt_count_t seen;
     seen = '0;
-    has_first_rn2 = 1'b0;
-    has_second_rn2 = 1'b0;
-    slot_first_rn2 = '0;
-    slot_second_rn2 = '0;
+    has_ckpt_rn2 = '0;
+    slot_ckpt_rn2 = '0;
     for (int s = 0; s < DEC_WIDTH; s++) begin
-      group_ckpt_rn2[s]  = rat_group_q[s].valid && rat_group_q[s].ckpt_valid;
-      mask_first_rn2[s]  = seen == 2'd0;
-      mask_second_rn2[s] = seen != 2'd2;
-      if (group_ckpt_rn2[s] && seen == 2'd0) begin
-        has_first_rn2  = 1'b1;
-        slot_first_rn2 = rat_group_q[s].ckpt;
+      group_ckpt_rn2[s] = rat_group_q[s].valid && rat_group_q[s].ckpt_valid;
+      for (int k = 0; k < MAX_CKPT_PER_GROUP; k++) begin
+        mask_ckpt_rn2[k][s] = seen <= ckpt_count_t'(k);
+        if (group_ckpt_rn2[s] && seen == ckpt_count_t'(k)) begin
+          has_ckpt_rn2[k]  = 1'b1;
+          slot_ckpt_rn2[k] = rat_group_q[s].ckpt;
+        end
       end
-      if (group_ckpt_rn2[s] && seen == 2'd1) begin
-        has_second_rn2  = 1'b1;
-        slot_second_rn2 = rat_group_q[s].ckpt;
-      end
-      seen += 2'(group_ckpt_rn2[s]);
+      seen += ckpt_count_t'(group_ckpt_rn2[s]);
     end
   end
 
-  assign maps_first_rn2  = maps_apply(rat_spec_q, rat_group_q, mask_first_rn2);
-  assign maps_second_rn2 = maps_apply(rat_spec_q, rat_group_q, mask_second_rn2);
-  assign maps_group_rn2  = maps_apply(rat_spec_q, rat_group_q, '1);
+  always_comb begin
+    for (int k = 0; k < MAX_CKPT_PER_GROUP; k++) begin
+      maps_ckpt_rn2[k] = maps_apply(rat_spec_q, rat_group_q, mask_ckpt_rn2[k]);
+    end
+  end
+
+  assign maps_group_rn2 = maps_apply(rat_spec_q, rat_group_q, '1);
 
   // Port 0 also takes the idle close and the retirement-map copy into the
   // committed slot, which never meet a group firing in the same cycle
   always_comb begin
-    ckpt_write_rn2[0]      = fire_rn2 && has_first_rn2;
-    ckpt_write_slot_rn2[0] = slot_first_rn2;
-    ckpt_write_maps_rn2[0] = maps_first_rn2;
+    for (int k = 0; k < MAX_CKPT_PER_GROUP; k++) begin
+      ckpt_write_rn2[k]      = fire_rn2 && has_ckpt_rn2[k];
+      ckpt_write_slot_rn2[k] = slot_ckpt_rn2[k];
+      ckpt_write_maps_rn2[k] = maps_ckpt_rn2[k];
+    end
     if (restore_rs && rcv_all_restore_rs.retire_map) begin
       ckpt_write_rn2[0]      = 1'b1;
       ckpt_write_slot_rn2[0] = committed_next_rt;
@@ -545,9 +553,6 @@ module spk_rat
       ckpt_write_slot_rn2[0] = rat_close_q.slot;
       ckpt_write_maps_rn2[0] = rat_spec_q;
     end
-    ckpt_write_rn2[1]      = fire_rn2 && has_second_rn2;
-    ckpt_write_slot_rn2[1] = slot_second_rn2;
-    ckpt_write_maps_rn2[1] = maps_second_rn2;
   end
 
   spk_rat_ckpt #(
@@ -613,9 +618,10 @@ module spk_rat
       young_next = rcv_all_restore_rs.retire_map ? committed_next_rt : rcv_all_restore_rs.slot;
       free_next  = slot_t'(SLOTS - 1) - slot_dist(committed_next_rt, young_next);
     end else begin
-      young_next = rat_young_q;
-      if (alloc_count_rn1 == ckpt_count_t'(1) || close_rn1) young_next = rat_tail_q;
-      if (alloc_count_rn1 == ckpt_count_t'(2)) young_next = tail_next_rn1;
+      young_next = close_rn1 ? rat_tail_q : rat_young_q;
+      for (int k = 0; k < MAX_CKPT_PER_GROUP; k++) begin
+        if (alloc_count_rn1 == ckpt_count_t'(k + 1)) young_next = ckpt_slot_rn1[k];
+      end
       free_next = rat_free_q - slot_t'(alloc_count_rn1) - slot_t'(close_rn1) +
           slot_t'(commit_count_rt);
     end

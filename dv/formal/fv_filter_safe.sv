@@ -38,8 +38,7 @@ module fv_filter_safe
   logic         [              1:0][LREGS-1:0][PREG_W-1:0]             spec_maps;
   logic         [              1:0][LREGS-1:0][PREG_W-1:0]             retire_maps;
   logic         [        SLOTS-1:0][      1:0][ LREGS-1:0][PREG_W-1:0] ckpt_maps;
-  logic         [       CKPT_W-1:0]                                    ring_committed;
-  logic         [       CKPT_W-1:0]                                    ring_young;
+  logic         [        SLOTS-1:0]                                    ckpt_written;
   logic                                                                check_en;
   result_t      [NUM_INT_BUSES-1:0]                                    int_wb;
   result_t      [ NUM_FP_BUSES-1:0]                                    fp_wb;
@@ -77,9 +76,10 @@ module fv_filter_safe
       .spec_maps           (spec_maps),
       .retire_maps         (retire_maps),
       .ckpt_maps           (ckpt_maps),
-      .ring_committed      (ring_committed),
-      .ring_young          (ring_young),
+      .ring_committed      (),
+      .ring_young          (),
       .ring_free           (),
+      .ckpt_written        (ckpt_written),
       .free_regs           ()
   );
 
@@ -131,11 +131,6 @@ module fv_filter_safe
   // A checkpoint slot counts from the cycle after its group fires. A
   // checkpoint that the RN2 group takes in this cycle is the speculative map
   // after its slot, built here from the map and the group.
-  function automatic logic slot_in_ring(logic [CKPT_W-1:0] older, logic [CKPT_W-1:0] younger,
-                                        logic [CKPT_W-1:0] slot);
-    if (older <= younger) return slot >= older && slot <= younger;
-    return slot >= older || slot <= younger;
-  endfunction
 
   logic [1:0][MAX_PREGS-1:0] named;
   logic [1:0][MAX_PREGS-1:0] ckpt_named;
@@ -157,17 +152,9 @@ module fv_filter_safe
 
     // Checkpoints already taken
     for (int j = 0; j < SLOTS; j++) begin
-      logic taken;
-      taken = slot_in_ring(ring_committed, ring_young, CKPT_W'(j));
-      if (close_rn2.valid && close_rn2.slot == CKPT_W'(j)) taken = 1'b0;
-      for (int s = 0; s < DEC_WIDTH; s++) begin
-        if (group_rn2[s].valid && group_rn2[s].ckpt_valid && group_rn2[s].ckpt == CKPT_W'(j)) begin
-          taken = 1'b0;
-        end
-      end
       for (int f = 0; f < 2; f++) begin
         for (int l = 0; l < LREGS; l++) begin
-          if (taken && !(f == 0 && l == 0)) named[f][ckpt_maps[j][f][l]] = 1'b1;
+          if (ckpt_written[j] && !(f == 0 && l == 0)) named[f][ckpt_maps[j][f][l]] = 1'b1;
         end
       end
     end

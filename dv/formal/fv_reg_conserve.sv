@@ -33,7 +33,7 @@ module fv_reg_conserve
   logic     [            1:0][    LREGS-1:0][PREG_W-1:0]             spec_maps;
   logic     [      SLOTS-1:0][          1:0][ LREGS-1:0][PREG_W-1:0] ckpt_maps;
   logic     [     CKPT_W-1:0]                                        ring_committed;
-  logic     [     CKPT_W-1:0]                                        ring_young;
+  logic     [      SLOTS-1:0]                                        ckpt_written;
   logic     [      FILES-1:0][MAX_PREGS-1:0]                         free_view;
   logic                                                              check_en;
 
@@ -69,8 +69,9 @@ module fv_reg_conserve
       .retire_maps         (),
       .ckpt_maps           (ckpt_maps),
       .ring_committed      (ring_committed),
-      .ring_young          (ring_young),
+      .ring_young          (),
       .ring_free           (),
+      .ckpt_written        (ckpt_written),
       .free_regs           (free_view)
   );
 
@@ -127,25 +128,12 @@ module fv_reg_conserve
     end
   end
 
-  // No live checkpoint other than the committed one names a free register.
-  // Slots that the RN2 group or a pending idle close will write are left out.
-  function automatic logic slot_after(logic [CKPT_W-1:0] older, logic [CKPT_W-1:0] younger,
-                                      logic [CKPT_W-1:0] slot);
-    if (older <= younger) return slot > older && slot <= younger;
-    return slot > older || slot <= younger;
-  endfunction
-
+  // No written checkpoint other than the committed one names a free register
   always_comb begin
     for (int f = 0; f < FILES; f++) ckpt_held[f] = 1'b1;
     for (int j = 0; j < SLOTS; j++) begin
       logic checked;
-      checked = slot_after(ring_committed, ring_young, CKPT_W'(j));
-      if (close_rn2.valid && close_rn2.slot == CKPT_W'(j)) checked = 1'b0;
-      for (int s = 0; s < DEC_WIDTH; s++) begin
-        if (group_rn2[s].valid && group_rn2[s].ckpt_valid && group_rn2[s].ckpt == CKPT_W'(j)) begin
-          checked = 1'b0;
-        end
-      end
+      checked = ckpt_written[j] && ring_committed != CKPT_W'(j);
       for (int f = 0; f < FILES; f++) begin
         for (int l = 0; l < LREGS; l++) begin
           if (checked && !(f == 0 && l == 0) && free_view[f][ckpt_maps[j][f][l]]) begin

@@ -152,7 +152,7 @@ module spk_formal_env
     for (int k = 0; k < RET_WIDTH; k++) begin
       retire[k] = rel_live[k] && (3'(k) < any_retire_rt) && (k == 0 || retire[k-1]) &&
           !rob_rat_close_req_rt && !rat_rob_close_rn2.valid &&
-          (precise_q ? (k == 0) : (end_from[k] && ends < MAX_CKPT_PER_GROUP));
+          (precise_q ? (k == 0) : (end_from[k] && ends < MAX_REGION_ENDS));
       if (retire[k]) begin
         retire_count = retire_count + 1'b1;
         rob_all_retire_rt[k].valid = 1'b1;

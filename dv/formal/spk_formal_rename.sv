@@ -43,6 +43,7 @@ module spk_formal_rename
     output logic [        CKPT_W-1:0]                                           ring_committed,
     output logic [        CKPT_W-1:0]                                           ring_young,
     output logic [        CKPT_W-1:0]                                           ring_free,
+    output logic [CFG.ckpt_slots-1:0]                                           ckpt_written,
     output logic [               1:0][MAX_PREGS-1:0]                            free_regs
 );
 
@@ -171,6 +172,28 @@ module spk_formal_rename
     end
   end
 
+  // Mark the slots from the committed one to the youngest whose copy is written.
+  // Slots that the RN2 group or a pending idle close will write are left out.
+  function automatic logic slot_in_ring(logic [CKPT_W-1:0] older, logic [CKPT_W-1:0] younger,
+                                        logic [CKPT_W-1:0] slot);
+    if (older <= younger) return slot >= older && slot <= younger;
+    return slot >= older || slot <= younger;
+  endfunction
+
+  logic [DEC_WIDTH-1:0] group_ckpt_rn2;
+
+  always_comb begin
+    for (int s = 0; s < DEC_WIDTH; s++)
+    group_ckpt_rn2[s] = group_rn2[s].valid && group_rn2[s].ckpt_valid;
+    for (int j = 0; j < SLOTS; j++) begin
+      ckpt_written[j] = slot_in_ring(ring_committed, ring_young, CKPT_W'(j));
+      if (close_rn2.valid && close_rn2.slot == CKPT_W'(j)) ckpt_written[j] = 1'b0;
+      for (int s = 0; s < DEC_WIDTH; s++) begin
+        if (group_ckpt_rn2[s] && group_rn2[s].ckpt == CKPT_W'(j)) ckpt_written[j] = 1'b0;
+      end
+    end
+  end
+
   // Hold reset in the first cycle only
   logic first_q = 1'b1;
 
@@ -237,6 +260,12 @@ module spk_formal_rename
 
   c_restore_retire_map :
   cover property (@(posedge clk) check_en && restore_rs.valid && restore_rs.retire_map);
+
+  // A group with three checkpoints fires
+`ifndef FORMAL_NARROW
+  c_three_ckpts :
+  cover property (@(posedge clk) check_en && fire_rn2 && $countones(group_ckpt_rn2) == 3);
+`endif
 
   // Full groups stop one step short of a retired register coming back, which
   // the narrow task reaches, so the wide task leaves this cover out

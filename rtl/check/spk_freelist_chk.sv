@@ -7,22 +7,25 @@ module spk_freelist_chk
     parameter rclass_e FILE_CLASS = RC_INT,
     parameter int      ENTRIES    = 224
 ) (
-    input logic                                                               clk,
-    input logic                                                               rst_n,
-    input logic     [       ENTRIES-1:0]                                      free_q,
-    input logic     [CFG.ckpt_slots-1:0][                        ENTRIES-1:0] alloc_q,
-    input logic     [     NUM_BANKS-1:0]                                      pick_valid_q,
-    input logic     [     NUM_BANKS-1:0][                          ROW_W-1:0] pick_row_q,
-    input logic     [     NUM_BANKS-1:0][$clog2(ENTRIES / NUM_BANKS + 1)-1:0] count_q,
-    input logic     [     DEC_WIDTH-1:0]                                      rat_fl_req_rn1,
-    input logic     [     DEC_WIDTH-1:0]                                      rat_fl_take_rn1,
-    input logic     [     DEC_WIDTH-1:0]                                      fl_rat_avail_rn1,
-    input logic     [     DEC_WIDTH-1:0][                         PREG_W-1:0] fl_rat_preg_rn1,
-    input logic     [       ENTRIES-1:0]                                      alloc_mask,
-    input logic     [       ENTRIES-1:0]                                      retire_free,
+    input logic                                                                   clk,
+    input logic                                                                   rst_n,
+    input logic     [           ENTRIES-1:0]                                      free_q,
+    input logic     [    CFG.ckpt_slots-1:0][                        ENTRIES-1:0] alloc_q,
+    input logic     [         NUM_BANKS-1:0]                                      pick_valid_q,
+    input logic     [         NUM_BANKS-1:0][                          ROW_W-1:0] pick_row_q,
+    input logic     [         NUM_BANKS-1:0][$clog2(ENTRIES / NUM_BANKS + 1)-1:0] count_q,
+    input logic     [         DEC_WIDTH-1:0]                                      rat_fl_req_rn1,
+    input logic     [         DEC_WIDTH-1:0]                                      rat_fl_take_rn1,
+    input logic     [         DEC_WIDTH-1:0]                                      fl_rat_avail_rn1,
+    input logic     [         DEC_WIDTH-1:0][                         PREG_W-1:0] fl_rat_preg_rn1,
+    input logic     [           ENTRIES-1:0]                                      alloc_mask,
+    input logic     [           ENTRIES-1:0]                                      retire_free,
+    input logic                                                                   group_fire_rn2,
+    input logic     [MAX_CKPT_PER_GROUP-1:0]                                      pick_valid_rn2,
+    input logic     [MAX_CKPT_PER_GROUP-1:0][                         CKPT_W-1:0] pick_slot_rn2,
     // Only the valid bit is checked
     /* verilator lint_off UNUSEDSIGNAL */
-    input restore_t                                                           rcv_all_restore_rs
+    input restore_t                                                               rcv_all_restore_rs
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -33,6 +36,19 @@ module spk_freelist_chk
   logic [ENTRIES-1:0] pick_regs;
   logic               banks_distinct;
   logic [       31:0] mapped_total;
+  logic               picks_distinct;
+
+  // Compare the checkpoint slots of the group, which the count save merges by OR
+  always_comb begin
+    picks_distinct = 1'b1;
+    for (int k = 0; k < MAX_CKPT_PER_GROUP; k++) begin
+      for (int m = k + 1; m < MAX_CKPT_PER_GROUP; m++) begin
+        if (pick_valid_rn2[k] && pick_valid_rn2[m] && pick_slot_rn2[k] == pick_slot_rn2[m]) begin
+          picks_distinct = 1'b0;
+        end
+      end
+    end
+  end
 
   // Merge the allocation vectors and find registers held twice
   always_comb begin
@@ -107,6 +123,10 @@ module spk_freelist_chk
   a_take_offered :
   assert property (@(posedge clk) disable iff (!rst_n)
       (rat_fl_req_rn1 & rat_fl_take_rn1 & ~fl_rat_avail_rn1) == '0 || rcv_all_restore_rs.valid);
+
+  // The checkpoints of one group name distinct slots
+  a_picks_distinct :
+  assert property (@(posedge clk) disable iff (!rst_n) !group_fire_rn2 || picks_distinct);
 
   // The speculative map names exactly one register per logical register
   a_mapped_total :

@@ -8,18 +8,20 @@ module spk_live_chk
     parameter int      ENTRIES    = 224,
     parameter int      WRITERS    = NUM_INT_BUSES
 ) (
-    input logic                                       clk,
-    input logic                                       rst_n,
-    input logic                                       group_fire_rn2,
-    input ren_uop_t [     DEC_WIDTH-1:0]              rat_all_group_rn2,
-    input retire_t  [     RET_WIDTH-1:0]              rob_all_retire_rt,
-    input logic     [       ENTRIES-1:0]              spec_q,
-    input logic     [       ENTRIES-1:0]              retire_q,
-    input logic     [CFG.ckpt_slots-1:0][ENTRIES-1:0] slot_q,
-    input logic     [       ENTRIES-1:0]              named_q,
-    input logic     [     MAX_SLOTS-1:0]              ring_idle_rs,
-    input result_t  [       WRITERS-1:0]              byp_all_result_wb,
-    input logic     [       WRITERS-1:0]              live_prf_keep_wb
+    input logic                                           clk,
+    input logic                                           rst_n,
+    input logic                                           group_fire_rn2,
+    input ren_uop_t [         DEC_WIDTH-1:0]              rat_all_group_rn2,
+    input retire_t  [         RET_WIDTH-1:0]              rob_all_retire_rt,
+    input logic     [           ENTRIES-1:0]              spec_q,
+    input logic     [           ENTRIES-1:0]              retire_q,
+    input logic     [    CFG.ckpt_slots-1:0][ENTRIES-1:0] slot_q,
+    input logic     [           ENTRIES-1:0]              named_q,
+    input logic     [         MAX_SLOTS-1:0]              ring_idle_rs,
+    input logic     [MAX_CKPT_PER_GROUP-1:0]              pick_valid_rn2,
+    input logic     [MAX_CKPT_PER_GROUP-1:0][ CKPT_W-1:0] pick_slot_rn2,
+    input result_t  [           WRITERS-1:0]              byp_all_result_wb,
+    input logic     [           WRITERS-1:0]              live_prf_keep_wb
 );
 
   localparam int SLOTS = CFG.ckpt_slots;
@@ -29,6 +31,19 @@ module spk_live_chk
   logic                 spec_filtered;
   logic                 fire_named;
   logic                 retire_named;
+  logic                 picks_distinct;
+
+  // Compare the checkpoint slots of the group, which the column write merges by OR
+  always_comb begin
+    picks_distinct = 1'b1;
+    for (int k = 0; k < MAX_CKPT_PER_GROUP; k++) begin
+      for (int m = k + 1; m < MAX_CKPT_PER_GROUP; m++) begin
+        if (pick_valid_rn2[k] && pick_valid_rn2[m] && pick_slot_rn2[k] == pick_slot_rn2[m]) begin
+          picks_distinct = 1'b0;
+        end
+      end
+    end
+  end
 
   // Merge the columns of the slots in the ring
   always_ff @(posedge clk or negedge rst_n) begin
@@ -91,6 +106,10 @@ module spk_live_chk
 
   a_retire_fresh :
   assert property (@(posedge clk) disable iff (!rst_n) !retire_named);
+
+  // The checkpoints of one group name distinct slots
+  a_picks_distinct :
+  assert property (@(posedge clk) disable iff (!rst_n) !group_fire_rn2 || picks_distinct);
 
 endmodule
 

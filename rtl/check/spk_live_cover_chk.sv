@@ -50,6 +50,10 @@ module spk_live_cover_chk
   c_kept_for_new_ckpt :
   cover property (@(posedge clk) disable iff (!rst_n) kept_for_new_ckpt);
 
+  // Write every checkpoint column of a full group in one cycle
+  c_all_columns :
+  cover property (@(posedge clk) disable iff (!rst_n) group_fire_rn2 && &pick_valid_rn2);
+
 endmodule
 
 bind spk_live_file spk_live_cover_chk #(

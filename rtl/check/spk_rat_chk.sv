@@ -47,18 +47,24 @@ module spk_rat_chk
   logic [DEC_WIDTH-1:0] rn2_ckpt;
   logic                 rn2_busy;
   logic                 alloc_in_order;
+  logic                 bound_nearest;
   logic                 sys_alone;
 
   // Walk the taken group in slot order to check its allocations and UC_SYS regions
   always_comb begin
     slot_t expected;
+    slot_t nearest;
     expected = rat_tail_q;
+    nearest = rat_young_q;
     alloc_in_order = 1'b1;
+    bound_nearest = 1'b1;
     sys_alone = 1'b1;
     for (int s = 0; s < DEC_WIDTH; s++) begin
       rn2_ckpt[s] = rat_all_group_rn2[s].valid && rat_all_group_rn2[s].ckpt_valid;
+      if (rat_fl_take_rn1[s]) bound_nearest &= group_next_rn1[s].bound == nearest;
       if (take_ckpt_rn1[s]) begin
         alloc_in_order &= group_next_rn1[s].ckpt == expected && expected != committed_next_rt;
+        nearest  = expected;
         expected = slot_inc(expected);
       end
       if (rat_fl_take_rn1[s] && dq_rat_head_rn1[s].uclass == UC_SYS) begin
@@ -83,7 +89,7 @@ module spk_rat_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       rcv_all_restore_rs.valid |-> rat_fl_take_rn1 == '0 && !close_rn1);
 
-  // At most two checkpoints per group
+  // At most MAX_CKPT_PER_GROUP checkpoints per group
   a_group_ckpt_max :
   assert property (@(posedge clk) disable iff (!rst_n) $countones(
       rn2_ckpt
@@ -103,6 +109,10 @@ module spk_rat_chk
 
   a_alloc_order :
   assert property (@(posedge clk) disable iff (!rst_n) alloc_in_order);
+
+  // Every taken micro-op binds to the nearest older checkpoint, which can be one of its own group
+  a_bound_nearest :
+  assert property (@(posedge clk) disable iff (!rst_n) bound_nearest);
 
   a_alloc_room :
   assert property (@(posedge clk) disable iff (!rst_n) $countones(

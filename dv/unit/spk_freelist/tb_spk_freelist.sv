@@ -92,6 +92,7 @@ module tb_spk_freelist;
   pending_t pending               [    $];
   longint   next_seq;
   counts_t  counts_prev;
+  bit       alloc_m               [    2] [    SLOTS] [MAX_PREGS];
 
   // Knobs for the directed phases
   bit       knob_restore;
@@ -102,12 +103,15 @@ module tb_spk_freelist;
   int       knob_restore_permille;
   int       knob_int_pct;
   int       knob_fp_pct;
+  bit       knob_full;
+  int       knob_force_slot;
 
   // Plan of the current cycle
   int       plan_restore;
   int       plan_slot;
   int       plan_retire;
   int       plan_take;
+  int       plan_commits;
   bit       plan_fire;
   bit       plan_close;
   op_t      plan_taken            [    $];
@@ -122,6 +126,9 @@ module tb_spk_freelist;
   int       stat_ckpts;
   int       stat_short;
   int       stat_commits;
+  int       stat_three;
+  int       stat_three_reuse;
+  int       stat_three_restores;
   int       cycle;
 
   function automatic void fail(input string message);
@@ -180,6 +187,9 @@ module tb_spk_freelist;
     pending.delete();
     next_seq = 0;
     counts_prev = counts_of(map_fired);
+    for (int f = 0; f < 2; f++) begin
+      for (int j = 0; j < SLOTS; j++) for (int p = 0; p < MAX_PREGS; p++) alloc_m[f][j][p] = 1'b0;
+    end
   endtask
 
   // Keep six micro-ops waiting in the decode queue
@@ -301,8 +311,9 @@ module tb_spk_freelist;
     plan_slot = 0;
     if (knob_force_restore != 0) begin
       plan_restore = knob_force_restore;
-      plan_slot = committed;
+      plan_slot = (knob_force_slot >= 0) ? knob_force_slot : committed;
       knob_force_restore = 0;
+      knob_force_slot = -1;
     end else if (knob_restore && urange(0, 999) < knob_restore_permille) begin
       if (urange(0, 99) < 80) begin
         int unfired;
@@ -325,12 +336,13 @@ module tb_spk_freelist;
     for (int k = 0; k < limit; k++) begin
       if (plan_restore == 1 && rob[k].seq >= slot_seq[plan_slot]) break;
       if (plan_restore == 1 && plan_slot == committed) break;
-      if (rob[k].ckpt_valid && ckpts == MAX_CKPT_PER_GROUP) break;
+      if (rob[k].ckpt_valid && ckpts == MAX_REGION_ENDS) break;
       if (rob[k].ckpt_valid) ckpts++;
       plan_retire++;
     end
 
-    arb_rat_stall_rn2 = (urange(0, 99) < 25);
+    plan_commits = ckpts;
+    arb_rat_stall_rn2 = !knob_full && (urange(0, 99) < 25);
     plan_fire = (rn2.size() != 0) && !arb_rat_stall_rn2 && (plan_restore == 0);
 
     // Drive the retire, commit and restore ports
@@ -382,7 +394,7 @@ module tb_spk_freelist;
     end
 
     // Present the decode-queue head and read the offers
-    present = (urange(0, 99) < 80) ? DEC_WIDTH : urange(0, DEC_WIDTH);
+    present = (knob_full || urange(0, 99) < 80) ? DEC_WIDTH : urange(0, DEC_WIDTH);
     for (int s = 0; s < DEC_WIDTH; s++) begin
       rat_fl_req_rn1[s]   = (s < present) ? file_class(pending[s].file) : RC_NONE;
       rat_fl_take_rn1[s]  = 1'b0;
@@ -399,8 +411,9 @@ module tb_spk_freelist;
       int room;
       int ring_room;
       room = ROB_SIZE - rob.size() - rn2.size() + plan_retire;
-      ring_room = SLOTS - ring_used();
-      if (urange(0, 99) < 30) go = urange(0, go);
+      // Offer the slots that this cycle's commits free as well
+      ring_room = SLOTS - ring_used() + plan_commits;
+      if (!knob_full && urange(0, 99) < 30) go = urange(0, go);
       ckpts = 0;
       young = (tail == 0) ? SLOTS - 1 : tail - 1;
       for (int s = 0; s < go && s < room; s++) begin
@@ -424,6 +437,10 @@ module tb_spk_freelist;
         plan_taken.push_back(op);
         plan_take++;
       end
+      if (ckpts == 3) begin
+        stat_three++;
+        if (ckpts > SLOTS - ring_used()) stat_three_reuse++;
+      end
     end
 
     // Close the open region while rename is idle
@@ -444,6 +461,25 @@ module tb_spk_freelist;
 
   // Apply the cycle to the model
   task automatic model_update();
+    int committed_start;
+    committed_start = committed;
+
+    // Drop the allocation vectors that a restore returns
+    if (plan_restore == 2) begin
+      for (int f = 0; f < 2; f++) begin
+        for (int j = 0; j < SLOTS; j++) for (int p = 0; p < MAX_PREGS; p++) alloc_m[f][j][p] = 1'b0;
+      end
+    end
+    // A restore of the committed slot returns every vector
+    if (plan_restore == 1) begin
+      int j;
+      j = plan_slot;
+      do begin
+        for (int f = 0; f < 2; f++) for (int p = 0; p < MAX_PREGS; p++) alloc_m[f][j][p] = 1'b0;
+        j = slot_after(j);
+      end while (j != committed_start);
+    end
+
     // Retire
     for (int k = 0; k < plan_retire; k++) begin
       op_t op;
@@ -451,8 +487,12 @@ module tb_spk_freelist;
       if (op.file != 2) begin
         model_free(op.file, op.prev, "retire");
         map_retire[op.file][op.lreg] = op.dst;
+        for (int j = 0; j < SLOTS; j++) alloc_m[op.file][j][op.prev] = 1'b0;
       end
       if (op.ckpt_valid) begin
+        // The slot that stops being the committed one drops its vector
+        for (int f = 0; f < 2; f++)
+        for (int p = 0; p < MAX_PREGS; p++) alloc_m[f][committed][p] = 1'b0;
         committed = op.ckpt;
         region_retired = 1'b0;
         stat_commits++;
@@ -478,6 +518,7 @@ module tb_spk_freelist;
       if (op.file != 2) begin
         if (!free_m[op.file][op.dst]) fail($sformatf("allocated register %0d is not free", op.dst));
         free_m[op.file][op.dst] = 1'b0;
+        alloc_m[op.file][op.bound][op.dst] = 1'b1;
         op.prev = map_rename[op.file][op.lreg];
         map_rename[op.file][op.lreg] = op.dst;
       end
@@ -570,6 +611,32 @@ module tb_spk_freelist;
              ));
       end
     end
+    // Allocation vectors
+    for (int j = 0; j < SLOTS; j++) begin
+      for (int p = 0; p < CFG.int_pregs; p++) begin
+        if (dut.u_int.alloc_q[j][p] !== alloc_m[FILE_INT][j][p]) begin
+          fail($sformatf(
+               "slot %0d allocation vector, integer register %0d: %0b, model %0b",
+               j,
+               p,
+               dut.u_int.alloc_q[j][p],
+               alloc_m[FILE_INT][j][p]
+               ));
+        end
+      end
+      for (int p = 0; p < CFG.fp_pregs; p++) begin
+        if (dut.u_fp.alloc_q[j][p] !== alloc_m[FILE_FP][j][p]) begin
+          fail($sformatf(
+               "slot %0d allocation vector, FP register %0d: %0b, model %0b",
+               j,
+               p,
+               dut.u_fp.alloc_q[j][p],
+               alloc_m[FILE_FP][j][p]
+               ));
+        end
+      end
+    end
+
     // Saved counts of every checkpoint in use
     for (int n = 0, j = committed; n < ring_used(); n++, j = slot_after(j)) begin
       counts_t saved;
@@ -677,6 +744,66 @@ module tb_spk_freelist;
     knob_restore = 1'b1;
   endtask
 
+  // Groups of six with three checkpoints at every pattern of positions, each followed by a
+  // restore of its first, second or third checkpoint
+  task automatic run_three_ckpts();
+    int patterns;
+    patterns = 0;
+    knob_restore = 1'b0;
+    for (int mask = 0; mask < (1 << DEC_WIDTH); mask++) begin
+      if ($countones(mask) != 3) continue;
+      patterns++;
+      for (int k = 0; k < 3; k++) begin
+        int slots [$];
+        int taken;
+
+        // Flush, then rename a few random groups ahead of the pattern
+        knob_take = 1'b0;
+        knob_retire_max = 0;
+        knob_force_restore = 2;
+        run_cycle();
+        knob_take = 1'b1;
+        knob_ckpt_pct = 20;
+        repeat (urange(0, 3)) run_cycle();
+
+        // Take the pattern as one group with RN2 free or firing
+        knob_take = 1'b0;
+        knob_full = 1'b1;
+        run_cycle();
+        pending.delete();
+        for (int s = 0; s < DEC_WIDTH; s++) begin
+          pending_t entry;
+          entry.file = urange(0, 2);
+          entry.lreg = (entry.file == FILE_INT) ? urange(1, LREGS - 1) : urange(0, LREGS - 1);
+          entry.ckpt = mask[s];
+          pending.push_back(entry);
+        end
+        knob_take = 1'b1;
+        taken = stat_ops;
+        run_cycle();
+        if (stat_ops - taken != DEC_WIDTH)
+          fail($sformatf("pattern %b: group not taken whole", mask));
+        foreach (rn2[s]) if (rn2[s].ckpt_valid) slots.push_back(rn2[s].ckpt);
+        if (slots.size() != 3) fail($sformatf("pattern %b: %0d checkpoints", mask, slots.size()));
+
+        // Fire, then restore the chosen checkpoint
+        knob_take = 1'b0;
+        run_cycle();
+        knob_force_restore = 1;
+        knob_force_slot = slots[k];
+        run_cycle();
+        knob_full = 1'b0;
+        stat_three_restores++;
+      end
+    end
+    $display("three checkpoints a group: %0d patterns, %0d restores checked at cycle %0d",
+             patterns, stat_three_restores, cycle);
+    knob_take = 1'b1;
+    knob_restore = 1'b1;
+    knob_retire_max = 6;
+    knob_ckpt_pct = 15;
+  endtask
+
   initial begin
     int unsigned seed;
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
@@ -690,6 +817,8 @@ module tb_spk_freelist;
     knob_retire_max = 6;
     knob_ckpt_pct = 15;
     knob_force_restore = 0;
+    knob_force_slot = -1;
+    knob_full = 1'b0;
     knob_restore_permille = 20;
     knob_int_pct = 45;
     knob_fp_pct = 30;
@@ -713,6 +842,7 @@ module tb_spk_freelist;
     $display("reset state matches the model");
 
     run_precise_trap();
+    run_three_ckpts();
 
     while (cycle < CYCLES) begin
       // Alternate phases that drain the registers with phases that fill one file
@@ -748,9 +878,11 @@ module tb_spk_freelist;
     run_precise_trap();
 
     // A test that saw none of these did not test much
+    $display("%0d groups with three checkpoints, %0d of them on a slot freed in the same cycle",
+             stat_three, stat_three_reuse);
     if (stat_restores < 50 || stat_retire_map < 10 || stat_closes < 20 || stat_short < 100 ||
-        stat_commits < 100) begin
-      fail("too few restores, closes, commits or short offers");
+        stat_commits < 100 || stat_three_reuse == 0) begin
+      fail("too few restores, closes, commits, short offers or three-checkpoint slot reuses");
     end
     $display("TEST PASSED");
     $finish;

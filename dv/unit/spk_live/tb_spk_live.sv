@@ -288,6 +288,58 @@ module tb_spk_live;
     expect_keep(6'b000100, 4'b0000, "column of a squashed checkpoint names nothing");
     next_cycle();
 
+    // One group takes checkpoints in slots 2, 3 and 4 at positions 0, 2 and 4, and renames
+    // between and after them, so each column differs. p64 is named by the third column alone.
+    group_op(0, RC_INT, 60, 7, 1, 1'b1, 2);
+    group_op(1, RC_INT, 61, 8, 2, 1'b0, 0);
+    group_op(2, RC_INT, 62, 9, 2, 1'b1, 3);
+    group_op(3, RC_INT, 63, 60, 3, 1'b0, 0);
+    group_op(4, RC_INT, 64, 10, 3, 1'b1, 4);
+    group_op(5, RC_INT, 65, 64, 4, 1'b0, 0);
+    write_int(0, 64);
+    write_int(1, 60);
+    write_int(2, 7);
+    expect_keep(6'b000100, 4'b0000,
+                "write to a register of the third column taken this cycle is filtered");
+    next_cycle();
+    write_int(0, 64);
+    write_int(1, 60);
+    write_int(2, 63);
+    write_int(3, 66);
+    write_int(4, 65);
+    expect_keep(6'b010111, 4'b0000, "three columns written in one cycle keep their registers");
+    next_cycle();
+
+    // Restore each of the three checkpoints, youngest first
+    rcv_all_restore_rs.valid = 1'b1;
+    rcv_all_restore_rs.slot  = CKPT_W'(4);
+    next_cycle();
+    write_int(0, 64);
+    write_int(1, 65);
+    write_int(2, 63);
+    write_int(3, 60);
+    expect_keep(6'b001101, 4'b0000, "third column holds the map after its own micro-op");
+    next_cycle();
+    rcv_all_restore_rs.valid = 1'b1;
+    rcv_all_restore_rs.slot  = CKPT_W'(3);
+    next_cycle();
+    write_int(0, 64);
+    write_int(1, 63);
+    write_int(2, 62);
+    write_int(3, 60);
+    write_int(4, 61);
+    expect_keep(6'b011100, 4'b0000, "second column holds the map after its own micro-op");
+    next_cycle();
+    rcv_all_restore_rs.valid = 1'b1;
+    rcv_all_restore_rs.slot  = CKPT_W'(2);
+    next_cycle();
+    write_int(0, 62);
+    write_int(1, 61);
+    write_int(2, 60);
+    write_int(3, 64);
+    expect_keep(6'b000100, 4'b0000, "first column holds the map after its own micro-op");
+    next_cycle();
+
     $display("%0d filter checks", checks);
     $display("TEST PASSED");
     $finish;

@@ -23,6 +23,7 @@ module tb_rat_bench
     M_TWO_WRITERS,
     M_CKPT_SLOTS,
     M_TWO_CKPTS,
+    M_THREE_CKPTS,
     M_FORCED,
     M_SYS,
     M_RESTORE,
@@ -150,6 +151,11 @@ module tb_rat_bench
   int       cov_two_writers;
   int       cov_ckpt_slot                [DEC_WIDTH];
   int       cov_two_ckpts;
+  int       cov_three_ckpts;
+  int       cov_three_pattern            [int];
+  int       cov_three_restore            [int]       [    3];
+  int       cov_three_two_free;
+  int       cov_three_reuse;
   int       cov_forced;
   int       cov_sys_after_ckpt;
   int       cov_sys_close;
@@ -165,6 +171,17 @@ module tb_rat_bench
   int       cov_first_after_reset;
   int       cov_restore_reset_map;
   int       cov_drained_open;
+
+  // Checkpoint positions of three-taker groups, one pattern per block of six micro-ops
+  int       patterns                     [        $];
+  int       gen_pattern;
+  int       gen_pos;
+
+  // Restore to one checkpoint of the last three-taker group
+  bit       aim_valid;
+  int       aim_slot;
+  int       aim_mask;
+  int       aim_k;
 
   // Restore chosen for this cycle
   bit       r_valid;
@@ -209,6 +226,8 @@ module tb_rat_bench
     m_slots.push_back(0);
     m_region = 0;
     m_close_valid = 0;
+    aim_valid = 0;
+    gen_pos = 0;
     m_seq = 1;
     m_rn2_seq = 0;
     for (int s = 0; s < DEC_WIDTH; s++) m_rn2_exp[s] = '0;
@@ -235,6 +254,12 @@ module tb_rat_bench
       uop.uclass = (roll < 70) ? UC_ALU : (roll < 80) ? UC_LOAD : (roll < 88) ? UC_STORE : UC_FPU;
       M_CKPT_SLOTS: uop.uclass = ((m_ftag % 7) == 3) ? UC_BRANCH : UC_ALU;
       M_TWO_CKPTS: uop.uclass = (roll < 40) ? UC_BRANCH : (roll < 50) ? UC_JALR : UC_ALU;
+      M_THREE_CKPTS: begin
+        if (patterns[gen_pattern][gen_pos]) uop.uclass = (roll < 70) ? UC_BRANCH : UC_JALR;
+        else uop.uclass = (roll < 75) ? UC_ALU : (roll < 90) ? UC_LOAD : UC_FPU;
+        gen_pos = (gen_pos + 1) % DEC_WIDTH;
+        if (gen_pos == 0) gen_pattern = (gen_pattern + 1) % patterns.size();
+      end
       M_SYS: uop.uclass = (roll < 15) ? UC_SYS : (roll < 90) ? UC_ALU : UC_FPU;
       M_DRAIN:
       uop.uclass = (roll < 4) ? UC_SYS : (roll < 80) ? UC_ALU : (roll < 90) ? UC_LOAD : UC_FPU;
@@ -313,8 +338,8 @@ module tb_rat_bench
     for (int e = 0; e < m_rob.size(); e++) if (m_rob[e].ckpt) last_ckpt = e;
     for (int e = 0; e < m_rob.size() && ret_count < budget; e++) begin
       if (!precise && e > last_ckpt) break;
-      if (m_rob[e].ckpt && ends == MAX_CKPT_PER_GROUP) break;
-      if (m_close_valid && e == m_rob.size() - 1 && ends == MAX_CKPT_PER_GROUP) break;
+      if (m_rob[e].ckpt && ends == MAX_REGION_ENDS) break;
+      if (m_close_valid && e == m_rob.size() - 1 && ends == MAX_REGION_ENDS) break;
       rob_all_retire_rt[ret_count].valid = 1'b1;
       if (m_rob[e].writes) begin
         rob_all_retire_rt[ret_count].dst = '{m_rob[e].cls ? RC_FP : RC_INT, PREG_W'(m_rob[e].preg)};
@@ -360,9 +385,30 @@ module tb_rat_bench
       rcv_all_restore_rs.kind = RK_INTERRUPT;
       return;
     end
+    if (aim_valid && !first_after_reset && !close_commit) begin
+      int hit;
+      bit queued;
+      hit = -1;
+      queued = 0;
+      for (int e = 0; e < m_rob.size(); e++)
+      if (m_rob[e].ckpt && m_rob[e].slot == aim_slot) hit = e;
+      foreach (m_rn2[k]) if (m_rn2[k].ckpt && m_rn2[k].slot == aim_slot) queued = 1;
+      if (hit >= ret_count) begin
+        aim_valid = 0;
+        cov_three_restore[aim_mask][aim_k]++;
+        r_valid = 1;
+        r_slot = aim_slot;
+        r_rob_keep = hit + 1;
+        rcv_all_restore_rs.valid = 1'b1;
+        rcv_all_restore_rs.slot = CKPT_W'(aim_slot);
+        rcv_all_restore_rs.kind = RK_MISPREDICT;
+        return;
+      end
+      if (!queued) aim_valid = 0;
+    end
     if ($urandom_range(999, 0) >= restore_pct || first_after_reset || close_commit) return;
     committed = m_slots[0];
-    for (int k = 0; k < MAX_CKPT_PER_GROUP; k++) begin
+    for (int k = 0; k < MAX_REGION_ENDS; k++) begin
       if (rob_all_commit_rt.valid[k]) committed = rob_all_commit_rt.slot[k];
     end
     roll = $urandom_range(99, 0);
@@ -453,7 +499,7 @@ module tb_rat_bench
     begin
       int present;
       present = ($urandom_range(99, 0) < 85) ? DEC_WIDTH : $urandom_range(DEC_WIDTH, 0);
-      if (first_after_reset) present = DEC_WIDTH;
+      if (first_after_reset || mode == M_THREE_CKPTS) present = DEC_WIDTH;
 
       // Pause the stream now and then under precise retire so the ROB drains
       if (pause > 0) pause--;
@@ -644,7 +690,10 @@ module tb_rat_bench
         end
         end_ckpts = ckpts + ((rob_rat_close_req_rt || need[s]) ? 1 : 0);
         if (!avail[s]) break;
-        if (end_ckpts > MAX_CKPT_PER_GROUP || end_ckpts > ckpt_free) break;
+        if (end_ckpts > MAX_CKPT_PER_GROUP || end_ckpts > ckpt_free) begin
+          if (end_ckpts == 3 && ckpt_free == 2) cov_three_two_free++;
+          break;
+        end
         if (s + 1 > int'(rob_rat_free_rn1) + ret_count) break;
         if (uop.uclass == UC_LOAD && loads + 1 > int'(dsp_rat_lq_free_rn1)) break;
         if (uop.uclass == UC_STORE && stores + 1 > int'(dsp_rat_sq_free_rn1)) break;
@@ -663,6 +712,12 @@ module tb_rat_bench
       fail($sformatf("take %0d, expected %0d", rat_dq_take_rn1, take));
     end
     if (ckpts > SLOTS - m_slots.size()) cov_slot_reuse++;
+    begin
+      int taken_ckpts;
+      taken_ckpts = 0;
+      for (int s = 0; s < take; s++) taken_ckpts += need[s];
+      if (taken_ckpts == 3 && taken_ckpts > SLOTS - m_slots.size()) cov_three_reuse++;
+    end
     if (take > int'(rob_rat_free_rn1)) cov_rob_reuse++;
     for (int s = 0; s < DEC_WIDTH; s++) begin
       if (rat_fl_take_rn1[s] != (s < take)) fail($sformatf("freelist take slot %0d", s));
@@ -765,6 +820,7 @@ module tb_rat_bench
     for (int c = 0; c < 2; c++) for (int l = 0; l < LREGS; l++) m_writer[c][l] = 0;
     m_region = 0;
     stream.delete();
+    gen_pos = 0;
   endtask
 
   task automatic apply_take(int take, bit need[DEC_WIDTH], bit forced[DEC_WIDTH], int region,
@@ -772,11 +828,14 @@ module tb_rat_bench
     int run;
     int seq;
     int group_ckpts;
+    int ckpt_mask;
+    int ckpt_slots[$];
     bit written[2][LREGS];
     bit two_writers;
     seq = m_seq++;
     run = region;
     group_ckpts = 0;
+    ckpt_mask = 0;
     two_writers = 0;
     for (int c = 0; c < 2; c++) for (int l = 0; l < LREGS; l++) written[c][l] = 0;
 
@@ -860,6 +919,8 @@ module tb_rat_bench
         exp.ckpt = CKPT_W'(ent.slot);
         cov_ckpt_slot[s]++;
         group_ckpts++;
+        ckpt_mask |= 1 << s;
+        ckpt_slots.push_back(ent.slot);
         if (forced[s]) cov_forced++;
       end
       if (ent.sys) begin
@@ -873,6 +934,25 @@ module tb_rat_bench
     for (int s = take; s < DEC_WIDTH; s++) m_rn2_exp[s] = '0;
     m_region = run;
     if (group_ckpts == 2) cov_two_ckpts++;
+
+    // Aim a restore at one of the three, the one this pattern has restored least
+    if (group_ckpts == 3) begin
+      cov_three_ckpts++;
+      if (!cov_three_pattern.exists(ckpt_mask)) begin
+        cov_three_pattern[ckpt_mask] = 0;
+        for (int k = 0; k < 3; k++) cov_three_restore[ckpt_mask][k] = 0;
+      end
+      cov_three_pattern[ckpt_mask]++;
+      if (mode == M_THREE_CKPTS && !aim_valid && $urandom_range(99, 0) < 60) begin
+        aim_k = 0;
+        for (int k = 1; k < 3; k++) begin
+          if (cov_three_restore[ckpt_mask][k] < cov_three_restore[ckpt_mask][aim_k]) aim_k = k;
+        end
+        aim_valid = 1;
+        aim_mask  = ckpt_mask;
+        aim_slot  = ckpt_slots[aim_k];
+      end
+    end
     if (two_writers) cov_two_writers++;
     m_rn2_seq = seq;
   endtask
@@ -894,7 +974,7 @@ module tb_rat_bench
     close_pct = 60;
     fail_pct = 3;
     case (mode)
-      M_SAME_REG, M_TWO_WRITERS, M_CKPT_SLOTS, M_TWO_CKPTS: begin
+      M_SAME_REG, M_TWO_WRITERS, M_CKPT_SLOTS, M_TWO_CKPTS, M_THREE_CKPTS: begin
         stall_pct = 5;
         room_pct = 100;
         restore_pct = 3;
@@ -933,6 +1013,8 @@ module tb_rat_bench
     renamed = 0;
     m_ftag = 0;
     mode = M_RANDOM;
+    for (int m = 0; m < (1 << DEC_WIDTH); m++) if ($countones(m) == 3) patterns.push_back(m);
+    gen_pattern = 0;
     drive_idle();
     model_reset();
     order = '{
@@ -941,6 +1023,7 @@ module tb_rat_bench
         M_TWO_WRITERS,
         M_CKPT_SLOTS,
         M_TWO_CKPTS,
+        M_THREE_CKPTS,
         M_FORCED,
         M_SYS,
         M_RESTORE,
@@ -992,6 +1075,19 @@ module tb_rat_bench
       if (cov_ckpt_slot[s] == 0) missing = {missing, $sformatf(" checkpoint-slot-%0d", s)};
     end
     $display("  two checkpoints in one group:                           %0d", cov_two_ckpts);
+    $display("  three checkpoints in one group:                         %0d", cov_three_ckpts);
+    $display("  three-taker position patterns reached:                  %0d of %0d",
+             cov_three_pattern.num(), patterns.size());
+    begin
+      int restored;
+      restored = 0;
+      foreach (cov_three_restore[m, k]) restored += (cov_three_restore[m][k] != 0);
+      $display("  pattern and checkpoint pairs restored after the group:  %0d of %0d", restored,
+               3 * patterns.size());
+      if (restored != 3 * patterns.size()) missing = {missing, " three-checkpoint-restores"};
+    end
+    $display("  third taker held back with two slots free:              %0d", cov_three_two_free);
+    $display("  three checkpoints with a slot freed in the same cycle:  %0d", cov_three_reuse);
     $display("  forced checkpoint at region limit:                      %0d", cov_forced);
     $display("  region closed before UC_SYS inside a group:             %0d", cov_sys_after_ckpt);
     $display("  region closed before UC_SYS by idle close:              %0d", cov_sys_close);
@@ -1015,6 +1111,10 @@ module tb_rat_bench
     if (cov_same_reg_rn2 == 0) missing = {missing, " back-to-back"};
     if (cov_two_writers == 0) missing = {missing, " two-writers"};
     if (cov_two_ckpts == 0) missing = {missing, " two-checkpoints"};
+    if (cov_three_pattern.num() != patterns.size())
+      missing = {missing, " three-checkpoint-patterns"};
+    if (cov_three_two_free == 0) missing = {missing, " three-with-two-free"};
+    if (cov_three_reuse == 0) missing = {missing, " three-with-slot-reuse"};
     if (cov_forced == 0) missing = {missing, " forced"};
     if (cov_sys_after_ckpt == 0 || cov_sys_close == 0) missing = {missing, " sys-close"};
     if (cov_close_req == 0) missing = {missing, " close-request"};

@@ -51,7 +51,7 @@ is in `rtl/` (file list `rtl/spk.f`) and its bound assertion checkers in
 ## Features
 
 - Six-wide rename of x and f registers in two stages, with dependences inside
-  the group and against the group ahead, x0 never renamed, up to two
+  the group and against the group ahead, x0 never renamed, up to three
   checkpoints per group at any slot, forced region closes, and one-cycle
   restore of any of the 33 checkpoints or of the retirement map.
 - Per-bank free vectors with bank-balanced allocation (fewest mapped
