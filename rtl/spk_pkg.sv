@@ -43,7 +43,7 @@ package spk_pkg;
   localparam int MAX_PICKS = 2;
   localparam int MAX_IQ_WRITES = 4;
   localparam int IQ_OCC_W = 6;
-  localparam int MAX_CKPT_PER_GROUP = 2;
+  localparam int MAX_CKPT_PER_GROUP = 3;
   localparam int MAX_REGION_ENDS = 2;
   localparam int MAX_PREGS = 256;
   localparam int MAX_SLOTS = 33;
