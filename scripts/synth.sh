@@ -5,7 +5,7 @@ set -uo pipefail
 export TMPDIR=/tmp
 root=$(pwd)
 work=${SYNTH_WORK:-$root/build/syn}
-jobs=${SYNTH_JOBS:-3}
+jobs=${SYNTH_JOBS:-2}
 : "${FLOW_HOME:?set FLOW_HOME to the OpenROAD-flow-scripts flow folder}"
 
 # Units of spk_top: run name, module, top-level parameters
@@ -19,18 +19,20 @@ units=(
   "spk_prf_int spk_prf"
   "spk_prf_fp spk_prf FILE_CLASS RC_FP ENTRIES 192 WRITERS 4"
   "spk_dispatch spk_dispatch"
-  "spk_iq_i0 spk_iq PORT PORT_I0"
-  "spk_iq_i1 spk_iq PORT PORT_I1"
-  "spk_iq_i2 spk_iq PORT PORT_I2"
-  "spk_iq_i3 spk_iq PORT PORT_I3"
-  "spk_iq_l0 spk_iq PORT PORT_L0"
-  "spk_iq_l1 spk_iq PORT PORT_L1"
-  "spk_iq_s0 spk_iq PORT PORT_S0"
-  "spk_iq_f0 spk_iq PORT PORT_F0"
-  "spk_iq_f1 spk_iq PORT PORT_F1"
+  "spk_iq_ia spk_iq QUEUE Q_IA"
+  "spk_iq_ib spk_iq QUEUE Q_IB"
+  "spk_iq_ld spk_iq QUEUE Q_LD"
+  "spk_iq_fp spk_iq QUEUE Q_FP"
+  "spk_iq_st spk_iq QUEUE Q_ST"
   "spk_bypass spk_bypass"
   "spk_rob spk_rob"
   "spk_recover spk_recover"
+  "spk_perf spk_perf"
+)
+
+# Runs for unit figures only, which make sta takes inside a larger unit
+extras=(
+  "spk_prf_bank spk_prf_bank"
 )
 
 # Pick the units named on the command line, or every unit
@@ -40,7 +42,7 @@ if [ $# -eq 0 ]; then
 else
   for name in "$@"; do
     found=
-    for unit in "${units[@]}" "spk_top spk_top"; do
+    for unit in "${units[@]}" "${extras[@]}" "spk_top spk_top"; do
       if [ "${unit%% *}" = "$name" ]; then
         selected+=("$unit")
         found=1
@@ -52,7 +54,7 @@ else
     fi
   done
 fi
-[ "$jobs" -ge 1 ] && [ "$jobs" -le 3 ] || jobs=3
+[ "$jobs" -ge 1 ] && [ "$jobs" -le 2 ] || jobs=2
 
 # Synthesize one unit with the flow's Yosys script and time it with OpenSTA
 run_unit() {
@@ -102,7 +104,7 @@ run_unit() {
   echo "synth: $run done in $((SECONDS - start)) s"
 }
 
-# Run the units, at most three at once
+# Run the units, at most two at once
 mkdir -p "$work"
 echo "synth: ${#selected[@]} units with ORFS in $FLOW_HOME, $jobs at a time, results in $work"
 start=$SECONDS
