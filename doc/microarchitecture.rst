@@ -319,6 +319,18 @@ region once every older micro-op of the region has completed, and in precise
 mode only when the faulting micro-op is at the head. Micro-ops without execution (``UC_NOP`` and those with a
 decode-time exception) are marked complete when the ROB allocates them.
 
+Whether ``spk_recover`` restores in a cycle gates retire in that cycle, so it
+takes nothing from the ROB head id, which fans out to every retire read in the
+ROB. An interrupt request is dropped in the cycle after a restore that flushed
+the head, and that flag is compared and registered in the restore cycle itself.
+This gives the same answer as a compare in the next cycle, because nothing
+retires in a restore cycle and the head of the flush cycle is therefore the
+head of the restore cycle. The empty flag that the interrupt request also
+waits on comes from the ROB's free count, which equals the ROB size exactly
+when the ROB is empty. No request is decided in a different cycle than
+before, so retire still stops in every restore cycle and a mispredict still
+reaches RN1 two cycles after it is resolved.
+
 Steering
 --------
 

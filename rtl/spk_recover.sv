@@ -92,6 +92,7 @@ module spk_recover
   logic [NUM_BRANCH_PORTS-1:0] branch_flushed_rs;
   logic load_flushed_rs;
   logic head_flushed_rs;
+  logic head_flushed_next;
   logic exc_flushed_rs;
   rob_id_t [NUM_BRANCH_PORTS-1:0] branch_next_rs;
   rob_id_t [MAX_SLOTS-1:0] slot_next_rs;
@@ -159,7 +160,6 @@ module spk_recover
       branch_flushed_rs[b] = flush_valid_rs && !rob_older(resolve_rs[b].rob, flush_rob_rs);
     end
     load_flushed_rs = flush_valid_rs && !rob_older(violation_rs.rob, flush_rob_rs);
-    head_flushed_rs = flush_valid_rs && !rob_older(rob_all_head_rt, flush_rob_rs);
     exc_flushed_rs  = flush_valid_rs && !rob_older(rob_rcv_exc_rt.rob, flush_rob_rs);
   end
 
@@ -348,6 +348,21 @@ module spk_recover
         trap_rs.cause <= choice_rs.trap ? rob_rcv_exc_rt.cause : '0;
         trap_rs.ftag <= choice_rs.trap ? rob_rcv_exc_rt.ftag : rob_rcv_head_ftag_rt;
       end
+    end
+  end
+
+  // Register whether this restore flushes the head
+  //
+  // Nothing retires in a restore cycle, so the head of the flush cycle is the head of this
+  // one. Comparing it here keeps the head id, with its fan-out inside the ROB, out of the
+  // restore decision of the next cycle and so out of the retire and commit paths behind it.
+  assign head_flushed_next = restore_rs.valid && !rob_older(rob_all_head_rt, restore_rs.flush_rob);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_flushed_rs <= 1'b0;
+    end else begin
+      head_flushed_rs <= head_flushed_next;
     end
   end
 

@@ -728,7 +728,9 @@ module spk_rob
   assign rob_rcv_slot_rob_rs = slot_rob_q;
   assign rob_rcv_region_busy_rt = busy_q;
   assign rob_rcv_head_ftag_rt = ret_payload[0].ftag;
-  assign rob_rcv_empty_rt = empty;
+  // Take the empty flag for recovery from the free count, which is a flop of its own, so the
+  // interrupt request does not wait on the head id.
+  assign rob_rcv_empty_rt = (free_q == dist_t'(ENTRIES));
 
   // Fields the ROB does not use
   logic unused_fields;

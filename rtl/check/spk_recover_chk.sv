@@ -18,7 +18,8 @@ module spk_recover_chk
     input logic                  rob_rcv_region_busy_rt,
     input logic                  serial_inflight_rt,
     input logic     [CKPT_W-1:0] rat_rcv_committed_rt,
-    input rob_id_t               rob_all_head_rt
+    input rob_id_t               rob_all_head_rt,
+    input logic                  head_flushed_rs
 );
 
   // Choose at most one request, and restore exactly when one is chosen
@@ -53,6 +54,13 @@ module spk_recover_chk
                    !rcv_all_restore_rs.retire_map &&
                    rcv_all_restore_rs.slot == rat_rcv_committed_rt &&
                    rcv_all_restore_rs.flush_rob == rob_all_head_rt);
+
+  // Match the registered head flush with the head of the flush cycle
+  a_head_flushed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   head_flushed_rs == (flush_valid_rs && !rob_older(
+      rob_all_head_rt, flush_rob_rs
+  )));
 
   // Present the flush exactly one cycle after each restore
   a_flush_after_restore :
@@ -103,6 +111,7 @@ bind spk_recover spk_recover_chk u_recover_chk (
     .rob_rcv_region_busy_rt(rob_rcv_region_busy_rt),
     .serial_inflight_rt    (serial_inflight_rt),
     .rat_rcv_committed_rt  (rat_rcv_committed_rt),
-    .rob_all_head_rt       (rob_all_head_rt)
+    .rob_all_head_rt       (rob_all_head_rt),
+    .head_flushed_rs       (head_flushed_rs)
 );
 // verilator lint_on SYNCASYNCNET

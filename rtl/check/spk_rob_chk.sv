@@ -12,6 +12,7 @@ module spk_rob_chk
     input rob_id_t                       scan_q,
     input rob_id_t                       limit_q,
     input logic    [            ROB_W:0] free_q,
+    input logic                          empty_rt,
     input logic    [CFG.rob_entries-1:0] done_view,
     input logic    [CFG.rob_entries-1:0] exc_view,
     input logic    [CFG.rob_entries-1:0] mark_valid_view,
@@ -107,6 +108,8 @@ module spk_rob_chk
   assert property (@(posedge clk) disable iff (!rst_n) int'(occupancy) <= ENTRIES);
   a_free_count :
   assert property (@(posedge clk) disable iff (!rst_n) int'(free_q) + int'(occupancy) == ENTRIES);
+  a_empty_flag :
+  assert property (@(posedge clk) disable iff (!rst_n) empty_rt == (head_q == tail_q));
   a_alloc_room :
   assert property (@(posedge clk) disable iff (!rst_n)
       fire_rn2 |-> dist_t'(group_count_rn2) <= free_q);
@@ -164,6 +167,7 @@ bind spk_rob spk_rob_chk #(
     .scan_q                 (scan_q),
     .limit_q                (limit_q),
     .free_q                 (free_q),
+    .empty_rt               (rob_rcv_empty_rt),
     .done_view              (done_view),
     .exc_view               (exc_view),
     .mark_valid_view        (mark_valid_view),
