@@ -12,7 +12,9 @@ def main():
     parser.add_argument("top", help="top module of the netlist")
     parser.add_argument("out", help="testbench to write")
     parser.add_argument("--check", action="append", default=[],
-                        help="output to check, NAME or NAME:msb for its top bit only")
+                        help="output to check: NAME, NAME:msb for its top bit, NAME:msb/N "
+                        "for the top bit of each of N equal elements, NAME:top=K for its top "
+                        "K bits, or NAME[BIT] and NAME[HIGH:LOW] for a part of it")
     parser.add_argument("--cycles", type=int, default=16, help="cycles checked after reset")
     args = parser.parse_args()
 
@@ -39,12 +41,32 @@ def main():
     checks = args.check or [name for name, (kind, _) in ports.items() if kind == "output"]
     terms = []
     for check in checks:
+        select = re.fullmatch(r"(\w+)\[(\d+)(?::(\d+))?\]", check)
         name, _, part = check.partition(":")
+        if select:
+            name = select.group(1)
         if name not in ports or ports[name][0] != "output":
             print(f"netsim_reset: {name} is not an output of {args.top}")
             return 1
         width = ports[name][1]
-        terms.append((check, f"{name}[{width - 1}]" if part == "msb" else name))
+        if select:
+            if max(int(bit) for bit in select.groups()[1:] if bit) >= width:
+                print(f"netsim_reset: {check} is outside {name}, which has {width} bits")
+                return 1
+            terms.append((check, check))
+        elif part == "":
+            terms.append((check, name))
+        elif part == "msb":
+            terms.append((check, f"{name}[{width - 1}]"))
+        elif re.fullmatch(r"msb/\d+", part) and width % int(part[4:]) == 0:
+            step = width // int(part[4:])
+            bits = ", ".join(f"{name}[{bit}]" for bit in range(width - 1, -1, -step))
+            terms.append((check, "{" + bits + "}"))
+        elif re.fullmatch(r"top=\d+", part) and 0 < int(part[4:]) <= width:
+            terms.append((check, f"{name}[{width - 1}:{width - int(part[4:])}]"))
+        else:
+            print(f"netsim_reset: cannot read the check {check}")
+            return 1
 
     lines = ["// Reset-from-X check, written by scripts/netsim_reset.py", "",
              "`timescale 1ns/10ps", "module tb_reset_x;", "  reg clk = 1'b0;",

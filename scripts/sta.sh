@@ -8,8 +8,7 @@ work=${SYNTH_WORK:-$root/build/syn}
 out=${STA_OUT:-$root/build/sta}
 : "${FLOW_HOME:?set FLOW_HOME to the OpenROAD-flow-scripts flow folder}"
 
-# Unit instances of spk_top, the run that each one takes and, for a queue, the run
-# that stands in for it in a partial timing (the same queue but for its bank-room rank)
+# Unit instances of spk_top and the run that each one takes
 instances=(
   "u_decode_queue spk_decode_queue"
   "u_rat spk_rat"
@@ -20,22 +19,19 @@ instances=(
   "u_prf_int spk_prf_int"
   "u_prf_fp spk_prf_fp"
   "u_dispatch spk_dispatch"
-  "g_iq[0].u_iq spk_iq_i0"
-  "g_iq[1].u_iq spk_iq_i1 spk_iq_i0"
-  "g_iq[2].u_iq spk_iq_i2 spk_iq_i0"
-  "g_iq[3].u_iq spk_iq_i3"
-  "g_iq[4].u_iq spk_iq_l0"
-  "g_iq[5].u_iq spk_iq_l1 spk_iq_l0"
-  "g_iq[6].u_iq spk_iq_s0"
-  "g_iq[7].u_iq spk_iq_f0 spk_iq_f1"
-  "g_iq[8].u_iq spk_iq_f1"
+  "g_iq[0].u_iq spk_iq_ia"
+  "g_iq[1].u_iq spk_iq_ib"
+  "g_iq[2].u_iq spk_iq_ld"
+  "g_iq[3].u_iq spk_iq_fp"
+  "g_iq[4].u_iq spk_iq_st"
   "u_bypass spk_bypass"
   "u_rob spk_rob"
   "u_recover spk_recover"
+  "u_perf spk_perf"
 )
 
-# A partial timing (STA_PARTIAL=1) stands in for each missing netlist with the queue
-# named above or with the ports alone, and always fails the target.
+# A partial timing (STA_PARTIAL=1) stands in for each missing netlist with the ports
+# alone, and always fails the target.
 partial=${STA_PARTIAL:-0}
 
 mkdir -p "$out"
@@ -48,14 +44,11 @@ map=()
 stand_ins=()
 failed=0
 for entry in "${instances[@]}"; do
-  read -r instance run stand_in <<<"$entry"
+  read -r instance run <<<"$entry"
   if [ ! -s "$work/netlists/$run.v" ]; then
     if [ "$partial" != 1 ]; then
       echo "sta: no netlist for $run, run make synth UNIT=$run"
       failed=1
-    elif [ -n "$stand_in" ] && [ -s "$work/netlists/$stand_in.v" ]; then
-      echo "sta: PARTIAL, $instance takes the netlist of $stand_in in place of $run"
-      run=$stand_in
     else
       echo "sta: PARTIAL, $instance is stood in for by the ports of $run alone"
       [[ " ${stand_ins[*]} " == *" $run "* ]] || stand_ins+=("$run")
@@ -71,7 +64,7 @@ for run in "${runs[@]}"; do
   printf "sta: netlist %-18s commit %s\n" "$run" "$(cut -c1-12 "$work/netlists/$run.commit")"
 done
 
-# Write the ports of each missing run from its RTL, three at a time, for a partial timing
+# Write the ports of each missing run from its RTL, two at a time, for a partial timing
 # Keep them by the hash of rtl/, because each one takes minutes on a loaded machine.
 tree=$(git rev-parse HEAD:rtl 2>/dev/null || echo none)
 [ -n "$(git status --porcelain rtl 2>/dev/null)" ] && tree=none
@@ -92,7 +85,7 @@ write_ports() {
 for run in "${stand_ins[@]}"; do
   [ "$tree" != none ] && [ "$(cat "$out/$run.rtl.tree" 2>/dev/null)" = "$tree" ] && continue
   rm -f "$out/$run.rtl.tree"
-  while [ "$(jobs -rp | wc -l)" -ge 3 ]; do
+  while [ "$(jobs -rp | wc -l)" -ge 2 ]; do
     wait -n
   done
   echo "sta: writing the ports of $run from its RTL"

@@ -4,7 +4,7 @@ yosys -import
 
 # Read the top with every unit as a black box
 set units {spk_decode_queue spk_rat spk_freelist spk_live spk_ready spk_arb spk_prf
-  spk_dispatch spk_iq spk_bypass spk_rob spk_recover}
+  spk_dispatch spk_iq spk_bypass spk_rob spk_recover spk_perf}
 set slang_args [list -f rtl/spk.f --top spk_top --unroll-limit 1000000]
 foreach unit $units {
   lappend slang_args --blackboxed-module $unit
@@ -42,7 +42,7 @@ foreach lib $::env(GLUE_LIBS) {
 }
 hierarchy -check -top spk_top
 
-# Map the glue logic and the event counters to the slow-corner cells as the flow does
+# Map the glue logic to the slow-corner cells as the flow does
 synth -top spk_top -flatten -noabc
 set dont_use {}
 foreach cell {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*} {
