@@ -170,52 +170,66 @@ taken to be registered at the unit boundary, with 600 ps outside on each
 side. A path that crosses two units in one cycle (the RN1 freelist offer into
 rename, or a wakeup broadcast into another queue) is therefore timed only in
 part by the unit runs, and `make sta` times it whole.
-`make synth UNIT="spk_dispatch spk_iq_l0"` runs the named units only. Each
-parameter set runs under its own name: the issue queue as `spk_iq_i0` to
-`spk_iq_i3`, `spk_iq_l0`, `spk_iq_l1`, `spk_iq_s0`, `spk_iq_f0` and
-`spk_iq_f1`, and the register file as `spk_prf_int` and `spk_prf_fp`, which
-makes 21 runs. Every run keeps its flat netlist as
-`build/syn/netlists/<run>.v`, with the top module named after the run, and
-the commit that it was synthesized from in `<run>.commit`.
+
+`make synth UNIT="spk_rob spk_recover"` runs the named units only, two at a
+time (`SYNTH_JOBS=1` runs one at a time). Each parameter set runs under its
+own name: the issue queue as `spk_iq_ia`, `spk_iq_ib`, `spk_iq_ld`,
+`spk_iq_fp` and `spk_iq_st` (one run per value of its `QUEUE` parameter),
+the register file as `spk_prf_int` and `spk_prf_fp`, and the event counters
+as `spk_perf`, which makes 18 runs. `make synth UNIT=spk_prf_bank` also
+synthesizes one integer bank alone for its own figures, which `make sta`
+does not use, because the bank is timed inside `spk_prf_int`. Every run
+keeps its flat netlist as `build/syn/netlists/<run>.v`, with the top module
+named after the run (`scripts/netlist_rename.py`), and the commit that it
+was synthesized from in `<run>.commit`. To synthesize a commit while you go
+on editing, run the script from an exported copy of it with `COMMIT`
+holding the commit id and `SYNTH_WORK` pointing at your `build/syn`.
 
 ### Stitched timing
 
 `make sta` reads the top with Yosys, every unit as a black box, and gives
 each unit instance the module name of its run (`syn/glue.tcl`). The glue
-that is left, the tag mux of the wakeup broadcasts and the event counters
-of `spk_perf`, is mapped to ASAP7 cells with the flow's ABC script. OpenSTA
-then reads the glue and the 21 unit netlists, links `spk_top` and applies
-`syn/constraints.sdc` at the top's ports, so a path that crosses units is
-timed from flop to flop (`syn/sta.tcl`). The reset is left out before
-placement, because its net is not buffered until then. A missing netlist, a
-cell that links to nothing, an OpenSTA error or a figure missing from the
-report fails the target.
+that is left, the tag mux of the wakeup broadcasts, is mapped to ASAP7
+cells with the flow's ABC script. OpenSTA then reads the glue and the 18
+unit netlists, links `spk_top` and applies `syn/constraints.sdc` at the
+top's ports, so a path that crosses units is timed from flop to flop
+(`syn/sta.tcl`). The reset is left out before placement, because its net is
+not buffered until then. A missing netlist, a cell that links to nothing,
+an OpenSTA error or a figure missing from the report fails the target.
 
 After a unit changes, run `make synth UNIT=<run>` for it and then
 `make sta`. While some runs have no netlist yet, `STA_PARTIAL=1 make sta`
-times what there is: a queue without its own netlist takes the netlist of the
-queue that differs from it only in its bank-room rank (I1 and I2 take I0's,
-L1 L0's and F0 F1's), and any other missing unit is stood in for by its ports
-alone, so no path through it is timed. A partial timing always fails the
-target.
+times what there is: a missing unit is stood in for by its ports alone, so
+no path through it is timed. A partial timing always fails the target.
 
 ### Netlist simulation
 
 `make netsim` puts each named unit netlist behind the RTL interface of its
 unit (`scripts/netsim_wrap.py`), keeps the RTL of `spk_top` and of the other
-units, and builds the top-level testbench with Verilator and the platform's
-cell models (`verilog/stdcell`, the RVT files and `empty.v`). The RTL of
+units, and builds the top-level testbench with Verilator. The RTL of
 `spk_top` stays so that the testbench's probes of the nets between units
 find them. The checkers are left out, because they bind to nets inside the
 units, and the five internal nets of `spk_rat` that the account of lost
-rename slots reads are tied to zero when `spk_rat` is a netlist. The
-reset-from-X check (`scripts/netsim_reset.py`) runs the whole-block netlist
-(the glue of `make sta` and every unit netlist) in Icarus, from X with no
-random initialization, with every input at zero and reset held for four
-cycles. Then, for 16 cycles, every bit of the ready, valid, room, commit,
-precise, kill and counter response outputs and the valid bits of the flush
-and trap must be known. With one unit named, the check runs on that unit's
-netlist alone and takes every output of it.
+rename slots reads are tied to zero when `spk_rat` is a netlist.
+
+By default (`NETSIM_METHOD=flat`) each netlist is first flattened by Yosys
+into its own simple gates, with the cell functions read from the
+slow-corner Liberty files (`read_liberty` without `-lib`, then
+`hierarchy -top`, `flatten`, `opt_clean` and `write_verilog -noattr`), and
+kept in `build/netsim/flat` until the netlist changes. `NETSIM_METHOD=cells`
+builds the platform's cell models (`verilog/stdcell`, the RVT files and
+`empty.v`) instead, which Verilator reads far more slowly.
+
+The reset-from-X check (`scripts/netsim_reset.py`) runs in Icarus, from X
+with no random initialization, with every input at zero and reset held for
+four cycles. Then, for 16 cycles, the control outputs must be known. With
+every unit named, the check runs on the whole-block netlist (the glue of
+`make sta` and every unit netlist) and takes the ready, valid, room,
+commit, precise, kill and counter response outputs and the valid bits of
+the flush and trap. Otherwise it runs on each named unit netlist alone and
+takes every output, except for `spk_rob`, whose payload outputs come from
+entries without reset and are left out. `TEST=none` skips the top-level
+test and runs only the reset checks.
 
 ## Results
 
