@@ -226,7 +226,11 @@ and the data returns after ``device_cycles`` (20 in ``nonrep_store``, 16 in
 While the input is high, a store that finds a violation on a load bound to
 the committed checkpoint is held back: the model presents neither its
 completion nor the violation. A load is bound to the committed checkpoint
-when no region end lies between the oldest unretired micro-op and the load.
+when it has not retired and no region end lies between the oldest unretired
+micro-op and the load. A load that the retire slots have shown, but no
+commit record has named yet, is never bound to it, because outside precise
+mode its region has retired and the committed checkpoint now ends that
+region, and in precise mode it lies behind the ROB head.
 In the first cycle with the input low, the oldest held store is completed,
 together with its violation unless the load was flushed in the meantime.
 In ``nonrep_random`` stores wait while an older device load has not started,

@@ -14,12 +14,16 @@
   longint nonrep_dropped;
   longint device_flushed;
 
-  // Check whether a replay of the load restores the committed checkpoint, that is, whether no
-  // region end lies between the oldest unretired micro-op and the load
+  // Check whether a replay of the load restores the committed checkpoint, that is, whether the
+  // load has not retired and no region end lies between the oldest unretired micro-op and the
+  // load. A load that the retire slots have shown, and no commit record has named yet, is left
+  // out. Outside precise mode its region has retired, so the committed checkpoint is the one
+  // that ends that region, younger than the load. In precise mode it lies behind the ROB head,
+  // where every restore of the retirement map restarts
   function bit bound_to_committed(spk_tb_uop load);
     int index;
     index = model.index_of(load);
-    if (index < 0 || load.squashed) return 1'b0;
+    if (index < model.rtl_retired || load.squashed) return 1'b0;
     for (int i = index - 1; i >= model.rtl_retired; i--) if (model.kept[i].region_end) return 1'b0;
     return 1'b1;
   endfunction
