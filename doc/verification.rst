@@ -101,13 +101,17 @@ Top-level tests
        micro-ops together over 30,000 cycles, with random port backpressure,
        commit backpressure and LSQ credit holds. Loads return in 3 to 5
        cycles, or in 12 to 40 cycles for one load in ten, as variable-latency
-       results without a load-miss cancel. When a restore kind has not been
-       won by the end of the 30,000 cycles, windows of 3,000 cycles follow,
-       up to eight, each raising the rates of the events behind the kinds
-       still missing (mispredicts, replays, precise requests, faults,
-       interrupts or ``UC_SYS`` micro-ops). The test prints the restores won
-       by each event kind and fails when a kind or a kind of backpressure is
-       missing
+       results without a load-miss cancel. Two branch-dense windows of 3,000
+       cycles follow at full width, with nearly one micro-op in two a
+       conditional branch or JALR, so that most decode groups carry three or
+       more checkpoint takers. The test fails when no such group was taken,
+       and, where ``MAX_CKPT_PER_GROUP`` is three or more, when no RN2 group
+       fired three checkpoints. When a restore kind has not been won by then,
+       windows of 3,000 cycles follow, up to eight, each raising the rates of
+       the events behind the kinds still missing (mispredicts, replays,
+       precise requests, faults, interrupts or ``UC_SYS`` micro-ops). The
+       test prints the restores won by each event kind and fails when a kind
+       or a kind of backpressure is missing
    * - ``cosim``
      - a program built with ``gcc-riscv64-unknown-elf``, replayed from an
        ISA simulator's commit log with random wrong paths (``PROG=``)

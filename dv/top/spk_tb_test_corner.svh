@@ -423,9 +423,49 @@
     int rounds;
     int window;
     int saved[7];
+    int mix[4];
+    longint dense_groups;
+    longint dense_rn2;
     rounds = 8;
     window = 3000;
     storm_kinds(kinds);
+
+    // Run two branch-dense windows at full width first, where most decode groups carry three or
+    // more checkpoint takers, and count them as decode takes them and as RN2 fires them
+    mix = '{k.w_branch, k.w_jalr, k.full_width, k.gap_pct};
+    dense_groups = 0;
+    dense_rn2 = 0;
+    for (int dense = 1; dense <= 2 && !aborted; dense++) begin
+      log.note($sformatf("storm: branch-dense window %0d of %0d cycles", dense, window));
+      k.w_branch = 700;
+      k.w_jalr = 60;
+      k.full_width = 1;
+      k.gap_pct = 2;
+      for (int n = 0; n < window && !aborted; n++) begin
+        int takers;
+        int ckpts;
+        tick();
+        takers = 0;
+        ckpts = 0;
+        for (int s = 0; s < DEC_WIDTH; s++) begin
+          if (vif.dec_spk_group_dq.uop[s].valid &&
+              class_takes_ckpt(vif.dec_spk_group_dq.uop[s].uclass))
+            takers++;
+          if (vif.probe_group_rn2[s].valid && vif.probe_group_rn2[s].ckpt_valid) ckpts++;
+        end
+        if (vif.dec_spk_valid_dq && vif.spk_dec_ready_dq && takers >= 3) dense_groups++;
+        if (rn2_fires() && ckpts >= 3) dense_rn2++;
+      end
+      k.w_branch = mix[0];
+      k.w_jalr = mix[1];
+      k.full_width = mix[2];
+      k.gap_pct = mix[3];
+    end
+    $display(
+        "RESULT storm branch-dense windows: %0d decode groups with three or more takers taken, %0d RN2 groups fired with three checkpoints",
+        dense_groups, dense_rn2);
+    need(dense_groups, "decode group with three or more checkpoint takers");
+    if (MAX_CKPT_PER_GROUP >= 3) need(dense_rn2, "RN2 group firing three checkpoints");
     saved = '{k.mp_pm, k.replay_pm, k.precise_pct, k.dec_fault_pm, k.exec_fault_pm, k.irq_gap, k.w_sys};
     for (int round = 1; round <= rounds && !aborted; round++) begin
       string missing;
