@@ -146,6 +146,11 @@ Top-level tests
    * - ``wb_ar_rr``, ``mp_ckpt_stall``, ``replay_committed``,
        ``filter_ckpt``, ``wq_full_burst``, ``slot_reuse``
      - the corner cases below
+   * - ``ckpt3_mispredict``, ``ckpt3_filter``, ``ckpt3_replay``,
+       ``ckpt3_committed``, ``precise_retired_trap``,
+       ``precise_retired_replay``, ``irq_region_retire``
+     - the cases of three checkpoints a group and of precise-mode retire
+       below
    * - ``perf_counters``
      - every event counter against the testbench's own count, under
        mispredicts, replays, precise requests, exceptions, interrupts,
@@ -330,6 +335,89 @@ every operand is checked against the reference model as in any other test.
        in half of the reuse cycles and the cycles after them, on a load that
        has run behind a store still outstanding. Stores complete up to 30
        cycles after issue, so that such a store is often found.
+
+Three checkpoints a group and precise-mode retire
+-------------------------------------------------
+
+Rename takes up to three checkpoints a group, and a micro-op that takes none
+is bound to the nearest older checkpoint, which can be one of the three of
+its own group. The tests below find the checkpoint slot of each micro-op in
+``rat_all_group_rn2`` (fields ``ckpt_valid``, ``ckpt`` and ``bound``) in the
+cycle its group fires, and the restore in ``rcv_all_restore_rs``. Each one
+counts its case, prints the count and fails when it is zero. Register
+conservation, the filtered-read check and the operand and retire checks of
+the reference model stay on. A test that needs three takers in one RN2 group
+cannot reach its case while ``MAX_CKPT_PER_GROUP`` is two.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Test
+     - How it is reached and checked
+   * - a mispredict of a taker of a three-checkpoint group, restored while
+       RN2 holds the next group's checkpoint and AR a bank conflict
+     - ``ckpt3_mispredict``
+     - A group of three branches, each followed by a writer of x20, x21 or
+       x22, has its first, second or third branch mispredict behind a chain
+       of one to four ALU micro-ops. Its wrong path and the correct path
+       carry groups that read three registers of one bank and end in a
+       branch. The restore must name the slot that RN2 gave the branch, and
+       the correct path reads x20 to x22 as that checkpoint maps them. The
+       test needs a restore of a third checkpoint, and a three-checkpoint
+       mispredict that arrives, or is restored, while RN2 holds a
+       checkpoint and AR a bank conflict.
+   * - a write whose register is named by the third checkpoint taken in its
+       WB cycle
+     - ``ckpt3_filter``
+     - A held divide writes x5 as the group that takes three checkpoints
+       fires (or in the cycle after), and the group maps x5 anew behind its
+       third branch, so only the group's checkpoints name the register. The
+       write must be kept. The third branch mispredicts, and the correct
+       path reads x5 from the file after the restore.
+   * - a memory-order replay bound to the third checkpoint of a group
+     - ``ckpt3_replay``
+     - A store is held until a younger load to its address has run. The load
+       follows the three branches of one group, in that group or in the next.
+       The load must enter RN2 bound to the third branch's slot, and the
+       replay must restore that slot.
+   * - a replay bound to the committed checkpoint while a group takes three
+       checkpoints
+     - ``ckpt3_committed``
+     - The branch before a store and its load retires, and nine groups of
+       three branches follow the load. Once the load has run, the store is
+       let go in a cycle in which RN1 takes three takers, so that RN2 fires
+       them as the violation is reported. The restore must name the
+       committed slot, and the store must commit once.
+   * - a trap in precise mode after micro-ops retired since the committed
+       checkpoint
+     - ``precise_retired_trap``
+     - A faulting load behind one or two writers of x5 and x6 enters precise
+       mode through the committed checkpoint. The writers run again, retire
+       one by one, and the load traps at the ROB head. The handler reads x5
+       and x6, which must hold the writers' values, and rewrites 20
+       registers. Register conservation catches a register of the retirement
+       map that the trap freed.
+   * - a precise-mode replay bound to the committed checkpoint after a
+       micro-op retired
+     - ``precise_retired_replay``
+     - A device read enters precise mode. The read and a writer retire, then
+       a held store is let go and finds a violation on a younger load of the
+       same region. The restore must take the retirement map and flush from
+       the ROB head. The read, the writer, the store, the load and its
+       reader must each commit exactly once, and the read must be performed
+       once.
+   * - an interrupt accepted in a cycle in which a complete region is ready
+       to retire
+     - ``irq_region_retire``
+     - A region of a held divide, a store, its reader and a branch is
+       followed by a second region with a store. Four calibration rounds
+       measure how many cycles after its last result a completed region
+       retires at the earliest. In the other 36 rounds the interrupt is
+       raised 0 to 11 cycles after the divide is let go. The case is reached
+       when the interrupt restore finds the head region complete for at
+       least that many cycles. No micro-op may retire in any restore cycle,
+       and every store must commit exactly once.
 
 Cosim test
 ----------

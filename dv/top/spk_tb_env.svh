@@ -252,6 +252,9 @@ class spk_tb_env;
         k.commit_bp_pct = 5;
       end
       "perf_counters", "perf_reset":                                    perf_configure();
+      "ckpt3_mispredict", "ckpt3_filter", "ckpt3_replay", "ckpt3_committed",
+          "precise_retired_trap", "precise_retired_replay", "irq_region_retire":
+      configure_ckpt(test);
       "nonrep_store", "nonrep_random":                                  configure_nonrep(test);
       "precise_entry": begin
         k.allow_replay  = 1;
@@ -1884,6 +1887,13 @@ class spk_tb_env;
         "precise_entry": test_precise_entry();
         "precise_sys_close": test_precise_sys_close();
         "slot_reuse": test_slot_reuse();
+        "ckpt3_mispredict": test_ckpt3_mispredict();
+        "ckpt3_filter": test_ckpt3_filter();
+        "ckpt3_replay": test_ckpt3_replay();
+        "ckpt3_committed": test_ckpt3_committed();
+        "precise_retired_trap": test_precise_retired_trap();
+        "precise_retired_replay": test_precise_retired_replay();
+        "irq_region_retire": test_irq_region_retire();
         default: ;
       endcase
 
@@ -1913,4 +1923,5 @@ class spk_tb_env;
   `include "spk_tb_test_nonrep.svh"
   `include "spk_tb_test_close.svh"
   `include "spk_tb_test_slot.svh"
+  `include "spk_tb_test_ckpt.svh"
 endclass
