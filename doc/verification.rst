@@ -361,12 +361,14 @@ cannot reach its case while ``MAX_CKPT_PER_GROUP`` is two.
      - A group of three branches, each followed by a writer of x20, x21 or
        x22, has its first, second or third branch mispredict behind a chain
        of one to four ALU micro-ops. Its wrong path and the correct path
-       carry groups that read three registers of one bank and end in a
+       carry groups that read three registers of one bank and hold a
        branch. The restore must name the slot that RN2 gave the branch, and
        the correct path reads x20 to x22 as that checkpoint maps them. The
        test needs a restore of a third checkpoint, and a three-checkpoint
-       mispredict that arrives, or is restored, while RN2 holds a
-       checkpoint and AR a bank conflict.
+       mispredict that arrives while RN2 holds a checkpoint and AR a bank
+       conflict, so that the restore meets that checkpoint allocation. The
+       count of restore cycles that still show both is printed for
+       information.
    * - a write whose register is named by the third checkpoint taken in its
        WB cycle
      - ``ckpt3_filter``
@@ -395,7 +397,7 @@ cannot reach its case while ``MAX_CKPT_PER_GROUP`` is two.
      - A faulting load behind one or two writers of x5 and x6 enters precise
        mode through the committed checkpoint. The writers run again, retire
        one by one, and the load traps at the ROB head. The handler reads x5
-       and x6, which must hold the writers' values, and rewrites 20
+       and x6, which must hold the writers' values, and writes 21 other
        registers. Register conservation catches a register of the retirement
        map that the trap freed.
    * - a precise-mode replay bound to the committed checkpoint after a

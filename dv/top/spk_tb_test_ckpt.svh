@@ -133,7 +133,8 @@
   //--------------------------------------------------------------------------
 
   // A branch of a group that takes three checkpoints mispredicts while RN2 holds the next
-  // group's checkpoint and AR a bank conflict. The branch is the first, second or third taker
+  // group's checkpoint and AR a bank conflict. The branch is the first, second or third taker.
+  // The restore cycle is counted apart, because RN2 and AR are emptied in it
   task test_ckpt3_mispredict();
     int rounds;
     int regs[3];
@@ -260,8 +261,7 @@
         ckpt_groups3, restored3, by_rank[1], by_rank[2], by_rank[3], arrive_hits, restore_hits);
     need(restored3, "mispredict restore of a taker of a three-checkpoint group");
     need(by_rank[3], "mispredict restore of the third checkpoint of a group");
-    need(arrive_hits + restore_hits,
-         "three-checkpoint mispredict meeting a checkpoint in RN2 and a bank conflict");
+    need(arrive_hits, "three-checkpoint mispredict arriving with a checkpoint in RN2 and a bank conflict");
   endtask
 
   //--------------------------------------------------------------------------
