@@ -253,6 +253,9 @@ class spk_tb_env;
         k.commit_bp_pct = 5;
       end
       "perf_counters", "perf_reset":                                    perf_configure();
+      "ckpt3_mispredict", "ckpt3_filter", "ckpt3_replay", "ckpt3_committed",
+          "precise_retired_trap", "precise_retired_replay", "irq_region_retire":
+      configure_ckpt(test);
       "nonrep_store", "nonrep_random":                                  configure_nonrep(test);
       "precise_entry": begin
         k.allow_replay  = 1;
@@ -1983,6 +1986,13 @@ class spk_tb_env;
         "pair_bus": test_pair_bus();
         "pair_div": test_pair_div();
         "pair_pick": test_pair_pick();
+        "ckpt3_mispredict": test_ckpt3_mispredict();
+        "ckpt3_filter": test_ckpt3_filter();
+        "ckpt3_replay": test_ckpt3_replay();
+        "ckpt3_committed": test_ckpt3_committed();
+        "precise_retired_trap": test_precise_retired_trap();
+        "precise_retired_replay": test_precise_retired_replay();
+        "irq_region_retire": test_irq_region_retire();
         default: ;
       endcase
 
@@ -2013,4 +2023,5 @@ class spk_tb_env;
   `include "spk_tb_test_close.svh"
   `include "spk_tb_test_slot.svh"
   `include "spk_tb_test_pair.svh"
+  `include "spk_tb_test_ckpt.svh"
 endclass
