@@ -507,15 +507,15 @@ package spk_pkg;
 
   // Writer rank of every port in each register file, zero where the port writes no register
   // of that file. Select and the bank room count both read this one table.
-  localparam int RANK_W = 3;
+  localparam int PORT_RANK_W = 3;
   localparam int NUM_INT_RANKS = 6;
   localparam int NUM_FP_RANKS = 4;
 
-  localparam logic [NUM_PORTS-1:0][RANK_W-1:0] PORT_INT_RANK = {
+  localparam logic [NUM_PORTS-1:0][PORT_RANK_W-1:0] PORT_INT_RANK = {
     3'd0, 3'd0, 3'd0, 3'd6, 3'd5, 3'd4, 3'd3, 3'd2, 3'd1
   };
 
-  localparam logic [NUM_PORTS-1:0][RANK_W-1:0] PORT_FP_RANK = {
+  localparam logic [NUM_PORTS-1:0][PORT_RANK_W-1:0] PORT_FP_RANK = {
     3'd2, 3'd1, 3'd0, 3'd4, 3'd3, 3'd0, 3'd0, 3'd0, 3'd0
   };
 
