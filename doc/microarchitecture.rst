@@ -393,11 +393,13 @@ micro-op decides the queue, except that ALU micro-ops go to IA or IB.
 
 The first ALU micro-op in DS goes to whichever of IA and IB holds fewer
 entries by its registered count (``iq_dsp_count_ds``), IA on a tie, and the
-ALU micro-ops after it alternate between the two queues in slot order. The
-count is the occupancy at the start of the cycle, so the choice does not see
-the entries that issue or are written in the same cycle. Micro-ops without a
-queue (``UC_NOP`` and those with a decode-time exception) take no write and
-do not count in the alternation.
+ALU micro-ops after it alternate between the two queues in slot order. When
+either queue can take no write this cycle, every ALU micro-op goes to the
+emptier one instead, so that a full queue never holds up every other ALU
+micro-op of the group. The count is the occupancy at the start of the cycle,
+so the choice does not see the entries that issue or are written in the same
+cycle. Micro-ops without a queue (``UC_NOP`` and those with a decode-time
+exception) take no write and do not count in the alternation.
 
 A queue takes its arrivals in slot order, up to its writes a cycle and never
 past its free entries. The first micro-op that does not fit waits in DS with
@@ -405,7 +407,8 @@ every younger one, and the older ones are written. The micro-ops left in DS
 are the next cycle's group, so the oldest ALU micro-op among them is again
 the first of its group. For example, with IA at 30 entries and IB at 4, six
 ALU micro-ops go to IB, IA, IB, IA, IB and IA. The third one for IA finds no
-free entry and waits, and in the next cycle it goes to IB.
+free entry and waits, and in the next cycle it goes to IB. With IA at 32
+entries, all six go to IB, and the first four are written.
 
 Write k of a queue (``dsp_iq_write_ds[q][k]``) carries its k-th arrival, so
 the valid writes are a prefix with the oldest in k = 0. The payload of each

@@ -113,6 +113,7 @@ module spk_dispatch
   logic       [ DEC_WIDTH-1:0]                              alu_ds;
   logic       [ DEC_WIDTH-1:0]                              alu_other_ds;
   logic                                                     ib_emptier_ds;
+  logic                                                     alternate_ds;
   logic       [ DEC_WIDTH-1:0][  NUM_QUEUES-1:0]            target_ds;
   logic       [ DEC_WIDTH-1:0][  NUM_QUEUES-1:0][CNT_W-1:0] arrival_ds;
   logic       [NUM_QUEUES-1:0][WRITE_ROOM_W-1:0]            room_ds;
@@ -181,13 +182,17 @@ module spk_dispatch
   // Pick the emptier of IA and IB, IA on a tie
   assign ib_emptier_ds = iq_dsp_count_ds[Q_IB] < iq_dsp_count_ds[Q_IA];
 
+  // Send every ALU micro-op to the emptier queue while the other takes no write, so that
+  // alternation never parks a group behind a full queue
+  assign alternate_ds = room_ds[Q_IA] != '0 && room_ds[Q_IB] != '0;
+
   // Steer each slot to one queue
   always_comb begin
     for (int s = 0; s < DEC_WIDTH; s++) begin
       target_ds[s] = '0;
       if (alu_ds[s]) begin
-        target_ds[s][Q_IB] = ib_emptier_ds ^ alu_other_ds[s];
-        target_ds[s][Q_IA] = !(ib_emptier_ds ^ alu_other_ds[s]);
+        target_ds[s][Q_IB] = ib_emptier_ds ^ (alu_other_ds[s] && alternate_ds);
+        target_ds[s][Q_IA] = !(ib_emptier_ds ^ (alu_other_ds[s] && alternate_ds));
       end else if (queued_ds[s]) begin
         target_ds[s][fixed_queue(uop_ds[s].uclass)] = 1'b1;
       end
