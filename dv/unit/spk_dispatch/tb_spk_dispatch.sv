@@ -185,7 +185,8 @@ module tb_spk_dispatch;
   endfunction
 
   // Steer the DS group. ALU micro-ops alternate between IA and IB, the first one of the
-  // group to the queue with fewer entries (IA on a tie). Each queue takes its arrivals in
+  // group to the queue with fewer entries (IA on a tie). While IA or IB has no free entry,
+  // every ALU micro-op goes to the emptier one. Each queue takes its arrivals in
   // slot order up to its write limit and its free entries, and the first micro-op that does
   // not fit waits with every younger one.
   task automatic expect_dispatch(output bit adv[DEC_WIDTH], output int target[DEC_WIDTH]);
@@ -193,8 +194,10 @@ module tb_spk_dispatch;
     int emptier;
     int alu_seen;
     bit older_ok;
+    bit alternate;
     foreach (arrivals[q]) arrivals[q] = 0;
     emptier  = occupancy[1] < occupancy[0] ? 1 : 0;
+    alternate = occupancy[0] < Q_ENTRIES[0] && occupancy[1] < Q_ENTRIES[1];
     alu_seen = 0;
     older_ok = 1;
     for (int s = 0; s < DEC_WIDTH; s++) begin
@@ -203,7 +206,7 @@ module tb_spk_dispatch;
       queued = ds_valid[s] && !ds_uop[s].exc_valid && ds_uop[s].uclass != UC_NOP;
       target[s] = -1;
       if (queued && ds_uop[s].uclass == UC_ALU) begin
-        target[s] = alu_seen % 2 == 0 ? emptier : 1 - emptier;
+        target[s] = (alu_seen % 2 == 0 || !alternate) ? emptier : 1 - emptier;
         alu_seen++;
       end else if (queued) begin
         target[s] = class_queue(ds_uop[s].uclass);
@@ -704,19 +707,29 @@ module tb_spk_dispatch;
     step(1'b0);
     expect_cycle("IA 30 IB 4, last ALU", '{NONE, NONE, NONE, NONE, NONE, IB}, '{0, 0, 0, 0, 0, 1});
 
-    // Both full: nothing moves, IA is the target on the tie, then one IB entry frees
+    // Both full: nothing moves, every ALU micro-op waits for IA on the tie, then one entry
+    // frees in IB and one in IA
     load_group('{UC_ALU, UC_ALU, UC_ALU, UC_ALU});
     hold_counts(32, 32, 0, 0, 0);
     step(1'b0);
-    expect_cycle("both full", '{IA, IB, IA, IB, NONE, NONE}, '{0, 0, 0, 0, 0, 0});
+    expect_cycle("both full", '{IA, IA, IA, IA, NONE, NONE}, '{0, 0, 0, 0, 0, 0});
     step(1'b0);
-    expect_cycle("both full, held", '{IA, IB, IA, IB, NONE, NONE}, '{0, 0, 0, 0, 0, 0});
+    expect_cycle("both full, held", '{IA, IA, IA, IA, NONE, NONE}, '{0, 0, 0, 0, 0, 0});
     hold_counts(32, 31, 0, 0, 0);
     step(1'b0);
-    expect_cycle("IA full, IB 31", '{IB, IA, IB, IA, NONE, NONE}, '{1, 0, 0, 0, 0, 0});
+    expect_cycle("IA full, IB 31", '{IB, IB, IB, IB, NONE, NONE}, '{1, 0, 0, 0, 0, 0});
     hold_counts(31, 32, 0, 0, 0);
     step(1'b0);
-    expect_cycle("IA 31, IB full", '{NONE, IA, IB, IA, NONE, NONE}, '{0, 1, 0, 0, 0, 0});
+    expect_cycle("IA 31, IB full", '{NONE, IA, IA, IA, NONE, NONE}, '{0, 1, 0, 0, 0, 0});
+
+    // A full IA sends all six ALU micro-ops to IB, four this cycle and two the next
+    load_group('{UC_ALU, UC_ALU, UC_ALU, UC_ALU, UC_ALU, UC_ALU});
+    hold_counts(32, 4, 0, 0, 0);
+    step(1'b0);
+    expect_cycle("IA full, six ALU", '{IB, IB, IB, IB, IB, IB}, '{1, 1, 1, 1, 0, 0});
+    hold_counts(32, 8, 0, 0, 0);
+    step(1'b0);
+    expect_cycle("IA full, last two ALU", '{NONE, NONE, NONE, NONE, IB, IB}, '{0, 0, 0, 0, 1, 1});
 
     // ST takes two writes a cycle and stops at its 16 entries
     load_group('{UC_STORE, UC_STORE, UC_STORE, UC_STORE, UC_STORE});
