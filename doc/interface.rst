@@ -311,15 +311,29 @@ Dependent single-cycle micro-ops issue in consecutive cycles: a consumer of
 an ALU micro-op on any port can be presented in the cycle after its producer.
 
 The divide units on I3 (``UC_DIV``) and F1 (``UC_FDIV``) need not be
-pipelined, because at most one divide is in flight on each of these ports.
-After a divide is presented, the next divide on the same port is presented
-only once the previous result has been presented on the port's own result bus
-(integer bus 3 for I3, FP bus 1 for F1) and registered, so no earlier than
-four cycles after that result. A divide that a redirect flushes or that the
-kill output drops frees its unit as well, and the next divide can then arrive
-as soon as two cycles after it. The unit must drop such a divide and accept
-the next one. ALU, multiply and FP-to-integer micro-ops on I3, and FP arithmetic on
-F1, keep issuing while a divide is in flight.
+pipelined, because each of these ports has at most one divide in flight.
+Once a divide has been presented, the block presents no other divide on the
+same port until one of the events below has ended it. The table gives the
+first cycle in which the next divide can be presented.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event that ends the divide
+     - Next divide on the port, at the earliest
+   * - its result (matched by ROB id) is presented on the port's own result
+       bus (integer bus 3 for I3, FP bus 1 for F1) in cycle x
+     - cycle x+4
+   * - the flush output, valid in cycle f, flushes it
+     - cycle f+2
+   * - the load-miss cancel of a load that it depends on is presented in
+       cycle c, so the divide is presented with its kill in c+1 or c+2
+     - cycle c+4
+
+The unit must drop a flushed or killed divide and accept the next one. ALU,
+multiply and FP-to-integer micro-ops on I3, and FP arithmetic on F1, keep
+issuing while a divide is in flight. No bus cycle is reserved for the divide
+result, which follows the rule for variable-latency results in Bank room.
 
 Result buses
 ------------
@@ -864,7 +878,7 @@ holds, in this order:
      - ``STALL_CKPT``
      - the checkpoints that slots 0 to n need exceed the free checkpoint
        slots, counting the slots that the commit of the same cycle frees
-       (at most two a group)
+       (at most three a group)
    * - 5
      - ``STALL_LSQ``
      - slots 0 to n hold more ``UC_LOAD`` micro-ops than
