@@ -137,10 +137,10 @@ stages is younger than any restore point.
        filled by dispatch from the bank read
    * - ``dsp_all_adv_ds[s]``
      - slot s of DS is written to a queue this cycle
-   * - ``dsp_iq_write_ds[p][k]``
-     - up to two queue writes per port a cycle, older in k = 0
-   * - ``iq_dsp_count_ds[p]``
-     - registered occupancy of queue p (0 to 16)
+   * - ``dsp_iq_write_ds[q][k]``
+     - writes into queue q this cycle, up to four (ST two), older in k = 0
+   * - ``iq_dsp_count_ds[q]``
+     - registered occupancy of queue q (0 to 32, ST 0 to 16)
    * - ``iq_all_wake_is[b]``
      - tag broadcast for bus b: valid in cycle w means the result arrives on
        bus b in cycle w+2 (for a load, if it hits). Single-cycle producers
@@ -259,7 +259,8 @@ them must keep its meaning here.
      - ``rcv_all_restore_rs``, ``rat_rcv_committed_rt``
      - restore point, committed checkpoint slot
    * - ``probe_select_is``
-     - ``select_is`` inside each issue queue (``g_iq[p].u_iq``)
+     - ``select_is`` of each pick inside each issue queue
+       (``g_iq[q].u_iq``), indexed by port
      - the split of the issue delay in ``rand_stream``
 
 The AR register is not a net of ``spk_top``, so the testbench rebuilds it. A
@@ -289,7 +290,12 @@ so a checkpoint inside the group holds the map, the counts and the live column
 as they stand after its micro-op and before the younger slots of the same
 group. The three copies are written in the same cycle through three write
 ports of the map store, and the live masks and the count store take three
-column writes.
+column writes. The live masks write the speculative column in the same
+cycle. A copy can therefore name only a register that the speculative column
+named at the start of the cycle, or one that the group allocates and that no
+result can carry yet, so the filter of that cycle, which reads the masks as
+they stood at its start, never drops a write to a register that a copy
+names.
 
 Every micro-op that takes no checkpoint is bound to the nearest older
 checkpoint, which can be one taken earlier in its own group. The register of a
@@ -306,8 +312,10 @@ retires. In that cycle the commit list names the new committed slot, and the
 old committed slot and any earlier slot in the list are freed. The room that
 RN1 compares against is the free count plus the slots that the commit list of
 the same cycle frees, so a slot can be allocated again in the cycle that frees
-it. The idle close uses the same room, and is never taken in a cycle that
-applies a restore. The freelist drops the allocation vector of a freed slot at
+it. The free count drops by the takers of a group at the end of the RN1
+cycle that assigns their slots, so a group in RN2 is already counted when the
+next group is sized. The idle close uses the same room, and is never taken in
+a cycle that applies a restore. The freelist drops the allocation vector of a freed slot at
 the end of that cycle, and an allocation bound to the slot in the same cycle
 is kept, because the allocation vector takes the new bit over the drop. A
 live-mask column is never cleared when its slot is freed. The slot only leaves
@@ -350,6 +358,33 @@ waits on comes from the ROB's free count, which equals the ROB size exactly
 when the ROB is empty. No request is decided in a different cycle than
 before, so retire still stops in every restore cycle and a mispredict still
 reaches RN1 two cycles after it is resolved.
+
+Recovery
+--------
+
+``spk_recover`` chooses one request a cycle and drives
+``rcv_all_restore_rs``, which every unit applies at the end of that cycle.
+Nothing retires in a restore cycle. A region can retire whole in one cycle,
+so an interrupt that restored the committed checkpoint in that cycle would
+otherwise run the region and its stores again.
+
+Outside precise mode a request restores a checkpoint slot, as described in
+Checkpoints. In precise mode a serializing retire, an interrupt, a trap and a
+replay bound to the committed checkpoint restore the retirement map instead.
+That restore differs from a slot restore in three ways:
+
+- The speculative map and the speculative live column take the retirement
+  map, and the committed slot takes its map, column and per-bank counts.
+- The freelist frees every register whose bit in the retirement-map live
+  column is clear, drops every allocation vector and recounts the mapped
+  registers of each bank from that column. Returning the committed slot's
+  allocation vector would be wrong, because a micro-op renamed and retired
+  in precise mode after the committed checkpoint has its register in that
+  vector, and the retirement map still names it.
+- The oldest flushed micro-op is the ROB head (after a serializing retire,
+  the micro-op after the serializing one, which is then the head). Micro-ops
+  after the committed checkpoint can have retired one by one, so a restart
+  after the checkpoint would run them again.
 
 Steering
 --------
