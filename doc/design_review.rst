@@ -10,15 +10,18 @@ register conservation checker in top-level tests, and finding 20 by the
 random run of the formal harnesses. Findings 21 to 26 came from a review of
 the write-queue room count that lets the queue fill all 8 entries, and
 findings 27 to 30 from a review of checkpoint slots and ROB entries taken
-again in the cycle that frees them. Both reviews worked from the
+again in the cycle that frees them. Findings 31 to 40 came from two reviews
+of the paired issue queues and three checkpoints a group, findings 31 to 34
+from the review of the plan for that change and findings 35 to 40 from a
+fresh review of the changed text. Each of these reviews worked from the
 requirements and the changed text alone.
 
 A finding is closed when the test or run in the last column passes. Where
 that column says "not built yet", no test covers the case so far, and the
 sentence after it says what is missing. The outcomes were read from
 ``make test`` and the unit tests. Severity is critical
-for a case that corrupts architectural state or hangs, and major for a
-missed performance target or timing budget.
+for a case that corrupts architectural state or hangs, major for a missed
+performance target or timing budget, and minor otherwise.
 
 .. list-table::
    :header-rows: 1
@@ -141,13 +144,14 @@ missed performance target or timing budget.
        two a cycle, and DS has no prefix advance, so DS waits for ever. A
        serial per-slot steering chain does not fit in 3.0 ns.
      - major
-     - Steering is parallel, by queue rank (the k-th micro-op of a class
-       with few queues goes to the queue of rank k modulo its open queues,
-       and ALU and FP arithmetic micro-ops take the write slots the other
-       classes leave, one per queue in rank order before any second one),
-       and DS advances a prefix.
-     - ``steer_uneven`` passes. ``spk_dispatch`` synthesized alone misses
-       3.0 ns by 168 ps with 600 ps port budgets, listed as a known issue
+     - Steering is parallel and DS advances a prefix. With the paired
+       queues every class but ALU has one queue, ALU micro-ops alternate
+       between IA and IB starting with the emptier one, and each of IA, IB,
+       LD and FP takes four writes a cycle. This replaces steering by queue
+       rank over the nine per-port queues on which the finding was raised.
+     - ``steer_uneven``. The unit synthesis of ``spk_dispatch`` (+351 ps
+       at the slow corner) was measured on the steering of the per-port
+       queues. No figure is recorded yet for the paired-queue steering
    * - 12
      - A load replayed for a memory-order violation is bound to a checkpoint
        older than the store that detected it. The restore squashes the
@@ -349,3 +353,103 @@ missed performance target or timing budget.
      - The account counts the room as the free count plus the slots that the
        commit of the cycle frees.
      - ``rand_stream`` with ``+RATE_DETAIL``
+   * - 31
+     - I3 selects a 3-cycle multiply in cycle t and a 1-cycle ALU micro-op in
+       t+2, so both drive integer bus 3 in t+4. Two divides selected a cycle
+       apart on I3 or F1 meet a busy divider. With both ports of a pair in
+       one queue, a shared reservation would also hold back the other port.
+     - critical
+     - Each port keeps its own result-bus reservation and divider busy bit,
+       set and checked at its own select.
+     - ``spk_iq`` unit test (bus reservation of I3, busy divider),
+       ``pair_bus``, ``pair_div``, and the check of one result a bus a cycle
+       in the execution model of every top-level test. All pass
+   * - 32
+     - In precise mode micro-op m1 is renamed after the committed checkpoint,
+       takes P50 (in that checkpoint's allocation vector) and retires. Then
+       m2 traps at the head. Returning the allocation vector frees P50 while
+       the retirement map still names it.
+     - critical
+     - A restore of the retirement map frees every register that the
+       retirement-map live column does not name, and recounts each bank's
+       mapped registers.
+     - ``precise_retired_trap``, with the register conservation checker.
+       Passes
+   * - 33
+     - In precise mode m1 retires, then a store reports a violation on m3,
+       which is bound to the committed checkpoint. A restart after that
+       checkpoint runs m1 again.
+     - critical
+     - Every restore of the retirement map restarts at the ROB head.
+     - ``precise_retired_replay`` (every retired micro-op commits exactly
+       once). Passes
+   * - 34
+     - A whole region retires in cycle t, and an interrupt accepted in t
+       restores the committed checkpoint as it stood at the start of t. The
+       region and its store run again.
+     - critical
+     - Retire stops in every restore cycle.
+     - ``irq_region_retire`` (every store commits exactly once). Passes
+   * - 35
+     - A divide selected in the cycle in which it is killed sets the divider
+       busy bit, which no result then clears, so the port never issues
+       another divide.
+     - critical
+     - In ``spk_iq`` a divide select that the restore of the same cycle
+       squashes does not set the bit, and an entry that the registered load
+       cancel hits is not selected. The bit carries the divide's load
+       dependence and is cleared by a flush or a load cancel that kills the
+       divide, as well as by a result with its ROB id on the port's bus.
+     - ``spk_iq`` unit test (divider freed by a restore, divide killed by a
+       load cancel), ``pair_div`` and ``redirect_storm``. All pass
+   * - 36
+     - A divide result has no bus cycle and no bank room reserved at select.
+     - critical
+     - No hardware change. The execution unit presents a variable-latency
+       result only in a cycle in which its bus carries no fixed-latency
+       result and the bank room covers its rank (the interface guide, Bank
+       room). The wait is bounded, because the ROB fills and rename stops.
+     - ``load_stress``, ``pair_div`` and the check of one result a bus a
+       cycle. All pass
+   * - 37
+     - The free count of checkpoint slots seems to leave out the takers of
+       the group in RN2, so that the next group could be given the same
+       slots.
+     - critical
+     - Not a fault. ``spk_rat`` lowers its free count by the takers of a
+       group at RN1, in the cycle their slots are assigned. The Checkpoints
+       section of the microarchitecture guide now says so.
+     - ``spk_rat`` unit test (a third taker held back with two slots free)
+       and ``ckpt3_mispredict``. Both pass
+   * - 38
+     - The write filter seems to miss a checkpoint column that is written in
+       the same cycle as the result.
+     - critical
+     - Not a fault. ``spk_live`` writes the speculative column and the
+       checkpoint columns in the same RN2 cycle, so the masks at the start of
+       the WB cycle already name any register that a copy names. The
+       Checkpoints section of the microarchitecture guide now says so.
+     - ``filter_ckpt``, ``ckpt3_filter`` and the ``filter_safe`` proof.
+       All pass, the proof bounded at 5 steps with full groups and
+       6 with groups of two
+   * - 39
+     - Strict alternation sends every other ALU micro-op to a full IA or IB,
+       and the rest of the group waits in DS behind it.
+     - minor
+     - In ``spk_dispatch``, while either queue can take no write, every ALU
+       micro-op goes to the emptier one.
+     - ``steer_uneven`` passes. The ``spk_dispatch`` unit test fails at seed
+       11, because its steering model still alternates in every case and
+       expects a stall in DS (cycle 59) where the block now writes the group
+       into the emptier queue. A directed unit case of six ALU micro-ops
+       against a full IA is not built yet
+   * - 40
+     - On I3 the bus reservations of older multiplies can keep an
+       FP-to-integer micro-op waiting behind younger multiplies. The
+       per-port queues behaved the same.
+     - minor
+     - No change. The wait is bounded, because the ROB fills and rename
+       stops.
+     - Not built yet. No test has a case of its own. A directed case of an
+       FP-to-integer micro-op behind a stream of multiplies on I3 would show
+       the wait.
