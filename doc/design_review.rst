@@ -438,11 +438,10 @@ performance target or timing budget, and minor otherwise.
      - minor
      - In ``spk_dispatch``, while either queue can take no write, every ALU
        micro-op goes to the emptier one.
-     - ``steer_uneven`` passes. The ``spk_dispatch`` unit test fails at seed
-       11, because its steering model still alternates in every case and
-       expects a stall in DS (cycle 59) where the block now writes the group
-       into the emptier queue. A directed unit case of six ALU micro-ops
-       against a full IA is not built yet
+     - The ``spk_dispatch`` unit test, whose steering model sends every ALU
+       micro-op to the emptier queue while the other is full, with the
+       directed cases "IA full, six ALU" and "IA full, IB 31", and
+       ``steer_uneven``
    * - 40
      - On I3 the bus reservations of older multiplies can keep an
        FP-to-integer micro-op waiting behind younger multiplies. The
