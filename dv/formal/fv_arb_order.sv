@@ -64,13 +64,10 @@ module fv_arb_order
   );
 
   // Hold reset in the first cycle only
-  logic first_q = 1'b1;
-
-  always_ff @(posedge clk) first_q <= 1'b0;
-
-  always_comb begin
-    assume (rst_n == !first_q);
-  end
+  spk_formal_reset u_reset (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
 
   // Reference AR register, loaded when the group fires and emptied by advance
   logic     [DEC_WIDTH-1:0]              ref_valid_q;

@@ -131,32 +131,35 @@ module fv_filter_safe
   // A checkpoint slot counts from the cycle after its group fires. A
   // checkpoint that the RN2 group takes in this cycle is the speculative map
   // after its slot, built here from the map and the group.
+  typedef logic [1:0][LREGS-1:0][PREG_W-1:0] maps_t;
+  typedef logic [1:0][MAX_PREGS-1:0] names_t;
 
-  logic [1:0][MAX_PREGS-1:0] named;
-  logic [1:0][MAX_PREGS-1:0] ckpt_named;
-  logic [1:0][MAX_PREGS-1:0] group_named;
-  logic                      ckpt_taken;
-  always_comb begin
-    logic [1:0][LREGS-1:0][PREG_W-1:0] maps;
-    named = '0;
-
-    // Speculative and retirement maps
+  // Mark the registers that a map names, leaving out x0
+  function automatic names_t names_of(maps_t maps);
+    names_t names;
+    names = '0;
     for (int f = 0; f < 2; f++) begin
       for (int l = 0; l < LREGS; l++) begin
-        if (!(f == 0 && l == 0)) begin
-          named[f][spec_maps[f][l]]   = 1'b1;
-          named[f][retire_maps[f][l]] = 1'b1;
-        end
+        if (!(f == 0 && l == 0)) names[f][maps[f][l]] = 1'b1;
       end
     end
+    return names;
+  endfunction
+
+  names_t named;
+  names_t ckpt_named;
+  names_t group_named;
+  logic   ckpt_taken;
+
+  always_comb begin
+    maps_t maps;
+
+    // Speculative and retirement maps
+    named = names_of(spec_maps) | names_of(retire_maps);
 
     // Checkpoints already taken
     for (int j = 0; j < SLOTS; j++) begin
-      for (int f = 0; f < 2; f++) begin
-        for (int l = 0; l < LREGS; l++) begin
-          if (ckpt_written[j] && !(f == 0 && l == 0)) named[f][ckpt_maps[j][f][l]] = 1'b1;
-        end
-      end
+      if (ckpt_written[j]) named |= names_of(ckpt_maps[j]);
     end
 
     // Checkpoints taken by the group in this cycle
@@ -172,24 +175,13 @@ module fv_filter_safe
       end
       if (fire_rn2 && group_rn2[s].valid && group_rn2[s].ckpt_valid) begin
         ckpt_taken = 1'b1;
-        for (int f = 0; f < 2; f++) begin
-          for (int l = 0; l < LREGS; l++) begin
-            if (!(f == 0 && l == 0)) begin
-              named[f][maps[f][l]] = 1'b1;
-              ckpt_named[f][maps[f][l]] = 1'b1;
-            end
-          end
-        end
+        ckpt_named |= names_of(maps);
       end
     end
+    named |= ckpt_named;
 
     // Map after the whole group, for the cover below
-    group_named = '0;
-    for (int f = 0; f < 2; f++) begin
-      for (int l = 0; l < LREGS; l++) begin
-        if (!(f == 0 && l == 0)) group_named[f][maps[f][l]] = 1'b1;
-      end
-    end
+    group_named = names_of(maps);
   end
 
   // A write to a named register is kept

@@ -124,13 +124,10 @@ module fv_fl_conserve
   );
 
   // Hold reset in the first cycle only
-  logic first_q = 1'b1;
-
-  always_ff @(posedge clk) first_q <= 1'b0;
-
-  always_comb begin
-    assume (rst_n == !first_q);
-  end
+  spk_formal_reset u_reset (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
 
   // Registers held outside the freelist. A young register was allocated after
   // the committed checkpoint and is returned by a restore of an older slot.

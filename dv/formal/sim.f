@@ -8,6 +8,7 @@ rtl/spk_ckpt_pick.sv
 rtl/spk_live_file.sv
 rtl/spk_live.sv
 rtl/spk_arb.sv
+dv/formal/spk_formal_reset.sv
 dv/formal/spk_formal_env.sv
 dv/formal/spk_formal_rename.sv
 dv/formal/fv_reg_conserve.sv

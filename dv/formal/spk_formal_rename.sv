@@ -181,10 +181,13 @@ module spk_formal_rename
   endfunction
 
   logic [DEC_WIDTH-1:0] group_ckpt_rn2;
+  logic                 three_ckpts_rn2;
 
   always_comb begin
-    for (int s = 0; s < DEC_WIDTH; s++)
-    group_ckpt_rn2[s] = group_rn2[s].valid && group_rn2[s].ckpt_valid;
+    for (int s = 0; s < DEC_WIDTH; s++) begin
+      group_ckpt_rn2[s] = group_rn2[s].valid && group_rn2[s].ckpt_valid;
+    end
+    three_ckpts_rn2 = fire_rn2 && $countones(group_ckpt_rn2) == MAX_CKPT_PER_GROUP;
     for (int j = 0; j < SLOTS; j++) begin
       ckpt_written[j] = slot_in_ring(ring_committed, ring_young, CKPT_W'(j));
       if (close_rn2.valid && close_rn2.slot == CKPT_W'(j)) ckpt_written[j] = 1'b0;
@@ -195,13 +198,10 @@ module spk_formal_rename
   end
 
   // Hold reset in the first cycle only
-  logic first_q = 1'b1;
-
-  always_ff @(posedge clk) first_q <= 1'b0;
-
-  always_comb begin
-    assume (rst_n == !first_q);
-  end
+  spk_formal_reset u_reset (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
 
   logic reset_done_q;
 
@@ -264,7 +264,7 @@ module spk_formal_rename
   // A group with three checkpoints fires
 `ifndef FORMAL_NARROW
   c_three_ckpts :
-  cover property (@(posedge clk) check_en && fire_rn2 && $countones(group_ckpt_rn2) == 3);
+  cover property (@(posedge clk) check_en && three_ckpts_rn2);
 `endif
 
   // Full groups stop one step short of a retired register coming back, which

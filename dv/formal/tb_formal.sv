@@ -94,65 +94,38 @@ module tb_formal;
   logic                                                   fl_restore_map_rs;
   logic   [            CKPT_W-1:0]                        fl_restore_slot_rs;
 
-  fv_fl_conserve #(
-      .FP_FILE(1'b0)
-  ) u_fl_int (
-      .clk                  (clk),
-      .rst_n                (rst_n),
-      .any_req_rn1          (fl_req_rn1),
-      .any_take_rn1         (fl_take_rn1),
-      .any_bound_rn1        (fl_bound_rn1),
-      .any_fire_rn2         (fl_fire_rn2),
-      .any_map_rn2          (fl_map_rn2),
-      .any_dst_rn2          (fl_dst_rn2),
-      .any_prev_rn2         (fl_prev_rn2),
-      .any_pick_valid_rn2   (fl_pick_valid_rn2),
-      .any_pick_slot_rn2    (fl_pick_slot_rn2),
-      .any_pick_index_rn2   (fl_pick_index_rn2),
-      .any_close_rn2        (fl_close_rn2),
-      .any_ring_committed_rs(fl_ring_committed_rs),
-      .any_retire_valid_rt  (fl_retire_valid_rt),
-      .any_retire_file_rt   (fl_retire_file_rt),
-      .any_retire_dst_rt    (fl_retire_dst_rt),
-      .any_retire_prev_rt   (fl_retire_prev_rt),
-      .any_commit_valid_rt  (fl_commit_valid_rt),
-      .any_commit_slot_rt   (fl_commit_slot_rt),
-      .any_committed_rt     (fl_committed_rt),
-      .any_retire_map_rt    (fl_retire_map_rt),
-      .any_restore_rs       (fl_restore_rs),
-      .any_restore_map_rs   (fl_restore_map_rs),
-      .any_restore_slot_rs  (fl_restore_slot_rs)
-  );
-
-  fv_fl_conserve #(
-      .FP_FILE(1'b1)
-  ) u_fl_fp (
-      .clk                  (clk),
-      .rst_n                (rst_n),
-      .any_req_rn1          (fl_req_rn1),
-      .any_take_rn1         (fl_take_rn1),
-      .any_bound_rn1        (fl_bound_rn1),
-      .any_fire_rn2         (fl_fire_rn2),
-      .any_map_rn2          (fl_map_rn2),
-      .any_dst_rn2          (fl_dst_rn2),
-      .any_prev_rn2         (fl_prev_rn2),
-      .any_pick_valid_rn2   (fl_pick_valid_rn2),
-      .any_pick_slot_rn2    (fl_pick_slot_rn2),
-      .any_pick_index_rn2   (fl_pick_index_rn2),
-      .any_close_rn2        (fl_close_rn2),
-      .any_ring_committed_rs(fl_ring_committed_rs),
-      .any_retire_valid_rt  (fl_retire_valid_rt),
-      .any_retire_file_rt   (fl_retire_file_rt),
-      .any_retire_dst_rt    (fl_retire_dst_rt),
-      .any_retire_prev_rt   (fl_retire_prev_rt),
-      .any_commit_valid_rt  (fl_commit_valid_rt),
-      .any_commit_slot_rt   (fl_commit_slot_rt),
-      .any_committed_rt     (fl_committed_rt),
-      .any_retire_map_rt    (fl_retire_map_rt),
-      .any_restore_rs       (fl_restore_rs),
-      .any_restore_map_rs   (fl_restore_map_rs),
-      .any_restore_slot_rs  (fl_restore_slot_rs)
-  );
+  // Check both register files
+  for (genvar f = 0; f < 2; f++) begin : g_fl
+    fv_fl_conserve #(
+        .FP_FILE(1'(f))
+    ) u_fl (
+        .clk                  (clk),
+        .rst_n                (rst_n),
+        .any_req_rn1          (fl_req_rn1),
+        .any_take_rn1         (fl_take_rn1),
+        .any_bound_rn1        (fl_bound_rn1),
+        .any_fire_rn2         (fl_fire_rn2),
+        .any_map_rn2          (fl_map_rn2),
+        .any_dst_rn2          (fl_dst_rn2),
+        .any_prev_rn2         (fl_prev_rn2),
+        .any_pick_valid_rn2   (fl_pick_valid_rn2),
+        .any_pick_slot_rn2    (fl_pick_slot_rn2),
+        .any_pick_index_rn2   (fl_pick_index_rn2),
+        .any_close_rn2        (fl_close_rn2),
+        .any_ring_committed_rs(fl_ring_committed_rs),
+        .any_retire_valid_rt  (fl_retire_valid_rt),
+        .any_retire_file_rt   (fl_retire_file_rt),
+        .any_retire_dst_rt    (fl_retire_dst_rt),
+        .any_retire_prev_rt   (fl_retire_prev_rt),
+        .any_commit_valid_rt  (fl_commit_valid_rt),
+        .any_commit_slot_rt   (fl_commit_slot_rt),
+        .any_committed_rt     (fl_committed_rt),
+        .any_retire_map_rt    (fl_retire_map_rt),
+        .any_restore_rs       (fl_restore_rs),
+        .any_restore_map_rs   (fl_restore_map_rs),
+        .any_restore_slot_rs  (fl_restore_slot_rs)
+    );
+  end
 
   // Draw a register from a few rows so that banks collide
   function automatic ren_src_t draw_src();
@@ -276,17 +249,15 @@ module tb_formal;
       closes += 32'(u_reg_conserve.u_rename.u_env.close_mark);
       arb_stalls += 32'(u_arb_order.accept && |(u_arb_order.ref_valid_q & ~u_arb_order.ref_adv));
       arb_splits += 32'(|u_arb_order.ref_split);
-      fl_grants += 32'($countones(u_fl_int.grant_rn1));
+      fl_grants += 32'($countones(g_fl[0].u_fl.grant_rn1));
       fl_returns += 32'(fl_restore_rs && !fl_restore_map_rs &&
-                        |(u_fl_int.young_q & u_fl_int.held_q & ~u_fl_int.held_d));
+                        |(g_fl[0].u_fl.young_q & g_fl[0].u_fl.held_q & ~g_fl[0].u_fl.held_d));
       all_used += 32'(u_reg_conserve.u_rename.ring_free == '0);
       all_used_restores += 32'(u_reg_conserve.u_rename.ring_free == '0 &&
                                u_reg_conserve.u_rename.restore_rs.valid &&
                                !u_reg_conserve.u_rename.restore_rs.retire_map);
       reused += 32'(u_reg_conserve.u_rename.reuse_rn1);
-      three_ckpts += 32'(u_reg_conserve.u_rename.fire_rn2 && $countones(
-          u_reg_conserve.u_rename.group_ckpt_rn2
-      ) == 3);
+      three_ckpts += 32'(u_reg_conserve.u_rename.three_ckpts_rn2);
       int_empty += 32'(u_reg_conserve.u_rename.free_regs[0] == '0);
       named_by_ckpt += 32'(u_filter_safe.write_named_by_ckpt);
       dropped_at_ckpt += 32'(u_filter_safe.write_dropped_at_ckpt);
