@@ -1,14 +1,17 @@
 [tasks]
 wide group_wide
 narrow group_narrow
+triple group_triple
 wide_cover group_wide cover
 narrow_cover group_narrow cover
+triple_cover group_triple cover
 
 [options]
 ~cover: mode bmc
 cover: mode cover
 group_wide: depth 5
 group_narrow: depth 6
+group_triple: depth 6
 
 [engines]
 ~cover: smtbmc bitwuzla
@@ -17,6 +20,7 @@ cover: smtbmc yices
 [script]
 group_wide: read_slang -D FORMAL -D FORMAL_WIDE -G HEAD_SLOTS=6 --top fv_reg_conserve spk_pkg.sv spk_rat_ckpt.sv spk_rat.sv spk_freelist_file.sv spk_freelist.sv spk_live_ring.sv spk_ckpt_pick.sv spk_formal_reset.sv spk_formal_env.sv spk_formal_rename.sv fv_reg_conserve.sv
 group_narrow: read_slang -D FORMAL -D FORMAL_NARROW -G HEAD_SLOTS=2 --top fv_reg_conserve spk_pkg.sv spk_rat_ckpt.sv spk_rat.sv spk_freelist_file.sv spk_freelist.sv spk_live_ring.sv spk_ckpt_pick.sv spk_formal_reset.sv spk_formal_env.sv spk_formal_rename.sv fv_reg_conserve.sv
+group_triple: read_slang -D FORMAL -D FORMAL_TRIPLE -G HEAD_SLOTS=3 --top fv_reg_conserve spk_pkg.sv spk_rat_ckpt.sv spk_rat.sv spk_freelist_file.sv spk_freelist.sv spk_live_ring.sv spk_ckpt_pick.sv spk_formal_reset.sv spk_formal_env.sv spk_formal_rename.sv fv_reg_conserve.sv
 prep -top fv_reg_conserve
 
 [files]

@@ -197,6 +197,41 @@ module spk_formal_rename
     end
   end
 
+  // Mark the slots last written by a group with three checkpoints, and the
+  // cycle after a restore to one of them
+  logic [SLOTS-1:0] three_slots_q;
+  logic             three_restored_q;
+  logic             three_restore_rs;
+
+  always_comb begin
+    three_restore_rs = 1'b0;
+    for (int j = 0; j < SLOTS; j++) begin
+      if (restore_rs.valid && !restore_rs.retire_map && restore_rs.slot == CKPT_W'(j) &&
+          three_slots_q[j]) begin
+        three_restore_rs = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      three_slots_q    <= '0;
+      three_restored_q <= 1'b0;
+    end else begin
+      three_restored_q <= three_restore_rs;
+      for (int j = 0; j < SLOTS; j++) begin
+        if (close_rn2.valid && !restore_rs.valid && close_rn2.slot == CKPT_W'(j)) begin
+          three_slots_q[j] <= 1'b0;
+        end
+        for (int s = 0; s < DEC_WIDTH; s++) begin
+          if (fire_rn2 && group_ckpt_rn2[s] && group_rn2[s].ckpt == CKPT_W'(j)) begin
+            three_slots_q[j] <= three_ckpts_rn2;
+          end
+        end
+      end
+    end
+  end
+
   // Hold reset in the first cycle only
   spk_formal_reset u_reset (
       .clk  (clk),
@@ -265,6 +300,13 @@ module spk_formal_rename
 `ifndef FORMAL_NARROW
   c_three_ckpts :
   cover property (@(posedge clk) check_en && three_ckpts_rn2);
+`endif
+
+  // The state restored from a checkpoint of a group with three checkpoints is
+  // checked one step after the restore, which the wide depth does not reach
+`ifdef FORMAL_TRIPLE
+  c_three_ckpts_restored :
+  cover property (@(posedge clk) check_en && three_restored_q);
 `endif
 
   // Full groups stop one step short of a retired register coming back, which

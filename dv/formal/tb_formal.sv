@@ -233,6 +233,7 @@ module tb_formal;
   int unsigned all_used_restores = 0;
   int unsigned reused = 0;
   int unsigned three_ckpts = 0;
+  int unsigned three_restores = 0;
   int unsigned int_empty = 0;
   int unsigned named_by_ckpt = 0;
   int unsigned dropped_at_ckpt = 0;
@@ -258,6 +259,7 @@ module tb_formal;
                                !u_reg_conserve.u_rename.restore_rs.retire_map);
       reused += 32'(u_reg_conserve.u_rename.reuse_rn1);
       three_ckpts += 32'(u_reg_conserve.u_rename.three_ckpts_rn2);
+      three_restores += 32'(u_reg_conserve.u_rename.three_restore_rs);
       int_empty += 32'(u_reg_conserve.u_rename.free_regs[0] == '0);
       named_by_ckpt += 32'(u_filter_safe.write_named_by_ckpt);
       dropped_at_ckpt += 32'(u_filter_safe.write_dropped_at_ckpt);
@@ -309,7 +311,8 @@ module tb_formal;
       $display("tb_formal: %0d cycles with every checkpoint in use, %0d restores in them",
                all_used, all_used_restores);
       $display("tb_formal: %0d registers handed out again after retire", reused);
-      $display("tb_formal: %0d groups fired with three checkpoints", three_ckpts);
+      $display("tb_formal: %0d groups fired with three checkpoints, %0d restores to their slots",
+               three_ckpts, three_restores);
       $display("tb_formal: %0d cycles with the integer freelist empty", int_empty);
       $display("tb_formal: %0d writes named only by a new checkpoint, %0d dropped as it is taken",
                named_by_ckpt, dropped_at_ckpt);
@@ -317,7 +320,7 @@ module tb_formal;
                three_reads, partial_advances);
       if (kept == 0 || filtered == 0 || fired == 0 || retired == 0 || committed_restores == 0 || map_restores == 0 ||
           closes == 0 || arb_stalls == 0 || arb_splits == 0 || fl_grants == 0 || fl_returns == 0 ||
-          all_used == 0 || all_used_restores == 0 || reused == 0 || three_ckpts == 0 || int_empty == 0 ||
+          all_used == 0 || all_used_restores == 0 || reused == 0 || three_ckpts == 0 || three_restores == 0 || int_empty == 0 ||
           named_by_ckpt == 0 || dropped_at_ckpt == 0 || three_reads == 0 ||
           partial_advances == 0) begin
         $display("TEST FAILED: a kind of event was never reached");
