@@ -1174,10 +1174,14 @@ Formal proofs
 Four properties are checked with SymbiYosys on harnesses in ``dv/formal``
 that instantiate the units at ``CFG_FORMAL`` (16 integer and 16 FP registers,
 8 logical registers per class, 5 checkpoint slots, which are 4 checkpoints
-plus the committed one, and a 16-entry ROB). Every property is written as a
-clocked ``assert property`` of one expression, which SymbiYosys proves and
-Verilator runs as a concurrent assertion. Cover points are written the same
-way as ``cover property``.
+plus the committed one, and a 16-entry ROB). A rename group takes up to
+three checkpoints (``MAX_CKPT_PER_GROUP`` in ``spk_pkg``), and ``spk_rat``
+lets a group take as many as there are free slots, so with four checkpoints
+free a group of six can take three. The cover point ``c_three_ckpts`` shows
+that the harnesses reach it. Every property is written once, as a clocked
+``assert property`` of one expression, which SymbiYosys proves and Verilator
+runs as a concurrent assertion. Cover points are written the same way as
+``cover property``.
 
 .. list-table::
    :header-rows: 1
@@ -1210,19 +1214,22 @@ default) is a FAIL, and so is a random run that does not reach
 Results
 ~~~~~~~
 
-The two rename properties run as two bounded tasks each, which trade group
-width for depth. The ``wide`` task lets decode offer full groups of six and
-checks 5 steps from reset (reset and 4 cycles). The ``narrow`` task offers
-at most two micro-ops a group (``HEAD_SLOTS=2``) and checks 6 steps. Groups
-of two include single micro-ops, so ``narrow`` also covers what a task with
-one micro-op a group would reach at the same depth. Both use
-``smtbmc bitwuzla``, which finished the wide step 4 in under 2 minutes on a
-loaded machine where ``yices`` had not finished it in 20.
+The two rename properties run as three bounded tasks each, which trade
+group width for depth. The ``wide`` task lets decode offer full groups of
+six and checks 5 steps from reset (reset and 4 cycles). The ``narrow`` task
+offers at most two micro-ops a group (``HEAD_SLOTS=2``) and checks 6 steps.
+Groups of two include single micro-ops, so ``narrow`` also covers what a
+task with one micro-op a group would reach at the same depth. The
+``triple`` task offers at most three micro-ops a group (``HEAD_SLOTS=3``),
+the narrowest group that can take three checkpoints, and checks 6 steps, so
+the state restored from a checkpoint of such a group is checked. All three
+use ``smtbmc bitwuzla``, which finished the wide step 4 in under 2 minutes
+on a loaded machine where ``yices`` had not finished it in 20.
 
-Each bounded task has a cover task (``wide_cover``, ``narrow_cover``) with
-the same group width and depth, which must reach every cover point listed
-for it below. A cover that is not reached means that the depth proves too
-little.
+Each bounded task has a cover task (``wide_cover``, ``narrow_cover``,
+``triple_cover``) with the same group width and depth, which must reach
+every cover point listed for it below. A cover that is not reached means
+that the depth proves too little.
 
 .. list-table::
    :header-rows: 1
@@ -1231,29 +1238,47 @@ little.
      - State reached
      - ``wide`` (depth 5)
      - ``narrow`` (depth 6)
+     - ``triple`` (depth 6)
    * - ``c_ckpt_all_used``
      - all four checkpoints in use
+     - step 4
      - step 4
      - step 4
    * - ``c_restore_all_used``
      - a restore to a checkpoint while all four are in use
      - step 4
      - step 4
+     - step 4
    * - ``c_restore_retire_map``
      - a restore to the retirement map
      - step 3
      - step 3
+     - step 3
+   * - ``c_three_ckpts``
+     - a group that fires with three checkpoints
+     - step 3
+     - left out (groups of two)
+     - step 3
+   * - ``c_three_ckpts_restored``
+     - the cycle after a restore to a checkpoint that a group with three
+       checkpoints took
+     - left out
+     - left out (groups of two)
+     - step 5
    * - ``c_retired_reg_reused``
      - a register freed at retire and handed out again in RN1
      - left out (step 5)
+     - step 5
      - step 5
    * - ``c_int_free_empty``, ``c_fp_free_empty``
      - the integer or FP freelist empty
      - step 4
      - left out (step 6)
+     - step 5
    * - ``c_write_dropped_at_ckpt`` (``filter_safe``)
      - a write dropped by the filter while the firing group takes a
        checkpoint
+     - step 3
      - step 3
      - step 3
    * - ``c_write_named_by_ckpt`` (``filter_safe``)
@@ -1261,20 +1286,34 @@ little.
        keeps named, because a younger slot of the group remaps it
      - step 3
      - step 3
+     - step 3
 
 A cover point left out of a task is excluded from its cover run by a define
-(``FORMAL_WIDE``, ``FORMAL_NARROW``). The step in parentheses is where a
-cover run at a larger depth first reached it, so each cover point is reached
-by one of the two tasks within its depth. A retired register comes back no
-earlier than step 5, because its micro-op is taken in step 1, fires in
-step 2, retires in step 3 and frees the register in step 4. With groups of
-two the 8 free registers of a file last until step 6.
+(``FORMAL_WIDE``, ``FORMAL_NARROW``, ``FORMAL_TRIPLE``). The step in
+parentheses is where a cover run at a larger depth first reached it, so
+each cover point is reached by one of the tasks within its depth. A retired
+register comes back no earlier than step 5, because its micro-op is taken
+in step 1, fires in step 2, retires in step 3 and frees the register in
+step 4. With groups of two the 8 free registers of a file last until
+step 6.
+
+The cover traces show the three-checkpoint cases. In ``c_three_ckpts`` of
+``reg_conserve_wide_cover`` (``engine_0/trace0.vcd``) the first group after
+reset fires with three checkpoint takers on slots 1, 2 and 3, the other
+micro-ops are bound to the nearest older checkpoint, one slot stays free,
+and ``spk_rat`` writes all three copies in that cycle (``ckpt_write_rn2``
+is ``111``). In ``c_three_ckpts_restored`` of ``reg_conserve_triple_cover``
+(``engine_0/trace5.vcd``) a group of three takes slots 1, 2 and 3, the next
+cycle restores slot 1, and the ring's youngest slot is 1 in the cycle that
+the cover marks, where the properties are checked.
 
 ``fl_conserve`` is the core of ``reg_conserve`` on ``spk_freelist_file``
 alone, and it is proved for all time by k-induction. It runs as two tasks,
 ``int`` and ``fp``, one for each register file at ``CFG_FORMAL`` size (16
-registers, 5 checkpoint slots). The induction closes at depth 2 and fails
-at depth 1. It has no cover task.
+registers, 5 checkpoint slots). The three pick slots of a group
+(``pick_valid_rn2``, ``pick_slot_rn2``, ``pick_index_rn2``) are free
+inputs. The induction closes at depth 2 and fails at depth 1. It has no
+cover task.
 
 ``arb_order`` is bounded at 4 steps (``bmc``), and its cover task reaches
 three or more reads of one bank in a group (``c_bank_three_reads``), three
@@ -1292,12 +1331,12 @@ distinct registers of one bank (``c_bank_three_regs``), a partial advance
    * - ``reg_conserve``
      - ``fv_reg_conserve``: ``spk_rat`` and ``spk_freelist``
      - bounded with ``smtbmc bitwuzla``: ``wide`` to depth 5, ``narrow``
-       to 6
+       and ``triple`` to 6
      - pass
    * - ``filter_safe``
      - ``fv_filter_safe``: ``spk_rat``, ``spk_freelist`` and ``spk_live``
      - bounded with ``smtbmc bitwuzla``: ``wide`` to depth 5, ``narrow``
-       to 6
+       and ``triple`` to 6
      - pass
    * - ``arb_order``
      - ``fv_arb_order``: ``spk_arb``
@@ -1309,16 +1348,32 @@ distinct registers of one bank (``c_bank_three_regs``), a partial advance
        ``int`` and ``fp``
      - pass
 
-The figures below are from ``FORMAL_JOBS=3 make formal`` on a shared
-machine with a load of about 20 on 8 cores, so each task ran on a fraction
-of a core. The whole target took 861 seconds from the first task to the
-last, with the random run (387 seconds, nearly all of it the Verilator
-build) in the pool beside the proofs. Every task passed and every listed
-cover was reached. A later ``FORMAL_JOBS=3 make formal PROP=reg_conserve``
-on the same machine took 798 seconds, because the random run took that long,
-and ``reg_conserve_narrow_cover`` took 507 seconds against 91 in the table,
-which shows how much the load varies. On a free machine with the default
-pool of 8 the target has not been timed.
+The figures below are from four runs, one property each, of
+``FORMAL_JOBS=2 FORMAL_TIMEOUT=1800 make formal PROP=<property>`` on a
+shared machine with a load of about 20 on 8 cores. Every task passed, every
+listed cover was reached, and the longest task took 328 seconds. The random
+run took 192 seconds in the first target, nearly all of it the Verilator
+build after a harness change, and 4 to 5 seconds in the others, which found
+the build up to date.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Command
+     - Result
+     - Wall time (s)
+   * - ``make formal PROP=reg_conserve``
+     - pass, 6 of 6 tasks, random run pass
+     - 412
+   * - ``make formal PROP=filter_safe``
+     - pass, 6 of 6 tasks, random run pass
+     - 439
+   * - ``make formal PROP=fl_conserve``
+     - pass, 2 of 2 tasks, random run pass
+     - 61
+   * - ``make formal PROP=arb_order``
+     - pass, 2 of 2 tasks, random run pass
+     - 35
 
 .. list-table::
    :header-rows: 1
@@ -1330,63 +1385,79 @@ pool of 8 the target has not been timed.
    * - ``reg_conserve_wide``
      - bounded, 5, ``smtbmc bitwuzla``
      -
-     - 307
+     - 172
    * - ``reg_conserve_narrow``
      - bounded, 6, ``smtbmc bitwuzla``
      -
-     - 216
+     - 91
+   * - ``reg_conserve_triple``
+     - bounded, 6, ``smtbmc bitwuzla``
+     -
+     - 204
    * - ``reg_conserve_wide_cover``
      - cover, 5, ``smtbmc yices``
-     - 5 of 5
-     - 88
+     - 6 of 6
+     - 46
    * - ``reg_conserve_narrow_cover``
      - cover, 6, ``smtbmc yices``
      - 4 of 4
-     - 91
+     - 45
+   * - ``reg_conserve_triple_cover``
+     - cover, 6, ``smtbmc yices``
+     - 8 of 8
+     - 53
    * - ``filter_safe_wide``
      - bounded, 5, ``smtbmc bitwuzla``
      -
-     - 407
+     - 155
    * - ``filter_safe_narrow``
      - bounded, 6, ``smtbmc bitwuzla``
      -
-     - 283
+     - 106
+   * - ``filter_safe_triple``
+     - bounded, 6, ``smtbmc bitwuzla``
+     -
+     - 328
    * - ``filter_safe_wide_cover``
      - cover, 5, ``smtbmc yices``
-     - 7 of 7
-     - 131
+     - 8 of 8
+     - 95
    * - ``filter_safe_narrow_cover``
      - cover, 6, ``smtbmc yices``
      - 6 of 6
-     - 141
+     - 96
+   * - ``filter_safe_triple_cover``
+     - cover, 6, ``smtbmc yices``
+     - 10 of 10
+     - 90
    * - ``arb_order_bmc``
      - bounded, 4, ``smtbmc yices``
      -
-     - 84
+     - 34
    * - ``arb_order_cover``
      - cover, 4, ``smtbmc yices``
      - 4 of 4
-     - 39
+     - 24
    * - ``fl_conserve_int``
      - unbounded, induction at 2, ``smtbmc bitwuzla``
      -
-     - 136
+     - 61
    * - ``fl_conserve_fp``
      - unbounded, induction at 2, ``smtbmc bitwuzla``
      -
-     - 144
+     - 49
 
 What the bounded proofs leave out
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The rename proofs see at most 4 cycles after reset with full groups and 5
-with groups of two. They reach every cover point above, but no state that
-needs more cycles to build up, such as a freelist that empties and then
-refills from retire. The random run of the harnesses covers such long
-traces with the same assertions. The next step
-did not finish in the time tried: the wide step 5 in 20 minutes
-(``bitwuzla``) and the narrow step 6 in 9 minutes (``bitwuzla``), with other
-jobs loading the machine.
+with groups of two or three. They reach every cover point above, but no
+state that needs more cycles to build up, such as a freelist that empties
+and then refills from retire, or a second group with three checkpoints
+after a restore to the first. The random run of the harnesses covers such
+long traces with the same assertions. The next step did not finish in the
+time tried: the wide step 5 in 20 minutes (``bitwuzla``) and the narrow
+step 6 in 9 minutes (``bitwuzla``), with other jobs loading the machine.
 
 k-induction was tried on ``arb_order`` and did not close. At depth 1 it
 fails on an unreachable state of the reference, and at depth 2 and 3 it had
@@ -1409,6 +1480,8 @@ the checkpoint copies, the slot ring and the free vectors) and which holds
 the shared cover points. Each of its inputs is a free choice that it
 turns into a legal one, so the harnesses need no assumption other than
 reset in the first cycle, and the same harness runs under random stimulus.
+That one assumption is held in ``dv/formal/spk_formal_reset.sv``, which
+every harness instantiates.
 It follows the rules of the interface guide and the microarchitecture
 guide:
 
@@ -1489,9 +1562,10 @@ register 0 (``a_young_tag``), each bank's pick is its lowest free row
 ``filter_safe`` checks that every result on the six integer and four FP
 result registers is kept when its register is named by the speculative map,
 the retirement map, a checkpoint in the ring from the committed slot to the
-youngest, or a checkpoint that the RN2 group takes in that cycle. The names
-come from ``spk_rat``, and the checkpoint of the firing group is built in
-the harness from the map and the group, slot by slot. Results never name a
+youngest, or any of the up to three checkpoints that the RN2 group takes in
+that cycle. The names come from ``spk_rat``, and each checkpoint of the
+firing group is built in the harness from the map and the group up to its
+own slot. Results never name a
 register that the RN2 group is allocating, because such a register was
 free until RN1.
 
@@ -1520,8 +1594,8 @@ What is not proved
 ~~~~~~~~~~~~~~~~~~
 
 * ``reg_conserve`` and ``filter_safe`` are proved only to 5 steps from
-  reset with full groups and 6 steps with groups of two, and ``arb_order``
-  to 4 steps.
+  reset with full groups and 6 steps with groups of two or three, and
+  ``arb_order`` to 4 steps.
 * ``fl_conserve`` is unbounded but covers the freelist alone. That the
   speculative map, the RN2 group and the ROB together hold exactly the
   registers that the freelist counts as held is proved only within the
@@ -1576,27 +1650,32 @@ with ``$urandom`` for 20,000 cycles (``CYCLES`` and ``SEED`` change it) and
 runs every assertion of the harnesses as a concurrent assertion in
 Verilator, including the ones left out of the proofs. The freelist harness
 runs twice, once for each file. The run fails when a kind of event is never
-reached. With seed 1 it fires 12,648 groups, retires 41,147 micro-ops,
-makes 200 restores (159 of the committed checkpoint and 3 of the retirement
-map) and 95 idle closes, and sees 3,693 arbiter stalls, 88 split reads,
-44,125 kept and 25,199 filtered integer writes, 28,886 freelist grants and
-1,015 restores that return registers to the integer freelist. It also
+reached. With seed 1 it fires 12,799 groups, retires 44,102 micro-ops,
+makes 190 restores (152 of the committed checkpoint and 4 of the retirement
+map) and 111 idle closes, and sees 3,733 arbiter stalls, 95 split reads,
+44,290 kept and 24,547 filtered integer writes, 28,880 freelist grants and
+1,081 restores that return registers to the integer freelist. It also
 counts the states of the cover points and fails when one is never reached.
-With seed 1 it sees 2,538 cycles with all four checkpoints in use and 18
-restores in them, 9,905 registers handed out again after retire, 18 cycles
-with the integer freelist empty, 494 writes named only by a new checkpoint
-and 5,717 writes dropped while a checkpoint is taken, 7,837 groups with
-three reads of one bank and 3,605 partial advances. ``make formal`` runs it
+With seed 1 it sees 5,521 cycles with all four checkpoints in use and 66
+restores in them, 10,108 registers handed out again after retire, 668
+groups that fire with three checkpoints and 29 restores to a slot that such
+a group took, 37 cycles with the integer freelist
+empty, 558 writes named only by a new checkpoint and 5,832 writes dropped
+while a checkpoint is taken, 7,712 groups with three reads of one bank and
+3,638 partial advances. ``make formal`` runs it
 in the same pool as the proofs.
 
 Planted faults
 ~~~~~~~~~~~~~~
 
 Each proof was shown to fail on a fault planted in a copy of ``rtl/`` under
-``build/formal/fault``, never in ``rtl/``, by running ``sby`` on the copy
-with the same ``.sby`` file. These runs used the earlier tasks of the rename
-proofs (``wide`` to depth 4, ``narrow`` to 5 and ``single``, one micro-op a
-group, to 6) and have not been repeated at the current depths.
+``build/formal``, never in ``rtl/``, by running ``sby`` on the copy with
+the same ``.sby`` file. The first four rows used the earlier tasks of the
+rename proofs (``wide`` to depth 4, ``narrow`` to 5 and ``single``, one
+micro-op a group, to 6) and have not been repeated at the current depths.
+The last two rows drop the third checkpoint of a group and were run with
+the ``wide`` task at depth 5 and with the random run (``SEED=1``, 20,000
+cycles) on the copy.
 
 .. list-table::
    :header-rows: 1
@@ -1626,6 +1705,17 @@ group, to 6) and have not been repeated at the current depths.
        at depth 2 cannot reach the fault, so the task ends UNKNOWN, which
        is a FAIL. The same harness in ``bmc`` mode to depth 6 fails
        ``a_alloc_young`` from reset at step 4
+   * - ``reg_conserve``
+     - ``spk_rat`` never writes the third checkpoint copy of a group
+       (``&& k < 2`` added to ``ckpt_write_rn2[k]``)
+     - ``wide`` fails ``a_ckpt_not_free`` (integer file) at step 4, where
+       the unwritten slot 3 names free registers. The random run fails the
+       same assertion at cycle 60
+   * - ``filter_safe``
+     - ``spk_live_file`` never writes the third checkpoint column of a group
+       (``&& k < 2`` added to ``copy_hit[k]``)
+     - ``wide`` fails ``a_fp_kept`` at step 4. The random run fails the
+       same assertion at cycle 261
 
 The random run also fails on the ``filter_safe`` fault, at cycle 36 with
 seed 1 (``a_fp_kept``).
