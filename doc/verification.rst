@@ -54,8 +54,8 @@ at the top level.
    * - Unit
      - Checks
    * - ``spk_rat``
-     - intra-group and RN1-against-RN2 dependences, x0, two checkpoints per
-       group, one-cycle restore of any slot, the retirement map
+     - intra-group and RN1-against-RN2 dependences, x0, three checkpoints
+       per group, one-cycle restore of any slot, the retirement map
    * - ``spk_freelist``
      - bank-balanced pick, allocation vectors returned by a restore, freeing
        at retire, no register lost or handed out twice
@@ -383,8 +383,7 @@ its own group. The tests below find the checkpoint slot of each micro-op in
 cycle its group fires, and the restore in ``rcv_all_restore_rs``. Each one
 counts its case, prints the count and fails when it is zero. Register
 conservation, the filtered-read check and the operand and retire checks of
-the reference model stay on. A test that needs three takers in one RN2 group
-cannot reach its case while ``MAX_CKPT_PER_GROUP`` is two.
+the reference model stay on.
 
 .. list-table::
    :header-rows: 1
@@ -820,7 +819,7 @@ probes of the free count, the RN1 group and the commit list. It gives the
 histograms of slots in use and of ROB occupancy in the cycles stalled for a
 slot, and how many of those cycles had two or more slots in the room (the
 free count plus the slots that the commit of that cycle frees), so that the
-limit of two checkpoints a group stopped the group. It follows every slot
+limit of checkpoints a group stopped the group. It follows every slot
 from its take to the commit that frees it, and compares that lifetime with
 its bound region, from the take of the first micro-op bound to the slot to
 the retire of the region's end. It checks that the free count follows the
@@ -845,8 +844,10 @@ every test:
   are unpipelined, each with a random latency (8 to 30 cycles for a divide,
   10 to 30 for an FP divide). A divide presented on I3 or F1 fails the test
   earlier than four cycles after the previous divide's result, one cycle
-  after the flush that squashed it, or two cycles after its kill, as the
-  interface guide states. A killed divide never starts.
+  after the flush that squashed it, or two cycles after its kill. The last
+  two limits are looser than the interface guide's, so the check passes a
+  design that frees the divider earlier after a flush or a kill. A killed
+  divide never starts.
 * Every valid/ready output holds its payload until it is taken.
 
 Register conservation
