@@ -3,8 +3,8 @@
 Spantik-PRF is the rename, register-state and scheduling subsystem of a
 6-wide out-of-order RV64GC core. It renames six micro-ops a cycle, reads the
 operands that are already computed from a banked physical register file
-right after rename, and writes each micro-op with its operand values into the
-issue queue of one execution port. It holds 224 integer and 192 FP physical
+right after rename, and writes each micro-op with its operand values into one
+of five issue queues, four of which serve a pair of execution ports. It holds 224 integer and 192 FP physical
 registers in 8 banks each, 32 branch checkpoints plus a committed checkpoint,
 and a 224-entry ROB, and it runs on one clock at 333 MHz in ASAP7. The
 register organization follows the paper "Decoupled State-Execute
@@ -68,7 +68,7 @@ is in `rtl/` (file list `rtl/spk.f`) and its bound assertion checkers in
   entries, one port and two writes. Each queue has one-cycle wakeup-select,
   late forward from the result buses and result registers and rank-based
   write-queue room withholding. ALU micro-ops go to the emptier of IA and IB,
-  alternating within a group.
+  alternating within a group while both can take a write.
 - Load consumers woken for the hit latency (load to use in three cycles),
   with a load-miss cancel that clears every source the load woke, directly
   or through other micro-ops, and a kill output for those already issued.
