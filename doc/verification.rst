@@ -1741,3 +1741,49 @@ error, a wall-clock timeout or a line that is gone is not a kill, and fails
 the target until the row is dealt with. A survivor fails the target unless
 the table's waiver column gives its reason, for at most two rows. The run
 ends with ``N killed, N survived, N not run``.
+
+A row whose text no longer stands at its line is pointed at the line where
+that text now stands, if it stands at exactly one place with the same
+meaning. Otherwise the row leaves the table, its id is not used again, and it
+is listed below.
+
+.. list-table:: Departed mutant rows
+   :header-rows: 1
+   :widths: 8 30 62
+
+   * - Row
+     - File
+     - Reason
+   * - m03
+     - ``rtl/spk_dispatch.sv``
+     - line gone: the steering rewrite removed the ready default of an
+       operand that needs no wakeup
+   * - m13
+     - ``rtl/spk_live_file.sv``
+     - line gone: the pick of a group's checkpoints moved into
+       ``rtl/spk_ckpt_pick.sv``
+   * - m14
+     - ``rtl/spk_freelist_file.sv``
+     - line gone: the six-slot chain that counted a group's mapped registers
+       was replaced by per-bank population counts
+   * - m15
+     - ``rtl/spk_freelist_file.sv``
+     - line gone: the pick of a group's checkpoints moved into
+       ``rtl/spk_ckpt_pick.sv``
+   * - m30
+     - ``rtl/spk_iq.sv``
+     - line gone: the captured bit of a new entry is taken from its write
+       port ``k`` in a loop over the queue's write ports
+   * - m32
+     - ``rtl/spk_iq.sv``
+     - line gone: ``exe_ready_q`` is one bit a pick and resets to ``'0``
+   * - m34
+     - ``rtl/spk_iq.sv``
+     - line gone: ``entry_info_q`` is written from each write port under
+       ``write_hot_is[k][i]``. The old text still stands twice, at the age
+       matrix row and at the source tag write, neither of which is the
+       faulted write
+   * - m35
+     - ``rtl/spk_iq.sv``
+     - line gone: ``ordered_is`` was removed, and the hold of a load under
+       ordered replay is part of the eligibility term
