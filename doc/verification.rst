@@ -1140,7 +1140,10 @@ Measured figures
    * - mutants killed
      - 30 drawn, at most two waived survivors
      - ``make mutants``
-     - 31 of 33 caught, 2 waived as equivalent (reset values that no test can see)
+     - 33 rows, 1 waived as equivalent (m33). The last run was stopped
+       after 22 of its 42 builds with 9 killed and none survived. The
+       rows of ``spk_rob`` and ``spk_recover`` were not run, because their
+       tests fail on the unmodified RTL, and the build of m12 timed out
    * - worst setup slack of the whole block at 333 MHz, slow corner
      - 0 ps or more
      - ``make synth`` (outside CI)

@@ -256,7 +256,7 @@ Each figure below names the make target that measured it.
 | cosim replay of `sw/bsearch.S` with random wrong paths | every instruction retired in log order, every operand as the log implies | 5,292 of 5,292 instructions in log order, 6,803 operands, 682 addresses and 86 store values checked against the log, 30,358 wrong-path micro-ops squashed, fflags 01001 as in the log | `make test TEST=cosim PROG=sw/bsearch.S SEED=1` |
 | formal proofs at 16 registers and 4 checkpoints | register conservation, filter safety and arbiter order proved | all pass: `fl_conserve` unbounded (k-induction at depth 2), `reg_conserve` and `filter_safe` bounded at 5 steps with full groups and 6 with groups of two, `arb_order` bounded at 4 steps, every cover reached within those depths by the full-group or the two-wide task, with the 12 tasks taking 250 s at up to 8 at once and the random run 213 s in `.ci/run` | `make formal` |
 | design lines and branches covered | 90% each, every cover point of the test plan hit | 99.1% of lines (2,343 of 2,365) and 97.4% of branches (11,612 of 11,924) after the 21 reasoned exclusions, 30 of 31 cover points hit and the 31st unreachable by design | `make coverage` |
-| mutants caught | 30, at most 2 waived | 31 of 33 caught, 2 waived as equivalent (reset values that no test can see) | `make mutants` |
+| mutants caught | 30, at most 2 waived | 33 rows, 1 waived as equivalent (m33), run stopped after 22 of 42 builds with 9 killed and none survived, the rows of `spk_rob` and `spk_recover` not run because their tests fail unmutated, and the build of m12 timed out | `make mutants` |
 | three or more writes into a full write queue at the top level | the queue of one bank reaches 8 entries with three or more writes | 5 bursts of three or more writes to one bank, 1 filled its queue to 8, every result written in order | `make test TEST=wq_full_burst SEED=1` |
 | `spk_prf_bank` layout | routed, no DRC, no negative slack | every net routed, 0 router DRC, setup +592.3 ps and hold +63.9 ps at the slow corner, setup +1176.9 ps and hold +33.1 ps at the fast corner, 23,865 cells after synthesis and 59,793 instances after placement | `make pnr UNIT=spk_prf_bank`, on the bank without the room count, which now sits in `spk_prf_room` |
 | unit synthesis at 333 MHz | no negative slack | no negative setup or hold slack at either corner in any of the 17 unit runs (see the table below), the worst being `spk_dispatch` at +351 ps | `make synth` |
