@@ -379,7 +379,7 @@ class spk_tb_perf;
         int'(CFG_SERVER.ckpt_slots);
 
     // Add the slots that this cycle's commit returns to rename
-    for (int k = 0; k < MAX_CKPT_PER_GROUP; k++) free_slots += int'(vif.probe_commit_rt.valid[k]);
+    for (int k = 0; k < MAX_REGION_ENDS; k++) free_slots += int'(vif.probe_commit_rt.valid[k]);
     if (free_slots > MAX_CKPT_PER_GROUP) free_slots = MAX_CKPT_PER_GROUP;
 
     // Count the ROB entries that retire this cycle, which rename can take at once
