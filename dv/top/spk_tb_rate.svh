@@ -93,8 +93,45 @@ class spk_tb_rate;
         why = LOSS_LSQ;
     end
     lost[why] += longint'(DEC_WIDTH - take);
+    if (why == LOSS_ROB) note_rob_head(DEC_WIDTH - take);
     slot_sample(cycle, why, why == LOSS_CKPT && vif.probe_close_req_rt &&
                 !vif.probe_ckpt_need_rn1[slot] && ckpts == int'(vif.probe_ckpt_limit_rn1) + 1);
+  endfunction
+
+  // ROB-full slots by the class and state of the micro-op at the ROB head, printed with
+  // +RATE_DETAIL (state 0 waiting to issue, 1 issued without a result, 2 completed)
+  longint head_slots[NUM_CLASSES][3];
+  longint head_behind_divide;
+
+  function void note_rob_head(int slots);
+    spk_tb_uop head;
+    int state;
+    if (model.rtl_retired >= model.kept.size()) return;
+    head = model.kept[model.rtl_retired];
+    state = !head.issued ? 0 : !head.has_result ? 1 : 2;
+    head_slots[head.dec.uclass][state] += longint'(slots);
+    if (state == 0)
+      for (int i = 0; i < NUM_SRC; i++)
+      if (head.prod[i] != null && head.prod[i].dec.uclass inside {UC_DIV, UC_FDIV} &&
+          !head.prod[i].has_result) begin
+        head_behind_divide += longint'(slots);
+        break;
+      end
+  endfunction
+
+  function void print_rob_head();
+    longint total;
+    total = 0;
+    foreach (head_slots[c, k]) total += head_slots[c][k];
+    if (total == 0) return;
+    $display("RESULT   ROB-full slots by the ROB head (%0d slots; waiting to issue, issued, completed), %0d behind an unfinished divide",
+             total, head_behind_divide);
+    for (int c = 0; c < NUM_CLASSES; c++)
+    if (head_slots[c][0] + head_slots[c][1] + head_slots[c][2] > 0)
+      $display("RESULT     %-9s %6.2f%% %6.2f%% %6.2f%%", class_label(c),
+               100.0 * real'(head_slots[c][0]) / real'(total),
+               100.0 * real'(head_slots[c][1]) / real'(total),
+               100.0 * real'(head_slots[c][2]) / real'(total));
   endfunction
 
   function void before_retire();
@@ -159,12 +196,18 @@ class spk_tb_rate;
   localparam int SPLIT_ROOM = 3;
   localparam int SPLIT_OLDER = 4;
   localparam int SPLIT_REST = 5;
-  localparam int SPLIT_KINDS = 6;
+  localparam int SPLIT_DIVIDER = 6;
+  localparam int SPLIT_KINDS = 7;
 
   logic [NUM_PORTS-1:0] ring_select[SPLIT_RING];
   logic [NUM_BANKS-1:0][ROOM_W-1:0] ring_int_room[SPLIT_RING];
   logic [NUM_BANKS-1:0][ROOM_W-1:0] ring_fp_room[SPLIT_RING];
   longint ring_cycle[SPLIT_RING];
+
+  // Divider of I3 and F1 holding a divide, by the select cycle two before the presentation
+  bit ring_divider_busy[2][SPLIT_RING];
+  longint ring_divider_cycle[SPLIT_RING];
+  spk_tb_uop divider_holds[2];
   longint split_sum[NUM_CLASSES][SPLIT_KINDS];
   longint split_count[NUM_CLASSES];
   longint split_unmatched;
@@ -177,6 +220,27 @@ class spk_tb_rate;
     ring_int_room[at] = vif.spk_exe_int_room_wb;
     ring_fp_room[at] = vif.spk_exe_fp_room_wb;
     ring_cycle[at] = cycle;
+    note_dividers(cycle);
+  endfunction
+
+  // Follow each divider as the interface guide states it: a divide holds it from its
+  // presentation until four cycles after its result
+  function void note_dividers(longint cycle);
+    int at;
+    at = int'((cycle + SPLIT_RING - 2) % SPLIT_RING);
+    ring_divider_cycle[at] = cycle - 2;
+    for (int unit = 0; unit < 2; unit++) begin
+      int port;
+      spk_tb_uop held;
+      port = unit == 0 ? int'(PORT_I3) : int'(PORT_F1);
+      held = divider_holds[unit];
+      ring_divider_busy[unit][at] = held != null && !held.squashed &&
+          !(held.has_result && cycle >= held.result_cycle + 4);
+      if (vif.spk_exe_valid_ex[port] && !vif.spk_exe_kill_ex[port] &&
+          vif.spk_exe_uop_ex[port].ctl.uclass inside {UC_DIV, UC_FDIV} &&
+          model.by_ftag.exists(tag_t'(vif.spk_exe_uop_ex[port].ctl.ftag)))
+        divider_holds[unit] = model.by_ftag[tag_t'(vif.spk_exe_uop_ex[port].ctl.ftag)];
+    end
   endfunction
 
   // Writer rank of a port in each file, as the queues compare it with the room count
@@ -212,6 +276,10 @@ class spk_tb_rate;
       chosen = ring_select[at];
       if (u.iq_cycle < 0 || ring_cycle[at] != s) begin
         kind = SPLIT_REST;
+      end else if (s > u.iq_cycle && u.dec.uclass inside {UC_DIV, UC_FDIV} &&
+                   ring_divider_cycle[at] == s &&
+                   ring_divider_busy[u.dec.uclass == UC_DIV ? 0 : 1][at]) begin
+        kind = SPLIT_DIVIDER;
       end else if (s <= u.iq_cycle) begin
         kind = (u.rr_last >= 0 && s > u.rr_last) ? SPLIT_HELD_DS : SPLIT_HELD_AR;
       end else if (chosen[u.port]) begin
@@ -248,8 +316,8 @@ class spk_tb_rate;
     if (count == 0) return;
     $display("RESULT issue delay split, cycles a micro-op (%0d micro-ops, %0d selects off the probe)",
              count, split_unmatched);
-    $display("RESULT   %-9s %7s %7s %7s %7s %7s %7s %7s", "class", "RN2-RR", "DS", "steer",
-             "room", "older", "rest", "total");
+    $display("RESULT   %-9s %7s %7s %7s %7s %7s %7s %7s %7s", "class", "RN2-RR", "DS", "steer",
+             "room", "older", "divider", "rest", "total");
     for (int c = -1; c < NUM_CLASSES; c++) begin
       longint n;
       longint row[SPLIT_KINDS];
@@ -261,11 +329,12 @@ class spk_tb_rate;
         row[k] = c < 0 ? sum[k] : split_sum[c][k];
         total += row[k];
       end
-      $display("RESULT   %-9s %7.3f %7.3f %7.3f %7.3f %7.3f %7.3f %7.3f",
+      $display("RESULT   %-9s %7.3f %7.3f %7.3f %7.3f %7.3f %7.3f %7.3f %7.3f",
                c < 0 ? "all" : class_label(c), real'(row[SPLIT_HELD_AR]) / real'(n),
                real'(row[SPLIT_HELD_DS]) / real'(n), real'(row[SPLIT_STEER]) / real'(n),
                real'(row[SPLIT_ROOM]) / real'(n), real'(row[SPLIT_OLDER]) / real'(n),
-               real'(row[SPLIT_REST]) / real'(n), real'(total) / real'(n));
+               real'(row[SPLIT_DIVIDER]) / real'(n), real'(row[SPLIT_REST]) / real'(n),
+               real'(total) / real'(n));
     end
   endfunction
 
@@ -312,6 +381,7 @@ class spk_tb_rate;
         real'(late_total) / real'(timed));
     if (!$test$plusargs("RATE_DETAIL")) return;
     print_room();
+    print_rob_head();
     for (int c = 0; c <= NUM_CLASSES; c++)
     if (late_count[c] > 0)
       $display(
@@ -409,7 +479,7 @@ class spk_tb_rate;
     if (!restore.valid && free_now < MAX_CKPT_PER_GROUP && vif.probe_commit_rt.valid != '0) begin
       int room;
       room = free_now;
-      for (int k = 0; k < MAX_CKPT_PER_GROUP; k++) room += int'(vif.probe_commit_rt.valid[k]);
+      for (int k = 0; k < MAX_REGION_ENDS; k++) room += int'(vif.probe_commit_rt.valid[k]);
       if (room > MAX_CKPT_PER_GROUP) room = MAX_CKPT_PER_GROUP;
       slot_short_commits++;
       if (int'(vif.probe_ckpt_limit_rn1) == room) slot_short_offered++;
@@ -425,7 +495,7 @@ class spk_tb_rate;
     if (why == LOSS_CKPT) begin
       int room;
       room = free_now;
-      for (int k = 0; k < MAX_CKPT_PER_GROUP; k++) room += int'(vif.probe_commit_rt.valid[k]);
+      for (int k = 0; k < MAX_REGION_ENDS; k++) room += int'(vif.probe_commit_rt.valid[k]);
       slot_stall_cycles++;
       slot_stall_use_hist[in_use]++;
       slot_stall_rob_hist[rob_used/ROB_BIN]++;
@@ -454,7 +524,7 @@ class spk_tb_rate;
 
     // Release the committed slot when a younger region end retires
     change = 0;
-    for (int k = 0; k < MAX_CKPT_PER_GROUP; k++)
+    for (int k = 0; k < MAX_REGION_ENDS; k++)
     if (vif.probe_commit_rt.valid[k]) begin
       int old;
       int next;
@@ -520,8 +590,8 @@ class spk_tb_rate;
     longint cumulative;
     string line;
 
-    $display("RESULT slot account: %0d cycles stalled for a checkpoint slot, %0d of them with two or more slots free (limit of two a group)",
-             slot_stall_cycles, slot_stall_group_limit);
+    $display("RESULT slot account: %0d cycles stalled for a checkpoint slot, %0d of them with %0d or more slots free (the limit a group)",
+             slot_stall_cycles, slot_stall_group_limit, MAX_CKPT_PER_GROUP);
     $display("RESULT   stalls where the close request adds the checkpoint over the limit %0d",
              slot_stall_close_req);
     if (slot_full_rob_cycles > 0) begin
@@ -568,8 +638,8 @@ class spk_tb_rate;
     end
     $display("RESULT   free count off the commit of the cycle before in %0d of %0d cycles",
              slot_return_late, slot_return_checked);
-    $display("RESULT   cycles with under two slots free and a commit: %0d, %0d of them offering the freed slots to RN1 at once",
-             slot_short_commits, slot_short_offered);
+    $display("RESULT   cycles with under %0d slots free and a commit: %0d, %0d of them offering the freed slots to RN1 at once",
+             MAX_CKPT_PER_GROUP, slot_short_commits, slot_short_offered);
 
     // Takes by reason, and slots each reason holds on average
     for (int k = 0; k < TAKE_KINDS; k++)
