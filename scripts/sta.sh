@@ -60,8 +60,19 @@ for entry in "${instances[@]}"; do
   [[ " ${runs[*]} " == *" $run "* ]] || runs+=("$run")
 done
 [ $failed -eq 0 ] || { echo "sta: FAILED"; exit 1; }
+
+# Note each netlist whose commit holds other RTL than the worktree
+current=$(git rev-parse HEAD:rtl 2>/dev/null || echo none)
+[ -n "$(git status --porcelain rtl 2>/dev/null)" ] && current=modified
 for run in "${runs[@]}"; do
-  printf "sta: netlist %-18s commit %s\n" "$run" "$(cut -c1-12 "$work/netlists/$run.commit")"
+  commit=$(cat "$work/netlists/$run.commit" 2>/dev/null)
+  note=
+  if [ -z "$commit" ]; then
+    note=", no commit recorded"
+  elif [ "$(git rev-parse "$commit:rtl" 2>/dev/null)" != "$current" ]; then
+    note=", RTL differs from the worktree"
+  fi
+  printf "sta: netlist %-18s commit %s%s\n" "$run" "${commit:0:12}" "$note"
 done
 
 # Write the ports of each missing run from its RTL, two at a time, for a partial timing
@@ -148,32 +159,48 @@ for run in "${stand_ins[@]}"; do
 done
 sta_start=$SECONDS
 NETLIST=$netlists DESIGN=spk_top SDC=$root/syn/constraints.sdc PATH_COUNT=10 PATH_UNITS=1 \
+  NAMED_PATHS=$root/syn/paths.tcl \
   SUPPRESS=$FLOW_HOME/platforms/asap7/liberty_suppressions.tcl \
   sta -no_init -no_splash -exit "$root/syn/sta.tcl" >"$out/sta.log" 2>&1
 status=$?
 echo "sta: OpenSTA finished in $((SECONDS - sta_start)) s with status $status"
 
-# Fail on an unlinked cell, an error or a missing figure
-if [ $status -ne 0 ] || grep -E -q "^(Error|\[ERROR)|module .* not found|black box" "$out/sta.log"; then
-  grep -E -m5 "^(Error|\[ERROR)|module .* not found|black box" "$out/sta.log"
+# Fail on an unlinked cell or port, an error or a missing figure
+# OpenSTA only warns on an instance port that its module lacks, and leaves the pin
+# unconnected, so that warning fails the target too.
+unlinked="^(Error|\[ERROR)|module .* not found|port .* not found|black box|No network"
+if [ $status -ne 0 ] || grep -E -q "$unlinked" "$out/sta.log"; then
+  grep -E -m5 "$unlinked" "$out/sta.log"
   echo "sta: FAILED, see $out/sta.log"
   exit 1
 fi
+number='^[-+]?[0-9]+(\.[0-9]+)?$'
 for key in "cells" "flops" "WC setup slack" "BC setup slack" "WC hold slack" "BC hold slack"; do
   value=$(sed -n "s/^sta: $key //p" "$out/sta.log" | head -1)
-  if [ -z "$value" ] || [ "$value" = none ]; then
-    echo "sta: no $key figure in $out/sta.log"
+  if ! [[ $value =~ $number ]]; then
+    echo "sta: no $key figure in $out/sta.log (read '${value}')"
     failed=1
   fi
 done
 for rank in $(seq 1 10); do
-  grep -q "^sta: path $rank slack " "$out/sta.log" && grep -q "^sta: path $rank units " "$out/sta.log" ||
-    { echo "sta: path $rank missing from $out/sta.log"; failed=1; }
+  value=$(sed -n "s/^sta: path $rank slack \(\S*\) from .* to .*/\1/p" "$out/sta.log" | head -1)
+  if ! [[ $value =~ $number ]] || ! grep -q "^sta: path $rank units " "$out/sta.log"; then
+    echo "sta: path $rank missing from $out/sta.log"
+    failed=1
+  fi
 done
+named=$(grep -c "^sta: named \S* slack " "$out/sta.log")
+[ "$named" -ge 1 ] || { echo "sta: no named path in $out/sta.log"; failed=1; }
+while read -r name value; do
+  if ! [[ $value =~ $number ]]; then
+    echo "sta: named path $name has no slack"
+    failed=1
+  fi
+done < <(sed -n "s/^sta: named \(\S*\) slack \([^ ,]*\).*/\1 \2/p" "$out/sta.log")
 grep -q "^sta: end" "$out/sta.log" || { echo "sta: $out/sta.log has no end line"; failed=1; }
 
 # Print the figures
-grep "^sta: \(cells\|flops\|WC\|BC\|path\)" "$out/sta.log" | tee "$out/summary.txt"
+grep "^sta: \(cells\|flops\|WC\|BC\|path\|named\)" "$out/sta.log" | tee "$out/summary.txt"
 echo "sta: finished in $((SECONDS - start)) s"
 if [ "$partial" = 1 ]; then
   echo "sta: PARTIAL timing, ${#stand_ins[@]} runs stood in for by their ports, so the target FAILED"

@@ -101,6 +101,10 @@ run_unit() {
     echo "synth: $run FAILED in OpenSTA, see $dir/sta.log"
     return 1
   fi
+  if grep -E -q "^(Error|\[ERROR)|module .* not found|port .* not found|black box" "$dir/sta.log"; then
+    echo "synth: $run has an unlinked cell or port, see $dir/sta.log"
+    return 1
+  fi
   echo "synth: $run done in $((SECONDS - start)) s"
 }
 
@@ -159,12 +163,12 @@ for unit in "${selected[@]}"; do
   run=${unit%% *}
   for key in cells flops "WC setup slack" "BC setup slack" "WC hold slack" "BC hold slack"; do
     value=$(figure "$run" "$key")
-    if [ -z "$value" ] || [ "$value" = none ]; then
-      echo "synth: $run has no $key figure"
+    if ! [[ $value =~ ^[-+]?[0-9]+(\.[0-9]+)?$ ]]; then
+      echo "synth: $run has no $key figure (read '${value}')"
       failed=1
     fi
   done
-  if [ "$(grep -c "^sta: path" "$work/$run/sta.log" 2>/dev/null)" -lt 1 ]; then
+  if ! grep -E -q "^sta: path [0-9]+ slack [-+]?[0-9]" "$work/$run/sta.log" 2>/dev/null; then
     echo "synth: $run has no worst paths"
     failed=1
   fi

@@ -83,6 +83,45 @@ worst min WC hold 1
 worst min BC hold 1
 report_tns -max -digits 1
 
+# Report the worst path of each named path, then show it in full
+proc named_path { name spec endpoint } {
+  set args {}
+  foreach {kind pattern} $spec {
+    if { $kind == "-from_port" } {
+      set objects [get_ports -quiet $pattern]
+      set kind -from
+    } else {
+      set objects [get_pins -quiet $pattern]
+    }
+    if { [llength $objects] == 0 } {
+      puts "sta: named $name slack none, nothing matches $pattern"
+      return
+    }
+    lappend args $kind $objects
+  }
+  set paths [find_timing_paths -path_delay max -scenes WC {*}$args \
+    -group_path_count 5000 -endpoint_path_count 1 -sort_by_slack]
+  foreach path $paths {
+    set end [point_name [get_property $path endpoint]]
+    if { [string match $endpoint $end] } {
+      puts [format "sta: named %s slack %.1f from %s to %s" $name [get_property $path slack] \
+        [point_name [get_property $path startpoint]] $end]
+      puts "sta: named $name units [path_units $path]"
+      report_checks -path_delay max -scenes WC {*}$args -to [get_property $path endpoint] \
+        -digits 1 -fields {fanout}
+      return
+    }
+  }
+  puts "sta: named $name slack none, no path ends at $endpoint"
+}
+
+if { [info exists ::env(NAMED_PATHS)] } {
+  source $::env(NAMED_PATHS)
+  foreach {name spec endpoint} $named_paths {
+    named_path $name $spec $endpoint
+  }
+}
+
 # Show the worst path in full
 report_checks -path_delay max -scenes WC -digits 1 -fields {fanout}
 report_checks -path_delay min -scenes BC -digits 1

@@ -1,0 +1,25 @@
+# Spantik-PRF named paths of the whole block
+
+# Each entry is a name, the pins or ports the path must pass in order (-from, -through
+# or -to with a pin pattern, or -from_port with a port pattern), and a pattern that the
+# endpoint must match.
+set named_paths {
+  wake_select_loop {
+    -through g_iq*/iq_wake_is*
+    -through g_iq*/iq_all_wake_is*
+  } g_iq*
+  freelist_offer_rename {
+    -through u_freelist/fl_rat_*_rn1*
+    -through u_rat/fl_rat_*_rn1*
+  } *
+  retire_take {
+    -through u_rob/rob_all_retire_rt*
+    -through u_rat/rat_fl_take_rn1*
+  } *
+  select_room {
+    -through g_iq*/iq_prf_select_is*
+  } u_prf_*
+  cancel_kill {
+    -from_port lsu_spk_cancel_ex*
+  } u_bypass/*issue_kill_q*
+}
