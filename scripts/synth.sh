@@ -131,19 +131,29 @@ figure() {
   sed -n "s/^sta: $2 //p" "$work/$1/sta.log" 2>/dev/null | head -1
 }
 
+# Read a unit's cell area in square microns from the flow's statistics
+area() {
+  sed -n "s/^ *Chip area for module .*: *//p" "$work/$1"/reports/asap7/*/synth/synth_stat.txt \
+    2>/dev/null | tail -1
+}
+
 # Tabulate every unit and fail on any missing figure
 summary=$work/summary.txt
 {
-  printf "%-18s %8s %8s %12s %12s %12s %12s\n" unit cells flops "WC setup" "BC setup" \
-    "WC hold" "BC hold"
+  printf "%-18s %8s %10s %8s %12s %12s %12s %12s\n" unit cells area flops "WC setup" \
+    "BC setup" "WC hold" "BC hold"
   for unit in "${selected[@]}"; do
     run=${unit%% *}
     values=()
-    for key in cells flops "WC setup slack" "BC setup slack" "WC hold slack" "BC hold slack"; do
-      value=$(figure "$run" "$key")
+    for key in cells area flops "WC setup slack" "BC setup slack" "WC hold slack" "BC hold slack"; do
+      if [ "$key" = area ]; then
+        value=$(area "$run")
+      else
+        value=$(figure "$run" "$key")
+      fi
       values+=("${value:-missing}")
     done
-    printf "%-18s %8s %8s %12s %12s %12s %12s\n" "$run" "${values[@]}"
+    printf "%-18s %8s %10s %8s %12s %12s %12s %12s\n" "$run" "${values[@]}"
   done
   echo
   echo "Five worst setup paths of each unit at the slow corner (ps):"
@@ -161,8 +171,12 @@ summary=$work/summary.txt
 
 for unit in "${selected[@]}"; do
   run=${unit%% *}
-  for key in cells flops "WC setup slack" "BC setup slack" "WC hold slack" "BC hold slack"; do
-    value=$(figure "$run" "$key")
+  for key in cells area flops "WC setup slack" "BC setup slack" "WC hold slack" "BC hold slack"; do
+    if [ "$key" = area ]; then
+      value=$(area "$run")
+    else
+      value=$(figure "$run" "$key")
+    fi
     if ! [[ $value =~ ^[-+]?[0-9]+(\.[0-9]+)?$ ]]; then
       echo "synth: $run has no $key figure (read '${value}')"
       failed=1
