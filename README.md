@@ -151,8 +151,8 @@ OpenROAD-flow-scripts with the ASAP7 platform, with `FLOW_HOME` set to its
 
 | Command | Result |
 | --- | --- |
-| `make synth` | synthesis of every unit alone (or of the units named in `UNIT`), three at a time, with cell and flop counts, worst setup and hold slack at 333 MHz from OpenSTA at the slow and fast corners, and the five worst setup paths of each unit, in `build/syn/summary.txt`, and each unit netlist under its run name in `build/syn/netlists` |
-| `make sta` | the unit netlists of `make synth` linked into `spk_top` with a netlist of its own glue, and timed as one block at both corners, with the worst setup and hold slack and the ten worst setup paths with the units that each one crosses, in `build/sta/summary.txt` |
+| `make synth` | synthesis of every unit alone (or of the units named in `UNIT`), two at a time, with cell, area and flop counts, worst setup and hold slack at 333 MHz from OpenSTA at the slow and fast corners, and the five worst setup paths of each unit, in `build/syn/summary.txt`, and each unit netlist under its run name in `build/syn/netlists` |
+| `make sta` | the unit netlists of `make synth` linked into `spk_top` with a netlist of its own glue, and timed as one block at both corners, with the worst setup and hold slack, the ten worst setup paths with the units that each one crosses and the worst path of each named path of `syn/paths.tcl`, in `build/sta/summary.txt` |
 | `make netsim UNIT=<unit>` | the named units from their netlists inside the RTL of `spk_top` (every unit when `UNIT` is empty), on one top-level test (`TEST`, `b2b_alu` by default), then an Icarus run of the netlist out of reset from X |
 | `make pnr UNIT=spk_prf_bank` | the stock flow on one unit from `syn/config.mk` and `syn/constraints.sdc`, reporting unrouted nets, router DRC and slack at both corners |
 
@@ -174,8 +174,11 @@ side. A path that crosses two units in one cycle (the RN1 freelist offer into
 rename, or a wakeup broadcast into another queue) is therefore timed only in
 part by the unit runs, and `make sta` times it whole.
 
-`make synth UNIT="spk_rob spk_recover"` runs the named units only, two at a
-time (`SYNTH_JOBS=1` runs one at a time). Each parameter set runs under its
+`make synth UNIT="spk_rob spk_recover"` runs the named units only, in the
+order given, two at a time (`SYNTH_JOBS=1` runs one at a time). The summary
+gives the cell area in square microns from the flow's statistics, and each
+run's wall time, flow and timing together, is kept in
+`build/syn/<run>/seconds`. Each parameter set runs under its
 own name: the issue queue as `spk_iq_ia`, `spk_iq_ib`, `spk_iq_ld`,
 `spk_iq_fp` and `spk_iq_st` (one run per value of its `QUEUE` parameter),
 the register file as `spk_prf_int` and `spk_prf_fp`, and the event counters
@@ -198,7 +201,21 @@ unit netlists, links `spk_top` and applies `syn/constraints.sdc` at the
 top's ports, so a path that crosses units is timed from flop to flop
 (`syn/sta.tcl`). The reset is left out before placement, because its net is
 not buffered until then. A missing netlist, a cell that links to nothing,
-an OpenSTA error or a figure missing from the report fails the target.
+an instance port that its module lacks (OpenSTA only warns on it and leaves
+the pin open), an OpenSTA error, or a figure or named path missing from the
+report fails the target. Each netlist is listed with its commit, and one
+whose commit holds other RTL than your worktree is marked.
+
+The named paths of `syn/paths.tcl` are reported by the pins that they must
+pass, and each one's worst path is shown in full in `build/sta/sta.log`:
+
+| Name | Path |
+| --- | --- |
+| `wake_select_loop` | select in a queue, the tag mux of the glue, the broadcast into a queue, the tag compare and the ready flop |
+| `freelist_offer_rename` | the RN1 offer of `spk_freelist` into `spk_rat` |
+| `retire_take` | the retire slots of `spk_rob` through `spk_rat` to the RN1 take |
+| `select_room` | the select of a queue to the bank room count of a register file |
+| `cancel_kill` | the load-miss cancel ports to the issue kill flops of `spk_bypass` |
 
 After a unit changes, run `make synth UNIT=<run>` for it and then
 `make sta`. While some runs have no netlist yet, `STA_PARTIAL=1 make sta`
@@ -259,9 +276,9 @@ Each figure below names the make target that measured it.
 | mutants caught | 30, at most 2 waived | 31 of 33 caught, 2 waived as equivalent (reset values that no test can see) | `make mutants` |
 | three or more writes into a full write queue at the top level | the queue of one bank reaches 8 entries with three or more writes | 5 bursts of three or more writes to one bank, 1 filled its queue to 8, every result written in order | `make test TEST=wq_full_burst SEED=1` |
 | `spk_prf_bank` layout | routed, no DRC, no negative slack | every net routed, 0 router DRC, setup +592.3 ps and hold +63.9 ps at the slow corner, setup +1176.9 ps and hold +33.1 ps at the fast corner, 23,865 cells after synthesis and 59,793 instances after placement | `make pnr UNIT=spk_prf_bank`, on the bank without the room count, which now sits in `spk_prf_room` |
-| unit synthesis at 333 MHz | no negative slack | no negative setup or hold slack at either corner in any of the 17 unit runs (see the table below), the worst being `spk_dispatch` at +351 ps | `make synth` |
+| unit synthesis at 333 MHz | no negative slack in every one of the 18 runs | not finished: 5 of the 18 runs ended, each with no negative setup or hold slack at either corner, the worst being `spk_freelist` at +954.3 ps, and the other 13 were stopped or never started (see the table below) | `make synth` |
 | whole-block synthesis at 333 MHz | no negative slack | not measured: the flat run and the hierarchical run (`SYNTH_HIERARCHICAL=1`, every module kept) were started, and neither finished technology mapping (the hierarchical run was stopped after 2 h 55 min, at the sixth of the nine issue queues) | the stock flow on `spk_top` |
-| whole-block stitched timing at 333 MHz | no negative slack | not measured: `make sta` needs all 21 unit netlists, and 7 were kept by `make synth` when the attempt stopped (see Known issues) | `make sta` |
+| whole-block stitched timing at 333 MHz | no negative slack, and a figure for each named path | not measured: `make sta` needs all 18 unit netlists, and 5 were kept by `make synth` when the attempt stopped (see Known issues) | `make sta` |
 | partial stitched timing, `spk_rob`, `spk_recover`, `spk_rat`, `spk_live`, `spk_iq_i0` (also standing in for I1 and I2) and the glue from their netlists (commit b1c2ea7), the other 14 runs as ports only | for information | setup -484.1 ps at the slow corner and +1313.6 ps at the fast corner, hold +31.1 ps and +32.5 ps, 789,112 cells, missed | `STA_PARTIAL=1 make sta` |
 | whole-block netlist simulation | `b2b_alu` passes, every control output known out of reset from X | not run: the unit netlists were not all there, and the Verilator front end had not finished one 149,888-cell unit netlist in 27 minutes (see Known issues) | `make netsim` |
 
@@ -274,48 +291,30 @@ sources take their producer at a distance drawn from one fixed distribution.
 The verification plan (`doc/verification.rst`, Throughput measurement) gives
 the conditions, the calibration and the ideal machine.
 
-Each unit below was synthesized alone by `make synth UNIT=<unit>` with the
-budgets of `syn/constraints.sdc`, and timed by OpenSTA at the slow (WC) and
-fast (BC) corners before placement. Slack is in picoseconds at a 3000 ps
-clock.
+Each unit below was synthesized alone by `make synth` with the budgets of
+`syn/constraints.sdc`, and timed by OpenSTA at the slow (WC) and fast (BC)
+corners before placement. Slack is in picoseconds at a 3000 ps clock, area
+in square microns, and the time is the wall time of the run on a shared
+machine whose load average stayed between 16 and 43.
 
-| Unit | Cells | Flops | Setup WC | Setup BC | Hold WC | Hold BC | Worst setup path at WC |
-| --- | --- | --- | --- | --- | --- | --- | --- |
-| `spk_decode_queue` | 19,968 | 1,682 | +1766.6 | +2099.3 | +70.2 | +37.4 | `dq_count_q[2]$_DFF_PN0_/QN` to `dq_rat_head_rn1[225]` |
-| `spk_rat` | 152,495 | 18,507 | +1038.2 | +1431.6 | +50.6 | +33.1 | `rob_all_retire_rt[143]` to `rat_fl_take_rn1[0]` |
-| `spk_freelist` | 119,340 | 17,008 | +1020.1 | +1428.5 | +77.6 | +36.2 | `rat_fl_req_rn1[9]` to `fl_rat_preg_rn1[47]` |
-| `spk_live` | 172,904 | 14,982 | +998.1 | +1422.8 | +82.4 | +39.7 | `byp_all_fp_wb[70]` to `live_prf_fp_keep_wb[0]` |
-| `spk_ready` | 122,806 | 6,032 | +1054.0 | +1441.6 | +60.6 | +48.0 | `rat_all_group_rn2[367]` to `rdy_rat_ready_rn1[14]` |
-| `spk_arb` | 16,128 | 2,195 | +1290.6 | +1552.4 | +61.0 | +37.4 | `rcv_all_restore_rs[19]` to `arb_rat_stall_rn2` |
-| `spk_prf_int` | 243,801 | 19,200 | +489.8 | +1330.0 | +92.3 | +44.6 | `live_prf_keep_wb[0]` to `g_bank[2].u_room.room_prf_count_wb[1]` |
-| `spk_prf_fp` | 206,874 | 17,152 | +934.3 | +1385.9 | +91.1 | +43.4 | `arb_prf_read_rr[66]` to `prf_dsp_value_rr[103]` |
-| `spk_dispatch` | 51,656 | 2,487 | +351.3 | +1108.5 | +31.1 | +37.2 | `iq_dsp_count_ds[4]` to `dsp_iq_write_ds[1997]` |
-| `spk_iq_i0` | 82,917 | 6,024 | +864.1 | +1360.9 | +31.1 | +36.6 | `rob_all_scan_rt[2]` to `iq_wake_is[10]` |
-| `spk_iq_i3` | 81,717 | 6,029 | +932.8 | +1389.5 | +31.1 | +36.5 | `rob_all_scan_rt[7]` to `iq_wake_is[10]` |
-| `spk_iq_l0` | 82,874 | 6,029 | +871.3 | +1366.5 | +31.1 | +34.9 | `rob_all_head_rt[4]` to `iq_wake_is[10]` |
-| `spk_iq_s0` | 80,609 | 5,985 | +1054.3 | +1441.5 | +31.1 | +36.5 | `rob_all_scan_rt[2]` to `iq_prf_select_is[13]` |
-| `spk_iq_f1` | 82,147 | 6,058 | +881.6 | +1362.8 | +31.1 | +36.2 | `rob_all_head_rt[7]` to `iq_wake_is[10]` |
-| `spk_bypass` | 50,505 | 3,422 | +704.8 | +959.1 | +31.1 | +38.5 | `exe_byp_int_result[426]` to `byp_exe_uop_ex[1024]$_DFFE_PP_/D` |
-| `spk_rob` | 205,060 | 14,363 | +812.3 | +1323.1 | +31.1 | +38.0 | `rcv_all_restore_rs[19]` to `rob_rcv_serial_rob_rt[8]` |
-| `spk_recover` | 2,180 | 98 | +1236.7 | +1536.3 | +31.1 | +38.5 | `rob_rcv_slot_rs[12]` to `rcv_all_restore_rs[0]` |
+| Run | Cells | Area | Flops | Setup WC | Setup BC | Hold WC | Hold BC | Time | Worst setup path at WC |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| `spk_decode_queue` | 19,968 | 2,616 | 1,682 | +1766.6 | +2099.3 | +70.2 | +37.4 | 2 min 49 s | `dq_count_q[2]$_DFF_PN0_/QN` to `dq_rat_head_rn1[225]` |
+| `spk_rat` | 214,128 | 25,037 | 18,509 | +1023.6 | +1429.2 | +60.6 | +33.1 | 37 min 18 s | `rob_rat_free_rn1[2]` to `rat_fl_take_rn1[0]` |
+| `spk_freelist` | 123,807 | 16,490 | 17,008 | +954.3 | +1392.3 | +78.4 | +36.3 | 39 min 53 s | `rat_fl_req_rn1[3]` to `fl_rat_preg_rn1[43]` |
+| `spk_rob` | 206,677 | 23,203 | 14,363 | +819.8 | +1322.1 | +31.1 | +38.0 | 75 min 21 s | `rcv_all_restore_rs[19]` to `rob_rcv_serial_rob_rt[8]` |
+| `spk_recover` | 2,171 | 263 | 99 | +1277.6 | +1552.7 | +31.1 | +38.5 | 59 s | `rob_rcv_slot_rs[12]` to `rcv_all_restore_rs[7]` |
+| `spk_iq_ia` | not finished | | | | | | | | stopped after about 85 min, still in ABC mapping |
+| `spk_dispatch` | not finished | | | | | | | | stopped after about 13 min |
+| `spk_live`, `spk_iq_ib`, `spk_iq_ld`, `spk_iq_fp`, `spk_iq_st`, `spk_ready`, `spk_arb`, `spk_bypass`, `spk_perf`, `spk_prf_fp`, `spk_prf_int` | not run | | | | | | | | |
 
-The rows of `spk_rat`, `spk_dispatch`, `spk_iq_i0` and `spk_prf_int` were
-synthesized after the slot reuse, steering and room count changes. The
-`spk_rat` run predates the split of its stall reasons for the two new
-counters, which adds no logic to a timed path. `spk_prf_fp` and the other
-issue queues were not synthesized again after the room count change, and
-their rows are from the RTL before it. The other units did not change. The
-five worst setup paths over all units are in `spk_dispatch`, at +351 ps,
-from the full bit of the I0 queue count (`iq_dsp_count_ds[4]`) to the
-payload bits of the queue writes (`dsp_iq_write_ds`). In `spk_prf_int` the
-worst paths now end at the room count, from the filter decision and the
-result registers through the bank's queue count, at +490 ps. The next worst
-unit is `spk_bypass`, at +705 ps through the late forward, which compares
-all ten result buses. The issue queue is synthesized for the parameter sets
-that differ in what they hold and broadcast, and `make synth` now also runs
-I1, I2, L1 and F0, which differ only in their bank-room rank, so that
-`make sta` has a netlist for every queue. The ROB holds 14,363 flops,
-against the 16,000 of its budget.
+The runs are from commit 0391d76 (`spk_rob`) and from earlier commits with
+the same `rtl/` tree. The worst path of `spk_rob` runs from the restore
+valid bit (`rcv_all_restore_rs[19]`, budgeted at 600 ps) down the six-entry
+retire chain to the ROB id of a serializing micro-op and to the commit
+record. In `spk_rat` the worst path is the ROB room (`rob_rat_free_rn1`)
+into the RN1 take, and in `spk_freelist` the RN1 request into the offer.
+The ROB holds 14,363 flops, against the 16,000 of its budget.
 
 ## Known issues
 
@@ -417,31 +416,23 @@ Each line is a missed target, a failing check or a feature not built yet.
   wakeup broadcast from one queue into the others) is not timed end to end
   by them.
 - The whole block has not been timed by `make sta` yet, so the wakeup-select
-  loop across the queues, the RN1 freelist offer into rename, select to the
-  bank room count and the load-miss cancel into the kill flops have no
-  end-to-end figure. In the one attempt, started from the RTL before the
-  room count, slot reuse and steering changes, 7 of the 21 unit runs kept
-  their netlists (`spk_recover`, `spk_rat`, `spk_rob`, `spk_iq_i0`,
-  `spk_live`, `spk_arb` and `spk_decode_queue`, each taking 2 to 110
-  minutes on a machine with a load average above 30) before the attempt was
-  stopped. The glue of `spk_top` alone maps to 11,721 cells (1,330 flops,
-  nearly all in the event counters) with +1956 ps of setup slack. The partial
-  timing with the netlists of `spk_rob`, `spk_recover`, `spk_rat`,
-  `spk_live` and `spk_iq_i0` (`STA_PARTIAL=1 make sta`, the other runs as
-  ports only) misses by 484.1 ps at the slow corner. Its ten worst paths all
-  start at the ROB head place (`u_rob/head_place[5]`), run through
-  `rob_all_head_rt` into `spk_recover`, through `rcv_all_restore_rs` back
-  into `spk_rob` and through `rob_all_commit_rt` to the named flags of
-  `spk_live`. About 970 ps of the path is the fan-out of the head place
-  inside `spk_rob` (a chain of 18 buffers). With `spk_live` left out, the
-  same route ends at the checkpoint free count of `spk_rat` and misses by
-  70.1 ps. The path is not fixed yet. A registered copy of the head place
-  for `spk_recover`, or a restore decision registered before the commit
-  list, would cut it. Taking freed checkpoint slots and ROB entries in the
-  cycle that frees them adds a path from the retire decision of `spk_rob`
-  into the RN1 take of `spk_rat`, which has +1038 ps in
-  `make synth UNIT=spk_rat` with its inputs taken as registered, and is not
-  timed end to end either.
+  loop across the five queues, the RN1 freelist offer into rename, retire
+  into the RN1 take, select to the bank room count and the load-miss cancel
+  into the kill flops have no end-to-end figure. In the last attempt,
+  `make synth` kept 5 of the 18 netlists before it was stopped, with the
+  large runs taking 37 to 75 minutes each at a load average of 16 to 43
+  (see the unit table). An earlier partial timing, from the RTL before the
+  ROB head change, missed by 484.1 ps on a path from the ROB head place
+  through `rob_all_head_rt` into `spk_recover`, back into `spk_rob` as the
+  restore and on through `rob_all_commit_rt` into `spk_live`. The restore
+  decision now takes a registered head-flush flag and an empty flag from
+  the ROB free count, so the head id no longer reaches the restore valid
+  bit, but that change has not been timed across units. Inside `spk_rob`
+  the restore valid bit is still the start of the worst path, down the
+  six-entry retire chain (+819.8 ps in `make synth` with the restore
+  budgeted at 600 ps). Finding the retire prefix without the restore and
+  clearing its results with the restore at the end would take the restore
+  off that chain without moving any decision by a cycle.
 - The netlist simulation of the whole block has not been run. The Verilator
   build of the top-level testbench with `spk_rat` from its netlist
   (`make netsim UNIT=spk_rat`, 149,888 cells) was stopped after 26 min 56 s
