@@ -279,7 +279,7 @@ Each figure below names the make target that measured it.
 | unit synthesis at 333 MHz | no negative slack in every one of the 18 runs | not finished: 5 of the 18 runs ended, each with no negative setup or hold slack at either corner, the worst being `spk_freelist` at +954.3 ps, and the other 13 were stopped or never started (see the table below) | `make synth` |
 | whole-block synthesis at 333 MHz | no negative slack | not measured: the flat run and the hierarchical run (`SYNTH_HIERARCHICAL=1`, every module kept) were started, and neither finished technology mapping (the hierarchical run was stopped after 2 h 55 min, at the sixth of the nine issue queues) | the stock flow on `spk_top` |
 | whole-block stitched timing at 333 MHz | no negative slack, and a figure for each named path | not measured: `make sta` needs all 18 unit netlists, and 5 were kept by `make synth` when the attempt stopped (see Known issues) | `make sta` |
-| partial stitched timing, `spk_rob`, `spk_recover`, `spk_rat`, `spk_live`, `spk_iq_i0` (also standing in for I1 and I2) and the glue from their netlists (commit b1c2ea7), the other 14 runs as ports only | for information | setup -484.1 ps at the slow corner and +1313.6 ps at the fast corner, hold +31.1 ps and +32.5 ps, 789,112 cells, missed | `STA_PARTIAL=1 make sta` |
+| partial stitched timing, `spk_rob`, `spk_recover`, `spk_rat`, `spk_freelist`, `spk_decode_queue` and the glue from their netlists (the `rtl/` tree of commit 0391d76), the other 13 runs as ports only | for information | setup -124.2 ps at the slow corner and +1491.8 ps at the fast corner, hold +31.1 ps and +33.1 ps, 566,852 cells, missed, in 7 min 7 s. Named path `retire_take` -42.1 ps, the other four not timed with their units as ports only | `STA_PARTIAL=1 make sta` |
 | whole-block netlist simulation | `b2b_alu` passes, every control output known out of reset from X | not run: the unit netlists were not all there, and the Verilator front end had not finished one 149,888-cell unit netlist in 27 minutes (see Known issues) | `make netsim` |
 
 `rand_stream` counts a micro-op as renamed when it enters RN2, and measures
@@ -430,9 +430,16 @@ Each line is a missed target, a failing check or a feature not built yet.
   bit, but that change has not been timed across units. Inside `spk_rob`
   the restore valid bit is still the start of the worst path, down the
   six-entry retire chain (+819.8 ps in `make synth` with the restore
-  budgeted at 600 ps). Finding the retire prefix without the restore and
+  budgeted at 600 ps). The partial timing of the five runs that have
+  netlists (Results) misses by 124.2 ps at the slow corner. Its ten worst
+  paths run from the ROB free count (`u_rob/free_q[3]`) through the empty
+  flag into `spk_recover` (237 ps), through the interrupt request to the
+  restore valid bit (768 ps), down the retire chain of `spk_rob` (1545 ps),
+  through the RN1 take of `spk_rat` (2264 ps) and into the allocation
+  vectors of `spk_freelist` (`u_freelist/u_int.alloc_q`, 3028 ps). The path
+  is not fixed yet. Finding the retire prefix without the restore and
   clearing its results with the restore at the end would take the restore
-  off that chain without moving any decision by a cycle.
+  off the 780 ps retire chain without moving any decision by a cycle.
 - The netlist simulation of the whole block has not been run. The Verilator
   build of the top-level testbench with `spk_rat` from its netlist
   (`make netsim UNIT=spk_rat`, 149,888 cells) was stopped after 26 min 56 s
