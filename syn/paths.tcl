@@ -9,7 +9,6 @@ set named_paths {
     -through g_iq*/iq_all_wake_is*
   } g_iq*
   freelist_offer_rename {
-    -through u_freelist/fl_rat_*_rn1*
     -through u_rat/fl_rat_*_rn1*
   } *
   retire_take {

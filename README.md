@@ -279,7 +279,7 @@ Each figure below names the make target that measured it.
 | unit synthesis at 333 MHz | no negative slack in every one of the 18 runs | not finished: 5 of the 18 runs ended, each with no negative setup or hold slack at either corner, the worst being `spk_freelist` at +954.3 ps, and the other 13 were stopped or never started (see the table below) | `make synth` |
 | whole-block synthesis at 333 MHz | no negative slack | not measured: the flat run and the hierarchical run (`SYNTH_HIERARCHICAL=1`, every module kept) were started, and neither finished technology mapping (the hierarchical run was stopped after 2 h 55 min, at the sixth of the nine issue queues) | the stock flow on `spk_top` |
 | whole-block stitched timing at 333 MHz | no negative slack, and a figure for each named path | not measured: `make sta` needs all 18 unit netlists, and 5 were kept by `make synth` when the attempt stopped (see Known issues) | `make sta` |
-| partial stitched timing, `spk_rob`, `spk_recover`, `spk_rat`, `spk_freelist`, `spk_decode_queue` and the glue from their netlists (the `rtl/` tree of commit 0391d76), the other 13 runs as ports only | for information | setup -124.2 ps at the slow corner and +1491.8 ps at the fast corner, hold +31.1 ps and +33.1 ps, 566,852 cells, missed, in 7 min 7 s. Named path `retire_take` -42.1 ps, the other four not timed with their units as ports only | `STA_PARTIAL=1 make sta` |
+| partial stitched timing, `spk_rob`, `spk_recover`, `spk_rat`, `spk_freelist`, `spk_decode_queue` and the glue from their netlists (the `rtl/` tree of commit 0391d76), the other 13 runs as ports only | for information | setup -124.2 ps at the slow corner and +1491.8 ps at the fast corner, hold +31.1 ps and +33.1 ps, 566,852 cells, missed, in 7 min 7 s. Named paths `retire_take` -42.1 ps and `freelist_offer_rename` +376.9 ps (from the decode queue count through `spk_rat` and the freelist offer into the freelist allocation vectors), the other three not timed with their units as ports only | `STA_PARTIAL=1 make sta` |
 | whole-block netlist simulation | `b2b_alu` passes, every control output known out of reset from X | not run: the unit netlists were not all there, and the Verilator front end had not finished one 149,888-cell unit netlist in 27 minutes (see Known issues) | `make netsim` |
 
 `rand_stream` counts a micro-op as renamed when it enters RN2, and measures
