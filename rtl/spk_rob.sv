@@ -473,11 +473,15 @@ module spk_rob
   end
 
   // Take the retirable prefix, up to two region ends and stopping after a serializing micro-op
+  //
+  // The prefix is found without the restore, which comes late from recovery through the
+  // ROB lookups, and the restore then clears the results. A restore cycle retires nothing
+  // either way, but the restore no longer runs down the six-entry chain into retire.
   always_comb begin
     // A close in this cycle marks the youngest entry, which must not retire unmarked.
-    close_hold = close_apply_rn2 && (scan_q == tail_q);
+    close_hold = rat_rob_close_rn2.valid && !empty && (scan_q == tail_q);
     ret_bound = rcv_all_precise_rt ? (head_scan_dist - dist_t'(close_hold)) : head_limit_dist;
-    ret_go = !restore && !serial_hold_q && (commit_count_q != 2'd2);
+    ret_go = !serial_hold_q && (commit_count_q != 2'd2);
     ret_stop = !ret_go;
     ret_ends = '0;
     ret_count = '0;
@@ -517,8 +521,21 @@ module spk_rob
       end
     end
     commit_rec.retired = ret_count;
-    ret_any = ret_valid[0];
     head_next = rob_add(head_q, int'(ret_count), ENTRIES);
+
+    // Retire nothing in a restore cycle
+    if (restore) begin
+      ret_valid = '0;
+      ret_count = '0;
+      ret_last_end = 1'b0;
+      serial_ret = 1'b0;
+      serial_slot = '0;
+      serial_rob = head_q;
+      commit_list = '0;
+      commit_rec = '0;
+      head_next = head_q;
+    end
+    ret_any = ret_valid[0];
   end
 
   // Drive the retire slots and the commit list
