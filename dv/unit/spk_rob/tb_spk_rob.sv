@@ -579,7 +579,7 @@ module tb_spk_rob;
         entry_t entry;
         entry = model.rob[k];
         if (serial_seen) fail("retire continued after a serializing micro-op");
-        if (ends == MAX_CKPT_PER_GROUP) fail("retire crossed a third region end");
+        if (ends == MAX_REGION_ENDS) fail("retire crossed a third region end");
         if (rob_all_retire_rt[k].dst != entry.uop.dst ||
             rob_all_retire_rt[k].dst_lreg != entry.uop.dst_lreg ||
             rob_all_retire_rt[k].prev != entry.uop.prev)
@@ -587,7 +587,7 @@ module tb_spk_rob;
         if (!model.ok_at(k, cycle))
           fail($sformatf("retired id %0h before it completed cleanly", entry.id));
         if (entry.uop.ckpt_valid) begin
-          if (ends < MAX_CKPT_PER_GROUP && (!rob_all_commit_rt.valid[ends] ||
+          if (ends < MAX_REGION_ENDS && (!rob_all_commit_rt.valid[ends] ||
                                             rob_all_commit_rt.slot[ends] != entry.uop.ckpt))
             fail($sformatf("commit list entry %0d for slot %0d", ends, entry.uop.ckpt));
           ends++;
@@ -614,7 +614,7 @@ module tb_spk_rob;
     end else if (rob_dsp_commit_rt.retired != '0) begin
       fail("commit record without retire");
     end
-    for (int e = ends; e < MAX_CKPT_PER_GROUP; e++) begin
+    for (int e = ends; e < MAX_REGION_ENDS; e++) begin
       if (rob_all_commit_rt.valid[e]) fail("extra commit list entry");
     end
     if (rob_rcv_serial_rt && !serial_seen) fail("serial pulse without a serializing retire");
