@@ -464,7 +464,7 @@ module tb_spk_recover;
         retired_serial_seq = rob_q[0].seq;
       end
       if (rob_q[0].kind inside {K_BRANCH, K_SYS}) begin
-        if (commits == MAX_CKPT_PER_GROUP) break;
+        if (commits == MAX_REGION_ENDS) break;
         rob_all_commit_rt.valid[commits] = 1'b1;
         rob_all_commit_rt.slot[commits] = CKPT_W'(rob_q[0].slot);
         committed_slot = rob_q[0].slot;
@@ -479,7 +479,7 @@ module tb_spk_recover;
   task automatic update_model(cand_t win);
     bit commit_hit;
     commit_hit = 0;
-    for (int k = 0; k < MAX_CKPT_PER_GROUP; k++) begin
+    for (int k = 0; k < MAX_REGION_ENDS; k++) begin
       if (rob_all_commit_rt.valid[k] && int'(rob_all_commit_rt.slot[k]) == m_precise_slot) begin
         commit_hit = 1;
       end
@@ -489,7 +489,7 @@ module tb_spk_recover;
     begin
       bit order_hit;
       order_hit = 0;
-      for (int k = 0; k < MAX_CKPT_PER_GROUP; k++) begin
+      for (int k = 0; k < MAX_REGION_ENDS; k++) begin
         if (rob_all_commit_rt.valid[k] && int'(rob_all_commit_rt.slot[k]) == m_order_slot) begin
           order_hit = 1;
         end
