@@ -5,38 +5,56 @@ set -uo pipefail
 export TMPDIR=/tmp
 root=$(pwd)
 work=${SYNTH_WORK:-$root/build/syn}
-out=$root/build/netsim
-test=${TEST:-b2b_alu}
+out=${NETSIM_OUT:-$root/build/netsim}
+read -r -a tests <<<"${TEST:-b2b_alu}"
 seed=${SEED:-1}
+limit=${NETSIM_LIMIT:-2700}
 : "${FLOW_HOME:?set FLOW_HOME to the OpenROAD-flow-scripts flow folder}"
 cells=$FLOW_HOME/platforms/asap7/verilog/stdcell
 
-# Netlist of each unit by parameter set
+# Netlist of each unit by parameter set, and its instance in spk_top
 gates=(
-  "spk_decode_queue 1 spk_decode_queue"
-  "spk_rat 1 spk_rat"
-  "spk_freelist 1 spk_freelist"
-  "spk_live 1 spk_live"
-  "spk_ready 1 spk_ready"
-  "spk_arb 1 spk_arb"
-  "spk_prf FILE_CLASS==RC_INT spk_prf_int"
-  "spk_prf FILE_CLASS==RC_FP spk_prf_fp"
-  "spk_dispatch 1 spk_dispatch"
-  "spk_iq QUEUE==Q_IA spk_iq_ia"
-  "spk_iq QUEUE==Q_IB spk_iq_ib"
-  "spk_iq QUEUE==Q_LD spk_iq_ld"
-  "spk_iq QUEUE==Q_FP spk_iq_fp"
-  "spk_iq QUEUE==Q_ST spk_iq_st"
-  "spk_bypass 1 spk_bypass"
-  "spk_rob 1 spk_rob"
-  "spk_recover 1 spk_recover"
-  "spk_perf 1 spk_perf"
+  "spk_decode_queue 1 spk_decode_queue u_decode_queue"
+  "spk_rat 1 spk_rat u_rat"
+  "spk_freelist 1 spk_freelist u_freelist"
+  "spk_live 1 spk_live u_live"
+  "spk_ready 1 spk_ready u_ready"
+  "spk_arb 1 spk_arb u_arb"
+  "spk_prf FILE_CLASS==RC_INT spk_prf_int u_prf_int"
+  "spk_prf FILE_CLASS==RC_FP spk_prf_fp u_prf_fp"
+  "spk_dispatch 1 spk_dispatch u_dispatch"
+  "spk_iq QUEUE==Q_IA spk_iq_ia g_iq[0].u_iq"
+  "spk_iq QUEUE==Q_IB spk_iq_ib g_iq[1].u_iq"
+  "spk_iq QUEUE==Q_LD spk_iq_ld g_iq[2].u_iq"
+  "spk_iq QUEUE==Q_FP spk_iq_fp g_iq[3].u_iq"
+  "spk_iq QUEUE==Q_ST spk_iq_st g_iq[4].u_iq"
+  "spk_bypass 1 spk_bypass u_bypass"
+  "spk_rob 1 spk_rob u_rob"
+  "spk_recover 1 spk_recover u_recover"
+  "spk_perf 1 spk_perf u_perf"
 )
 all_units="spk_decode_queue spk_rat spk_freelist spk_live spk_ready spk_arb spk_prf spk_dispatch
   spk_iq spk_bypass spk_rob spk_recover spk_perf"
 read -r -a units <<<"$(echo ${NETSIM_UNITS:-$all_units})"
 full=0
 [ ${#units[@]} -eq 13 ] && full=1
+
+# With every unit named the block is built from netlists alone. Otherwise the RTL of each
+# named unit is kept beside its netlist, and each netlist drives the outputs in turn.
+if [ $full -eq 1 ]; then
+  label=all
+elif [ ${#units[@]} -eq 1 ]; then
+  label=${units[0]}
+else
+  label=units_$(echo "${units[*]}" | cksum | cut -d" " -f1)
+fi
+dir=$out/$label
+
+# Take the compile jobs of the Verilator build from BUILD_JOBS
+vflags=${VFLAGS:-}
+if [ -n "${BUILD_JOBS:-}" ]; then
+  vflags=$(sed "s/-j [0-9]*/-j $BUILD_JOBS/" <<<"$VFLAGS")
+fi
 
 # Simulate Yosys gates built from the Liberty cell functions (flat), or the platform's
 # cell models (cells), which Verilator reads far more slowly
@@ -49,37 +67,27 @@ case $method in
     ;;
 esac
 
-# Internal nets of spk_rat that the testbench reads for its account of lost rename slots
-rat_probes=(
-  "logic rn1_open_rn1"
-  "logic [DEC_WIDTH-1:0] head_load_rn1"
-  "logic [DEC_WIDTH-1:0] head_store_rn1"
-  "logic [DEC_WIDTH-1:0] head_need_rn1"
-  "logic [2:0] ckpt_limit_rn1"
-)
-
-rm -rf "$out/gates"
-mkdir -p "$out/gates" "$out/top" "$out/reset" "$out/flat"
+rm -rf "$dir/gates"
+mkdir -p "$dir/gates" "$dir/top" "$dir/reset" "$out/flat"
 start=$SECONDS
-echo "netsim: units from their netlists: ${units[*]}, $method method"
+echo "netsim: units from their netlists: ${units[*]}, $method method, results in $dir"
 
 # Read the cell functions from the slow-corner Liberty files of the flow
 liberty=()
-if [ "$method" = flat ]; then
+if [ "$method" = flat ] || [ $full -eq 1 ]; then
   read -r -a liberty < <(make -C "$FLOW_HOME" --no-print-directory DESIGN_CONFIG="$root/syn/config.mk" \
     print-WC_LIB_FILES | sed -n "s/^WC_LIB_FILES: //p")
   [ ${#liberty[@]} -gt 0 ] || { echo "netsim: no Liberty files from the flow"; exit 1; }
 fi
 
 # Flatten one netlist to Yosys gates, and keep it while the netlist is unchanged
-# A third argument names the flat file, and a fourth the ports of modules left as black boxes.
 flat_netlist() {
-  local netlist=$1 top=$2 name=${3:-$2} stubs=${4:-}
-  local flat=$out/flat/$name.v
+  local netlist=$1 top=$2
+  local flat=$out/flat/$top.v
   local stamp
-  stamp=$(cat "$netlist" $stubs | cksum)
+  stamp=$(cksum <"$netlist")
   if [ -s "$flat" ] && [ "$(cat "$flat.stamp" 2>/dev/null)" = "$stamp" ]; then
-    echo "netsim: $name flattened earlier" >&2
+    echo "netsim: $top flattened earlier" >&2
     echo "$flat"
     return 0
   fi
@@ -87,62 +95,82 @@ flat_netlist() {
   for lib in "${liberty[@]}"; do
     script+="read_liberty -ignore_miss_func $lib; "
   done
-  [ -n "$stubs" ] && script+="read_verilog -lib $stubs; "
   script+="read_verilog $netlist; hierarchy -top $top; flatten -noscopeinfo; opt_clean; "
   script+="write_verilog -noattr $flat.part"
   local begin=$SECONDS
   rm -f "$flat" "$flat.stamp"
-  if ! /usr/bin/time -v -o "$out/flat/$name.time" yosys -q -l "$out/flat/$name.log" -p "$script" \
+  if ! /usr/bin/time -v -o "$out/flat/$top.time" yosys -q -l "$out/flat/$top.log" -p "$script" \
     >/dev/null 2>&1; then
-    echo "netsim: yosys could not flatten $name, see $out/flat/$name.log" >&2
+    echo "netsim: yosys could not flatten $top, see $out/flat/$top.log" >&2
     return 1
   fi
   mv "$flat.part" "$flat"
   echo "$stamp" >"$flat.stamp"
   local memory
-  memory=$(awk '/Maximum resident/ { printf "%.0f", $NF / 1024 }' "$out/flat/$name.time")
-  echo "netsim: $name flattened to Yosys gates in $((SECONDS - begin)) s, peak memory $memory MB" >&2
+  memory=$(awk '/Maximum resident/ { printf "%.0f", $NF / 1024 }' "$out/flat/$top.time")
+  echo "netsim: $top flattened to Yosys gates in $((SECONDS - begin)) s, peak memory $memory MB" >&2
   echo "$flat"
+}
+
+# Internal nets of a unit that the testbench reads, by its instance in spk_top
+probes_of() {
+  local instance=$1
+  sed -n "s/.*u_dut\.$(sed 's/\[[^]]*\]/\\[[^]]*\\]/g; s/\./\\./g' <<<"$instance")\.\([a-z_0-9]*\).*/\1/p" \
+    dv/top/tb_top.sv | sort -u
 }
 
 # Put each unit netlist behind its RTL interface
 failed=0
 gate_files=()
+rtl_copies=()
+wrapped=()
 runs=()
+missing=()
 for unit in "${units[@]}"; do
   cases=()
+  probes=()
+  known=0
   for entry in "${gates[@]}"; do
-    read -r module condition run <<<"$entry"
+    read -r module condition run instance <<<"$entry"
     [ "$module" = "$unit" ] || continue
+    known=1
+    for probe in $(probes_of "$instance"); do
+      [[ " ${probes[*]} " == *" --probe $probe "* ]] || probes+=(--probe "$probe")
+    done
     if [ ! -s "$work/netlists/$run.v" ]; then
       echo "netsim: no netlist for $run, run make synth UNIT=$run"
+      missing+=("$run")
       failed=1
       continue
     fi
+    printf "netsim: netlist %-18s commit %s\n" "$run" "$(cut -c1-12 "$work/netlists/$run.commit" 2>/dev/null)"
     netlist=$work/netlists/$run.v
     if [ "$method" = flat ]; then
       netlist=$(flat_netlist "$netlist" "$run") || { failed=1; continue; }
     fi
-    sed "s/^module $run(/module ${run}_gates(/" "$netlist" >"$out/gates/$run.v"
-    gate_files+=("$out/gates/$run.v")
+    sed "s/^module $run(/module ${run}_gates(/" "$netlist" >"$dir/gates/$run.v"
+    gate_files+=("$dir/gates/$run.v")
     runs+=("$run")
     cases+=(--case "${condition//==/ == }" "${run}_gates")
   done
-  [ ${#cases[@]} -gt 0 ] || { echo "netsim: $unit is not a unit of spk_top"; failed=1; continue; }
-  zero=()
-  if [ "$unit" = spk_rat ]; then
-    for probe in "${rat_probes[@]}"; do
-      zero+=(--zero "$probe")
-    done
+  [ $known -eq 1 ] || { echo "netsim: $unit is not a unit of spk_top"; exit 2; }
+  [ ${#cases[@]} -gt 0 ] || continue
+  beside=()
+  if [ $full -eq 0 ]; then
+    beside=(--beside "$dir/gates/${unit}_rtl.sv")
+    rtl_copies+=("$dir/gates/${unit}_rtl.sv")
   fi
-  python3 scripts/netsim_wrap.py "rtl/$unit.sv" "$unit" "$out/gates/${unit}_wrap.sv" \
-    "${cases[@]}" "${zero[@]}" || failed=1
-  gate_files+=("$out/gates/${unit}_wrap.sv")
+  python3 scripts/netsim_wrap.py "rtl/$unit.sv" "$unit" "$dir/gates/${unit}_wrap.sv" \
+    "${cases[@]}" "${probes[@]}" "${beside[@]}" || exit 1
+  gate_files+=("$dir/gates/${unit}_wrap.sv")
+  wrapped+=("$unit")
 done
-[ $failed -eq 0 ] || { echo "netsim: FAILED"; exit 1; }
-cell_count=$(cat "${gate_files[@]}" | grep -c "_ASAP7_75t_R ")
+if [ ${#runs[@]} -eq 0 ] || { [ $full -eq 1 ] && [ ${#missing[@]} -gt 0 ]; }; then
+  echo "netsim: FAILED, netlists missing: ${missing[*]}"
+  exit 1
+fi
 if [ "$method" = cells ]; then
-  echo "netsim: $cell_count cell instances in the unit netlists"
+  echo "netsim: $(cat "${gate_files[@]}" | grep -c "_ASAP7_75t_R ") cell instances in the unit netlists"
 fi
 
 # List the sources: the RTL of spk_top and the units left as RTL, the netlists and the testbench
@@ -150,87 +178,110 @@ fi
 {
   for file in $(grep -v "^#" rtl/spk.f); do
     keep=1
-    for unit in "${units[@]}"; do
+    for unit in "${wrapped[@]}"; do
       [ "$file" = "rtl/$unit.sv" ] && keep=0
     done
     [ $keep -eq 1 ] && echo "$file"
   done
-  printf "%s\n" "${gate_files[@]}"
+  printf "%s\n" "${rtl_copies[@]}" "${gate_files[@]}" | sed "/^$/d"
   [ "$method" = cells ] && ls "$cells"/*RVT*.v "$cells/empty.v"
   cat dv/top/tb.f
-} >"$out/top/files.f"
+} >"$dir/top/files.f"
 
-# Build the top-level testbench around them and run one test, unless TEST is none
-if [ "$test" != none ]; then
-  echo "netsim: verilator build of tb_top, log in $out/top/build.log"
-  build_start=$SECONDS
-  if ! /usr/bin/time -v -o "$out/top/build.time" $VERILATOR $VFLAGS -Wno-MULTIDRIVEN \
-    -f "$out/top/files.f" --top-module tb_top --Mdir "$out/top" -o sim >"$out/top/build.log" 2>&1; then
-    grep -m5 "%Error" "$out/top/build.log"
-    echo "netsim: verilator build FAILED after $((SECONDS - build_start)) s"
+# Run one command under the time limit, and say how long it took and how much memory
+timed() {
+  local name=$1 log=$2
+  shift 2
+  local begin=$SECONDS
+  timeout --kill-after=30 "$limit" /usr/bin/time -v -o "$log.time" "$@" >"$log" 2>&1
+  local status=$?
+  elapsed=$((SECONDS - begin))
+  local memory
+  memory=$(awk '/Maximum resident/ { printf "%.0f", $NF / 1024 }' "$log.time" 2>/dev/null)
+  if [ $status -eq 124 ] || [ $status -eq 137 ]; then
+    echo "netsim: $name stopped at the limit of $limit s, FAILED"
+    return 124
+  fi
+  echo "netsim: $name took $elapsed s, peak memory ${memory:-unknown} MB, status $status"
+  return $status
+}
+
+# Build the top-level testbench around them, unless TEST is none
+results=()
+if [ "${tests[0]}" != none ]; then
+  echo "netsim: verilator build of tb_top, log in $dir/top/build.log"
+  if ! timed "verilator build" "$dir/top/build.log" $VERILATOR $vflags -Wno-MULTIDRIVEN \
+    -f "$dir/top/files.f" --top-module tb_top --Mdir "$dir/top" -o sim; then
+    grep -m5 "%Error" "$dir/top/build.log"
+    echo "netsim: verilator build FAILED after $elapsed s"
     exit 1
   fi
-  memory=$(awk '/Maximum resident/ { printf "%.0f", $NF / 1024 }' "$out/top/build.time")
-  echo "netsim: built in $((SECONDS - build_start)) s, peak memory $memory MB for the largest step"
+  build_time=$elapsed
 
-  echo "netsim: running $test with seed $seed"
-  run_start=$SECONDS
-  "$out/top/sim" +TEST="$test" +SEED="$seed" +verilator+rand+reset+2 +verilator+seed+"$seed" \
-    >"$out/top/$test.log" 2>&1
-  status=$?
-  tail -3 "$out/top/$test.log"
-  if [ $status -ne 0 ] || ! grep -q "^TEST PASSED" "$out/top/$test.log"; then
-    echo "netsim: $test FAILED after $((SECONDS - run_start)) s, see $out/top/$test.log"
-    failed=1
-  else
-    echo "netsim: $test passed in $((SECONDS - run_start)) s"
-  fi
+  # Run each test with every netlist at once, or with each netlist in turn
+  selections=(all)
+  [ $full -eq 0 ] && selections=("${runs[@]}")
+  for selection in "${selections[@]}"; do
+    for test in "${tests[@]}"; do
+      log=$dir/top/$test.$selection.log
+      echo "netsim: running $test with seed $seed, $selection from its netlist"
+      timed "$test with $selection" "$log" "$dir/top/sim" +TEST="$test" +SEED="$seed" \
+        +NETSIM_GATES="$selection" +verilator+rand+reset+2 +verilator+seed+"$seed"
+      status=$?
+      if [ $full -eq 0 ] && ! grep -q "$selection from its netlist" "$log"; then
+        echo "netsim: $selection did not report its netlist in use"
+        status=1
+      fi
+      grep -E "^(TEST|RESULT [0-9]+ cycles)" "$log" | sed "s/^/netsim:   /"
+      if [ $status -ne 0 ] || ! grep -q "^TEST PASSED" "$log"; then
+        verdict=FAIL
+        failed=1
+        echo "netsim: $test with $selection FAILED, see $log"
+      else
+        verdict=PASS
+      fi
+      commit=all
+      [ "$selection" != all ] && commit=$(cut -c1-7 "$work/netlists/$selection.commit" 2>/dev/null)
+      results+=("$(printf "%-18s %-7s %-20s build %5s s  run %5s s  %s" "$selection" "$commit" \
+        "$test" "$build_time" "$elapsed" "$verdict")")
+    done
+  done
 fi
 
 # Check that the outputs leave reset known, starting from X, in Icarus
-# The whole block needs the glue netlist of make sta and is checked on its control
-# outputs. Otherwise each unit netlist is checked alone on every output.
-models=()
-[ "$method" = cells ] && models=("$cells"/*RVT*.v "$cells/empty.v")
-netlist_of() {
-  if [ "$method" = flat ]; then
-    echo "$out/flat/$1.v"
-  else
-    echo "$work/netlists/$1.v"
-  fi
-}
+# Icarus reads the netlists with the platform's cell models, which it compiles far faster
+# than the flat gates. The whole block needs the glue of spk_top and is checked on its
+# control outputs. Otherwise each unit netlist is checked alone.
+models=("$cells"/*RVT*.v "$cells/empty.v")
 
 # Run one reset check: name, top module, outputs to check, then the netlists
 reset_check() {
   local name=$1 top=$2 checks=$3
   shift 3
-  local dir=$out/reset/$name
-  mkdir -p "$dir"
+  local check_dir=$dir/reset/$name
+  mkdir -p "$check_dir"
   echo "netsim: icarus reset-from-X check of $name"
   local check_args=()
   for check in $checks; do
     check_args+=(--check "$check")
   done
-  python3 scripts/netsim_reset.py "$1" "$top" "$dir/tb_reset_x.v" "${check_args[@]}" || return 1
-  local begin=$SECONDS
-  if ! /usr/bin/time -v -o "$dir/build.time" iverilog -o "$dir/sim.vvp" -s tb_reset_x \
-    "$dir/tb_reset_x.v" "$@" "${models[@]}" >"$dir/build.log" 2>&1; then
-    grep -v "sorry: ifnone" "$dir/build.log" | head -5
+  python3 scripts/netsim_reset.py "$1" "$top" "$check_dir/tb_reset_x.v" "${check_args[@]}" || return 1
+  if ! timed "icarus compile of $name" "$check_dir/build.log" iverilog -o "$check_dir/sim.vvp" \
+    -s tb_reset_x "$check_dir/tb_reset_x.v" "$@" "${models[@]}"; then
+    grep -v "sorry: ifnone" "$check_dir/build.log" | head -5
     echo "netsim: icarus build of $name FAILED"
+    reset_results+=("$(printf "%-18s compile %5s s  FAIL" "$name" "$elapsed")")
     return 1
   fi
-  local memory
-  memory=$(awk '/Maximum resident/ { printf "%.0f", $NF / 1024 }' "$dir/build.time")
-  echo "netsim: icarus compiled $name in $((SECONDS - begin)) s, peak memory $memory MB"
-  begin=$SECONDS
-  /usr/bin/time -v -o "$dir/run.time" vvp -n "$dir/sim.vvp" >"$dir/run.log" 2>&1
-  grep "^reset_x" "$dir/run.log" | head -20
-  memory=$(awk '/Maximum resident/ { printf "%.0f", $NF / 1024 }' "$dir/run.time")
-  if ! grep -q "^TEST PASSED" "$dir/run.log"; then
-    echo "netsim: reset check of $name FAILED after $((SECONDS - begin)) s, see $dir/run.log"
+  local compile_time=$elapsed
+  timed "icarus run of $name" "$check_dir/run.log" vvp -n "$check_dir/sim.vvp"
+  grep "^reset_x" "$check_dir/run.log" | head -20
+  if ! grep -q "^TEST PASSED" "$check_dir/run.log"; then
+    echo "netsim: reset check of $name FAILED, see $check_dir/run.log"
+    reset_results+=("$(printf "%-18s compile %5s s  run %5s s  FAIL" "$name" "$compile_time" "$elapsed")")
     return 1
   fi
-  echo "netsim: reset check of $name passed in $((SECONDS - begin)) s, peak memory $memory MB"
+  reset_results+=("$(printf "%-18s compile %5s s  run %5s s  PASS" "$name" "$compile_time" "$elapsed")")
 }
 
 # Control outputs of the units whose other outputs carry payload from flops without reset
@@ -242,20 +293,49 @@ declare -A controls=(
     rob_rcv_slot_rob_rs"
 )
 
-if [ $full -eq 1 ]; then
-  glue=$root/build/sta/spk_top_glue.v
-  if [ ! -s "$glue" ]; then
-    echo "netsim: no glue netlist, run make sta first"
-    exit 1
-  fi
-  netlists=("$glue")
-  if [ "$method" = flat ]; then
-    # Flatten the glue with the units as black boxes, each from its own flat netlist
-    glue=$(flat_netlist "$glue" spk_top spk_top_glue "$root/build/sta/unit_ports.v") || exit 1
-    netlists=("$glue")
-  fi
+# Map the glue of spk_top to cells with each unit as a black box, as make sta does
+make_glue() {
+  local glue_dir=$out/glue map=() run instance
+  mkdir -p "$glue_dir"
+  for entry in "${gates[@]}"; do
+    read -r _ _ run instance <<<"$entry"
+    map+=("$instance" "$run")
+  done
+  local stubs=$glue_dir/unit_ports.v
   for run in "${runs[@]}"; do
-    netlists+=("$(netlist_of "$run")")
+    awk -v name="$run" '
+      $1 == "module" { inside = (index($2, name "(") == 1 || $2 == name) }
+      inside && /^module / { header = 1 }
+      header { print; if (/;/) header = 0; next }
+      inside && /^  (input|output|inout) / { print }
+      inside && /^endmodule/ { print; exit }' "$work/netlists/$run.v"
+  done >"$stubs.part"
+  local stamp
+  stamp=$(cat "$stubs.part" rtl/*.sv syn/glue.tcl | cksum)
+  if [ -s "$glue_dir/spk_top_glue.v" ] && [ "$(cat "$glue_dir/stamp" 2>/dev/null)" = "$stamp" ]; then
+    echo "netsim: glue of spk_top mapped earlier" >&2
+    return 0
+  fi
+  mv "$stubs.part" "$stubs"
+  rm -f "$glue_dir/stamp"
+  local begin=$SECONDS
+  if ! GLUE_MAP="${map[*]}" GLUE_STUBS=$stubs GLUE_OUT=$glue_dir/spk_top_glue.v \
+    GLUE_LIBS="${liberty[*]}" GLUE_DFF_LIB=$(printf "%s\n" "${liberty[@]}" | grep _SEQ_) \
+    yosys -q -l "$glue_dir/glue.log" -c "$root/syn/glue.tcl" >/dev/null 2>&1; then
+    echo "netsim: glue FAILED, see $glue_dir/glue.log" >&2
+    return 1
+  fi
+  echo "$stamp" >"$glue_dir/stamp"
+  echo "netsim: glue of spk_top mapped in $((SECONDS - begin)) s" >&2
+}
+
+reset_results=()
+if [ $full -eq 1 ]; then
+  make_glue || exit 1
+  glue=$out/glue/spk_top_glue.v
+  netlists=("$glue")
+  for run in "${runs[@]}"; do
+    netlists+=("$work/netlists/$run.v")
   done
   checks="spk_dec_ready_dq spk_exe_valid_ex spk_exe_int_room_wb spk_exe_fp_room_wb
     spk_lsu_commit_valid_rt spk_lsu_commit_rt spk_fe_flush_rs:msb spk_fe_trap_rs:msb
@@ -263,12 +343,17 @@ if [ $full -eq 1 ]; then
   reset_check spk_top spk_top "$checks" "${netlists[@]}" || failed=1
 else
   for run in "${runs[@]}"; do
-    reset_check "$run" "$run" "${controls[$run]:-}" "$(netlist_of "$run")" || failed=1
+    reset_check "$run" "$run" "${controls[$run]:-}" "$work/netlists/$run.v" || failed=1
   done
 fi
 
+# Summarize
+echo "netsim: results with the netlist of each run, $method method"
+printf "netsim: %s\n" "${results[@]}" "${reset_results[@]}" | sed "/^netsim: $/d"
+[ ${#missing[@]} -gt 0 ] && echo "netsim: not run, no netlist: ${missing[*]}"
 echo "netsim: finished in $((SECONDS - start)) s"
 if [ $failed -ne 0 ]; then
   echo "netsim: FAILED"
   exit 1
 fi
+echo "netsim: passed"
