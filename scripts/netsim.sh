@@ -56,6 +56,13 @@ if [ -n "${BUILD_JOBS:-}" ]; then
   vflags=$(sed "s/-j [0-9]*/-j $BUILD_JOBS/" <<<"$VFLAGS")
 fi
 
+# Compile the C++ of a netlist build without optimization (NETSIM_OPT=1 keeps -O1)
+# gcc at -O1 had not compiled the 213 MB of C++ of spk_rat and spk_recover in 31 minutes,
+# and the short tests run in seconds either way.
+if [ "${NETSIM_OPT:-0}" != 1 ]; then
+  vflags="$vflags -CFLAGS -O0"
+fi
+
 # Simulate Yosys gates built from the Liberty cell functions (flat), or the platform's
 # cell models (cells), which Verilator reads far more slowly
 method=${NETSIM_METHOD:-flat}
@@ -74,7 +81,7 @@ echo "netsim: units from their netlists: ${units[*]}, $method method, results in
 
 # Read the cell functions from the slow-corner Liberty files of the flow
 liberty=()
-if [ "$method" = flat ] || [ $full -eq 1 ]; then
+if { [ "$method" = flat ] && [ "${tests[0]}" != none ]; } || [ $full -eq 1 ]; then
   read -r -a liberty < <(make -C "$FLOW_HOME" --no-print-directory DESIGN_CONFIG="$root/syn/config.mk" \
     print-WC_LIB_FILES | sed -n "s/^WC_LIB_FILES: //p")
   [ ${#liberty[@]} -gt 0 ] || { echo "netsim: no Liberty files from the flow"; exit 1; }
@@ -143,9 +150,13 @@ for unit in "${units[@]}"; do
       failed=1
       continue
     fi
-    printf "netsim: netlist %-18s commit %s\n" "$run" "$(cut -c1-12 "$work/netlists/$run.commit" 2>/dev/null)"
+    commit=$(cut -c1-12 "$work/netlists/$run.commit" 2>/dev/null)
+    printf "netsim: netlist %-18s commit %s\n" "$run" "$commit"
+    if ! git diff --quiet "$commit" -- rtl 2>/dev/null; then
+      echo "netsim: WARNING, rtl/ of the work tree differs from commit $commit of $run"
+    fi
     netlist=$work/netlists/$run.v
-    if [ "$method" = flat ]; then
+    if [ "$method" = flat ] && [ "${tests[0]}" != none ]; then
       netlist=$(flat_netlist "$netlist" "$run") || { failed=1; continue; }
     fi
     sed "s/^module $run(/module ${run}_gates(/" "$netlist" >"$dir/gates/$run.v"

@@ -54,6 +54,22 @@ def find_declaration(source, name):
     return " ".join(match.group(1).split()) if match else None
 
 
+# Collect the local typedefs and localparams that a declaration needs, in source order
+def local_definitions(source, text, found=None):
+    found = {} if found is None else found
+    for word in set(re.findall(r"\b[A-Za-z_]\w*\b", text)):
+        if word in found:
+            continue
+        pattern = (r"^[ \t]*(?:typedef\b[^;]*\b" + word + r"\s*;|localparam\b[^;=]*\b" + word +
+                   r"\s*=[^;]*;)")
+        match = re.search(pattern, source, re.M)
+        if match:
+            found[word] = (match.start(), " ".join(match.group(0).split()))
+            local_definitions(source, match.group(0).split(word, 1)[0] + "=" +
+                              match.group(0).split("=", 1)[-1], found)
+    return found
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("rtl", help="RTL source of the unit")
@@ -97,6 +113,15 @@ def main():
 
     # Connect the netlist straight to the ports, or to nets of its own beside the RTL
     suffix = "_gates" if args.beside else ""
+    # Repeat the local types of the probes
+    body = source[match.end() :]
+    definitions = local_definitions(body, " ".join(kind for kind, _ in probes))
+    if definitions:
+        lines.append("  // Local types of the probed nets")
+        for _, statement in sorted(definitions.values()):
+            lines.append(f"  {statement}")
+        lines.append("")
+
     if args.beside:
         lines.append("  // Outputs of the netlist and of the RTL")
         for kind, name in outputs:
