@@ -72,8 +72,8 @@ synth:
 sta:
 	@bash scripts/sta.sh
 
-# Simulate the unit netlists inside spk_top on one top-level test, then check the
-# whole-block netlist out of reset from X in Icarus (outside CI)
+# Simulate the unit netlists inside spk_top on the top-level tests of TEST, then check
+# each netlist, or the whole-block netlist, out of reset from X in Icarus (outside CI)
 netsim:
 	@TEST="$(or $(TEST),b2b_alu)" SEED=$(SEED) NETSIM_UNITS="$(UNIT)" bash scripts/netsim.sh
 

@@ -207,13 +207,18 @@ no path through it is timed. A partial timing always fails the target.
 
 ### Netlist simulation
 
-`make netsim` puts each named unit netlist behind the RTL interface of its
-unit (`scripts/netsim_wrap.py`), keeps the RTL of `spk_top` and of the other
-units, and builds the top-level testbench with Verilator. The RTL of
-`spk_top` stays so that the testbench's probes of the nets between units
-find them. The checkers are left out, because they bind to nets inside the
-units, and the five internal nets of `spk_rat` that the account of lost
-rename slots reads are tied to zero when `spk_rat` is a netlist.
+`make netsim UNIT=<unit>` simulates the named units from their netlists of
+`make synth` inside the RTL of `spk_top`, on one or more top-level tests.
+Each netlist is put behind the RTL interface of its unit by
+`scripts/netsim_wrap.py`, so the testbench and its probes of the nets
+between units are unchanged. When only some units are named, the RTL of
+each named unit is kept beside its netlist on the same inputs, and a run
+takes the outputs of one netlist at a time (`+NETSIM_GATES=<run>`), so one
+Verilator build serves every named netlist in turn. The probes that the
+testbench reads inside `spk_rat` and the issue queues then read the RTL
+beside the netlist. With every unit named, the block is built from the
+netlists alone and those probes read zero. The checkers are left out,
+because they bind to nets inside the units.
 
 By default (`NETSIM_METHOD=flat`) each netlist is first flattened by Yosys
 into its own simple gates, with the cell functions read from the
@@ -221,18 +226,72 @@ slow-corner Liberty files (`read_liberty` without `-lib`, then
 `hierarchy -top`, `flatten`, `opt_clean` and `write_verilog -noattr`), and
 kept in `build/netsim/flat` until the netlist changes. `NETSIM_METHOD=cells`
 builds the platform's cell models (`verilog/stdcell`, the RVT files and
-`empty.v`) instead, which Verilator reads far more slowly.
+`empty.v`) instead. The C++ is compiled at `-O0` (`NETSIM_OPT=1` keeps
+`-O1`), because gcc at `-O1` took over half an hour on one large netlist.
 
-The reset-from-X check (`scripts/netsim_reset.py`) runs in Icarus, from X
-with no random initialization, with every input at zero and reset held for
-four cycles. Then, for 16 cycles, the control outputs must be known. With
-every unit named, the check runs on the whole-block netlist (the glue of
-`make sta` and every unit netlist) and takes the ready, valid, room,
-commit, precise, kill and counter response outputs and the valid bits of
-the flush and trap. Otherwise it runs on each named unit netlist alone and
-takes every output, except for `spk_rob`, whose payload outputs come from
-entries without reset and are left out. `TEST=none` skips the top-level
-test and runs only the reset checks.
+After the tests, `scripts/netsim_reset.py` writes an Icarus testbench that
+starts from X with no random initialization, holds every input at zero and
+reset low for four cycles, and then requires the checked outputs to be
+known in each of 16 cycles. Icarus reads the netlists with the platform's
+cell models, which it compiles far faster than the flat gates (2 s against
+126 s for `spk_decode_queue`). A unit netlist alone is checked on every
+output, except for `spk_rob`, whose payload outputs come from entries
+without reset and are left out. The whole block needs the glue of
+`spk_top`, which is mapped as `make sta` maps it (`syn/glue.tcl`), and is
+checked on its control outputs: the ready, valid, room, commit, precise,
+kill and counter response outputs and the valid bits of the flush and
+trap.
+
+| Variable | Default | Meaning |
+| --- | --- | --- |
+| `UNIT` | every unit | units to take from their netlists |
+| `TEST` | `b2b_alu` | top-level tests to run, separated by spaces, or `none` for the reset check alone |
+| `SEED` | 11 | seed of each test |
+| `SYNTH_WORK` | `build/syn` | folder of `make synth` that holds `netlists/<run>.v` and `<run>.commit` |
+| `NETSIM_LIMIT` | 2700 | seconds that each build and each run may take before it is stopped and fails |
+| `BUILD_JOBS` | 4 | compile jobs of the Verilator build |
+
+A missing netlist, a netlist not in use when its run asks for it, a failed
+test, an unknown output after reset or a step stopped at the limit fails
+the target. A netlist synthesized from a commit whose `rtl/` differs from
+your work tree is reported with a warning.
+
+#### Results
+
+These runs used the netlists of the 18-run `make synth` that was in
+progress, from commits 8ac4f78, 3f8f7de and 0391d76, whose `rtl/` is the same. The
+machine had a load average of 20 to 30 on 8 cores, so the times are wall
+times on a shared machine.
+
+| Run | Cells | Commit | Verilator build | `b2b_alu` | `mispredict_latency` | Icarus check from X |
+| --- | --- | --- | --- | --- | --- | --- |
+| `spk_decode_queue` | 19,968 | 8ac4f78 | 748 s at `-O1` | passed, 1 s | passed, 0 s | passed, 2 of 2 outputs known, 8 s to compile and 6 s to run |
+| `spk_recover` | 2,171 | 3f8f7de | 1,270 s | passed, 4 s | passed, 3 s | passed, 7 of 7 outputs known, 2 s and 1 s |
+| `spk_rat` | 214,128 | 3f8f7de | failed, stopped at the limit of 2,700 s in the Verilator front end | not run | not run | passed, 9 of 9 outputs known, 82 s and 88 s |
+| `spk_freelist` | 123,807 | 3f8f7de | FREELIST_BUILD | FREELIST_TEST | FREELIST_TEST | passed, 2 of 2 outputs known, 63 s and 63 s |
+| `spk_rob` | 206,677 | 0391d76 | not run | not run | not run | passed, 17 of 17 control outputs known, 874 s and 84 s |
+
+A build stopped at the limit counts as failed. `spk_rat` was also built
+with `spk_recover` at `-O1`, where the front end finished in 14 minutes at
+5.3 GB and gcc had not finished the 213 MB of C++ when the build was
+stopped at 2,700 s. The first build of `spk_freelist` was stopped by hand
+after 2,124 s, still in the front end, when the machine had under 0.5 GB
+of memory free.
+
+The whole block from netlists has not been simulated, and its Icarus
+check from X has not been run, because 13 of the 18 netlists did not yet
+exist. Both therefore count as failed. The Icarus check of the
+`spk_freelist` netlist (123,807 cells) peaked at 1.6 GB, so the whole block
+of about two million cells would need roughly 25 GB in Icarus, more than
+the machine has.
+
+Each check was shown to fail on a faulty copy of the `spk_decode_queue`
+netlist, made in the build folder only. With the reset of
+`dq_count_q[0]` removed (its `RESETN` tied high), the Icarus check found
+`dq_rat_head_rn1` unknown in all 16 cycles. With bit 7 of
+`dq_rat_head_rn1` (bit 0 of the first micro-op's `ftag`) inverted,
+`b2b_alu` failed at cycle 9 (port 0 issued an unknown `ftag`), which also
+shows that `+NETSIM_GATES` puts the netlist in the path.
 
 ## Results
 
