@@ -227,7 +227,8 @@ slow-corner Liberty files (`read_liberty` without `-lib`, then
 kept in `build/netsim/flat` until the netlist changes. `NETSIM_METHOD=cells`
 builds the platform's cell models (`verilog/stdcell`, the RVT files and
 `empty.v`) instead. The C++ is compiled at `-O0` (`NETSIM_OPT=1` keeps
-`-O1`), because gcc at `-O1` took over half an hour on one large netlist.
+`-O1`), because gcc at `-O1` had not finished the C++ of one large netlist
+in half an hour.
 
 After the tests, `scripts/netsim_reset.py` writes an Icarus testbench that
 starts from X with no random initialization, holds every input at zero and
@@ -281,9 +282,10 @@ of memory free.
 The whole block from netlists has not been simulated, and its Icarus
 check from X has not been run, because 13 of the 18 netlists did not yet
 exist. Both therefore count as failed. The Icarus check of the
-`spk_freelist` netlist (123,807 cells) peaked at 1.6 GB, so the whole block
-of about two million cells would need roughly 25 GB in Icarus, more than
-the machine has.
+`spk_freelist` netlist (123,807 cells) peaked at 1.6 GB and that of
+`spk_rob` (206,677 cells) at 2.0 GB, so the whole block of about two
+million cells would need 20 to 25 GB in Icarus, about what the machine has
+in all.
 
 Each check was shown to fail on a faulty copy of the `spk_decode_queue`
 netlist, made in the build folder only. With the reset of
