@@ -269,7 +269,7 @@ times on a shared machine.
 | `spk_decode_queue` | 19,968 | 8ac4f78 | 748 s at `-O1` | passed, 1 s | passed, 0 s | passed, 2 of 2 outputs known, 8 s to compile and 6 s to run |
 | `spk_recover` | 2,171 | 3f8f7de | 1,270 s | passed, 4 s | passed, 3 s | passed, 7 of 7 outputs known, 2 s and 1 s |
 | `spk_rat` | 214,128 | 3f8f7de | failed, stopped at the limit of 2,700 s in the Verilator front end | not run | not run | passed, 9 of 9 outputs known, 82 s and 88 s |
-| `spk_freelist` | 123,807 | 3f8f7de | FREELIST_BUILD | FREELIST_TEST | FREELIST_TEST | passed, 2 of 2 outputs known, 63 s and 63 s |
+| `spk_freelist` | 123,807 | 3f8f7de | 1,950 s | passed, 5 s | passed, 4 s | passed, 2 of 2 outputs known, 63 s and 63 s |
 | `spk_rob` | 206,677 | 0391d76 | not run | not run | not run | passed, 17 of 17 control outputs known, 874 s and 84 s |
 
 A build stopped at the limit counts as failed. `spk_rat` was also built
@@ -277,7 +277,8 @@ with `spk_recover` at `-O1`, where the front end finished in 14 minutes at
 5.3 GB and gcc had not finished the 213 MB of C++ when the build was
 stopped at 2,700 s. The first build of `spk_freelist` was stopped by hand
 after 2,124 s, still in the front end, when the machine had under 0.5 GB
-of memory free.
+of memory free. The second build, at `-O0`, spent 26 minutes in the front
+end and 5 in gcc.
 
 The whole block from netlists has not been simulated, and its Icarus
 check from X has not been run, because 13 of the 18 netlists did not yet
