@@ -211,7 +211,10 @@ module spk_cover_chk
 
   // Checkpoints
   c_two_ckpt_group :
-  cover property (@(posedge clk) disable iff (!checking) group_fire_rn2 && group_ckpts_rn2 >= 2);
+  cover property (@(posedge clk) disable iff (!checking) group_fire_rn2 && group_ckpts_rn2 == 2);
+
+  c_three_ckpt_group :
+  cover property (@(posedge clk) disable iff (!checking) group_fire_rn2 && group_ckpts_rn2 == 3);
 
   c_ckpt_stall :
   cover property (@(posedge clk) disable iff (!checking) rat_perf_stall_rn2.ckpt);

@@ -1111,6 +1111,7 @@ module tb_rat_bench
     if (cov_same_reg_rn2 == 0) missing = {missing, " back-to-back"};
     if (cov_two_writers == 0) missing = {missing, " two-writers"};
     if (cov_two_ckpts == 0) missing = {missing, " two-checkpoints"};
+    if (cov_three_ckpts == 0) missing = {missing, " three-checkpoints"};
     if (cov_three_pattern.num() != patterns.size())
       missing = {missing, " three-checkpoint-patterns"};
     if (cov_three_two_free == 0) missing = {missing, " three-with-two-free"};
