@@ -979,8 +979,8 @@ Cover points
 The cover points below must each be hit at least once over the suite:
 
 * a full decode queue in a restore cycle,
-* two checkpoints taken in one group, and a group stalled for a checkpoint
-  slot,
+* exactly two and exactly three checkpoints taken in one group, and a group
+  stalled for a checkpoint slot,
 * a bank conflict that holds back a younger slot, and a three-read slot in
   one bank,
 * a write queue at 8 entries with three new results for its bank,
@@ -1002,7 +1002,7 @@ checkers, so that Verilator counts its hits in the coverage data:
   ``spk_live_file`` and counts a kept write whose register, from the next
   cycle on, only the checkpoint taken in its cycle names.
 
-``dv/coverage/cover_points.txt`` lists the 31 properties with the case that
+``dv/coverage/cover_points.txt`` lists the 32 properties with the case that
 each stands for. A load-miss cancel is matched to the load issued on the
 same port two cycles earlier with the same ROB id, and a dependent is a
 micro-op in the stage with a source that names the load's destination. The
