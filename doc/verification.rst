@@ -1043,9 +1043,10 @@ The target fails when line or branch coverage of the design is under 90%
 after exclusions, when a cover point is at zero or missing from the data,
 when a run leaves no data file, or when a test fails. A test in
 ``dv/known_failures.txt`` stops before Verilator writes its data, so its run
-is reported and left out. ``rtl/spk_pkg.sv`` has no coverage points of its
-own. To see the uncovered lines, run ``verilator_coverage --annotate
-build/cov/annotate build/cov/merged.dat`` after the target.
+is reported and left out. The functions of ``rtl/spk_pkg.sv`` are counted
+in that file, wherever they are called. To see the uncovered lines, run
+``verilator_coverage --annotate build/cov/annotate build/cov/merged.dat``
+after the target.
 
 ``dv/coverage/exclusions.txt`` holds every exclusion as a file, a line
 range, a piece of text that must be on the first line of the range, and the
@@ -1067,26 +1068,47 @@ nothing, fails the target. The exclusions are of three kinds:
      - Result
    * - design lines covered
      - 90%
-     - 100.0% (2,275 of 2,275)
+     - 99.9% (2,411 of 2,413)
    * - design branches covered
      - 90%
-     - 98.4% (11,169 of 11,348)
+     - 97.6% (9,328 of 9,553)
    * - cover points hit
-     - all 31, or a stated reason
-     - 30, and ``c_serial_over_trap`` is never hit, as its reason states
+     - all 32, or a stated reason
+     - 31, and ``c_serial_over_trap`` is never hit, as its reason states
    * - wall-clock time of ``make coverage``
      - (CI as a whole aims at 30 minutes)
-     - 1,302 s to 1,396 s from an empty ``build/cov`` and 285 s with the
-       testbenches already built, with ``JOBS=3`` on a shared 8-core machine
+     - not measured in one piece, because the top-level coverage build alone
+       took about 52 minutes with ``JOBS=2 BUILD_JOBS=2`` on the shared 8-core
+       machine at a load average near 40
 
-The figures are those of ``make coverage`` on the tests of
-``dv/top/tests.txt``, with the 22 exclusions, which take out 101 lines and
-877 branch points. Every file has all of its lines covered. The lowest
-branch figure is that of ``rtl/spk_ram_2r2w.sv`` (64 of 72, 88.9%). The
-banks in the ``spk_arb`` unit testbench are never written on port 1, and
-those in the ``spk_prf_bank`` unit testbench never read past the last row.
-The top level takes both branches, and they are not excluded. Without any
-exclusion the suite covers 96.1% of the lines and 91.7% of the branches.
+The figures are those of the coverage builds of ``make coverage`` on the
+design of commit 7f903df, before the ROB stopped using the restore to
+find its retire prefix, with the 36 exclusions of ``dv/coverage/exclusions.txt``, which take
+out 137 lines and 991 branch points. The top-level build ran past the
+1,800 s build time-out of ``scripts/run_tests.py``, so it was finished by
+its own make, and the top-level tests, the rest of the unit tests and
+``scripts/coverage.py`` were then run on it. Five top-level runs
+(``rand_stream`` 11, ``perf_counters`` 5, ``nonrep_random`` 1 and
+``slot_reuse`` 1 and 2) and the ``spk_recover`` and ``spk_rob`` unit tests
+failed and left no data, so the figures are without them. The two lines
+that are never reached are those of ``port_queue`` in ``rtl/spk_pkg.sv``,
+which nothing calls. The lowest branch figure is that of
+``rtl/spk_ram_2r2w.sv`` (64 of 72, 88.9%). The banks in the ``spk_arb``
+unit testbench are never written on port 1, and those in the
+``spk_prf_bank`` unit testbench never read past the last row. The top level
+takes both branches, and they are not excluded. Without any exclusion the
+suite covers 95.2% of the lines and 89.4% of the branches.
+
+The 148 branch points of ``rtl/spk_iq.sv`` that are never taken (of 3,960)
+lie in queues whose classes can never take them, because Verilator counts a
+branch point in every instance. The one exception is an FP capture that the
+IA queue of the unit testbench never sees. ST has one pick, so its second-pick logic and
+``exactly_one`` never run. Only IA and IB hold one-cycle classes, so only
+they broadcast at select. IA holds no class with a longer fixed latency, so
+it never reserves a result bus or delays a broadcast, and ST never does
+either. Only the divider picks of IB and FP start a divide. Every line and
+branch of ``rtl/spk_dispatch.sv`` is covered.
+
 ``redirect_storm`` also runs on seeds 1, 5 and 9, which reach three rare
 pairs of recovery kinds (``c_serial_over_exc``, ``c_irq_over_replay`` and
 ``c_irq_over_trap``) that seeds 3 and 7 miss. After checkpoint slots and ROB

@@ -334,7 +334,7 @@ Each figure below names the make target that measured it.
 | load to use of a hitting load | dependent presented 3 cycles after the load | 300 of 300 pairs 3 cycles apart | `make test TEST=load_to_use SEED=1` |
 | cosim replay of `sw/bsearch.S` with random wrong paths | every instruction retired in log order, every operand as the log implies | 5,292 of 5,292 instructions in log order, 6,803 operands, 682 addresses and 86 store values checked against the log, 30,358 wrong-path micro-ops squashed, fflags 01001 as in the log | `make test TEST=cosim PROG=sw/bsearch.S SEED=1` |
 | formal proofs at 16 registers and 4 checkpoints | register conservation, filter safety and arbiter order proved | all pass: `fl_conserve` unbounded (k-induction at depth 2), `reg_conserve` and `filter_safe` bounded at 5 steps with full groups and 6 with groups of two, `arb_order` bounded at 4 steps, every cover reached within those depths by the full-group or the two-wide task, with the 12 tasks taking 250 s at up to 8 at once and the random run 213 s in `.ci/run` | `make formal` |
-| design lines and branches covered | 90% each, every cover point of the test plan hit | 99.1% of lines (2,343 of 2,365) and 97.4% of branches (11,612 of 11,924) after the 21 reasoned exclusions, 30 of 31 cover points hit and the 31st unreachable by design | `make coverage` |
+| design lines and branches covered | 90% each, every cover point of the test plan hit | 99.9% of lines (2,411 of 2,413) and 97.6% of branches (9,328 of 9,553) after the 36 reasoned exclusions, 31 of 32 cover points hit (three checkpoints in one group among them) and the 32nd unreachable by design, on the design of commit 7f903df without the five failing top-level runs and the failing `spk_recover` and `spk_rob` unit tests | `make coverage`, its top-level build finished past the build time-out and its runs made on it (doc/verification.rst, Coverage) |
 | mutants caught | 30, at most 2 waived | 33 rows, 1 waived as equivalent (m33), run stopped after 22 of 42 builds with 9 killed and none survived, the rows of `spk_rob` and `spk_recover` not run because their tests fail unmutated, and the build of m12 timed out | `make mutants` |
 | three or more writes into a full write queue at the top level | the queue of one bank reaches 8 entries with three or more writes | 5 bursts of three or more writes to one bank, 1 filled its queue to 8, every result written in order | `make test TEST=wq_full_burst SEED=1` |
 | `spk_prf_bank` layout | routed, no DRC, no negative slack | every net routed, 0 router DRC, setup +592.3 ps and hold +63.9 ps at the slow corner, setup +1176.9 ps and hold +33.1 ps at the fast corner, 23,865 cells after synthesis and 59,793 instances after placement | `make pnr UNIT=spk_prf_bank`, on the bank without the room count, which now sits in `spk_prf_room` |
