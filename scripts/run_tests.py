@@ -7,6 +7,7 @@ import os
 import re
 import selectors
 import shlex
+import signal
 import subprocess
 import sys
 import time
@@ -72,13 +73,18 @@ def build(sources, top, mdir, rtl_dir="rtl", extra_flags=(), flags=None):
     command = [VERILATOR] + list(flags or VFLAGS) + list(extra_flags) + [
         "-f", os.path.join(mdir, "files.f"), "--top-module", top, "--Mdir", mdir, "-o", "sim"]
     build_log = os.path.join(mdir, "build.log")
+    # Start the build in its own process group, so that a time-out also stops the
+    # make and compiler processes below the Verilator wrapper
     with open(build_log, "w") as handle:
+        process = subprocess.Popen(command, stdout=handle, stderr=subprocess.STDOUT,
+                                   start_new_session=True)
         try:
-            result = subprocess.run(command, stdout=handle, stderr=subprocess.STDOUT,
-                                    timeout=BUILD_TIMEOUT)
+            process.wait(timeout=BUILD_TIMEOUT)
         except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
             return False, f"build timed out after {BUILD_TIMEOUT} s ({build_log})"
-    if result.returncode != 0:
+    if process.returncode != 0:
         return False, f"build failed ({build_log})"
     return True, "built"
 
