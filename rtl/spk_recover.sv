@@ -172,10 +172,16 @@ module spk_recover
   end
 
   // Collect the requests
+  //
+  // The interrupt also waits on the unregistered non-repeatable input, because the load-store
+  // unit starts the access in the cycle it raises the input, and an interrupt restored in that
+  // cycle would flush the access. This is the one input that reaches the restore choice
+  // without a flop.
   always_comb begin
     request_rs.serial = serial_rs.valid;
     request_rs.irq = irq_pending_rs && (precise_rt.valid || !rob_rcv_region_busy_rt) &&
-        !serial_inflight_rt && !nonrep_rt && !rob_rcv_empty_rt && !head_flushed_rs;
+        !serial_inflight_rt && !nonrep_rt && !lsu_rcv_nonrep_rt && !rob_rcv_empty_rt &&
+        !head_flushed_rs;
     request_rs.trap = rob_rcv_exc_rt.valid && rob_rcv_exc_rt.at_head && precise_rt.valid &&
         !exc_flushed_rs;
     request_rs.exception = rob_rcv_exc_rt.valid && !precise_rt.valid && !exc_flushed_rs;
