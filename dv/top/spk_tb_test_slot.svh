@@ -97,7 +97,7 @@
 
     // Commit the regions that retire, each freeing the slot before it
     freed = 0;
-    for (int k = 0; k < MAX_CKPT_PER_GROUP; k++)
+    for (int k = 0; k < MAX_REGION_ENDS; k++)
     if (vif.probe_commit_rt.valid[k]) begin
       if (slot_live() == 0)
         log.fail($sformatf("commit of slot %0d with no live slot", vif.probe_commit_rt.slot[k]));
