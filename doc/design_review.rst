@@ -14,7 +14,8 @@ again in the cycle that frees them. Findings 31 to 40 came from two reviews
 of the paired issue queues and three checkpoints a group, findings 31 to 34
 from the review of the plan for that change and findings 35 to 40 from a
 fresh review of the changed text. Each of these reviews worked from the
-requirements and the changed text alone.
+requirements and the changed text alone. Finding 41 was found by
+``nonrep_random`` in top-level tests.
 
 A finding is closed when the test or run in the last column passes. Where
 that column says "not built yet", no test covers the case so far, and the
@@ -452,3 +453,18 @@ performance target or timing budget, and minor otherwise.
      - Not built yet. No test has a case of its own. A directed case of an
        FP-to-integer micro-op behind a stream of multiplies on I3 would show
        the wait.
+   * - 41
+     - An interrupt is pending, and the load-store unit starts a
+       non-repeatable device read in the cycle that the interrupt is chosen.
+       The interrupt request saw only the registered copy of
+       ``lsu_spk_nonrep_rt``, so the flush of the next cycle removed the
+       started read and it ran a second time.
+     - critical
+     - ``spk_recover`` also holds off the interrupt on the unregistered
+       input, so that no interrupt is taken from the cycle the access
+       starts, as the interface guide states. A replay to the committed
+       checkpoint reported in the cycle before the start would still flush
+       the read. That case is left to the load-store unit, which must keep
+       younger stores waiting until the read starts, and is listed in the
+       README's known issues.
+     - ``nonrep_random`` at seeds 1, 2 and 3

@@ -382,53 +382,35 @@ The ROB holds 14,363 flops, against the 16,000 of its budget.
 
 Each line is a missed target, a failing check or a feature not built yet.
 
-- Throughput on `rand_stream` is 5.07 micro-ops a cycle through rename and
-  retire at seed 11, against 5.4, and 37.6% of sources are ready at rename,
-  against 38% to 42% (seeds 1, 2 and 3, for information: 5.07, 5.05 and
-  5.06, with 37.1%, 37.1% and 37.3% ready). The stream's dataflow bound is
-  5.75, but the ideal machine with the block's own limits added shows that
-  those limits alone cap this stream below the target. Each limit alone
-  and all together give these bounds at seed 11, through rename
-  (`+RATE_DETAIL`):
+- Throughput on `rand_stream` is THRU micro-ops a cycle through rename and
+  retire at seed 11, against 5.4, with READY of sources ready at rename
+  (seeds 1, 2 and 3, for information: 4.61, 4.54 and 4.56, with 39.8%,
+  39.9% and 40.0% ready). The paired queues and three checkpoints a group
+  raise the bound of the ideal machine with all of its limits from IDEALOLD
+  to IDEALNEW at seed 11 (`+RATE_DETAIL`, through rename):
 
-  | Limits of the ideal machine | Bound |
-  | --- | --- |
-  | none | 5.753 |
-  | 33 checkpoint slots under the region rule | 5.581 |
-  | two checkpoints a group | 5.707 |
-  | region retire | 5.673 |
-  | issue queue capacity and steering | 5.575 |
-  | all of them | 5.355 |
+  | Limits of the ideal machine | Per-port queues, two checkpoints a group | Paired queues, three checkpoints a group |
+  | --- | --- | --- |
+  IDEALTABLE
 
-  With all four, the bound is 5.37, 5.34 and 5.36 at seeds 1, 2 and 3. The
-  block loses another 0.29 to the limits that the ideal machine leaves out
-  (bank conflicts, LSQ credits, load wakeup). Two design rounds were made
-  for this figure after measuring where the slots go. A checkpoint slot
-  freed by a commit, and a ROB entry freed by retire, can now be taken again
-  in the same cycle (5.035 to 5.056). Steering now deals one write slot per
-  queue before any second one (issue delay charged to steering from 0.19 to
-  0.14 cycles a micro-op, with no measurable change in rate). The slot
-  account found nothing that holds a slot longer than the rules need: a
-  slot lives 41.6 cycles against 41.5 for its region. With a full ROB, 26.2
-  slots are in use on average (standard deviation 3.4), and in 1,457 of the
-  4,796 cycles stalled for a slot the limit of two checkpoints a group
-  stopped the group. Of the issue delay, 0.44 of 0.68 cycles a micro-op is
-  waiting behind an older micro-op on the only port that could take it. A
-  room count that lets the write queues fill withholds 0.00% of selects
-  instead of 2.29%, which left the rate where it was. Reaching 5.4 needs a
-  change to one of the limits above, such as a third checkpoint a group or
-  more issue-queue capacity for the classes with one or two ports.
-- `spk_dispatch` ranks the queues on the occupancy of the previous cycle plus
-  its own writes, so the ranks miss the issues of that cycle. This was done to
-  meet 3.0 ns (it missed by 168 ps with the live occupancy, and now has
-  +351 ps at the slow corner in `make synth UNIT=spk_dispatch`). The balance
-  is a little worse: before speculative load wakeup, `rand_stream` moved
-  from 3.93 to 3.90 micro-ops a cycle with this change. With steering that
-  deals one write slot per queue before any second one, ranking on the live
-  occupancy was tried in simulation only and made no measurable difference
-  in `make test TEST=rand_stream SEED=11`: 0.150 against 0.152 cycles a
-  micro-op of issue delay charged to steering, and 5.019 against 5.028
-  micro-ops a cycle.
+  Neither further candidate raises the bound by 0.03, so neither was built:
+  an ST queue of 24 entries gives IDEALST and a third region end per retire
+  cycle IDEAL3RE. The block falls further below the bound than before,
+  because the dividers of I3 and F1 are unpipelined, as the architecture
+  has them, and the ideal machine does not model that. Each divider holds
+  one divide, and the next divide can issue four cycles after the previous
+  result at the earliest. About 0.019 divides a cycle reach each divider,
+  which keeps it about 44% busy, and a divide waits 8.9 cycles on average
+  for its divider (7.1 for an FP divide). A region retires only once every
+  micro-op in it has completed, so the late divides fill the ROB, which
+  costs 0.78 rename slots a cycle. In a copy of the design and of the
+  execution model with the dividers pipelined, the rate is 5.15 at 38.0%
+  ready. The figure of 5.07 before the paired queues was measured with
+  pipelined dividers in the execution model.
+- Bank-conflict stalls take 1.156% of rename cycles in `rand_stream` at
+  seed 11, against under 1%. The stream now has 40.3% of its sources ready
+  at rename, within its band, where it had 37.6% before, and every ready
+  source is read from a bank. Nothing was changed for this.
 - The cosim test takes its commit log from QEMU's user-mode emulator, not
   from Spike (`spike --log-commits`) as the requirements ask, because Spike
   is not served as a package here. QEMU reports only the accumulated fflags,
@@ -436,21 +418,23 @@ Each line is a missed target, a failing check or a feature not built yet.
   cannot see a flag that an instruction raises again.
 - Of the formal proofs of `make formal`, only `fl_conserve` (the freelist
   alone, with every input free) is unbounded, by k-induction. `reg_conserve`
-  and `filter_safe` are bounded at 5 steps from reset with full rename groups
-  and 6 with groups of two, and `arb_order` at 4. Their cover tasks show
-  that these depths reach all four checkpoints in use, a restore then, a
-  restore to the retirement map, a register freed at retire and handed out
-  again, an empty freelist, a write judged as a checkpoint naming its
-  register is taken, and for the arbiter three reads of a bank and a partial
-  advance. The full-group task leaves out the reused register and the
-  two-wide task the empty freelist, each reached by the other task. States
-  that take more cycles to build up, such as a freelist that empties and
-  then refills, are left to the random run. k-induction did not close on `arb_order` (it fails at
-  depth 1 on an unreachable state and did not finish at depth 2 or 3), and
-  no helper invariants exist yet for the rename proofs. The rename proofs
-  use a model of the ROB, and three arbiter checks that count distinct
-  registers per bank run only in the random run of the harnesses
-  (doc/verification.rst, Formal).
+  and `filter_safe` are bounded at 5 steps from reset with full rename groups,
+  6 with groups of two and 6 with groups of at most three (the `triple`
+  task, which reaches a restore to a checkpoint of a three-checkpoint
+  group), and `arb_order` at 4. Their cover tasks show that these depths
+  reach all four checkpoints in use, three checkpoints taken in one group, a
+  restore then, a restore to the retirement map, a register freed at retire
+  and handed out again, an empty freelist, a write judged as a checkpoint
+  naming its register is taken, and for the arbiter three reads of a bank
+  and a partial advance. States that take more cycles to build up, such as
+  a freelist that empties and then refills, are left to the random run.
+  k-induction did not close on `arb_order` (it fails at depth 1 on an
+  unreachable state and did not finish at depth 2 or 3), and no helper
+  invariants exist yet for the rename proofs. The rename proofs use a model
+  of the ROB, and three arbiter checks that count distinct registers per
+  bank run only in the random run of the harnesses (doc/verification.rst,
+  Formal). `fl_conserve` has no cover task, so nothing shows three
+  allocation vectors opening in one cycle there.
 - The cover point of a serializing micro-op winning over a trap cannot be
   hit, because the ROB holds its exception report invalid in the cycle that
   a serializing micro-op retires. It stays in the list, marked unreachable
@@ -458,10 +442,8 @@ Each line is a missed target, a failing check or a feature not built yet.
   points of an interrupt winning over a trap in precise mode or over an
   exception are reached only at some seeds of `redirect_storm` (about one in
   four each), so seeds 10, 11 and 18 are in the suite for them. The
-  full-write-queue cover point is hit once at the top level, by
-  `wq_full_burst`, in `make coverage`, and that test's pass rests on that one
-  full burst, because steering sends its writers to two of the four ALU
-  queues in most rounds.
+  full-write-queue cover point is hit at the top level by `wq_full_burst`
+  and `rand_stream`.
 - A violation report with `precise` set restores the committed checkpoint at
   once when no region is part-way through retire, and is a plain replay
   otherwise. The architecture waits until the load's region is the oldest.
@@ -498,27 +480,23 @@ Each line is a missed target, a failing check or a feature not built yet.
   flag into `spk_recover` (237 ps), through the interrupt request to the
   restore valid bit (768 ps), down the retire chain of `spk_rob` (1545 ps),
   through the RN1 take of `spk_rat` (2264 ps) and into the allocation
-  vectors of `spk_freelist` (`u_freelist/u_int.alloc_q`, 3028 ps). The path
-  is not fixed yet. Finding the retire prefix without the restore and
-  clearing its results with the restore at the end would take the restore
-  off the 780 ps retire chain without moving any decision by a cycle.
-- The netlist simulation of the whole block has not been run. The Verilator
-  build of the top-level testbench with `spk_rat` from its netlist
-  (`make netsim UNIT=spk_rat`, 149,888 cells) was stopped after 26 min 56 s
-  of wall time (6.7 minutes of CPU) at 1.7 GB, still in the Verilator front
-  end, so the whole block of about two million cells is out of reach on this
-  machine for Verilator. The Icarus reset-from-X check of the whole-block
-  netlist has not been run either. What was run instead is
-  `make netsim UNIT=spk_recover SEED=1`, with the 2,180-cell netlist of
-  `spk_recover` inside the RTL of the rest of the block: the build took
-  28 min 42 s of wall time at a peak of 1.1 GB (nearly all of it the RTL of
-  the other units, under the same load), `b2b_alu` passed with 359 of 359
-  dependent pairs one cycle apart, and the Icarus run of the `spk_recover`
-  netlist alone left reset with all 7 of its outputs known in each of 16
-  cycles (compiled and run in about 1 s each). The issue queues I1, I2, L1 and F0 need
-  their own netlists for it (`spk_iq_i1`, `spk_iq_i2`, `spk_iq_l1` and
-  `spk_iq_f0`), because they differ from I0, L0 and F1 in their bank-room
-  rank.
+  vectors of `spk_freelist` (`u_freelist/u_int.alloc_q`, 3028 ps).
+  `spk_rob` now finds the retire prefix without the restore and clears its
+  results with the restore at the end, which takes the restore off the
+  777 ps retire chain without moving any decision by a cycle. That change
+  passes the unit and top-level tests but has not been synthesized or timed
+  yet, so the path stays listed as a miss of 124.2 ps.
+- The whole block has not been simulated from netlists, and the Icarus
+  check from X has not run on the whole-block netlist, because only 5 of
+  the 18 unit netlists exist. The three unit netlists that were simulated
+  inside the RTL top (`spk_decode_queue`, `spk_recover` and `spk_freelist`,
+  on `b2b_alu` and `mispredict_latency`) passed, the Verilator build with
+  the 214,128-cell `spk_rat` netlist was stopped at the 45-minute limit of
+  `make netsim`, and `spk_rob` has only its Icarus check. Every one of the
+  five netlists left reset with its control outputs known (section Netlist
+  simulation). From the memory of the unit runs, the whole block would need
+  20 to 25 GB in Icarus. The ROB retire change below came after the
+  `spk_rob` netlist.
 - The cosim runs have no exception, trap or interrupt.
   `dv/tests/cases/cosim_ftq.S` fills the fetch-target queue and checks the
   fetch hold of the cosim decode model.
@@ -538,3 +516,15 @@ Each line is a missed target, a failing check or a feature not built yet.
   nine unmutated unit tests wait behind the test and coverage builds.
 - Verilator's `UNOPTFLAT` warning on `iq_all_wake_is` is waived. Yosys finds
   no loop there, because every queue selects from registered ready bits.
+- `ckpt3_mispredict` requires a three-checkpoint mispredict that arrives
+  while RN2 holds a checkpoint and AR a bank conflict. The restore cycles
+  that still show both are counted for information only, and at seed 1
+  there are none, because RN2 and AR are emptied in the restore cycle.
+- On I3, the bus reservations of older multiplies can keep an FP-to-integer
+  micro-op waiting behind younger multiplies (doc/design_review.rst, finding
+  40). No directed test shows that wait yet.
+- A non-repeatable device read is protected from an interrupt from the
+  cycle it starts, but a replay to the committed checkpoint reported in the
+  cycle before the start would still flush it (doc/design_review.rst,
+  finding 41). The tests avoid that case only because their load-store
+  model keeps younger stores waiting until the read starts.
