@@ -467,4 +467,4 @@ performance target or timing budget, and minor otherwise.
        the read. That case is left to the load-store unit, which must keep
        younger stores waiting until the read starts, and is listed in the
        README's known issues.
-     - ``nonrep_random`` at seeds 1, 2 and 3
+     - ``nonrep_random`` (seed 1 in the suite, seeds 2 and 3 run once)
