@@ -1812,3 +1812,8 @@ is listed below.
      - ``rtl/spk_iq.sv``
      - line gone: ``ordered_is`` was removed, and the hold of a load under
        ordered replay is part of the eligibility term
+   * - m37
+     - ``rtl/spk_rob.sv``
+     - line gone: ``close_hold`` now reads the close request of RN2 without
+       the restore, because the retire prefix is found before the restore
+       and cleared by it afterwards
