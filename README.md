@@ -333,16 +333,16 @@ Each figure below names the make target that measured it.
 | dependent single-cycle ALU micro-ops | consecutive cycles | 359 of 359 pairs one cycle apart | `make test TEST=b2b_alu SEED=1` |
 | load to use of a hitting load | dependent presented 3 cycles after the load | 300 of 300 pairs 3 cycles apart | `make test TEST=load_to_use SEED=1` |
 | cosim replay of `sw/bsearch.S` with random wrong paths | every instruction retired in log order, every operand as the log implies | 5,292 of 5,292 instructions in log order, 6,803 operands, 682 addresses and 86 store values checked against the log, 30,358 wrong-path micro-ops squashed, fflags 01001 as in the log | `make test TEST=cosim PROG=sw/bsearch.S SEED=1` |
-| formal proofs at 16 registers and 4 checkpoints | register conservation, filter safety and arbiter order proved | all pass: `fl_conserve` unbounded (k-induction at depth 2), `reg_conserve` and `filter_safe` bounded at 5 steps with full groups and 6 with groups of two, `arb_order` bounded at 4 steps, every cover reached within those depths by the full-group or the two-wide task, with the 12 tasks taking 250 s at up to 8 at once and the random run 213 s in `.ci/run` | `make formal` |
+| formal proofs at 16 registers and 4 checkpoints | register conservation, filter safety and arbiter order proved | all pass: `fl_conserve` unbounded (k-induction at depth 2), `reg_conserve` and `filter_safe` bounded at 5 steps with full groups, 6 with groups of two and 6 with groups of at most three, `arb_order` bounded at 4 steps, every cover reached within those depths, among them three checkpoints taken in one group and a restore to one of them; one property at a time with two tasks at once took 412 s, 439 s, 61 s and 35 s on a loaded machine | `make formal PROP=reg_conserve` (and `filter_safe`, `fl_conserve`, `arb_order`) |
 | design lines and branches covered | 90% each, every cover point of the test plan hit | 99.9% of lines (2,411 of 2,413) and 97.6% of branches (9,328 of 9,553) after the 36 reasoned exclusions, 31 of 32 cover points hit (three checkpoints in one group among them) and the 32nd unreachable by design, on the design of commit 7f903df without the five failing top-level runs and the failing `spk_recover` and `spk_rob` unit tests | `make coverage`, its top-level build finished past the build time-out and its runs made on it (doc/verification.rst, Coverage) |
 | mutants caught | 30, at most 2 waived | 33 rows, 1 waived as equivalent (m33), run stopped after 22 of 42 builds with 9 killed and none survived, the rows of `spk_rob` and `spk_recover` not run because their tests fail unmutated, and the build of m12 timed out | `make mutants` |
 | three or more writes into a full write queue at the top level | the queue of one bank reaches 8 entries with three or more writes | 5 bursts of three or more writes to one bank, 1 filled its queue to 8, every result written in order | `make test TEST=wq_full_burst SEED=1` |
 | `spk_prf_bank` layout | routed, no DRC, no negative slack | every net routed, 0 router DRC, setup +592.3 ps and hold +63.9 ps at the slow corner, setup +1176.9 ps and hold +33.1 ps at the fast corner, 23,865 cells after synthesis and 59,793 instances after placement | `make pnr UNIT=spk_prf_bank`, on the bank without the room count, which now sits in `spk_prf_room` |
 | unit synthesis at 333 MHz | no negative slack in every one of the 18 runs | not finished: 5 of the 18 runs ended, each with no negative setup or hold slack at either corner, the worst being `spk_freelist` at +954.3 ps, and the other 13 were stopped or never started (see the table below) | `make synth` |
-| whole-block synthesis at 333 MHz | no negative slack | not measured: the flat run and the hierarchical run (`SYNTH_HIERARCHICAL=1`, every module kept) were started, and neither finished technology mapping (the hierarchical run was stopped after 2 h 55 min, at the sixth of the nine issue queues) | the stock flow on `spk_top` |
+| whole-block synthesis at 333 MHz | no negative slack | not measured: the flat run and the hierarchical run (`SYNTH_HIERARCHICAL=1`, every module kept) were started, and neither finished technology mapping (the hierarchical run was stopped after 2 h 55 min, at the sixth of the nine per-port issue queues of an earlier design) | the stock flow on `spk_top` |
 | whole-block stitched timing at 333 MHz | no negative slack, and a figure for each named path | not measured: `make sta` needs all 18 unit netlists, and 5 were kept by `make synth` when the attempt stopped (see Known issues) | `make sta` |
 | partial stitched timing, `spk_rob`, `spk_recover`, `spk_rat`, `spk_freelist`, `spk_decode_queue` and the glue from their netlists (the `rtl/` tree of commit 0391d76), the other 13 runs as ports only | for information | setup -124.2 ps at the slow corner and +1491.8 ps at the fast corner, hold +31.1 ps and +33.1 ps, 566,852 cells, missed, in 7 min 7 s. Named paths `retire_take` -42.1 ps and `freelist_offer_rename` +376.9 ps (from the decode queue count through `spk_rat` and the freelist offer into the freelist allocation vectors), the other three not timed with their units as ports only | `STA_PARTIAL=1 make sta` |
-| whole-block netlist simulation | `b2b_alu` passes, every control output known out of reset from X | not run: the unit netlists were not all there, and the Verilator front end had not finished one 149,888-cell unit netlist in 27 minutes (see Known issues) | `make netsim` |
+| whole-block netlist simulation | `b2b_alu` passes, every control output known out of reset from X | not run: 5 of the 18 unit netlists exist. Inside the RTL top, the netlists of `spk_decode_queue`, `spk_recover` and `spk_freelist` passed `b2b_alu` and `mispredict_latency`, the build with `spk_rat` was stopped at the 45-minute limit, and each of the five netlists left reset from X with its control outputs known in Icarus (see Netlist simulation) | `make netsim` |
 
 `rand_stream` counts a micro-op as renamed when it enters RN2, and measures
 over 50,000 cycles with the scoreboard on. Every port accepts every cycle,
