@@ -111,12 +111,17 @@ The targets run in four lanes at once: `make coverage`, `make test`,
 lower priority (`nice -n 10`). Each target writes its own folder under
 `build/` and its log to `build/ci/<target>.log`, which `.ci/run` prints as
 the target ends, and `.ci/run` ends with the time of each target. The
-coverage build compiles with three quarters of the cores as jobs
-(`BUILD_JOBS`). `make mutants` builds its baselines and mutants in one pool,
-one build per core within the free memory at 1 GB a build (`MUTANT_JOBS`
-sets the pool), each mutant on its own copy of `rtl/` and in its own folder
-under `build/mutants/<id>`, and `.ci/run` sizes that pool to the cores and
-to the memory left after 15 GB for the other lanes.
+coverage lane runs two builds at a time, each compiling with half of the
+cores as jobs, and the test lane three builds at a time with two jobs each
+(`JOBS` sets the builds at a time and `BUILD_JOBS` the compile jobs of each).
+`make mutants` builds its baselines and mutants in one pool, one build per
+core within the free memory at 1 GB a build (`MUTANT_JOBS` sets the pool),
+each mutant on its own copy of `rtl/` and in its own folder under
+`build/mutants/<id>`, and `.ci/run` sizes that pool to half of the cores
+within the memory left after 15 GB for the other lanes. A compile process
+of the top level takes up to 1.5 GB, and with more compile processes at
+once the machine ran out of memory and every build stalled past its
+time-out.
 
 CI checks the same tests, seeds, mutants and proofs as when the targets ran
 one after the other. These are the changes to how it checks them:
