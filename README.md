@@ -121,7 +121,14 @@ each mutant on its own copy of `rtl/` and in its own folder under
 within the memory left after 15 GB for the other lanes. A compile process
 of the top level takes up to 1.5 GB, and with more compile processes at
 once the machine ran out of memory and every build stalled past its
-time-out.
+time-out. With every lane running, a test or a proof takes several times
+the wall time that it takes alone: a top-level test took 200 to 600 s, and
+`rand_stream`, the `spk_iq` unit test in the mutant lane and six bounded
+proofs ran past their 10-minute limits. CI therefore gives each test run
+30 minutes (`TEST_TIMEOUT`) and each proof 40 (`FORMAL_TIMEOUT`), where the
+targets alone keep 10. A top-level test that hangs is still stopped by the
+cycle watchdog of its testbench, and a unit test runs a fixed number of
+cycles.
 
 CI checks the same tests, seeds, mutants and proofs as when the targets ran
 one after the other. These are the changes to how it checks them:
