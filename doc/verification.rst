@@ -698,99 +698,100 @@ target at seeds 11, 1, 2 and 3:
      - Seed 3, old rules
      - Seed 3, new rules
    * - none (dataflow bound)
-     - 5.753
-     - 5.753
-     - 5.741
-     - 5.741
-     - 5.715
-     - 5.715
+     - 5.771
+     - 5.771
      - 5.737
      - 5.737
+     - 5.722
+     - 5.722
+     - 5.733
+     - 5.733
    * - 33 checkpoint slots
-     - 5.581
-     - 5.581
-     - 5.592
-     - 5.592
-     - 5.563
-     - 5.563
-     - 5.580
-     - 5.580
+     - 5.598
+     - 5.598
+     - 5.585
+     - 5.585
+     - 5.571
+     - 5.571
+     - 5.576
+     - 5.576
    * - checkpoints a group (two, three)
-     - 5.707
-     - 5.749
-     - 5.700
-     - 5.739
-     - 5.675
-     - 5.712
-     - 5.691
-     - 5.734
+     - 5.724
+     - 5.767
+     - 5.696
+     - 5.735
+     - 5.681
+     - 5.719
+     - 5.687
+     - 5.730
    * - region retire
-     - 5.673
-     - 5.673
-     - 5.667
-     - 5.667
-     - 5.641
-     - 5.641
-     - 5.660
-     - 5.660
+     - 5.690
+     - 5.690
+     - 5.663
+     - 5.663
+     - 5.650
+     - 5.650
+     - 5.656
+     - 5.656
    * - issue queues (one a port, paired)
-     - 5.575
-     - 5.628
-     - 5.568
-     - 5.622
-     - 5.540
-     - 5.594
-     - 5.554
-     - 5.615
+     - 5.595
+     - 5.647
+     - 5.565
+     - 5.618
+     - 5.546
+     - 5.601
+     - 5.551
+     - 5.613
    * - all four
-     - 5.355
-     - 5.425
-     - 5.370
-     - 5.438
-     - 5.343
-     - 5.407
-     - 5.357
-     - 5.430
+     - 5.371
+     - 5.442
+     - 5.365
+     - 5.433
+     - 5.353
+     - 5.418
+     - 5.352
+     - 5.427
    * - all four, ST of 24
      -
-     - 5.425
+     - 5.442
      -
-     - 5.438
+     - 5.433
      -
-     - 5.407
+     - 5.418
      -
-     - 5.430
+     - 5.427
    * - all four, three region ends a retire cycle
      -
-     - 5.435
+     - 5.453
      -
-     - 5.448
+     - 5.442
      -
-     - 5.416
+     - 5.426
      -
-     - 5.439
+     - 5.436
    * - all four, both candidates
      -
-     - 5.435
+     - 5.453
      -
-     - 5.448
+     - 5.442
      -
-     - 5.416
+     - 5.426
      -
-     - 5.439
+     - 5.436
 
-The new rules raise the bound with all four limits from 5.355 to 5.425 at
-seed 11, and above 5.4 at every seed measured (5.407 to 5.438). The paired
-queues cost 0.125 against 0.178 for one queue a port, and three checkpoints
-a group cost 0.004 against 0.046 for two. The limits overlap, so their costs
-alone add up to more than the drop with all four (0.381 against 0.328 under
+The new rules raise the bound with all four limits from 5.371 to 5.442 at
+seed 11, and above 5.4 at every seed measured (5.418 to 5.442). The paired
+queues cost 0.124 against 0.176 for one queue a port, and three checkpoints
+a group cost 0.004 against 0.047 for two. The limits overlap, so their costs
+alone add up to more than the drop with all four (0.382 against 0.329 under
 the new rules). The checkpoint slots are now the largest cost. The margin
-over 5.4 is only 0.007 to 0.038, while the rest of the block costs 0.285 at
-seed 11 today (5.070 measured against 5.355 with all four old limits).
+over 5.4 is only 0.018 to 0.042, while the rest of the block costs 0.886 at
+seed 11 (4.556 measured against 5.442), most of it in the unpipelined
+dividers of I3 and F1, which the ideal machine does not model.
 
 An ST of 24 entries changes no bound at any seed measured, because ST does
 not fill. Under the new rules with all four limits at seed 11, it holds at
-most 13 entries at the start of a DS cycle, and its waits in DS (406 of 627
+most 13 entries at the start of a DS cycle, and its waits in DS (364 of 557
 DS wait cycles) all come from its limit of two writes a cycle. A third region end a
 retire cycle adds about 0.01 at every seed. ``+RATE_DETAIL`` prints the DS
 waits and the peak entries of each queue.
@@ -1131,21 +1132,21 @@ Measured figures
    * - micro-ops per cycle through rename and retire, 50,000 cycles
      - at least 5.4, with 38% to 42% of sources ready at rename
      - ``make test TEST=rand_stream SEED=11``
-     - 5.04 with 37.3% ready, missed
+     - 4.556 with 40.3% ready, missed
    * - bound of the stream with the checkpoint, region and issue queue
        limits (ideal machine)
      - for information
      - ``make test TEST=rand_stream SEED=11``
-     - 5.32
+     - 5.442
    * - rename cycles with a bank-conflict stall
      - under 1%, and 0 when every slot reads one register
      - ``make test TEST=rand_stream SEED=11``, ``make test TEST=same_reg
        SEED=11``
-     - 0.87%, and 0 in 20,037 cycles
+     - 1.156%, missed, and 0 in 20,039 cycles
    * - share of filtered writes
      - printed for information
      - ``make test TEST=rand_stream SEED=11``
-     - 9.34%
+     - 9.31%
    * - cycles from a mispredict to the first correct-path micro-op in RN1,
        with 200 micro-ops in flight
      - 2
@@ -1154,7 +1155,7 @@ Measured figures
    * - dependent single-cycle micro-ops issued in consecutive cycles
      - yes
      - ``make test TEST=b2b_alu SEED=1``
-     - 359 of 359 pairs
+     - 368 of 368 pairs
    * - load to use of a hitting load
      - dependent presented 3 cycles after the load
      - ``make test TEST=load_to_use SEED=1``
@@ -1169,8 +1170,9 @@ Measured figures
    * - worst setup slack of the whole block at 333 MHz, slow corner
      - 0 ps or more
      - ``make synth`` (outside CI)
-     - not measured for the whole block. Every unit measured alone has
-       positive slack (see the README)
+     - not measured for the whole block. The five units that finished
+       synthesis alone have positive slack at both corners, and the other
+       13 runs have no figure (see the README)
    * - routed unit: unrouted nets, router DRC, setup and hold slack at both
        corners
      - none, none, 0 ps or more

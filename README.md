@@ -331,24 +331,24 @@ Each figure below names the make target that measured it.
 
 | Figure | Target | Result | Measured by |
 | --- | --- | --- | --- |
-| micro-ops per cycle through rename | at least 5.4, with 38% to 42% of sources ready at rename | 5.07, missed | `make test TEST=rand_stream SEED=11` |
-| micro-ops per cycle through retire | at least 5.4, with 38% to 42% of sources ready at rename | 5.07, missed | `make test TEST=rand_stream SEED=11` |
-| sources ready at rename | 38% to 42% | 37.6%, outside the band | `make test TEST=rand_stream SEED=11` |
-| dataflow bound of the stream (ideal machine) | at least 5.4 | 5.75 | `make test TEST=rand_stream SEED=11` |
-| bound of the stream with the checkpoint, region and issue queue limits (ideal machine) | for information | 5.36 | `make test TEST=rand_stream SEED=11` |
-| sources ready at rename with the stream renamed at 5.4 (calibration) | 40% | 39.9% | `make test TEST=rand_stream SEED=11` |
-| bank-conflict stalls | under 1% of rename cycles | 0.87% | `make test TEST=rand_stream SEED=11` |
-| bank-conflict stalls with uniform register choice | for information | 2.53% | `make test TEST=rand_stream SEED=11` |
-| filtered writes | for information | 9.35% of writes with a destination | `make test TEST=rand_stream SEED=11` |
-| bank-conflict stalls, every slot reading one register | none | none in 20,037 cycles | `make test TEST=same_reg SEED=11` |
+| micro-ops per cycle through rename | at least 5.4, with 38% to 42% of sources ready at rename | 4.556, missed | `make test TEST=rand_stream SEED=11` |
+| micro-ops per cycle through retire | at least 5.4, with 38% to 42% of sources ready at rename | 4.556, missed | `make test TEST=rand_stream SEED=11` |
+| sources ready at rename | 38% to 42% | 40.3% | `make test TEST=rand_stream SEED=11` |
+| dataflow bound of the stream (ideal machine) | at least 5.4 | 5.771 | `make test TEST=rand_stream SEED=11` |
+| bound of the stream with the checkpoint, region and issue queue limits (ideal machine) | for information | 5.442 | `make test TEST=rand_stream SEED=11` |
+| sources ready at rename with the stream renamed at 5.4 (calibration) | 40% | 40.0% | `make test TEST=rand_stream SEED=11` |
+| bank-conflict stalls | under 1% of rename cycles | 1.156%, missed | `make test TEST=rand_stream SEED=11` |
+| bank-conflict stalls with uniform register choice | for information | 2.660% | `make test TEST=rand_stream SEED=11` |
+| filtered writes | for information | 9.31% of writes with a destination | `make test TEST=rand_stream SEED=11` |
+| bank-conflict stalls, every slot reading one register | none | none in 20,039 cycles | `make test TEST=same_reg SEED=11` |
 | mispredict to first correct-path micro-op in RN1 | 2 cycles with 200 in flight | 2 cycles with 238 to 240 in flight | `make test TEST=mispredict_latency SEED=1` |
-| dependent single-cycle ALU micro-ops | consecutive cycles | 359 of 359 pairs one cycle apart | `make test TEST=b2b_alu SEED=1` |
+| dependent single-cycle ALU micro-ops | consecutive cycles | 368 of 368 pairs one cycle apart (74 on the producer's port, 42 on the other port of its pair, 252 in the other queue) | `make test TEST=b2b_alu SEED=1` |
 | load to use of a hitting load | dependent presented 3 cycles after the load | 300 of 300 pairs 3 cycles apart | `make test TEST=load_to_use SEED=1` |
-| cosim replay of `sw/bsearch.S` with random wrong paths | every instruction retired in log order, every operand as the log implies | 5,292 of 5,292 instructions in log order, 6,803 operands, 682 addresses and 86 store values checked against the log, 30,358 wrong-path micro-ops squashed, fflags 01001 as in the log | `make test TEST=cosim PROG=sw/bsearch.S SEED=1` |
+| cosim replay of `sw/bsearch.S` with random wrong paths | every instruction retired in log order, every operand as the log implies | 5,292 of 5,292 instructions in log order, 6,803 operands, 682 addresses and 86 store values checked against the log, 41,709 operands checked by the reference model, 27,214 wrong-path micro-ops squashed, fflags 01001 as in the log | `make test TEST=cosim PROG=sw/bsearch.S SEED=1` |
 | formal proofs at 16 registers and 4 checkpoints | register conservation, filter safety and arbiter order proved | all pass: `fl_conserve` unbounded (k-induction at depth 2), `reg_conserve` and `filter_safe` bounded at 5 steps with full groups, 6 with groups of two and 6 with groups of at most three, `arb_order` bounded at 4 steps, every cover reached within those depths, among them three checkpoints taken in one group and a restore to one of them; one property at a time with two tasks at once took 412 s, 439 s, 61 s and 35 s on a loaded machine | `make formal PROP=reg_conserve` (and `filter_safe`, `fl_conserve`, `arb_order`) |
-| design lines and branches covered | 90% each, every cover point of the test plan hit | 99.9% of lines (2,411 of 2,413) and 97.6% of branches (9,328 of 9,553) after the 36 reasoned exclusions, 31 of 32 cover points hit (three checkpoints in one group among them) and the 32nd unreachable by design, on the design of commit 7f903df without the five failing top-level runs and the failing `spk_recover` and `spk_rob` unit tests | `make coverage`, its top-level build finished past the build time-out and its runs made on it (doc/verification.rst, Coverage) |
+| design lines and branches covered | 90% each, every cover point of the test plan hit | 99.9% of lines (2,421 of 2,423) and 97.9% of branches (10,311 of 10,536) after the 36 reasoned exclusions, 31 of 32 cover points hit (three checkpoints in one group among them) and the 32nd unreachable by design | `make coverage` |
 | mutants caught | 30, at most 2 waived | 33 rows, 1 waived as equivalent (m33), run stopped after 22 of 42 builds with 9 killed and none survived, the rows of `spk_rob` and `spk_recover` not run because their tests fail unmutated, and the build of m12 timed out | `make mutants` |
-| three or more writes into a full write queue at the top level | the queue of one bank reaches 8 entries with three or more writes | 5 bursts of three or more writes to one bank, 1 filled its queue to 8, every result written in order | `make test TEST=wq_full_burst SEED=1` |
+| three or more writes into a full write queue at the top level | the queue of one bank reaches 8 entries with three or more writes | 8 separate bursts filled a write queue to 8, 40 cycles of three or more writes to one bank, every result written in order | `make test TEST=wq_full_burst SEED=1` |
 | `spk_prf_bank` layout | routed, no DRC, no negative slack | every net routed, 0 router DRC, setup +592.3 ps and hold +63.9 ps at the slow corner, setup +1176.9 ps and hold +33.1 ps at the fast corner, 23,865 cells after synthesis and 59,793 instances after placement | `make pnr UNIT=spk_prf_bank`, on the bank without the room count, which now sits in `spk_prf_room` |
 | unit synthesis at 333 MHz | no negative slack in every one of the 18 runs | not finished: 5 of the 18 runs ended, each with no negative setup or hold slack at either corner, the worst being `spk_freelist` at +954.3 ps, and the other 13 were stopped or never started (see the table below) | `make synth` |
 | whole-block synthesis at 333 MHz | no negative slack | not measured: the flat run and the hierarchical run (`SYNTH_HIERARCHICAL=1`, every module kept) were started, and neither finished technology mapping (the hierarchical run was stopped after 2 h 55 min, at the sixth of the nine per-port issue queues of an earlier design) | the stock flow on `spk_top` |
@@ -394,20 +394,25 @@ The ROB holds 14,363 flops, against the 16,000 of its budget.
 
 Each line is a missed target, a failing check or a feature not built yet.
 
-- Throughput on `rand_stream` is THRU micro-ops a cycle through rename and
-  retire at seed 11, against 5.4, with READY of sources ready at rename
-  (seeds 1, 2 and 3, for information: 4.61, 4.54 and 4.56, with 39.8%,
+- Throughput on `rand_stream` is 4.556 micro-ops a cycle through rename and
+  retire at seed 11, against 5.4, with 40.3% of sources ready at rename
+  (seeds 1, 2 and 3, for information: 4.612, 4.543 and 4.558, with 39.8%,
   39.9% and 40.0% ready). The paired queues and three checkpoints a group
-  raise the bound of the ideal machine with all of its limits from IDEALOLD
-  to IDEALNEW at seed 11 (`+RATE_DETAIL`, through rename):
+  raise the bound of the ideal machine with all of its limits from 5.371
+  to 5.442 at seed 11 (`make test TEST=rand_stream SEED=11`, through rename):
 
   | Limits of the ideal machine | Per-port queues, two checkpoints a group | Paired queues, three checkpoints a group |
   | --- | --- | --- |
-  IDEALTABLE
+  | none (dataflow bound) | 5.771 | 5.771 |
+  | 33 checkpoint slots | 5.598 | 5.598 |
+  | checkpoints a group | 5.724 | 5.767 |
+  | region retire | 5.690 | 5.690 |
+  | issue queues | 5.595 | 5.647 |
+  | all four | 5.371 | 5.442 |
 
   Neither further candidate raises the bound by 0.03, so neither was built:
-  an ST queue of 24 entries gives IDEALST and a third region end per retire
-  cycle IDEAL3RE. The block falls further below the bound than before,
+  an ST queue of 24 entries gives 5.442 (no change) and a third region end
+  per retire cycle 5.453 (+0.011). The block falls further below the bound than before,
   because the dividers of I3 and F1 are unpipelined, as the architecture
   has them, and the ideal machine does not model that. Each divider holds
   one divide, and the next divide can issue four cycles after the previous
@@ -422,7 +427,8 @@ Each line is a missed target, a failing check or a feature not built yet.
 - Bank-conflict stalls take 1.156% of rename cycles in `rand_stream` at
   seed 11, against under 1%. The stream now has 40.3% of its sources ready
   at rename, within its band, where it had 37.6% before, and every ready
-  source is read from a bank. Nothing was changed for this.
+  source is read from a bank. Seeds 1, 2 and 3 give 1.180%, 1.088% and
+  1.092%. Nothing was changed for this.
 - The cosim test takes its commit log from QEMU's user-mode emulator, not
   from Spike (`spike --log-commits`) as the requirements ask, because Spike
   is not served as a package here. QEMU reports only the accumulated fflags,
