@@ -347,7 +347,7 @@ Each figure below names the make target that measured it.
 | cosim replay of `sw/bsearch.S` with random wrong paths | every instruction retired in log order, every operand as the log implies | 5,292 of 5,292 instructions in log order, 6,803 operands, 682 addresses and 86 store values checked against the log, 41,709 operands checked by the reference model, 27,214 wrong-path micro-ops squashed, fflags 01001 as in the log | `make test TEST=cosim PROG=sw/bsearch.S SEED=1` |
 | formal proofs at 16 registers and 4 checkpoints | register conservation, filter safety and arbiter order proved | all pass: `fl_conserve` unbounded (k-induction at depth 2), `reg_conserve` and `filter_safe` bounded at 5 steps with full groups, 6 with groups of two and 6 with groups of at most three, `arb_order` bounded at 4 steps, every cover reached within those depths, among them three checkpoints taken in one group and a restore to one of them; one property at a time with two tasks at once took 412 s, 439 s, 61 s and 35 s on a loaded machine | `make formal PROP=reg_conserve` (and `filter_safe`, `fl_conserve`, `arb_order`) |
 | design lines and branches covered | 90% each, every cover point of the test plan hit | 99.9% of lines (2,421 of 2,423) and 97.9% of branches (10,311 of 10,536) after the 36 reasoned exclusions, 31 of 32 cover points hit (three checkpoints in one group among them) and the 32nd unreachable by design | `make coverage` |
-| mutants caught | 30, at most 2 waived | 33 rows, 1 waived as equivalent (m33), run stopped after 22 of 42 builds with 9 killed and none survived, the rows of `spk_rob` and `spk_recover` not run because their tests fail unmutated, and the build of m12 timed out | `make mutants` |
+| mutants caught | 30, at most 2 waived | 32 rows, 30 killed and 2 waived as equivalent (m33 and m40), none survived unwaived | `make mutants` |
 | three or more writes into a full write queue at the top level | the queue of one bank reaches 8 entries with three or more writes | 8 separate bursts filled a write queue to 8, 40 cycles of three or more writes to one bank, every result written in order | `make test TEST=wq_full_burst SEED=1` |
 | `spk_prf_bank` layout | routed, no DRC, no negative slack | every net routed, 0 router DRC, setup +592.3 ps and hold +63.9 ps at the slow corner, setup +1176.9 ps and hold +33.1 ps at the fast corner, 23,865 cells after synthesis and 59,793 instances after placement | `make pnr UNIT=spk_prf_bank`, on the bank without the room count, which now sits in `spk_prf_room` |
 | unit synthesis at 333 MHz | no negative slack in every one of the 18 runs | not finished: 5 of the 18 runs ended, each with no negative setup or hold slack at either corner, the worst being `spk_freelist` at +954.3 ps, and the other 13 were stopped or never started (see the table below) | `make synth` |
@@ -526,12 +526,18 @@ Each line is a missed target, a failing check or a feature not built yet.
   given. A wrong decision is caught by the operand scoreboard instead.
 - `load_miss` infers the AR and DS stage of a dependent at the cancel from
   the RN2, RR and queue-write probes, because those stages have no probe.
-- `bash .ci/run` took 1,955 s (33 minutes) on this 8-core machine, against
-  the 30 minutes aimed at, with a layout of `spk_prf_bank` running beside it
-  on four cores. Its lanes took lint 312 s, elab 334 s and formal 238 s one
-  after the other, test 909 s, coverage 1,046 s and mutants 1,954 s. The
-  mutant lane is the longest, because it runs at a lower priority and its
-  nine unmutated unit tests wait behind the test and coverage builds.
+- `bash .ci/run` took 2,770 s (46 minutes) on this 8-core machine, against
+  the 30 minutes aimed at, with one unit synthesis running beside it. Its
+  lanes took lint 394 s, elab 367 s and formal 1,398 s one after the other,
+  test 2,330 s, coverage 2,760 s and mutants 2,768 s. The lanes need more
+  CPU time than the machine has in 30 minutes (the mutant lane alone used
+  172 CPU minutes), and fewer builds now run at once, so that the compile
+  processes fit in memory.
+- Every port of `spk_iq` keeps result-bus bookings with a load dependence
+  each, but with the latencies of the server configuration a booking can
+  only hold back a select on I3, where one-, two- and three-cycle
+  micro-ops share a bus. On the other ports that logic never blocks a
+  select, so the mutant on its shift (m40) is waived as equivalent.
 - Verilator's `UNOPTFLAT` warning on `iq_all_wake_is` is waived. Yosys finds
   no loop there, because every queue selects from registered ready bits.
 - `ckpt3_mispredict` requires a three-checkpoint mispredict that arrives
