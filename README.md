@@ -350,9 +350,9 @@ Each figure below names the make target that measured it.
 | mutants caught | 30, at most 2 waived | 32 rows, 30 killed and 2 waived as equivalent (m33 and m40), none survived unwaived | `make mutants` |
 | three or more writes into a full write queue at the top level | the queue of one bank reaches 8 entries with three or more writes | 8 separate bursts filled a write queue to 8, 40 cycles of three or more writes to one bank, every result written in order | `make test TEST=wq_full_burst SEED=1` |
 | `spk_prf_bank` layout | routed, no DRC, no negative slack | every net routed, 0 router DRC, setup +592.3 ps and hold +63.9 ps at the slow corner, setup +1176.9 ps and hold +33.1 ps at the fast corner, 23,865 cells after synthesis and 59,793 instances after placement | `make pnr UNIT=spk_prf_bank`, on the bank without the room count, which now sits in `spk_prf_room` |
-| unit synthesis at 333 MHz | no negative slack in every one of the 18 runs | not finished: 5 of the 18 runs ended, each with no negative setup or hold slack at either corner, the worst being `spk_freelist` at +954.3 ps, and the other 13 were stopped or never started (see the table below) | `make synth` |
+| unit synthesis at 333 MHz | no negative slack in every one of the 18 runs | not finished: 8 of the 18 runs ended, each with no negative setup or hold slack at either corner, the worst being `spk_rob` at +819.8 ps, and the other 10 were stopped or never started (see the table below) | `make synth` |
 | whole-block synthesis at 333 MHz | no negative slack | not measured: the flat run and the hierarchical run (`SYNTH_HIERARCHICAL=1`, every module kept) were started, and neither finished technology mapping (the hierarchical run was stopped after 2 h 55 min, at the sixth of the nine per-port issue queues of an earlier design) | the stock flow on `spk_top` |
-| whole-block stitched timing at 333 MHz | no negative slack, and a figure for each named path | not measured: `make sta` needs all 18 unit netlists, and 5 were kept by `make synth` when the attempt stopped (see Known issues) | `make sta` |
+| whole-block stitched timing at 333 MHz | no negative slack, and a figure for each named path | not measured: `make sta` needs all 18 unit netlists, and 8 of the 18 runs of `make synth` have ended (see Known issues) | `make sta` |
 | partial stitched timing, `spk_rob`, `spk_recover`, `spk_rat`, `spk_freelist`, `spk_decode_queue` and the glue from their netlists (the `rtl/` tree of commit 0391d76), the other 13 runs as ports only | for information | setup -124.2 ps at the slow corner and +1491.8 ps at the fast corner, hold +31.1 ps and +33.1 ps, 566,852 cells, missed, in 7 min 7 s. Named paths `retire_take` -42.1 ps and `freelist_offer_rename` +376.9 ps (from the decode queue count through `spk_rat` and the freelist offer into the freelist allocation vectors), the other three not timed with their units as ports only | `STA_PARTIAL=1 make sta` |
 | whole-block netlist simulation | `b2b_alu` passes, every control output known out of reset from X | not run: 5 of the 18 unit netlists exist. Inside the RTL top, the netlists of `spk_decode_queue`, `spk_recover` and `spk_freelist` passed `b2b_alu` and `mispredict_latency`, the build with `spk_rat` was stopped at the 45-minute limit, and each of the five netlists left reset from X with its control outputs known in Icarus (see Netlist simulation) | `make netsim` |
 
@@ -369,7 +369,7 @@ Each unit below was synthesized alone by `make synth` with the budgets of
 `syn/constraints.sdc`, and timed by OpenSTA at the slow (WC) and fast (BC)
 corners before placement. Slack is in picoseconds at a 3000 ps clock, area
 in square microns, and the time is the wall time of the run on a shared
-machine whose load average stayed between 16 and 43.
+machine.
 
 | Run | Cells | Area | Flops | Setup WC | Setup BC | Hold WC | Hold BC | Time | Worst setup path at WC |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
@@ -378,12 +378,19 @@ machine whose load average stayed between 16 and 43.
 | `spk_freelist` | 123,807 | 16,490 | 17,008 | +954.3 | +1392.3 | +78.4 | +36.3 | 39 min 53 s | `rat_fl_req_rn1[3]` to `fl_rat_preg_rn1[43]` |
 | `spk_rob` | 206,677 | 23,203 | 14,363 | +819.8 | +1322.1 | +31.1 | +38.0 | 75 min 21 s | `rcv_all_restore_rs[19]` to `rob_rcv_serial_rob_rt[8]` |
 | `spk_recover` | 2,171 | 263 | 99 | +1277.6 | +1552.7 | +31.1 | +38.5 | 59 s | `rob_rcv_slot_rs[12]` to `rcv_all_restore_rs[7]` |
-| `spk_iq_ia` | not finished | | | | | | | | stopped after about 85 min, still in ABC mapping |
-| `spk_dispatch` | not finished | | | | | | | | stopped after about 13 min |
-| `spk_live`, `spk_iq_ib`, `spk_iq_ld`, `spk_iq_fp`, `spk_iq_st`, `spk_ready`, `spk_arb`, `spk_bypass`, `spk_perf`, `spk_prf_fp`, `spk_prf_int` | not run | | | | | | | | |
+| `spk_live` | 177,580 | 21,902 | 14,982 | +930.0 | +1387.5 | +72.4 | +39.7 | 61 min 31 s | `byp_all_int_wb[75]` to `live_prf_int_keep_wb[0]` |
+| `spk_dispatch` | 44,957 | 5,230 | 2,413 | +943.6 | +1383.2 | +31.1 | +36.5 | 6 min 36 s | `iq_dsp_count_ds[6]` to `dsp_iq_write_ds[1664]` |
+| `spk_iq_st` | 80,670 | 10,379 | 5,986 | +1085.9 | +1453.9 | +31.1 | +36.6 | 17 min 41 s | `byp_all_cancel_is[0]` to `iq_prf_select_is[13]` |
+| `spk_iq_ia` | not finished | | | | | | | | stopped after about 85 min in the first attempt and after 95 min in the second, both still in ABC mapping |
+| `spk_iq_ib`, `spk_iq_ld` | not finished | | | | | | | | stopped in ABC mapping after 30 and 10 min, when the session ended |
+| `spk_iq_fp`, `spk_ready`, `spk_arb`, `spk_bypass`, `spk_perf`, `spk_prf_fp`, `spk_prf_int` | not run | | | | | | | | |
 
-The runs are from commit 0391d76 (`spk_rob`) and from earlier commits with
-the same `rtl/` tree. The worst path of `spk_rob` runs from the restore
+The first five runs are from commit 0391d76 (`spk_rob`) and from earlier
+commits with the same `rtl/` tree, on a machine whose load average stayed
+between 16 and 43. The runs of `spk_live`, `spk_dispatch` and `spk_iq_st`
+are from commit 6643f49, whose `rtl/` differs from that tree only in
+`spk_rob` and `spk_recover`, and ran beside a CI run and up to three other
+syntheses. The `rtl/` of main is that of commit 6643f49. The worst path of `spk_rob` runs from the restore
 valid bit (`rcv_all_restore_rs[19]`, budgeted at 600 ps) down the six-entry
 retire chain to the ROB id of a serializing micro-op and to the commit
 record. In `spk_rat` the worst path is the ROB room (`rob_rat_free_rn1`)
@@ -424,6 +431,13 @@ Each line is a missed target, a failing check or a feature not built yet.
   execution model with the dividers pipelined, the rate is 5.15 at 38.0%
   ready. The figure of 5.07 before the paired queues was measured with
   pipelined dividers in the execution model.
+- The paired queues and `spk_dispatch` are not all synthesized. `spk_dispatch`
+  (+943.6 ps at the slow corner) and `spk_iq_st` (+1085.9 ps) have positive
+  slack at both corners, but `spk_iq_ia` did not finish ABC mapping in two
+  attempts (about 85 and 95 minutes), `spk_iq_ib` and `spk_iq_ld` were
+  stopped in ABC mapping and `spk_iq_fp` has not run. The two-pick loop
+  (select, tag mux, broadcast to the five queues, compare and ready flop)
+  therefore has no figure against its 3.0 ns.
 - Bank-conflict stalls take 1.156% of rename cycles in `rand_stream` at
   seed 11, against under 1%. The stream now has 40.3% of its sources ready
   at rename, within its band, where it had 37.6% before, and every ready
@@ -480,10 +494,11 @@ Each line is a missed target, a failing check or a feature not built yet.
 - The whole block has not been timed by `make sta` yet, so the wakeup-select
   loop across the five queues, the RN1 freelist offer into rename, retire
   into the RN1 take, select to the bank room count and the load-miss cancel
-  into the kill flops have no end-to-end figure. In the last attempt,
-  `make synth` kept 5 of the 18 netlists before it was stopped, with the
-  large runs taking 37 to 75 minutes each at a load average of 16 to 43
-  (see the unit table). An earlier partial timing, from the RTL before the
+  into the kill flops have no end-to-end figure. Of the 18 runs of
+  `make synth`, 8 have ended (see the unit table), the large runs taking 37
+  to 75 minutes each on a shared machine, and the netlists of the first
+  five were lost with a restart of the machine, so they must be made again
+  before `make sta`. An earlier partial timing, from the RTL before the
   ROB head change, missed by 484.1 ps on a path from the ROB head place
   through `rob_all_head_rt` into `spk_recover`, back into `spk_rob` as the
   restore and on through `rob_all_commit_rt` into `spk_live`. The restore
