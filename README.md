@@ -381,8 +381,8 @@ machine.
 | `spk_live` | 177,580 | 21,902 | 14,982 | +930.0 | +1387.5 | +72.4 | +39.7 | 61 min 31 s | `byp_all_int_wb[75]` to `live_prf_int_keep_wb[0]` |
 | `spk_dispatch` | 44,957 | 5,230 | 2,413 | +943.6 | +1383.2 | +31.1 | +36.5 | 6 min 36 s | `iq_dsp_count_ds[6]` to `dsp_iq_write_ds[1664]` |
 | `spk_iq_st` | 80,670 | 10,379 | 5,986 | +1085.9 | +1453.9 | +31.1 | +36.6 | 17 min 41 s | `byp_all_cancel_is[0]` to `iq_prf_select_is[13]` |
-| `spk_iq_ia` | not finished | | | | | | | | stopped after about 85 min in the first attempt and after 95 min in the second, both still in ABC mapping |
-| `spk_iq_ib`, `spk_iq_ld` | not finished | | | | | | | | stopped in ABC mapping after 30 and 10 min, when the session ended |
+| `spk_iq_ia` | not finished | | | | | | | | stopped after about 85 min in the first attempt, and still in ABC mapping after 95 min in the second when these figures were taken |
+| `spk_iq_ib`, `spk_iq_ld` | not finished | | | | | | | | still in ABC mapping after 30 and 10 min when these figures were taken |
 | `spk_iq_fp`, `spk_ready`, `spk_arb`, `spk_bypass`, `spk_perf`, `spk_prf_fp`, `spk_prf_int` | not run | | | | | | | | |
 
 The first five runs are from commit 0391d76 (`spk_rob`) and from earlier
@@ -434,8 +434,8 @@ Each line is a missed target, a failing check or a feature not built yet.
 - The paired queues and `spk_dispatch` are not all synthesized. `spk_dispatch`
   (+943.6 ps at the slow corner) and `spk_iq_st` (+1085.9 ps) have positive
   slack at both corners, but `spk_iq_ia` did not finish ABC mapping in two
-  attempts (about 85 and 95 minutes), `spk_iq_ib` and `spk_iq_ld` were
-  stopped in ABC mapping and `spk_iq_fp` has not run. The two-pick loop
+  attempts (about 85 and 95 minutes), `spk_iq_ib` and `spk_iq_ld` had not
+  finished it either and `spk_iq_fp` has not run. The two-pick loop
   (select, tag mux, broadcast to the five queues, compare and ready flop)
   therefore has no figure against its 3.0 ns.
 - Bank-conflict stalls take 1.156% of rename cycles in `rand_stream` at
