@@ -1168,9 +1168,9 @@ Measured figures
    * - worst setup slack of the whole block at 333 MHz, slow corner
      - 0 ps or more
      - ``make synth`` (outside CI)
-     - not measured for the whole block. The five units that finished
+     - not measured for the whole block. The eight runs that finished
        synthesis alone have positive slack at both corners, and the other
-       13 runs have no figure (see the README)
+       10 runs have no figure (see the README)
    * - routed unit: unrouted nets, router DRC, setup and hold slack at both
        corners
      - none, none, 0 ps or more

@@ -354,7 +354,7 @@ Each figure below names the make target that measured it.
 | whole-block synthesis at 333 MHz | no negative slack | not measured: the flat run and the hierarchical run (`SYNTH_HIERARCHICAL=1`, every module kept) were started, and neither finished technology mapping (the hierarchical run was stopped after 2 h 55 min, at the sixth of the nine per-port issue queues of an earlier design) | the stock flow on `spk_top` |
 | whole-block stitched timing at 333 MHz | no negative slack, and a figure for each named path | not measured: `make sta` needs all 18 unit netlists, and 8 of the 18 runs of `make synth` have ended (see Known issues) | `make sta` |
 | partial stitched timing, `spk_rob`, `spk_recover`, `spk_rat`, `spk_freelist`, `spk_decode_queue` and the glue from their netlists (the `rtl/` tree of commit 0391d76), the other 13 runs as ports only | for information | setup -124.2 ps at the slow corner and +1491.8 ps at the fast corner, hold +31.1 ps and +33.1 ps, 566,852 cells, missed, in 7 min 7 s. Named paths `retire_take` -42.1 ps and `freelist_offer_rename` +376.9 ps (from the decode queue count through `spk_rat` and the freelist offer into the freelist allocation vectors), the other three not timed with their units as ports only | `STA_PARTIAL=1 make sta` |
-| whole-block netlist simulation | `b2b_alu` passes, every control output known out of reset from X | not run: 5 of the 18 unit netlists exist. Inside the RTL top, the netlists of `spk_decode_queue`, `spk_recover` and `spk_freelist` passed `b2b_alu` and `mispredict_latency`, the build with `spk_rat` was stopped at the 45-minute limit, and each of the five netlists left reset from X with its control outputs known in Icarus (see Netlist simulation) | `make netsim` |
+| whole-block netlist simulation | `b2b_alu` passes, every control output known out of reset from X | not run: 5 of the 18 unit netlists existed when it was tried. Inside the RTL top, the netlists of `spk_decode_queue`, `spk_recover` and `spk_freelist` passed `b2b_alu` and `mispredict_latency`, the build with `spk_rat` was stopped at the 45-minute limit, and each of the five netlists left reset from X with its control outputs known in Icarus (see Netlist simulation) | `make netsim` |
 
 `rand_stream` counts a micro-op as renamed when it enters RN2, and measures
 over 50,000 cycles with the scoreboard on. Every port accepts every cycle,
@@ -390,8 +390,8 @@ commits with the same `rtl/` tree, on a machine whose load average stayed
 between 16 and 43. The runs of `spk_live`, `spk_dispatch` and `spk_iq_st`
 are from commit 6643f49, whose `rtl/` differs from that tree only in
 `spk_rob` and `spk_recover`, and ran beside a CI run and up to three other
-syntheses. The `rtl/` of main is that of commit 6643f49. The worst path of `spk_rob` runs from the restore
-valid bit (`rcv_all_restore_rs[19]`, budgeted at 600 ps) down the six-entry
+syntheses. The `rtl/` of main is that of commit 6643f49. The worst path of
+`spk_rob` runs from the restore valid bit (`rcv_all_restore_rs[19]`, budgeted at 600 ps) down the six-entry
 retire chain to the ROB id of a serializing micro-op and to the commit
 record. In `spk_rat` the worst path is the ROB room (`rob_rat_free_rn1`)
 into the RN1 take, and in `spk_freelist` the RN1 request into the offer.
@@ -521,7 +521,7 @@ Each line is a missed target, a failing check or a feature not built yet.
   yet, so the path stays listed as a miss of 124.2 ps.
 - The whole block has not been simulated from netlists, and the Icarus
   check from X has not run on the whole-block netlist, because only 5 of
-  the 18 unit netlists exist. The three unit netlists that were simulated
+  the 18 unit netlists existed when it was tried. The three unit netlists that were simulated
   inside the RTL top (`spk_decode_queue`, `spk_recover` and `spk_freelist`,
   on `b2b_alu` and `mispredict_latency`) passed, the Verilator build with
   the 214,128-cell `spk_rat` netlist was stopped at the 45-minute limit of
