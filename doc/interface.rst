@@ -31,7 +31,7 @@ interrupt input are ignored. Reset maps logical register i of each class to
 physical register i and marks those registers ready. It frees every other
 register, empties the decode queue, the pipeline, the issue queues and the
 ROB, and makes the committed checkpoint and the retirement map equal to the
-reset map. The LQ and SQ credit counts return to 48 and 32. Register values
+reset map. The LQ and SQ credit counts return to 64 and 48. Register values
 are undefined after reset, so a program must write a register before it reads
 it. Decode may offer a group in the first cycle after ``rst_n`` rises, and
 the block accepts it.
@@ -295,6 +295,10 @@ Issue ports
      - in
      - logic
      - port p may be selected
+   * - ``exe_spk_div_ready_is[p]``
+     - in
+     - logic
+     - the divide unit of port p can take a divide (read for I3 and F1 only)
 
 Ports are numbered as ``port_e``: I0 to I3 are 0 to 3, L0 and L1 are 4 and 5,
 S0 is 6, F0 and F1 are 7 and 8. A port must take every micro-op presented to
@@ -310,30 +314,44 @@ valid for loads and ``sq`` for stores.
 Dependent single-cycle micro-ops issue in consecutive cycles: a consumer of
 an ALU micro-op on any port can be presented in the cycle after its producer.
 
-The divide units on I3 (``UC_DIV``) and F1 (``UC_FDIV``) need not be
-pipelined, because each of these ports has at most one divide in flight.
-Once a divide has been presented, the block presents no other divide on the
-same port until one of the events below has ended it. The table gives the
-first cycle in which the next divide can be presented.
+The divide units on I3 (``UC_DIV``) and F1 (``UC_FDIV``) belong to the
+execution cluster, and the block assumes nothing about them (one unpipelined
+divider, several, or a pipelined one). Each tells the block through
+``exe_spk_div_ready_is[p]`` whether it can take a divide. The input has the
+timing of the port ready: high in cycle t allows a divide to be presented on
+p in cycle t+3. Because the input is registered, the block cannot see the
+effect of its own divide in time, so after a divide is selected it withholds
+divides on that port for two cycles, whatever becomes of that divide. The
+unit must drive the input low from the cycle in which a divide is presented
+on its port until it can take another.
 
 .. list-table::
    :header-rows: 1
 
-   * - Event that ends the divide
-     - Next divide on the port, at the earliest
-   * - its result (matched by ROB id) is presented on the port's own result
-       bus (integer bus 3 for I3, FP bus 1 for F1) in cycle x
-     - cycle x+4
-   * - the flush output, valid in cycle f, flushes it
-     - cycle f+2
-   * - the load-miss cancel of a load that it depends on is presented in
-       cycle c, so the divide is presented with its kill in c+1 or c+2
-     - cycle c+4
+   * - Cycle
+     - Block
+     - Divide unit
+   * - s
+     - selects divide D1 on p
+     -
+   * - s+1
+     - selects no divide on p
+     -
+   * - s+2
+     - selects no divide on p, presents D1
+     - takes D1 and drives the input low
+   * - s+3 and later
+     - selects a divide on p only if the input was high in the cycle before
+     - drives the input high in cycle r when it can take the next divide,
+       which is presented in r+3 at the earliest
 
-The unit must drop a flushed or killed divide and accept the next one. ALU,
-multiply and FP-to-integer micro-ops on I3, and FP arithmetic on F1, keep
-issuing while a divide is in flight. No bus cycle is reserved for the divide
-result, which follows the rule for variable-latency results in Bank room.
+A divide that is killed or flushed after its select never reaches the unit.
+The unit then sees nothing and keeps its input high, and from s+3 the block
+again follows the input alone. The unit must drop a flushed or killed
+divide. ALU, multiply and FP-to-integer micro-ops on I3, and FP arithmetic
+on F1, keep issuing while a divide is in the unit. No bus cycle is reserved
+for the divide result, which follows the rule for variable-latency results
+in Bank room.
 
 Result buses
 ------------
@@ -497,7 +515,8 @@ Branch resolution
      - ``resolve_t``
      - resolutions from I0 and I1
 
-A resolution names the branch's ROB id and whether it mispredicted. Every
+A resolution names the branch's ROB id and fetch tag (``ftag``, as
+presented on the issue port) and whether it mispredicted. Every
 ``UC_BRANCH`` and ``UC_JALR`` presents exactly one resolution, no later than
 its result. A mispredicting resolution restores the branch's checkpoint in
 the next cycle and flushes every younger micro-op.
@@ -576,11 +595,11 @@ Load and store queue credits
 ----------------------------
 
 ``lsu_spk_credit_rt`` (``credit_t``) returns freed LQ and SQ entries, up to 6
-of each a cycle. The block starts with 48 LQ and 32 SQ credits, takes one for
+of each a cycle. The block starts with 64 LQ and 48 SQ credits, takes one for
 each load or store it renames, and gets back the entries of flushed
 micro-ops by itself. The load-store unit returns an entry only after the
 commit port has named it. LQ and SQ indices are handed out in program order,
-modulo 48 and 32.
+modulo 64 and 48.
 
 Commit
 ------
@@ -624,7 +643,8 @@ Redirect
    * - ``spk_fe_flush_rs``
      - out
      - ``flush_t``
-     - one-cycle flush: kind, oldest flushed ROB id, new LQ and SQ tails
+     - one-cycle flush: kind, oldest flushed ROB id, new LQ and SQ tails, and
+       for kind ``RK_BOUND`` the ROB id and fetch tag of the branch
    * - ``spk_fe_trap_rs``
      - out
      - ``trap_t``

@@ -81,8 +81,8 @@ package spk_pkg;
       iq_pair_entries: 32,
       iq_store_entries: 16,
       wq_entries: 8,
-      lq_entries: 48,
-      sq_entries: 32,
+      lq_entries: 64,
+      sq_entries: 48,
       region_max: 32,
       lat_alu: 1,
       lat_mul: 3,
@@ -163,7 +163,8 @@ package spk_pkg;
     RK_EXCEPTION  = 3'd2,
     RK_INTERRUPT  = 3'd3,
     RK_SERIAL     = 3'd4,
-    RK_TRAP       = 3'd5
+    RK_TRAP       = 3'd5,
+    RK_BOUND      = 3'd6
   } rkind_e;
 
   // Register names
@@ -293,6 +294,7 @@ package spk_pkg;
   typedef struct packed {
     logic valid;
     rob_id_t rob;
+    logic [FTAG_W-1:0] ftag;
     logic mispredict;
   } resolve_t;
 
@@ -359,6 +361,8 @@ package spk_pkg;
     rob_id_t rob;
     logic [LQ_W-1:0] lq_tail;
     logic [SQ_W-1:0] sq_tail;
+    rob_id_t branch_rob;
+    logic [FTAG_W-1:0] branch_ftag;
   } flush_t;
 
   typedef struct packed {

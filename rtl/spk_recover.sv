@@ -379,6 +379,8 @@ module spk_recover
     rcv_fe_flush_rs.rob = flush_rob_rs;
     rcv_fe_flush_rs.lq_tail = flush_valid_rs ? dsp_rcv_lq_tail_rs : '0;
     rcv_fe_flush_rs.sq_tail = flush_valid_rs ? dsp_rcv_sq_tail_rs : '0;
+    rcv_fe_flush_rs.branch_rob = '0;
+    rcv_fe_flush_rs.branch_ftag = '0;
   end
 
   assign rcv_fe_trap_rs = trap_rs;

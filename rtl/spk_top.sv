@@ -17,6 +17,7 @@ module spk_top
     output logic     [NUM_PORTS-1:0] spk_exe_valid_ex,
     output iss_uop_t [NUM_PORTS-1:0] spk_exe_uop_ex,
     input  logic     [NUM_PORTS-1:0] exe_spk_ready_is,
+    input  logic     [NUM_PORTS-1:0] exe_spk_div_ready_is,
 
     // Results
     input result_t [NUM_INT_BUSES-1:0] exe_spk_int_result_ex,

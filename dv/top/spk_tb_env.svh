@@ -135,6 +135,7 @@ class spk_tb_env;
     vif.dec_spk_valid_dq = 1'b0;
     vif.dec_spk_group_dq = '0;
     vif.exe_spk_ready_is = '1;
+    vif.exe_spk_div_ready_is = '1;
     vif.exe_spk_int_result_ex = '0;
     vif.exe_spk_fp_result_ex = '0;
     vif.bru_spk_resolve_ex = '0;

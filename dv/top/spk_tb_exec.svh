@@ -539,7 +539,7 @@ class spk_tb_exec;
     if (resolve_now[p] != null) begin
       spk_tb_uop b;
       b = resolve_now[p];
-      res[p] = '{valid: 1'b1, rob: b.rob, mispredict: b.mispredict};
+      res[p] = '{valid: 1'b1, rob: b.rob, ftag: FTAG_W'(b.ftag), mispredict: b.mispredict};
       b.resolved = 1'b1;
       b.resolve_cycle = cycle;
       resolutions++;

@@ -19,6 +19,7 @@ interface spk_tb_if (
   logic       [       NUM_PORTS-1:0]             spk_exe_valid_ex;
   iss_uop_t   [       NUM_PORTS-1:0]             spk_exe_uop_ex;
   logic       [       NUM_PORTS-1:0]             exe_spk_ready_is;
+  logic       [       NUM_PORTS-1:0]             exe_spk_div_ready_is;
 
   // Results and bank room
   result_t    [   NUM_INT_BUSES-1:0]             exe_spk_int_result_ex;

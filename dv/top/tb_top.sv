@@ -19,6 +19,7 @@ module tb_top;
       .spk_exe_valid_ex       (tb_if.spk_exe_valid_ex),
       .spk_exe_uop_ex         (tb_if.spk_exe_uop_ex),
       .exe_spk_ready_is       (tb_if.exe_spk_ready_is),
+      .exe_spk_div_ready_is   (tb_if.exe_spk_div_ready_is),
       .exe_spk_int_result_ex  (tb_if.exe_spk_int_result_ex),
       .exe_spk_fp_result_ex   (tb_if.exe_spk_fp_result_ex),
       .spk_exe_int_room_wb    (tb_if.spk_exe_int_room_wb),
