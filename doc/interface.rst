@@ -290,7 +290,8 @@ Issue ports
      - out
      - ``iss_uop_t``
      - class, function, immediate, fetch tag, ROB id, destination tag, LQ and
-       SQ index, and the three operand values
+       SQ index, ``bound`` (a branch without a checkpoint of its own), and the
+       three operand values
    * - ``exe_spk_ready_is[p]``
      - in
      - logic

@@ -248,6 +248,8 @@ module spk_dispatch
       iq_uop_ds[s].ctl.dst = uop_ds[s].dst;
       iq_uop_ds[s].ctl.lq = uop_ds[s].lq;
       iq_uop_ds[s].ctl.sq = uop_ds[s].sq;
+      iq_uop_ds[s].ctl.bound = uop_ds[s].uclass inside {UC_BRANCH, UC_JALR} &&
+          !uop_ds[s].ckpt_valid;
       for (int i = 0; i < NUM_SRC; i++) begin
         if (uop_ds[s].src[i].zero || uop_ds[s].src[i].tag.rclass == RC_NONE) begin
           iq_uop_ds[s].opnd[i] = '0;

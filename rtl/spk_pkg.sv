@@ -254,6 +254,7 @@ package spk_pkg;
     ptag_t dst;
     logic [LQ_W-1:0] lq;
     logic [SQ_W-1:0] sq;
+    logic bound;
   } uop_ctl_t;
 
   // Issue-queue entry and PL-stage micro-op
