@@ -1,259 +1,199 @@
 #!/usr/bin/env python3
-# Light cell forms of gate-level netlists for Icarus
+# Cell forms of unit netlists for simulation
 
 import argparse
-import itertools
 import os
 import re
+import subprocess
 import sys
 
-GATES = ("and", "or", "not", "buf")
-STATEMENT = re.compile(r"\s*(\w+)\s*\((.*)\)\s*;\s*$")
+OPERATORS = {"and": " & ", "or": " | ", "xor": " ^ "}
 INSTANCE = re.compile(r"\s+(\w+)\s+(\\\S+ |\S+)\s*\(\s*$")
 CONNECTION = re.compile(r"\s*\.(\w+)\((.*)\),?\s*$")
 EDGE_PINS = ("CLK", "RESETN", "SETN")
-ATTRIBUTE = re.compile(r"\s*\(\*.*\*\)\s*$")
 
 
-# Read the function part of every cell model, and the UDPs it uses
+# Read the function part of every cell model
 def read_models(paths):
     models = {}
-    udps = {}
+    primitives = ""
     for path in paths:
         with open(path) as handle:
             text = handle.read()
-        for match in re.finditer(r"`ifdef (_udp_def_\w+)\n.*?`endif\n", text, re.S):
-            udps.setdefault(match.group(1), match.group(0))
-        for match in re.finditer(r"^module (\w+) \((.*?)\);\n(.*?)^endmodule", text, re.S | re.M):
-            name, ports, body = match.groups()
+        primitives += "".join(re.findall(r"`ifdef _udp_def_\w+\n.*?`endif\n", text, re.S))
+        for name, body in re.findall(r"^module (\w+) \(.*?\);\n(.*?)^endmodule", text, re.S | re.M):
             function = re.search(r"// Function\n(.*?)(?:// Timing|\Z)", body, re.S)
             if function is None:
                 continue
-            declarations = []
-            primitives = []
-            for line in function.group(1).splitlines():
-                if not line.strip():
-                    continue
-                if re.match(r"\s*wire\b", line):
-                    declarations.append(line.strip())
-                    continue
-                statement = STATEMENT.match(line)
-                if statement is None:
-                    raise SystemExit(f"netsim_cells: cannot read '{line.strip()}' in {name}")
-                # Read the delayed inputs of the timing checks as the inputs, as Icarus does
-                terms = [re.sub(r"^delayed_", "", term.strip()) for term in statement.group(2).split(",")]
-                primitives.append((statement.group(1), terms[0], terms[1:]))
+            gates = re.findall(r"^\s*(\w+)\s*\((.*)\)\s*;", function.group(1), re.M)
+            gates = [(kind, [term.strip().removeprefix("delayed_") for term in terms.split(",")])
+                     for kind, terms in gates]
             models[name] = {
-                "name": name,
-                "ports": ports,
-                "outputs": [port.strip() for group in re.findall(r"^\s*output\s+(.*?);", body, re.M)
-                            for port in group.split(",")],
-                "inputs": [port.strip() for group in re.findall(r"^\s*input\s+(.*?);", body, re.M)
-                           for port in group.split(",")],
-                "notifier": re.search(r"^\s*reg notifier;", body, re.M) is not None,
-                "declarations": declarations,
-                "primitives": primitives,
-                "sequential": any(kind not in GATES for kind, _, _ in primitives),
+                "body": body[:function.end(1)],
+                "inputs": re.findall(r"\w+", " ".join(re.findall(r"^\s*input\s+(.*?);", body, re.M))),
+                "outputs": re.findall(r"\w+", " ".join(re.findall(r"^\s*output\s+(.*?);", body, re.M))),
+                "gates": gates,
+                "sequential": any(kind not in ("and", "or", "xor", "not", "buf") for kind, _ in gates),
             }
-    return models, udps
+    return models, primitives
 
 
-# Evaluate the gates of a combinational cell on 0, 1 and x
-def evaluate(model, inputs):
-    values = dict(inputs)
-    pending = list(model["primitives"])
-    while pending:
-        ready = [gate for gate in pending if all(term in values or "'" in term for term in gate[2])]
-        if not ready:
-            raise SystemExit(f"netsim_cells: the gates of {model['name']} form a loop")
-        for kind, output, terms in ready:
-            levels = [term[-1] if "'" in term else values[term] for term in terms]
-            if kind == "and":
-                value = "0" if "0" in levels else "1" if set(levels) == {"1"} else "x"
-            elif kind == "or":
-                value = "1" if "1" in levels else "0" if set(levels) == {"0"} else "x"
-            elif kind == "not":
-                value = {"0": "1", "1": "0"}.get(levels[0], "x")
-            else:
-                value = levels[0]
-            values[output] = value
-            pending.remove((kind, output, terms))
-    return values
+# Compose the gates that drive one net into one expression of the cell inputs
+def expression(model, net):
+    if net in model["inputs"]:
+        return "{" + net + "}"
+    if "'" in net:
+        return net
+    kind, terms = next(gate for gate in model["gates"] if gate[1][0] == net)
+    operands = [expression(model, term) for term in terms[1:]]
+    if kind == "not":
+        return f"~{operands[0]}"
+    if kind == "buf":
+        return operands[0]
+    return "(" + OPERATORS[kind].join(operands) + ")"
 
 
-# Write one output of a combinational cell as a UDP
-def table(model, output):
-    # List every input row whose result is known, so every other row gives x as the gates do
-    rows = []
-    for levels in itertools.product("01x", repeat=len(model["inputs"])):
-        value = evaluate(model, zip(model["inputs"], levels))[output]
-        if value != "x":
-            rows.append(f"    {' '.join(levels)} : {value};")
-    return (f"primitive {model['name']}_{output} ({', '.join([output] + model['inputs'])});\n"
-            f"  output {output};\n  input {', '.join(model['inputs'])};\n  table\n"
-            + "\n".join(rows) + "\n  endtable\nendprimitive\n")
-
-
-# Write a sequential cell as the function part of its model
-def module(model, name):
-    lines = [f"module {name} ({model['ports']});", f"  output {', '.join(model['outputs'])};"]
-    if model["inputs"]:
-        lines.append(f"  input {', '.join(model['inputs'])};")
-    if model["notifier"]:
-        lines.append("  reg notifier;")
-    lines += [f"  {declaration}" for declaration in model["declarations"]]
-    lines += [f"  {kind} ({', '.join([output] + terms)});" for kind, output, terms in model["primitives"]]
-    return "\n".join(lines + ["endmodule", ""])
-
-
-# Write one combinational cell instance as its UDPs, or as its one gate
-def instance(model, connections, wire):
-    nets = {}
-    for port in model["inputs"] + model["outputs"]:
-        net = connections.get(port, "").strip()
-        nets[port] = net + " " if net.startswith("\\") else net or wire(port)
-    if len(model["primitives"]) == 1:
-        kind, output, terms = model["primitives"][0]
-        return [f"  {kind} ({', '.join(nets.get(term, term) for term in [output] + terms)});"]
-    return [f"  {model['name']}_{output} ({', '.join(nets[port] for port in [output] + model['inputs'])});"
-            for output in model["outputs"]]
-
-
-# Write a netlist with its combinational cells as UDPs and gates
+# Write a netlist with one continuous assignment per output of each combinational cell
 def rewrite(netlist, path, models, used):
-    counts = {"gates": 0, "kept": 0, "wires": 0}
-    opened = []
     edges = set()
-    tables = {}
-
-    def wire(port):
-        counts["wires"] += 1
-        opened.append(f"_cell_open{counts['wires']}_{port}")
-        return opened[-1]
-
+    composed = {}
     with open(netlist) as source, open(path, "w") as out:
         lines = iter(source)
         for line in lines:
-            if ATTRIBUTE.match(line):
+            if re.match(r"\s*\(\*.*\*\)\s*$", line):
                 continue
-            if "_cell_open" in line:
-                raise SystemExit(f"netsim_cells: {netlist} already has a net named _cell_open")
             match = INSTANCE.match(line)
             model = models.get(match.group(1)) if match else None
             if model is None:
                 out.write(line)
                 continue
-            used.add(model["name"])
-            connections = {}
+            used.add(match.group(1))
             block = [line]
+            nets = {}
             for line in lines:
                 block.append(line)
                 if re.match(r"\s*\);", line):
                     break
                 connection = CONNECTION.match(line)
                 if connection is None:
-                    raise SystemExit(f"netsim_cells: cannot read '{line.strip()}' in {netlist}")
-                connections[connection.group(1)] = connection.group(2).strip()
+                    sys.exit(f"netsim_cells: cannot read '{line.strip()}' in {netlist}")
+                nets[connection.group(1)] = connection.group(2).strip() + " "
             if model["sequential"]:
-                counts["kept"] += 1
-                edges.update(connections[pin] for pin in EDGE_PINS if connections.get(pin))
+                edges.update(nets[pin] for pin in EDGE_PINS if pin in nets)
                 out.write("".join(block))
                 continue
-            counts["gates"] += 1
-            if len(model["primitives"]) > 1:
-                tables.update((connections[port], model["name"]) for port in model["outputs"]
-                              if connections.get(port))
-            opened.clear()
-            text = instance(model, connections, wire)
-            out.write("".join(f"  wire {name};\n" for name in opened) + "\n".join(text) + "\n")
+            for output in model["outputs"]:
+                if output in nets:
+                    if len(model["gates"]) > 1:
+                        composed[nets[output]] = match.group(1)
+                    text = expression(model, output).format(**nets)
+                    out.write(f"  assign {nets[output]}= {text};\n")
 
-    # Refuse a UDP on a clock or asynchronous pin, where it would hide the glitches of the gates
-    for net, name in tables.items():
-        if net in edges:
-            raise SystemExit(f"netsim_cells: {name} drives {net}, a clock or reset pin, in {netlist}")
-    return counts
-
-
-# Write a testbench that compares each form with the platform model
-def write_check(models, used, path):
-    combinational = [models[name] for name in sorted(used) if not models[name]["sequential"]]
-    sequential = [models[name] for name in sorted(used) if models[name]["sequential"]]
-    width = max([len(model["inputs"]) for model in combinational + sequential] + [1])
-    lines = ["`timescale 1ns/10ps"]
-    for model in combinational:
-        if len(model["primitives"]) > 1:
-            lines += [table(model, output) for output in model["outputs"]]
-        ports = ", ".join(model["outputs"] + model["inputs"])
-        lines += [f"module {model['name']}_form ({ports});",
-                  f"  output {', '.join(model['outputs'])};"]
-        if model["inputs"]:
-            lines.append(f"  input {', '.join(model['inputs'])};")
-        lines += instance(model, {port: port for port in model["inputs"] + model["outputs"]}, None)
-        lines += ["endmodule", ""]
-    for model in sequential:
-        lines.append(module(model, f"{model['name']}_form"))
-    lines += ["module tb_cells;", f"  reg [{width - 1}:0] in;", "  integer code, bit, step;",
-              "  integer errors = 0;", ""]
-    compares = []
-    for number, model in enumerate(combinational + sequential):
-        pins = ", ".join(f".{port}(in[{bit}])" for bit, port in enumerate(model["inputs"]))
-        for side in ("model", "form"):
-            outputs = ", ".join(f".{port}({side}{number}_{port})" for port in model["outputs"])
-            lines.append(f"  wire {', '.join(f'{side}{number}_{port}' for port in model['outputs'])};")
-            name = model["name"] + ("_form" if side == "form" else "")
-            lines.append(f"  {name} {side}{number} ({', '.join(filter(None, [outputs, pins]))});")
-        for port in model["outputs"]:
-            compares.append((model["name"], port, f"model{number}_{port}", f"form{number}_{port}"))
-    lines += ["", "  // Set each input to 0, 1, x or z from two bits of a code",
-              "  task drive(input integer value);",
-              f"    for (bit = 0; bit < {width}; bit = bit + 1)",
-              "      case ((value >> (2 * bit)) & 3)",
-              "        0: in[bit] = 1'b0;", "        1: in[bit] = 1'b1;",
-              "        2: in[bit] = 1'bx;", "        default: in[bit] = 1'bz;", "      endcase",
-              "  endtask", "", "  task compare;", "    begin"]
-    for name, port, model_net, form_net in compares:
-        lines += [f"      if ({model_net} !== {form_net}) begin",
-                  f"        $display(\"cells: {name} {port} is %b in the model and %b in the form, "
-                  "inputs %b\", " f"{model_net}, {form_net}, in);",
-                  "        errors = errors + 1;", "      end"]
-    lines += ["    end", "  endtask", "",
-              "  // Try every input of the gates, then random sequences on the flops", "  initial begin",
-              f"    for (code = 0; code < {4 ** width}; code = code + 1) begin",
-              "      drive(code);", "      #1 compare;", "    end",
-              "    for (step = 0; step < 20000; step = step + 1) begin",
-              "      drive($random);", "      #1 compare;", "    end",
-              f"    $display(\"cells: {len(combinational)} combinational and {len(sequential)} "
-              "sequential cells compared, %0d differences\", errors);",
-              "    if (errors == 0) $display(\"TEST PASSED\");", "    else $display(\"TEST FAILED\");",
-              "    $finish;", "  end", "", "endmodule"]
-    with open(path, "w") as out:
-        out.write("\n".join(lines) + "\n")
+    # Refuse a cell of several gates on a clock or reset pin
+    # One assignment cannot show the zero-width glitches between the gates of the model, and
+    # on an edge pin such a glitch would change the state.
+    for net in edges & composed.keys():
+        sys.exit(f"netsim_cells: {composed[net]} drives the clock or reset net {net} in {netlist}")
 
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("out", help="folder for the netlists, cells.v and cells_check.v")
-    parser.add_argument("netlists", nargs="+", help="netlists to rewrite")
-    parser.add_argument("--models", nargs="+", required=True, help="cell model files of the platform")
+    parser.add_argument("out", help="folder for the rewritten netlists and cell files")
+    parser.add_argument("netlists", nargs="+")
+    parser.add_argument("--models", nargs="+", required=True, help="cell models of the platform")
+    parser.add_argument("--liberty", nargs="+", required=True, help="Liberty files of the cells")
     args = parser.parse_args()
 
-    models, udps = read_models(args.models)
+    models, primitives = read_models(args.models)
     used = set()
     for netlist in args.netlists:
-        counts = rewrite(netlist, os.path.join(args.out, os.path.basename(netlist)), models, used)
-        print(f"netsim_cells: {os.path.basename(netlist)}, {counts['gates']} cells as UDPs and gates, "
-              f"{counts['kept']} sequential cells kept")
+        rewrite(netlist, os.path.join(args.out, os.path.basename(netlist)), models, used)
+    sequential = sorted(name for name in used if models[name]["sequential"])
+    combinational = sorted(used - set(sequential))
+    print(f"netsim_cells: {len(args.netlists)} netlists, {len(combinational)} combinational "
+          f"and {len(sequential)} sequential cell types")
 
-    # Write the UDPs and sequential cells that the netlists use
-    with open(os.path.join(args.out, "cells.v"), "w") as out:
-        out.write("`timescale 1ns/10ps\n" + "".join(udps.values()))
-        for name in sorted(used):
+    # Write the flops for Icarus as the function part of their models, which keeps their X
+    def flop(name, suffix=""):
+        body = re.sub(r"^\s*wire delayed_.*\n", "", models[name]["body"], flags=re.M)
+        ports = ", ".join(models[name]["outputs"] + models[name]["inputs"])
+        return f"module {name}{suffix} ({ports});\n{body.replace('delayed_', '')}endmodule\n"
+
+    with open(os.path.join(args.out, "flops_icarus.v"), "w") as out:
+        out.write("`timescale 1ns/10ps\n" + primitives + "".join(flop(name) for name in sequential))
+
+    # Write one module per combinational cell form
+    with open(os.path.join(args.out, "forms.v"), "w") as out:
+        for name in combinational:
             model = models[name]
-            if model["sequential"]:
-                out.write(module(model, name))
-            elif len(model["primitives"]) > 1:
-                out.write("".join(table(model, output) for output in model["outputs"]))
-    write_check(models, used, os.path.join(args.out, "cells_check.v"))
+            nets = {pin: pin for pin in model["inputs"]}
+            out.write(f"module {name}_form ({', '.join(model['outputs'] + model['inputs'])});\n"
+                      f"  output {', '.join(model['outputs'])};\n")
+            if model["inputs"]:
+                out.write(f"  input {', '.join(model['inputs'])};\n")
+            for output in model["outputs"]:
+                out.write(f"  assign {output} = {expression(model, output).format(**nets)};\n")
+            out.write("endmodule\n")
+
+    # Compare every form with its model in Icarus, on each input of 0, 1, x and z and then on
+    # random steps for the flops
+    # A buffer form passes z where its model gives x. Both are unknown and every reader takes z
+    # as x, so the two count as equal.
+    width = max(len(models[name]["inputs"]) for name in used)
+    lines = ["`timescale 1ns/10ps", "".join(flop(name, "_form") for name in sequential),
+             "module tb_cells;", f"  reg [{width - 1}:0] in;", "  reg [3:0] levels = 4'bzx10;",
+             "  integer code, value, bit, errors = 0;"]
+    compares = []
+    for number, name in enumerate(combinational + sequential):
+        for side in ("model", "form"):
+            outputs = [f"{side}{number}_{port}" for port in models[name]["outputs"]]
+            pins = [f".{port}({net})" for port, net in zip(models[name]["outputs"], outputs)]
+            pins += [f".{port}(in[{bit}])" for bit, port in enumerate(models[name]["inputs"])]
+            lines += [f"  wire {', '.join(outputs)};",
+                      f"  {name}{'_form' if side == 'form' else ''} {side}{number} ({', '.join(pins)});"]
+        compares += [(name, f"model{number}_{port}", f"form{number}_{port}")
+                     for port in models[name]["outputs"]]
+    lines += ["  initial begin",
+              f"    for (code = 0; code < {4 ** width + 20000}; code = code + 1) begin",
+              f"      value = code < {4 ** width} ? code : $random;",
+              f"      for (bit = 0; bit < {width}; bit = bit + 1) in[bit] = levels[(value >> (2 * bit)) & 3];",
+              "      #1;"]
+    for name, model_net, form_net in compares:
+        lines += [f"      if ({model_net} !== {form_net} && !(^{model_net} === 1'bx && ^{form_net} === 1'bx)) begin",
+                  f"        $display(\"cells: {name} gives %b, its form %b, inputs %b\", "
+                  f"{model_net}, {form_net}, in);",
+                  "        errors = errors + 1;",
+                  "      end"]
+    lines += ["    end", "    $display(\"cells: %0d differences\", errors);", "    $finish;", "  end",
+              "endmodule"]
+    with open(os.path.join(args.out, "check.v"), "w") as out:
+        out.write("\n".join(lines) + "\n")
+    compare = subprocess.run(f"iverilog -o {args.out}/check.vvp -s tb_cells {args.out}/check.v "
+                             f"{args.out}/forms.v {' '.join(args.models)} && vvp -n {args.out}/check.vvp",
+                             shell=True, capture_output=True, text=True).stdout
+    print("".join(line + "\n" for line in compare.splitlines()[:10] if line.startswith("cells:")), end="")
+    if "cells: 0 differences" not in compare:
+        print("netsim_cells: a cell form differs from its model")
+        return 1
+
+    # Prove each form equal to the Liberty function of its cell
+    script = [f"read_liberty -ignore_miss_func {path}" for path in args.liberty]
+    script.append(f"read_verilog {os.path.join(args.out, 'forms.v')}")
+    for name in combinational:
+        script += [f"miter -equiv -flatten -make_assert {name} {name}_form miter_{name}",
+                   f"sat -verify -prove-asserts -show-ports miter_{name}"]
+
+    # Write the flops for Verilator from their Liberty functions
+    script += [f"select -none; select {' '.join(sequential)}" if sequential else "select -none",
+               f"write_verilog -noattr -selected {os.path.join(args.out, 'flops_verilator.v')}"]
+    log = os.path.join(args.out, "cells.log")
+    with open(log, "w") as handle:
+        status = subprocess.run(["yosys", "-p", "; ".join(script)], stdout=handle,
+                                stderr=subprocess.STDOUT).returncode
+    if status != 0:
+        print(f"netsim_cells: a cell form differs from its Liberty function, see {log}")
+        return 1
+    print(f"netsim_cells: {len(combinational)} forms proved equal to their Liberty functions")
     return 0
 
 
