@@ -13,27 +13,25 @@ memory=${NETSIM_MEMORY:-15}
 : "${FLOW_HOME:?set FLOW_HOME to the OpenROAD-flow-scripts flow folder}"
 models=("$FLOW_HOME"/platforms/asap7/verilog/stdcell/*RVT*.v)
 
-# Runs of each unit: module, parameter condition, run, instance in spk_top
-table=(
-  "spk_decode_queue 1 spk_decode_queue u_decode_queue"
-  "spk_rat 1 spk_rat u_rat"
-  "spk_freelist 1 spk_freelist u_freelist"
-  "spk_live 1 spk_live u_live"
-  "spk_ready 1 spk_ready u_ready"
-  "spk_arb 1 spk_arb u_arb"
-  "spk_prf FILE_CLASS==RC_INT spk_prf_int u_prf_int"
-  "spk_prf FILE_CLASS==RC_FP spk_prf_fp u_prf_fp"
-  "spk_dispatch 1 spk_dispatch u_dispatch"
-  "spk_iq QUEUE==Q_IA spk_iq_ia g_iq[0].u_iq"
-  "spk_iq QUEUE==Q_IB spk_iq_ib g_iq[1].u_iq"
-  "spk_iq QUEUE==Q_LD spk_iq_ld g_iq[2].u_iq"
-  "spk_iq QUEUE==Q_FP spk_iq_fp g_iq[3].u_iq"
-  "spk_iq QUEUE==Q_ST spk_iq_st g_iq[4].u_iq"
-  "spk_bypass 1 spk_bypass u_bypass"
-  "spk_rob 1 spk_rob u_rob"
-  "spk_recover 1 spk_recover u_recover"
-  "spk_perf 1 spk_perf u_perf"
-)
+# Runs of each unit: module, parameter condition, run and instance in spk_top
+table="spk_decode_queue 1 spk_decode_queue u_decode_queue
+spk_rat 1 spk_rat u_rat
+spk_freelist 1 spk_freelist u_freelist
+spk_live 1 spk_live u_live
+spk_ready 1 spk_ready u_ready
+spk_arb 1 spk_arb u_arb
+spk_prf FILE_CLASS==RC_INT spk_prf_int u_prf_int
+spk_prf FILE_CLASS==RC_FP spk_prf_fp u_prf_fp
+spk_dispatch 1 spk_dispatch u_dispatch
+spk_iq QUEUE==Q_IA spk_iq_ia g_iq[0].u_iq
+spk_iq QUEUE==Q_IB spk_iq_ib g_iq[1].u_iq
+spk_iq QUEUE==Q_LD spk_iq_ld g_iq[2].u_iq
+spk_iq QUEUE==Q_FP spk_iq_fp g_iq[3].u_iq
+spk_iq QUEUE==Q_ST spk_iq_st g_iq[4].u_iq
+spk_bypass 1 spk_bypass u_bypass
+spk_rob 1 spk_rob u_rob
+spk_recover 1 spk_recover u_recover
+spk_perf 1 spk_perf u_perf"
 
 # Outputs checked from X where the others carry payload from flops without reset
 # A payload output is checked on the valid bit of each element. prf_dsp_value_rr and
@@ -78,16 +76,14 @@ timed() {
 }
 
 # Find the runs of the named units, or of all 18
-read -r -a units <<<"${UNIT:-}"
+units=${UNIT:-$(cut -d" " -f1 <<<"$table" | uniq)}
 whole=0
-if [ ${#units[@]} -eq 0 ]; then
-  whole=1
-  read -r -a units <<<"$(printf "%s\n" "${table[@]}" | cut -d" " -f1 | uniq | xargs)"
-fi
+[ -z "${UNIT:-}" ] && whole=1
 runs=()
-for unit in "${units[@]}"; do
-  grep -q "^$unit " <(printf "%s\n" "${table[@]}") || { echo "netsim: $unit is not a unit of spk_top"; exit 2; }
-  runs+=($(printf "%s\n" "${table[@]}" | awk -v unit="$unit" '$1 == unit { print $3 }'))
+for unit in $units; do
+  found=$(awk -v unit="$unit" '$1 == unit { print $3 }' <<<"$table")
+  [ -n "$found" ] || { echo "netsim: $unit is not a unit of spk_top"; exit 2; }
+  runs+=($found)
 done
 echo "netsim: runs from their netlists: ${runs[*]}"
 
@@ -122,7 +118,7 @@ if [ $whole -eq 1 ]; then
     echo endmodule
   done >"$out/glue/unit_ports.v"
   if ! timed "glue mapping" "$out/glue/glue.log" env GLUE_OUT="$out/glue/spk_top.v" \
-    GLUE_MAP="$(printf "%s\n" "${table[@]}" | awk '{ print $4, $3 }')" \
+    GLUE_MAP="$(awk '{ print $4, $3 }' <<<"$table")" \
     GLUE_STUBS="$out/glue/unit_ports.v" GLUE_LIBS="$liberty" \
     GLUE_DFF_LIB="$(tr " " "\n" <<<"$liberty" | grep _SEQ_)" yosys -c syn/glue.tcl; then
     echo "netsim: FAILED, see $out/glue/glue.log"
@@ -131,7 +127,7 @@ if [ $whole -eq 1 ]; then
   netlists+=("$out/glue/spk_top.v")
 fi
 
-# Write one assignment per combinational cell, and prove each form against Liberty
+# Write the combinational cells as assignments and UDPs, and check both forms
 rm -rf "$out/cells"
 mkdir -p "$out/cells"
 python3 scripts/netsim_cells.py "$out/cells" "${netlists[@]}" --models "${models[@]}" \
@@ -140,7 +136,7 @@ python3 scripts/netsim_cells.py "$out/cells" "${netlists[@]}" --models "${models
 # Build each netlist as a Verilator library, kept while its netlist is unchanged
 build_library() {
   local run=$1 key dir
-  key=$(cat "$out/cells/$run.v" "$out/cells/flops_verilator.v" | sha1sum | cut -c1-16)
+  key=$(cat "$out/cells/verilator/$run.v" "$out/cells/verilator/cells.v" | sha1sum | cut -c1-16)
   dir=$out/lib/$run-$key
   if [ -f "$dir/built" ]; then
     echo "netsim: library of $run built earlier"
@@ -148,11 +144,11 @@ build_library() {
   fi
   rm -rf "$out/lib/$run"-*
   mkdir -p "$dir"
-  sed "s/^module $run(/module ${run}_gates(/" "$out/cells/$run.v" >"$dir/${run}_gates.v"
+  sed "s/^module $run(/module ${run}_gates(/" "$out/cells/verilator/$run.v" >"$dir/${run}_gates.v"
   timed "library build of $run" "$dir/build.log" $VERILATOR --cc --build -j 1 \
     --lib-create "${run}_gates" --top-module "${run}_gates" --Mdir "$dir" \
     -Wno-fatal -Wno-lint -Wno-style -Wno-UNOPTFLAT -CFLAGS -O0 \
-    "$out/cells/flops_verilator.v" "$dir/${run}_gates.v" && touch "$dir/built"
+    "$out/cells/verilator/cells.v" "$dir/${run}_gates.v" && touch "$dir/built"
 }
 
 # Wrap each named unit in its RTL interface and link the libraries into the top level
@@ -171,14 +167,14 @@ if [ "${tests[0]}" != none ]; then
   sources=()
   for run in "${runs[@]}"; do
     library=$(ls -d "$out/lib/$run"-*/built 2>/dev/null | xargs -r dirname)
-    [ -n "$library" ] || { echo "netsim: FAILED, library of $run not built"; exit 1; }
+    [ -n "$library" ] || { echo "netsim: FAILED, library of $run not built, see $out/lib"; exit 1; }
     sources+=("$library/${run}_gates.sv" "$library/lib${run}_gates.a")
   done
-  for unit in "${units[@]}"; do
+  for unit in $units; do
     wrap=()
     while read -r module condition run instance; do
       [ "$module" = "$unit" ] && wrap+=(--case "${condition//==/ == }" "$run" --instance "$instance")
-    done < <(printf "%s\n" "${table[@]}")
+    done <<<"$table"
     python3 scripts/netsim_wrap.py "rtl/$unit.sv" "$unit" "$top" "${wrap[@]}" || exit 1
   done
   grep -v "^#" rtl/spk.f | while read -r file; do
@@ -225,9 +221,9 @@ reset_check() {
   for check in $checks; do
     arguments+=(--check "$check")
   done
-  python3 scripts/netsim_reset.py "$out/cells/$name.v" "$name" "$dir/tb.v" "${arguments[@]}" &&
+  python3 scripts/netsim_reset.py "$out/cells/icarus/$name.v" "$name" "$dir/tb.v" "${arguments[@]}" &&
     timed "icarus compile of $name" "$dir/compile.log" bash -c "ulimit -v $((memory << 20)); exec \"\$@\"" \
-      icarus iverilog -o "$dir/sim.vvp" -s tb_reset_x "$dir/tb.v" "$out/cells/flops_icarus.v" \
+      icarus iverilog -o "$dir/sim.vvp" -s tb_reset_x "$dir/tb.v" "$out/cells/icarus/cells.v" \
       "${@:3}" &&
     timed "icarus run of $name" "$dir/run.log" bash -c "ulimit -v $((memory << 20)); exec \"\$@\"" \
       icarus vvp -n "$dir/sim.vvp"
@@ -242,10 +238,10 @@ reset_check() {
 }
 
 if [ $whole -eq 1 ]; then
-  reset_check spk_top "$block_controls" "$out/cells/spk_top.v" $(printf "$out/cells/%s.v " "${runs[@]}")
+  reset_check spk_top "$block_controls" "$out/cells/icarus/spk_top.v" $(printf "$out/cells/icarus/%s.v " "${runs[@]}")
 else
   for run in "${runs[@]}"; do
-    reset_check "$run" "${controls[$run]:-}" "$out/cells/$run.v"
+    reset_check "$run" "${controls[$run]:-}" "$out/cells/icarus/$run.v"
   done
 fi
 

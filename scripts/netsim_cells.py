@@ -2,6 +2,7 @@
 # Cell forms of unit netlists for simulation
 
 import argparse
+import itertools
 import os
 import re
 import subprocess
@@ -53,11 +54,55 @@ def expression(model, net):
     return "(" + OPERATORS[kind].join(operands) + ")"
 
 
-# Write a netlist with one continuous assignment per output of each combinational cell
-def rewrite(netlist, path, models, used):
+# Evaluate the gates that drive one net on levels of 0, 1 and x
+def level(model, net, inputs):
+    if net in inputs:
+        return inputs[net]
+    if "'" in net:
+        return net[-1]
+    kind, terms = next(gate for gate in model["gates"] if gate[1][0] == net)
+    levels = [level(model, term, inputs) for term in terms[1:]]
+    if kind in ("not", "buf"):
+        return {"0": "1", "1": "0"}.get(levels[0], "x") if kind == "not" else levels[0]
+    if kind == "xor":
+        return "x" if "x" in levels else str(levels.count("1") % 2)
+    dominant = "0" if kind == "and" else "1"
+    return dominant if dominant in levels else "x" if "x" in levels else levels[0]
+
+
+# Write one output of a cell of several gates as a UDP, whose missing rows give x
+def table(name, model, output):
+    rows = []
+    for levels in itertools.product("01x", repeat=len(model["inputs"])):
+        value = level(model, output, dict(zip(model["inputs"], levels)))
+        if value != "x":
+            rows.append(f"    {' '.join(levels)} : {value};")
+    inputs = ", ".join(model["inputs"])
+    return (f"primitive {name}_{output} ({output}, {inputs});\n  output {output};\n  input {inputs};\n"
+            "  table\n" + "\n".join(rows) + "\n  endtable\nendprimitive\n")
+
+
+# Write one cell instance as assignments for Verilator, and as UDPs for Icarus
+def forms(name, model, nets):
+    assigns, udps = [], []
+    for output in model["outputs"]:
+        if output in nets:
+            assigns.append(f"  assign {nets[output]}= {expression(model, output).format(**nets)};\n")
+            if len(model["gates"]) > 1 and model["inputs"]:
+                pins = ", ".join(nets[pin] for pin in [output] + model["inputs"])
+                udps.append(f"  {name}_{output} ({pins});\n")
+            else:
+                udps.append(assigns[-1])
+    return "".join(assigns), "".join(udps)
+
+
+# Rewrite the combinational cells of a netlist into both forms
+def rewrite(netlist, out, models, used):
     edges = set()
     composed = {}
-    with open(netlist) as source, open(path, "w") as out:
+    base = os.path.basename(netlist)
+    with open(netlist) as source, open(f"{out}/verilator/{base}", "w") as verilator, \
+            open(f"{out}/icarus/{base}", "w") as icarus:
         lines = iter(source)
         for line in lines:
             if re.match(r"\s*\(\*.*\*\)\s*$", line):
@@ -65,7 +110,8 @@ def rewrite(netlist, path, models, used):
             match = INSTANCE.match(line)
             model = models.get(match.group(1)) if match else None
             if model is None:
-                out.write(line)
+                verilator.write(line)
+                icarus.write(line)
                 continue
             used.add(match.group(1))
             block = [line]
@@ -80,18 +126,18 @@ def rewrite(netlist, path, models, used):
                 nets[connection.group(1)] = connection.group(2).strip() + " "
             if model["sequential"]:
                 edges.update(nets[pin] for pin in EDGE_PINS if pin in nets)
-                out.write("".join(block))
+                verilator.write("".join(block))
+                icarus.write("".join(block))
                 continue
-            for output in model["outputs"]:
-                if output in nets:
-                    if len(model["gates"]) > 1:
-                        composed[nets[output]] = match.group(1)
-                    text = expression(model, output).format(**nets)
-                    out.write(f"  assign {nets[output]}= {text};\n")
+            if len(model["gates"]) > 1:
+                composed.update((nets[output], match.group(1)) for output in model["outputs"]
+                                if output in nets)
+            for handle, text in zip((verilator, icarus), forms(match.group(1), model, nets)):
+                handle.write(text)
 
     # Refuse a cell of several gates on a clock or reset pin
-    # One assignment cannot show the zero-width glitches between the gates of the model, and
-    # on an edge pin such a glitch would change the state.
+    # Neither form shows the zero-width glitches between the gates of the model, and on an
+    # edge pin such a glitch would change the state.
     for net in edges & composed.keys():
         sys.exit(f"netsim_cells: {composed[net]} drives the clock or reset net {net} in {netlist}")
 
@@ -106,43 +152,41 @@ def main():
 
     models, primitives = read_models(args.models)
     used = set()
+    for folder in ("verilator", "icarus"):
+        os.makedirs(os.path.join(args.out, folder), exist_ok=True)
     for netlist in args.netlists:
-        rewrite(netlist, os.path.join(args.out, os.path.basename(netlist)), models, used)
+        rewrite(netlist, args.out, models, used)
     sequential = sorted(name for name in used if models[name]["sequential"])
     combinational = sorted(used - set(sequential))
     print(f"netsim_cells: {len(args.netlists)} netlists, {len(combinational)} combinational "
           f"and {len(sequential)} sequential cell types")
 
-    # Write the flops for Icarus as the function part of their models, which keeps their X
+    # Write the cells for Icarus, the flops as the function part of their models
     def flop(name, suffix=""):
         body = re.sub(r"^\s*wire delayed_.*\n", "", models[name]["body"], flags=re.M)
         ports = ", ".join(models[name]["outputs"] + models[name]["inputs"])
         return f"module {name}{suffix} ({ports});\n{body.replace('delayed_', '')}endmodule\n"
 
-    with open(os.path.join(args.out, "flops_icarus.v"), "w") as out:
-        out.write("`timescale 1ns/10ps\n" + primitives + "".join(flop(name) for name in sequential))
+    tables = "".join(table(name, models[name], output) for name in combinational
+                     for output in models[name]["outputs"]
+                     if len(models[name]["gates"]) > 1 and models[name]["inputs"])
+    with open(os.path.join(args.out, "icarus", "cells.v"), "w") as out:
+        out.write("`timescale 1ns/10ps\n" + primitives + tables + "".join(map(flop, sequential)))
 
-    # Write one module per combinational cell form
-    with open(os.path.join(args.out, "forms.v"), "w") as out:
-        for name in combinational:
-            model = models[name]
-            nets = {pin: pin for pin in model["inputs"]}
-            out.write(f"module {name}_form ({', '.join(model['outputs'] + model['inputs'])});\n"
-                      f"  output {', '.join(model['outputs'])};\n")
-            if model["inputs"]:
-                out.write(f"  input {', '.join(model['inputs'])};\n")
-            for output in model["outputs"]:
-                out.write(f"  assign {output} = {expression(model, output).format(**nets)};\n")
-            out.write("endmodule\n")
-
-    # Compare every form with its model in Icarus, on each input of 0, 1, x and z and then on
-    # random steps for the flops
+    # Compare the Icarus form of every cell with its model, on each input of 0, 1, x and z and
+    # then on random steps for the flops
     # A buffer form passes z where its model gives x. Both are unknown and every reader takes z
     # as x, so the two count as equal.
     width = max(len(models[name]["inputs"]) for name in used)
-    lines = ["`timescale 1ns/10ps", "".join(flop(name, "_form") for name in sequential),
-             "module tb_cells;", f"  reg [{width - 1}:0] in;", "  reg [3:0] levels = 4'bzx10;",
-             "  integer code, value, bit, errors = 0;"]
+    lines = ["`timescale 1ns/10ps", tables, "".join(flop(name, "_form") for name in sequential)]
+    for name in combinational:
+        ports = ", ".join(models[name]["outputs"] + models[name]["inputs"])
+        pins = {port: port + " " for port in models[name]["outputs"] + models[name]["inputs"]}
+        lines += [f"module {name}_form ({ports});", f"  output {', '.join(models[name]['outputs'])};",
+                  f"  input {', '.join(models[name]['inputs'])};" if models[name]["inputs"] else "",
+                  forms(name, models[name], pins)[1] + "endmodule"]
+    lines += ["module tb_cells;", f"  reg [{width - 1}:0] in;", "  reg [3:0] levels = 4'bzx10;",
+              "  integer code, value, bit, errors = 0;"]
     compares = []
     for number, name in enumerate(combinational + sequential):
         for side in ("model", "form"):
@@ -169,14 +213,21 @@ def main():
     with open(os.path.join(args.out, "check.v"), "w") as out:
         out.write("\n".join(lines) + "\n")
     compare = subprocess.run(f"iverilog -o {args.out}/check.vvp -s tb_cells {args.out}/check.v "
-                             f"{args.out}/forms.v {' '.join(args.models)} && vvp -n {args.out}/check.vvp",
+                             f"{' '.join(args.models)} && vvp -n {args.out}/check.vvp",
                              shell=True, capture_output=True, text=True).stdout
     print("".join(line + "\n" for line in compare.splitlines()[:10] if line.startswith("cells:")), end="")
     if "cells: 0 differences" not in compare:
         print("netsim_cells: a cell form differs from its model")
         return 1
 
-    # Prove each form equal to the Liberty function of its cell
+    # Prove the Verilator form of every cell equal to its Liberty function
+    with open(os.path.join(args.out, "forms.v"), "w") as out:
+        for name in combinational:
+            pins = {port: port + " " for port in models[name]["outputs"] + models[name]["inputs"]}
+            out.write(f"module {name}_form ({', '.join(models[name]['outputs'] + models[name]['inputs'])});\n"
+                      f"  output {', '.join(models[name]['outputs'])};\n"
+                      + (f"  input {', '.join(models[name]['inputs'])};\n" if models[name]["inputs"] else "")
+                      + forms(name, models[name], pins)[0] + "endmodule\n")
     script = [f"read_liberty -ignore_miss_func {path}" for path in args.liberty]
     script.append(f"read_verilog {os.path.join(args.out, 'forms.v')}")
     for name in combinational:
@@ -185,7 +236,7 @@ def main():
 
     # Write the flops for Verilator from their Liberty functions
     script += [f"select -none; select {' '.join(sequential)}" if sequential else "select -none",
-               f"write_verilog -noattr -selected {os.path.join(args.out, 'flops_verilator.v')}"]
+               f"write_verilog -noattr -selected {os.path.join(args.out, 'verilator', 'cells.v')}"]
     log = os.path.join(args.out, "cells.log")
     with open(log, "w") as handle:
         status = subprocess.run(["yosys", "-p", "; ".join(script)], stdout=handle,
