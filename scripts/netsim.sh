@@ -113,9 +113,8 @@ done
 if [ $whole -eq 1 ]; then
   mkdir -p "$out/glue"
   for run in "${runs[@]}"; do
-    sed -n "/^module $run(/,/;$/p; /^module $run(/,/^endmodule/{/^ *\(input\|output\) /p}" \
+    awk '/^module /, /\);$/ { print; next } /^  (input|output) / { print } /^endmodule/ { print; exit }' \
       "$work/netlists/$run.v"
-    echo endmodule
   done >"$out/glue/unit_ports.v"
   if ! timed "glue mapping" "$out/glue/glue.log" env GLUE_OUT="$out/glue/spk_top.v" \
     GLUE_MAP="$(awk '{ print $4, $3 }' <<<"$table")" \

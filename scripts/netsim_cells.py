@@ -234,8 +234,10 @@ def main():
         script += [f"miter -equiv -flatten -make_assert {name} {name}_form miter_{name}",
                    f"sat -verify -prove-asserts -show-ports miter_{name}"]
 
-    # Write the flops for Verilator from their Liberty functions
-    script += [f"select -none; select {' '.join(sequential)}" if sequential else "select -none",
+    # Write every flop of the platform for Verilator from its Liberty function
+    # The file is the same whatever the netlists use, so the libraries built on it stay valid.
+    flops = " ".join(name for name in sorted(models) if models[name]["sequential"])
+    script += [f"select -none; select {flops}",
                f"write_verilog -noattr -selected {os.path.join(args.out, 'verilator', 'cells.v')}"]
     log = os.path.join(args.out, "cells.log")
     with open(log, "w") as handle:
