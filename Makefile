@@ -75,7 +75,7 @@ sta:
 # Simulate the unit netlists inside spk_top on the top-level tests of TEST, then check
 # each netlist, or the whole-block netlist, out of reset from X in Icarus (outside CI)
 netsim:
-	@TEST="$(or $(TEST),b2b_alu)" SEED=$(SEED) NETSIM_UNITS="$(UNIT)" bash scripts/netsim.sh
+	@TEST="$(or $(TEST),b2b_alu)" SEED=$(SEED) UNIT="$(UNIT)" bash scripts/netsim.sh
 
 # Place and route one unit with the stock flow (outside CI)
 pnr:
