@@ -165,7 +165,7 @@ OpenROAD-flow-scripts with the ASAP7 platform, with `FLOW_HOME` set to its
 | --- | --- |
 | `make synth` | synthesis of every unit alone (or of the units named in `UNIT`), two at a time, with cell, area and flop counts, worst setup and hold slack at 333 MHz from OpenSTA at the slow and fast corners, and the five worst setup paths of each unit, in `build/syn/summary.txt`, and each unit netlist under its run name in `build/syn/netlists` |
 | `make sta` | the unit netlists of `make synth` linked into `spk_top` with a netlist of its own glue, and timed as one block at both corners, with the worst setup and hold slack, the ten worst setup paths with the units that each one crosses and the worst path of each named path of `syn/paths.tcl`, in `build/sta/summary.txt` |
-| `make netsim UNIT=<unit>` | the named units from their netlists inside the RTL of `spk_top` (every unit when `UNIT` is empty), on one top-level test (`TEST`, `b2b_alu` by default), then an Icarus run of the netlist out of reset from X |
+| `make netsim UNIT=<unit>` | the named units from their netlists inside the RTL of `spk_top` (every unit when `UNIT` is empty), on the top-level tests of `TEST` (`b2b_alu` by default), then an Icarus run of each netlist, or of the whole block, out of reset from X |
 | `make pnr UNIT=spk_prf_bank` | the stock flow on one unit from `syn/config.mk` and `syn/constraints.sdc`, reporting unrouted nets, router DRC and slack at both corners |
 
 ### Synthesis
@@ -254,38 +254,83 @@ no path through it is timed. A partial timing always fails the target.
 
 ### Netlist simulation
 
-`make netsim UNIT=<unit>` simulates the named units from their netlists of
-`make synth` inside the RTL of `spk_top`, on one or more top-level tests.
-Each netlist is put behind the RTL interface of its unit by
-`scripts/netsim_wrap.py`, so the testbench and its probes of the nets
-between units are unchanged. When only some units are named, the RTL of
-each named unit is kept beside its netlist on the same inputs, and a run
-takes the outputs of one netlist at a time (`+NETSIM_GATES=<run>`), so one
-Verilator build serves every named netlist in turn. The probes that the
-testbench reads inside `spk_rat` and the issue queues then read the RTL
-beside the netlist. With every unit named, the block is built from the
-netlists alone and those probes read zero. The checkers are left out,
-because they bind to nets inside the units.
+`make netsim UNIT=<unit>` takes the named units from their netlists of
+`make synth`, puts them inside the RTL of `spk_top` and runs the top-level
+tests of `TEST` on them. It then checks each netlist in Icarus, starting
+from X, for outputs that stay unknown after reset. With `UNIT` empty,
+every one of the 18 runs comes from its netlist and the Icarus check runs
+on the whole block.
 
-By default (`NETSIM_METHOD=flat`) each netlist is first flattened by Yosys
-into its own simple gates, with the cell functions read from the
-slow-corner Liberty files (`read_liberty` without `-lib`, then
-`hierarchy -top`, `flatten`, `opt_clean` and `write_verilog -noattr`), and
-kept in `build/netsim/flat` until the netlist changes. `NETSIM_METHOD=cells`
-builds the platform's cell models (`verilog/stdcell`, the RVT files and
-`empty.v`) instead. The C++ is compiled at `-O0` (`NETSIM_OPT=1` keeps
-`-O1`), because gcc at `-O1` had not finished the C++ of one large netlist
-in half an hour.
+```
+make netsim UNIT="spk_recover spk_arb" TEST="b2b_alu mispredict_latency" SYNTH_WORK=<folder of make synth>
+```
 
-After the tests, `scripts/netsim_reset.py` writes an Icarus testbench that
-starts from X with no random initialization, holds every input at zero and
-reset low for four cycles, and then requires the checked outputs to be
-known in each of 16 cycles. A unit netlist alone is checked on every
-output, except in the runs below, whose payload comes from flops without
-reset and stays unknown until its valid bit is first set. These runs are
-checked on their control outputs whole (counts, ready, stall, room,
-select, wakeup, cancel and kill) and on the valid bit of each payload
-element, as listed in the `controls` table of `scripts/netsim.sh`.
+`scripts/netsim.sh` runs the flow and calls these scripts:
+
+| Script | What it does |
+| --- | --- |
+| `scripts/netsim_cells.py` | rewrites every netlist into a Verilator form and an Icarus form of its cells, and checks both forms before anything is simulated |
+| `scripts/netsim_wrap.py` | puts each netlist behind the RTL interface of its unit |
+| `scripts/netsim_reset.py` | writes the Icarus testbench that starts from X |
+| `syn/glue.tcl` | maps the glue logic of `spk_top` to cells for the whole-block check, as `make sta` does |
+
+#### Cell forms
+
+`scripts/netsim_cells.py` reads the function part of the platform's cell
+models (`verilog/stdcell`, the RVT files) and writes two forms of every
+netlist into `build/netsim/cells`:
+
+- For Verilator, each output of a combinational cell becomes one
+  continuous assignment, composed from the gates of its model. The flops
+  are the modules that Yosys builds from their Liberty functions.
+- For Icarus, each output of a cell of more than one gate becomes a UDP.
+  Its table lists the result of the model's gates for every input of 0, 1
+  and x, and every row it leaves out gives x. A cell of one gate becomes
+  an assignment, and each flop keeps the function part of its model.
+
+Each assignment is proved equal to the Liberty function of its cell with a
+Yosys miter and SAT proof. The Icarus form of each cell used is compared
+with its model in Icarus on every combination of 0, 1, x and z at its
+inputs, and the flops on 20,000 further random steps, so X spreads in the
+Icarus check exactly as far as in the models. A buffer form passes z where
+the model gives x, and the two count as equal because every reader takes z
+as x. Any difference fails the target.
+
+Neither form reproduces the zero-width glitches between the gates inside
+a cell. These matter only on a clock or asynchronous pin, so a netlist in
+which a cell of more than one gate drives a `CLK`, `RESETN` or `SETN` pin
+is refused. The flops of the Icarus form must stay UDPs,
+because a flop written as an `always` block takes the `else` branch on an
+unknown reset and loads D, where the model gives x.
+
+#### Top-level tests in Verilator
+
+Each netlist in its Verilator form is built as a library of its own
+(`--lib-create`), in `build/netsim/lib/<run>-<hash>`, and is kept until
+the netlist changes. `BUILD_JOBS` libraries are built at once, each with
+one compile job. Their C++ is compiled at `-O0`, because a test runs in
+seconds and the build takes minutes. `scripts/netsim_wrap.py` then writes
+a module with the RTL header of each named unit that instantiates the
+library of the run that its parameters select, so the build of the
+top-level testbench only links the libraries. Every named netlist is in
+place at once, and each one prints a line when the test starts, which the
+script requires.
+
+The testbench reads nets inside `spk_rat` and the issue queues, which the
+netlists do not have. For these two units the wrapper also runs the RTL on
+the same inputs, with its outputs left open, and the probes read the RTL.
+The checkers are left out, because they bind to nets inside the units.
+
+#### Icarus check from X
+
+The testbench starts from X with no random initialization, holds every
+input at zero and reset low for four cycles, and then requires the checked
+outputs to be known in each of 16 cycles. A unit netlist is checked on
+every output, except in the runs below, whose payload comes from flops
+without reset and stays unknown until its valid bit is first set. These
+runs are checked on their control outputs whole (counts, ready, stall,
+room, select, wakeup, cancel and kill) and on the valid bit of each
+payload element, as listed in the `controls` table of `scripts/netsim.sh`.
 
 | Run | Payload output | Bits checked of it |
 | --- | --- | --- |
@@ -298,203 +343,77 @@ element, as listed in the `controls` table of `scripts/netsim.sh`.
 | `spk_bypass` | `byp_exe_uop_ex` | none, its valid bits are `byp_exe_valid_ex` |
 | `spk_prf_int`, `spk_prf_fp` | `prf_dsp_value_rr` | none, the valid bits are those of `arb_prf_route_rr` |
 
-The whole block needs the glue of `spk_top`, which is mapped as `make sta`
-maps it (`syn/glue.tcl`), and is checked on its control outputs: the
-ready, valid, room, commit, precise, kill and counter response outputs
-and the valid bits of the flush and trap.
-
-Icarus does not read the platform's cell models (`verilog/stdcell`, the
-RVT files and `empty.v`) as they are, because they cost 10 to 12 kB of
-compile memory per cell and the whole block has over two million cells.
-`scripts/netsim_cells.py` first rewrites each netlist into a lighter form
-of the same cells (`NETSIM_CELLS=udp`):
-
-- A combinational cell of more than one gate becomes one UDP per output.
-  Its table lists the result of the model's own gates for every input of
-  0, 1 and x, and every row it leaves out gives x.
-- A cell of one gate (`INVx1`, `BUFx2`, `OR3x1` and the like) becomes
-  that gate primitive.
-- A sequential cell stays a module instance, built from the function part
-  of its model: the same UDPs and gates, without the specify block and
-  the gates that only feed the timing checks. The delayed inputs of the
-  timing checks are read as the inputs, which is what Icarus does anyway
-  with specify blocks off, its default.
-
-Gates and UDPs both read z as x, so each cell gives the output of its
-model for every input, and X spreads exactly as far as in the models,
-neither further nor less far. Before each check, a testbench written by
-the same script compares every cell that the netlists use with its
-platform model, the combinational cells on all combinations of 0, 1, x and
-z at their inputs and the sequential cells on 20,000 random steps, and any
-difference fails the target. A UDP does not reproduce the zero-width
-glitches between the gates inside a cell. These matter only on a clock or
-asynchronous pin, so the script refuses a netlist in which a cell of more
-than one gate drives a `CLK`, `RESETN` or `SETN` pin. Every such pin of
-the unit netlists is driven by `clk`, `rst_n` or a tie cell.
-
-Flops stay module instances because Icarus connects a net to gate
-terminals in time that grows with the square of its fanout. With the flops
-written out as gates, the 14,982 flops of `spk_live` put 30,000 terminals
-on `clk` and the compile took 92 s instead of 24 s. Through module ports
-the same connections cost little.
+The whole block is checked with its glue, mapped as `make sta` maps it,
+on its control outputs: the ready, valid, room, commit, precise, kill and
+counter response outputs and the valid bits of the flush and trap.
 
 Each Icarus compile and run may use `NETSIM_MEMORY` GB of virtual memory.
-A step that needs more fails with a message instead of drawing the kernel's
-OOM killer onto the other jobs of the machine.
+A step that needs more fails with a message instead of drawing the
+kernel's OOM killer onto the other jobs of the machine.
+
+#### Settings and failures
 
 | Variable | Default | Meaning |
 | --- | --- | --- |
 | `UNIT` | every unit | units to take from their netlists |
-| `TEST` | `b2b_alu` | top-level tests to run, separated by spaces, or `none` for the reset check alone |
+| `TEST` | `b2b_alu` | top-level tests to run, separated by spaces, or `none` for the Icarus check alone |
 | `SEED` | 11 | seed of each test |
 | `SYNTH_WORK` | `build/syn` | folder of `make synth` that holds `netlists/<run>.v` and `<run>.commit` |
-| `NETSIM_LIMIT` | 2700 | seconds that each build and each run may take before it is stopped and fails |
-| `NETSIM_CELLS` | `udp` | cell form of the Icarus check, `udp` or `models` for the platform's cell models |
+| `NETSIM_LIMIT` | 2700 | seconds that each build and each run may take before it is stopped |
 | `NETSIM_MEMORY` | 15 | GB of virtual memory for each Icarus compile and run |
-| `BUILD_JOBS` | 4 | compile jobs of the Verilator build |
+| `BUILD_JOBS` | 2 | libraries built at once, and compile jobs of the top-level build |
 
-A missing netlist, a netlist not in use when its run asks for it, a failed
-test, an unknown output after reset or a step stopped at the limit fails
-the target. A netlist synthesized from a commit whose `rtl/` differs from
-your work tree is reported with a warning.
+A missing netlist, a cell form that differs from its model or its Liberty
+function, a failed build, a failed test, a netlist that does not report
+itself in use, an unknown output after reset or a step stopped at the
+limit fails the target. A netlist synthesized from a commit whose `rtl/`
+differs from your work tree is reported with a warning.
 
 #### Results
 
-These runs used the netlists of the 18-run `make synth` that was in
-progress, from commits 8ac4f78, 3f8f7de and 0391d76, whose `rtl/` is the same. The
-machine had a load average of 20 to 30 on 8 cores, so the times are wall
-times on a shared machine.
+These runs used six netlists synthesized from commit 65922f9, whose `rtl/`
+is the same as that of this tree. The machine was shared with other jobs
+at a load average of 12 to 16 on 8 cores, so the times are wall times.
+Memory is the peak resident size reported by `/usr/bin/time`.
 
-| Run | Cells | Commit | Verilator build | `b2b_alu` | `mispredict_latency` | Icarus check from X |
+`make netsim UNIT="spk_recover spk_perf spk_decode_queue spk_arb spk_dispatch spk_bypass" TEST="b2b_alu mispredict_latency" BUILD_JOBS=2`
+passed in 655 s. The cell check found no difference in the 64
+combinational and 2 sequential cell types of the six netlists. The
+libraries were built two at a time, and the front end is the elaboration
+and conversion time in Verilator's own report.
+
+| Run | Cells | Library build | Of which front end | Icarus compile | Icarus run | Outputs known from X |
 | --- | --- | --- | --- | --- | --- | --- |
-| `spk_decode_queue` | 19,968 | 8ac4f78 | 748 s at `-O1` | passed, 1 s | passed, 0 s | passed, 2 of 2 outputs known, 8 s to compile and 6 s to run |
-| `spk_recover` | 2,171 | 3f8f7de | 1,270 s | passed, 4 s | passed, 3 s | passed, 7 of 7 outputs known, 2 s and 1 s |
-| `spk_rat` | 214,128 | 3f8f7de | failed, stopped at the limit of 2,700 s in the Verilator front end | not run | not run | passed, 9 of 9 outputs known, 82 s and 88 s |
-| `spk_freelist` | 123,807 | 3f8f7de | 1,950 s | passed, 5 s | passed, 4 s | passed, 2 of 2 outputs known, 63 s and 63 s |
-| `spk_rob` | 206,677 | 0391d76 | not run | not run | not run | passed, 17 of 17 control outputs known, 874 s and 84 s |
+| `spk_recover` | 2,162 | 23 s, 297 MB | 1 s | 0 s, 18 MB | 0 s, 10 MB | 7 of 7 |
+| `spk_perf` | 13,243 | 38 s, 490 MB | 9 s | 1 s, 69 MB | 0 s, 27 MB | 1 of 1 |
+| `spk_decode_queue` | 19,968 | 119 s, 1,456 MB | 14 s | 1 s, 91 MB | 0 s, 31 MB | 2 of 2 |
+| `spk_arb` | 16,128 | 42 s, 402 MB | 10 s | 0 s, 85 MB | 1 s, 31 MB | 7 of 7 control outputs |
+| `spk_dispatch` | 45,178 | 231 s, 2,114 MB | 34 s | 4 s, 176 MB | 1 s, 55 MB | 9 of 9 |
+| `spk_bypass` | 50,580 | 179 s, 977 MB | 42 s | 5 s, 223 MB | 1 s, 71 MB | 5 of 5 control outputs |
 
-A build stopped at the limit counts as failed. `spk_rat` was also built
-with `spk_recover` at `-O1`, where the front end finished in 14 minutes at
-5.3 GB and gcc had not finished the 213 MB of C++ when the build was
-stopped at 2,700 s. The first build of `spk_freelist` was stopped by hand
-after 2,124 s, still in the front end, when the machine had under 0.5 GB
-of memory free. The second build, at `-O0`, spent 26 minutes in the front
-end and 5 in gcc.
+| Step | Time | Peak memory | Outcome |
+| --- | --- | --- | --- |
+| top-level build with the six libraries | 305 s | 1,806 MB | built |
+| `b2b_alu`, seed 11 | 1 s | 28 MB | passed, 368 of 368 dependent pairs one cycle apart |
+| `mispredict_latency`, seed 11 | 1 s | 29 MB | passed, 2 cycles in each of the 5 rounds |
 
-These netlists are from before the paired queues, and the runs have not
-been repeated on the present ones. The whole block has not been built from
-netlists in Verilator. Its Icarus check from X is in the next section.
+No netlist of a large unit (`spk_rat`, `spk_rob`, `spk_freelist`,
+`spk_live`, `spk_prf_*`, `spk_iq_*`) has been run with these scripts, and
+the whole block has not been simulated from its netlists in either tool.
 
 Each check was shown to fail on a faulty copy of the `spk_decode_queue`
-netlist, made in the build folder only. With the reset of
-`dq_count_q[0]` removed (its `RESETN` tied high), the Icarus check found
-`dq_rat_head_rn1` unknown in all 16 cycles. With bit 7 of
-`dq_rat_head_rn1` (bit 0 of the first micro-op's `ftag`) inverted,
-`b2b_alu` failed at cycle 9 (port 0 issued an unknown `ftag`), which also
-shows that `+NETSIM_GATES` puts the netlist in the path.
+netlist, made in the build folder only:
 
-#### Icarus check from X
-
-The reset checks below were run with `make netsim TEST=none UNIT=<unit>`,
-with `NETSIM_CELLS=models` for the platform's cell models, on the 16
-netlists that existed (commits 6643f49 and 2494027, whose `rtl/` differs
-from that of this tree only in `spk_rob`). The machine was shared with up to six
-syntheses at a load average of 6 to 8 on 8 cores, so the times are wall
-times. Memory is the peak resident size reported by `/usr/bin/time`.
-
-| Run | Cells | Models, compile | Models, run | UDP form, compile | UDP form, run | Outputs unknown |
-| --- | --- | --- | --- | --- | --- | --- |
-| `spk_decode_queue` | 19,968 | not run | not run | 1 s, 83 MB | 1 s, 29 MB | none of 2 |
-| `spk_rat` | 214,128 | not run | not run | 13 s, 726 MB | 11 s, 221 MB | none of 9 |
-| `spk_freelist` | 123,807 | not run | not run | 8 s, 567 MB | 5 s, 197 MB | none of 2 |
-| `spk_live` | 177,580 | 26 s, 2,141 MB | 33 s, 800 MB | 13 s, 687 MB | 10 s, 220 MB | none of 4 |
-| `spk_ready` | 122,806 | not run | not run | 7 s, 401 MB | 5 s, 119 MB | none of 2 |
-| `spk_arb` | 16,128 | not run | not run | 1 s, 72 MB | 1 s, 28 MB | `arb_dsp_group_rr`, `arb_prf_route_rr` |
-| `spk_prf_int` | 243,801 | not run | not run | 13 s, 794 MB | 8 s, 241 MB | `prf_dsp_value_rr` |
-| `spk_prf_fp` | 214,057 | not run | not run | 13 s, 699 MB | 9 s, 211 MB | `prf_dsp_value_rr` |
-| `spk_dispatch` | 44,957 | 15 s, 469 MB | 8 s, 168 MB | 6 s, 158 MB | 2 s, 50 MB | none of 9 |
-| `spk_iq_ia` | 228,810 | 27 s, 2,431 MB | 26 s, 887 MB | 15 s, 728 MB | 7 s, 217 MB | `iq_byp_uop_pl` |
-| `spk_iq_ib` | 238,855 | 33 s, 2,520 MB | 29 s, 921 MB | 14 s, 753 MB | 9 s, 225 MB | `iq_byp_uop_pl` |
-| `spk_iq_st` | 80,670 | 11 s, 852 MB | 12 s, 304 MB | 6 s, 283 MB | 5 s, 87 MB | `iq_byp_uop_pl` |
-| `spk_bypass` | 50,505 | not run | not run | 6 s, 197 MB | 2 s, 61 MB | `byp_all_int_wb`, `byp_all_fp_wb`, `byp_exe_uop_ex` |
-| `spk_recover` | 2,141 | not run | not run | 1 s, 17 MB | 0 s, 10 MB | none of 7 |
-| `spk_rob` | 206,169 | 25 s, 1,985 MB | 27 s, 694 MB | 12 s, 663 MB | 7 s, 200 MB | none of 17 control outputs |
-| `spk_perf` | 13,243 | not run | not run | 1 s, 62 MB | 0 s, 25 MB | none of 1 |
-
-Where both forms were run, they reported the same unknown bits in every
-cycle. Above 40,000 cells, the UDP form needs 3.2 to 4.6 kB per cell to
-compile and 1.0 to 1.6 kB to run, against 9.6 to 12.1 kB and 3.4 to
-4.5 kB with the models.
-Each cell check took a few seconds and found no difference. The last
-column was measured with every output checked, except in `spk_rob`. The
-outputs that stay unknown are payload from flops without reset (register
-values, micro-op fields and read routes) beside valid bits that are known.
-
-The seven runs with payload outputs were then checked again on their
-control outputs and valid bits, with the same netlists in the UDP form,
-by `make netsim TEST=none` with `UNIT` set to `spk_arb`, `spk_bypass`,
-`spk_prf` and `spk_iq` in turn. Every checked output was known in every
-cycle.
-
-| Run | Outputs checked | Compile | Run | Outcome |
-| --- | --- | --- | --- | --- |
-| `spk_iq_ia` | 5 | 16 s, 729 MB | 7 s, 217 MB | passed |
-| `spk_iq_ib` | 5 | 14 s, 754 MB | 9 s, 225 MB | passed |
-| `spk_iq_ld` | not run | not run | not run | not run, counted as failed |
-| `spk_iq_fp` | not run | not run | not run | not run, counted as failed |
-| `spk_iq_st` | 5 | 5 s, 283 MB | 4 s, 87 MB | passed |
-| `spk_prf_int` | 1 | 10 s, 795 MB | 6 s, 241 MB | passed |
-| `spk_prf_fp` | 1 | 9 s, 700 MB | 7 s, 211 MB | passed |
-| `spk_arb` | 7 | 1 s, 72 MB | 1 s, 28 MB | passed |
-| `spk_bypass` | 5 | 7 s, 197 MB | 3 s, 61 MB | passed |
-
-The netlists of `spk_iq_ld` and `spk_iq_fp` came after these checks, and
-`make netsim TEST=none UNIT=spk_iq` has not been run again since, so their
-unit checks count as failed. Both are inside the whole-block check below. The valid bits picked in
-`iq_byp_uop_pl`, `arb_dsp_group_rr`, `byp_all_int_wb` and `byp_all_fp_wb`
-were traced in each netlist to the flops of `pl_valid_q`, `rr_valid_q`,
-`int_valid_q` and `fp_valid_q` through at most two buffers or inverters.
-In copies made in the build folder only, one valid flop of `spk_arb`
-(route 1), `spk_iq_st` and `spk_bypass` (FP result register 3) was made
-to hold X, with its `RESETN` tied to the set tie-off and its `D` to its
-own `QN`. Each check then found that valid bit unknown in all 16 cycles
-and failed the target.
-
-The whole block was then checked from the 18 netlists of the unit table
-(Results) and the glue, with `make netsim TEST=none` and `UNIT` empty. All
-11 control outputs of `spk_top` were known in each of the 16 cycles. The
-compile took 137 s at a peak of 8,266 MB and the run 108 s at 2,457 MB,
-close to the sum of the unit checks. An earlier whole-block check, with
-the netlist of `spk_rob` from before its commit records had a reset, found
-`spk_lsu_commit_rt` unknown in all 16 cycles and failed, which led to that
-reset.
-
-Other forms were tried by hand with the same testbench and are not kept.
-On `spk_live`, the function part of every cell model as one module per
-cell took 1,868 MB to compile. Every cell written out as gates in the
-netlist module took 1,102 MB and 92 s, because of the fanout of `clk`,
-and as continuous assigns 1,194 MB and 139 s. The combinational cells
-as gates with the flops as modules took 1,164 MB and 24 s. The Yosys flat
-gates of `NETSIM_METHOD=flat` took 688 MB and 87 s for `spk_dispatch` and
-1,361 MB and 14 minutes for `spk_iq_st`, more than the models. They are
-also not allowed for this check, because each flop becomes an `always`
-block whose `if` on an unknown reset takes the `else` branch and loads D,
-where the flop UDP gives x. `-gspecify` raised the compile of
-`spk_dispatch` from 469 MB to 4,222 MB, and no option of `vvp` changes
-its memory.
-
-The UDP form was shown to fail as it should, on copies made in the build
-folder only. In a copy of the `spk_dispatch` netlist whose
-`valid_ds[0]` flop had its `RESETN` tied to the set tie-off, the check
-found `dsp_arb_stall_rr`, `dsp_all_adv_ds` and `dsp_iq_write_ds` unknown
-in all 16 cycles and failed the target, with the same report as the
-models. A cell check with one row of the `AO21x1` table changed from 1 to
-x found 1,481 differences, and one with the reset inverter of the flop
-turned into a buffer found 3,800. A copy in which an `AO21x1` drove the
-`RESETN` of a flop was refused. The netlists of `spk_dispatch`,
-`spk_live`, `spk_iq_st` and `spk_rob` were also run by hand in both forms
-on 60 cycles of random inputs, with x on one input bit in 64 for 19 of
-them, and printed the same outputs, x included.
+- With the `RESETN` of `dq_count_q[0]` tied high, the Icarus check found
+  `dq_rat_head_rn1` unknown in all 16 cycles and failed.
+- With the `OR4x1` that drives bit 7 of `dq_rat_head_rn1` (bit 0 of the
+  first micro-op's `ftag`) turned into a `NOR4xp25`, `b2b_alu` and
+  `mispredict_latency` both failed at cycle 9 (port 0 issued an unknown
+  `ftag`), while the Icarus check from X of that copy passed.
+- With one row that gives 1 where the model gives x added to the `AO21x1`
+  table, the cell check found 780 differences.
+- With the last gate of the `AO21x1` model changed from `or` to `and`, the
+  proof against the Liberty function failed.
 
 ## Results
 
@@ -525,7 +444,7 @@ Each figure below names the make target that measured it.
 | unit synthesis at 333 MHz | no negative slack in every one of the 18 runs | met: every run has positive setup and hold slack at both corners, the least being +428.9 ps setup (`spk_iq_ld`) and +31.1 ps hold at the slow corner (see the table below) | `make synth` |
 | whole-block synthesis at 333 MHz | no negative slack | not measured: the flat run and the hierarchical run (`SYNTH_HIERARCHICAL=1`, every module kept) were started, and neither finished technology mapping (the hierarchical run was stopped after 2 h 55 min, at the sixth of the nine per-port issue queues of an earlier design) | the stock flow on `spk_top` |
 | whole-block stitched timing at 333 MHz | no negative slack, and a figure for each named path | met: setup +53.0 ps at the slow corner and +959.1 ps at the fast corner, hold +31.1 ps and +30.8 ps, 2,454,410 cells and 174,859 flops from the 18 unit netlists and the glue. Named paths `wake_select_loop` +1859.4 ps, `freelist_offer_rename` +374.2 ps, `retire_take` +53.0 ps, `select_room` +123.1 ps and `cancel_kill` +2223.7 ps. The run took 9 min 52 s | `make sta` |
-| whole-block netlist simulation | `b2b_alu` passes, every control output known out of reset from X | Icarus from X: passed, all 11 control outputs of `spk_top` known in every cycle from the 18 unit netlists and the glue. Verilator: the whole block from netlists has not been built or run, so `b2b_alu` on it is missed (see Known issues) | `make netsim TEST=none` and `make netsim` |
+| whole-block netlist simulation | `b2b_alu` passes, every control output known out of reset from X | Icarus from X: passed, all 11 control outputs of `spk_top` known in every cycle from the 18 unit netlists and the glue, with the cell forms of the earlier netlist simulation scripts, and not repeated with the present ones. Verilator: the whole block from netlists has not been built or run, so `b2b_alu` on it is missed (see Known issues) | `make netsim TEST=none` and `make netsim` |
 
 `rand_stream` counts a micro-op as renamed when it enters RN2, and measures
 over 50,000 cycles with the scoreboard on. Every port accepts every cycle,
@@ -675,11 +594,10 @@ Each line is a missed target, a failing check or a feature not built yet.
   margin is within the run-to-run spread of the flow. Placement, wires and
   clock skew are not in the figure.
 - The whole block has not been simulated in Verilator from its netlists,
-  so `b2b_alu` has not run on it. The Verilator front end is slow on flat
-  netlists of this size (one 214,128-cell unit did not finish in 45
-  minutes), and the unit netlists were simulated one at a time inside the
-  RTL top instead (section Netlist simulation). The Icarus check from X
-  of the whole-block netlist passed.
+  so `b2b_alu` has not run on it. The present scripts build each netlist
+  as a Verilator library of its own and have been run on six small unit
+  netlists only (section Netlist simulation). The Icarus check from X of
+  the whole-block netlist passed with the earlier scripts.
 - The cosim runs have no exception, trap or interrupt.
   `dv/tests/cases/cosim_ftq.S` fills the fetch-target queue and checks the
   fetch hold of the cosim decode model.
