@@ -96,6 +96,16 @@ def forms(name, model, nets):
     return "".join(assigns), "".join(udps)
 
 
+# Write one form of a cell as a module of its own, 0 for Verilator and 1 for Icarus
+def form_module(name, model, side):
+    pins = {port: port + " " for port in model["outputs"] + model["inputs"]}
+    lines = [f"module {name}_form ({', '.join(model['outputs'] + model['inputs'])});",
+             f"  output {', '.join(model['outputs'])};"]
+    if model["inputs"]:
+        lines.append(f"  input {', '.join(model['inputs'])};")
+    return "\n".join(lines) + "\n" + forms(name, model, pins)[side] + "endmodule\n"
+
+
 # Rewrite the combinational cells of a netlist into both forms
 def rewrite(netlist, out, models, used):
     edges = set()
@@ -139,7 +149,7 @@ def rewrite(netlist, out, models, used):
     # Neither form shows the zero-width glitches between the gates of the model, and on an
     # edge pin such a glitch would change the state.
     for net in edges & composed.keys():
-        sys.exit(f"netsim_cells: {composed[net]} drives the clock or reset net {net} in {netlist}")
+        sys.exit(f"netsim_cells: {composed[net]} drives the clock or reset net {net.strip()} in {netlist}")
 
 
 def main():
@@ -178,14 +188,9 @@ def main():
     # A buffer form passes z where its model gives x. Both are unknown and every reader takes z
     # as x, so the two count as equal.
     width = max(len(models[name]["inputs"]) for name in used)
-    lines = ["`timescale 1ns/10ps", tables, "".join(flop(name, "_form") for name in sequential)]
-    for name in combinational:
-        ports = ", ".join(models[name]["outputs"] + models[name]["inputs"])
-        pins = {port: port + " " for port in models[name]["outputs"] + models[name]["inputs"]}
-        lines += [f"module {name}_form ({ports});", f"  output {', '.join(models[name]['outputs'])};",
-                  f"  input {', '.join(models[name]['inputs'])};" if models[name]["inputs"] else "",
-                  forms(name, models[name], pins)[1] + "endmodule"]
-    lines += ["module tb_cells;", f"  reg [{width - 1}:0] in;", "  reg [3:0] levels = 4'bzx10;",
+    lines = ["`timescale 1ns/10ps", tables, "".join(flop(name, "_form") for name in sequential),
+             "".join(form_module(name, models[name], 1) for name in combinational),
+             "module tb_cells;", f"  reg [{width - 1}:0] in;", "  reg [3:0] levels = 4'bzx10;",
               "  integer code, value, bit, errors = 0;"]
     compares = []
     for number, name in enumerate(combinational + sequential):
@@ -200,10 +205,12 @@ def main():
     lines += ["  initial begin",
               f"    for (code = 0; code < {4 ** width + 20000}; code = code + 1) begin",
               f"      value = code < {4 ** width} ? code : $random;",
-              f"      for (bit = 0; bit < {width}; bit = bit + 1) in[bit] = levels[(value >> (2 * bit)) & 3];",
+              f"      for (bit = 0; bit < {width}; bit = bit + 1)",
+              "        in[bit] = levels[(value >> (2 * bit)) & 3];",
               "      #1;"]
     for name, model_net, form_net in compares:
-        lines += [f"      if ({model_net} !== {form_net} && !(^{model_net} === 1'bx && ^{form_net} === 1'bx)) begin",
+        unknown = f"^{model_net} === 1'bx && ^{form_net} === 1'bx"
+        lines += [f"      if ({model_net} !== {form_net} && !({unknown})) begin",
                   f"        $display(\"cells: {name} gives %b, its form %b, inputs %b\", "
                   f"{model_net}, {form_net}, in);",
                   "        errors = errors + 1;",
@@ -215,19 +222,15 @@ def main():
     compare = subprocess.run(f"iverilog -o {args.out}/check.vvp -s tb_cells {args.out}/check.v "
                              f"{' '.join(args.models)} && vvp -n {args.out}/check.vvp",
                              shell=True, capture_output=True, text=True).stdout
-    print("".join(line + "\n" for line in compare.splitlines()[:10] if line.startswith("cells:")), end="")
+    for line in [line for line in compare.splitlines() if line.startswith("cells:")][:10]:
+        print(line)
     if "cells: 0 differences" not in compare:
         print("netsim_cells: a cell form differs from its model")
         return 1
 
     # Prove the Verilator form of every cell equal to its Liberty function
     with open(os.path.join(args.out, "forms.v"), "w") as out:
-        for name in combinational:
-            pins = {port: port + " " for port in models[name]["outputs"] + models[name]["inputs"]}
-            out.write(f"module {name}_form ({', '.join(models[name]['outputs'] + models[name]['inputs'])});\n"
-                      f"  output {', '.join(models[name]['outputs'])};\n"
-                      + (f"  input {', '.join(models[name]['inputs'])};\n" if models[name]["inputs"] else "")
-                      + forms(name, models[name], pins)[0] + "endmodule\n")
+        out.write("".join(form_module(name, models[name], 0) for name in combinational))
     script = [f"read_liberty -ignore_miss_func {path}" for path in args.liberty]
     script.append(f"read_verilog {os.path.join(args.out, 'forms.v')}")
     for name in combinational:

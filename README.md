@@ -401,19 +401,22 @@ No netlist of a large unit (`spk_rat`, `spk_rob`, `spk_freelist`,
 `spk_live`, `spk_prf_*`, `spk_iq_*`) has been run with these scripts, and
 the whole block has not been simulated from its netlists in either tool.
 
-Each check was shown to fail on a faulty copy of the `spk_decode_queue`
-netlist, made in the build folder only:
+Each check was shown to fail on a faulty copy of its input. The netlist
+copies were made in the build folder only.
 
-- With the `RESETN` of `dq_count_q[0]` tied high, the Icarus check found
+- In a copy of the `spk_decode_queue` netlist with the `RESETN` of
+  `dq_count_q[0]` tied high, the Icarus check found
   `dq_rat_head_rn1` unknown in all 16 cycles and failed.
-- With the `OR4x1` that drives bit 7 of `dq_rat_head_rn1` (bit 0 of the
-  first micro-op's `ftag`) turned into a `NOR4xp25`, `b2b_alu` and
+- In a copy with the `OR4x1` that drives bit 7 of `dq_rat_head_rn1` (bit
+  0 of the first micro-op's `ftag`) turned into a `NOR4xp25`, `b2b_alu` and
   `mispredict_latency` both failed at cycle 9 (port 0 issued an unknown
   `ftag`), while the Icarus check from X of that copy passed.
 - With one row that gives 1 where the model gives x added to the `AO21x1`
-  table, the cell check found 780 differences.
-- With the last gate of the `AO21x1` model changed from `or` to `and`, the
-  proof against the Liberty function failed.
+  table of the cell check, it found 780 differences.
+- With the last gate of the `AO21x1` model changed from `or` to `and` in a
+  copy of the model files, the proof against the Liberty function failed.
+- A copy of the `spk_recover` netlist in which an `AO21x1` drove the
+  `RESETN` of a flop was refused.
 
 ## Results
 
