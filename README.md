@@ -401,8 +401,8 @@ No netlist of a large unit (`spk_rat`, `spk_rob`, `spk_freelist`,
 `spk_live`, `spk_prf_*`, `spk_iq_*`) has been run with these scripts, and
 the whole block has not been simulated from its netlists in either tool.
 
-Each check was shown to fail on a faulty copy of its input. The netlist
-copies were made in the build folder only.
+Each check was shown to fail on a faulty copy of its input, made outside
+the sources of the repository.
 
 - In a copy of the `spk_decode_queue` netlist with the `RESETN` of
   `dq_count_q[0]` tied high, the Icarus check found
