@@ -380,7 +380,9 @@ Memory is the peak resident size reported by `/usr/bin/time`.
 passed in 655 s. The cell check found no difference in the 64
 combinational and 2 sequential cell types of the six netlists. The
 libraries were built two at a time, and the front end is the elaboration
-and conversion time in Verilator's own report.
+and conversion time in Verilator's own report. The same command run
+again, with the libraries kept from before, passed in 282 s, of which the
+top-level build took 252 s.
 
 | Run | Cells | Library build | Of which front end | Icarus compile | Icarus run | Outputs known from X |
 | --- | --- | --- | --- | --- | --- | --- |
