@@ -27,6 +27,10 @@ module spk_iq
 
     // Select conditions
     input logic    [    PICKS-1:0]             exe_iq_ready_is,
+    // Only the divider ports read their divide ready
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic    [    PICKS-1:0]             exe_iq_div_ready_is,
+    /* verilator lint_on UNUSEDSIGNAL */
     // A queue reads only the room of the files that its ports write
     /* verilator lint_off UNUSEDSIGNAL */
     input logic    [NUM_BANKS-1:0][ROOM_W-1:0] prf_iq_int_room_wb,
@@ -88,23 +92,12 @@ module spk_iq
     return result;
   endfunction
 
-  // Unpipelined divider of each pick and the result bus that it returns on
-  function automatic logic [PICKS-1:0] pick_dividers(logic fp);
+  // Picks whose port has a divide unit
+  function automatic logic [PICKS-1:0] pick_dividers();
     logic [PICKS-1:0] result;
     for (int p = 0; p < PICKS; p++) begin
-      result[p] = port_accepts(queue_port(QUEUE, p), fp ? UC_FDIV : UC_DIV);
-    end
-    return result;
-  endfunction
-
-  function automatic logic [PICKS-1:0][3:0] pick_buses();
-    logic [PICKS-1:0][3:0] result;
-    for (int p = 0; p < PICKS; p++) begin
-      if (port_accepts(queue_port(QUEUE, p), UC_FDIV)) begin
-        result[p] = 4'(int'(queue_port(QUEUE, p)) - int'(PORT_F0));
-      end else begin
-        result[p] = 4'(queue_port(QUEUE, p));
-      end
+      result[p] = port_accepts(queue_port(QUEUE, p), UC_DIV) ||
+          port_accepts(queue_port(QUEUE, p), UC_FDIV);
     end
     return result;
   endfunction
@@ -136,9 +129,7 @@ module spk_iq
   localparam logic [PICKS-1:0][3:0] PICK_PORT = pick_ports();
   localparam logic [PICKS-1:0][ROOM_W-1:0] INT_RANK = pick_ranks(RC_INT);
   localparam logic [PICKS-1:0][ROOM_W-1:0] FP_RANK = pick_ranks(RC_FP);
-  localparam logic [PICKS-1:0] INT_DIVIDER = pick_dividers(1'b0);
-  localparam logic [PICKS-1:0] FP_DIVIDER = pick_dividers(1'b1);
-  localparam logic [PICKS-1:0][3:0] DIVIDER_BUS = pick_buses();
+  localparam logic [PICKS-1:0] DIVIDER = pick_dividers();
   localparam logic [PICKS-1:0][$bits(ldep_t)-1:0] OWN_LDEP = pick_own_ldep();
   localparam int MAX_LAT = int'(queue_max_latency());
   localparam int RES_W = (MAX_LAT > 2) ? MAX_LAT : 2;
@@ -195,12 +186,12 @@ module spk_iq
 
   // Port state of each pick
   logic       [   PICKS-1:0]                           exe_ready_q;
+  logic       [   PICKS-1:0]                           divide_open_q;
+  logic       [   PICKS-1:0]                           divide_sent_q;
   logic       [   PICKS-1:0][     RES_W-1:0]           bus_busy_q;
   ldep_t      [   PICKS-1:0][     RES_W-1:0]           bus_ldep_q;
+  logic       [   PICKS-1:0][     RES_W-1:0]           slot_closed_q;
   wake_slot_t [   PICKS-1:0][WAKE_DEPTH-1:0]           wake_delay_q;
-  logic       [   PICKS-1:0]                           divider_busy_q;
-  rob_id_t    [   PICKS-1:0]                           divider_rob_q;
-  ldep_t      [   PICKS-1:0]                           divider_ldep_q;
   logic       [   PICKS-1:0]                           pl_valid_q;
   iq_uop_t    [   PICKS-1:0]                           pl_uop_q;
   logic       [IQ_OCC_W-1:0]                           count_q;
@@ -374,15 +365,27 @@ module spk_iq
 
   // Select requests of each pick
   logic [PICKS-1:0][ENTRIES-1:0] accept_is;
+  logic [PICKS-1:0][ENTRIES-1:0] only_is;
   logic [PICKS-1:0][ENTRIES-1:0] room_ok_is;
+  logic [PICKS-1:0][ENTRIES-1:0] booked_is;
   logic [PICKS-1:0][ENTRIES-1:0] bus_ok_is;
   logic [PICKS-1:0][ENTRIES-1:0] candidate_is;
   logic [PICKS-1:0][ENTRIES-1:0] request_is;
+  logic [PICKS-1:0][ENTRIES-1:0] stalled_is;
 
   always_comb begin
     for (int p = 0; p < PICKS; p++) begin
       for (int i = 0; i < ENTRIES; i++) begin
-        accept_is[p][i]  = port_accepts(port_e'(PICK_PORT[p]), entry_info_q[i].uclass);
+        accept_is[p][i] = port_accepts(port_e'(PICK_PORT[p]), entry_info_q[i].uclass);
+      end
+    end
+
+    for (int p = 0; p < PICKS; p++) begin
+      for (int i = 0; i < ENTRIES; i++) begin
+        only_is[p][i] = accept_is[p][i];
+        for (int o = 0; o < PICKS; o++) begin
+          if (o != p && accept_is[o][i]) only_is[p][i] = 1'b0;
+        end
 
         room_ok_is[p][i] = 1'b1;
         if (fixed_is[i] && writes_dst_is[i]) begin
@@ -391,15 +394,22 @@ module spk_iq
               int_room_ok_is[p][preg_bank(entry_info_q[i].dst.idx)];
         end
 
-        bus_ok_is[p][i] = !(divide_is[i] && divider_busy_q[p]);
+        // Closed slots are the bookings plus the fairness hold
+        booked_is[p][i] = 1'b0;
+        bus_ok_is[p][i] = !(divide_is[i] && !divide_open_q[p]);
         for (int k = 0; k < RES_W; k++) begin
-          if (fixed_is[i] && latency_is[i] == LAT_W'(k + 1) && bus_busy_q[p][k]) begin
-            bus_ok_is[p][i] = 1'b0;
+          if (fixed_is[i] && latency_is[i] == LAT_W'(k + 1)) begin
+            if (bus_busy_q[p][k]) booked_is[p][i] = 1'b1;
+            if (slot_closed_q[p][k]) bus_ok_is[p][i] = 1'b0;
           end
         end
 
         candidate_is[p][i] = eligible_is[i] && accept_is[p][i] && bus_ok_is[p][i] && exe_ready_q[p];
         request_is[p][i] = candidate_is[p][i] && room_ok_is[p][i];
+
+        // Kept off only by a booking, in a class that no other pick takes
+        stalled_is[p][i] = eligible_is[i] && only_is[p][i] && exe_ready_q[p] &&
+            room_ok_is[p][i] && booked_is[p][i];
       end
     end
   end
@@ -504,7 +514,7 @@ module spk_iq
       select_writes_is[p] = |(grant_is[p] & writes_dst_is);
       select_kept_is[p] = |(grant_is[p] & ~squash_is);
       select_leave_is[p] = |(grant_is[p] & ~squash_is & ~shadow_is);
-      select_divide_is[p] = |(grant_is[p] & divide_is & ~squash_is);
+      select_divide_is[p] = |(grant_is[p] & divide_is);
     end
   end
 
@@ -595,16 +605,14 @@ module spk_iq
     end
   end
 
-  // Result-bus reservation, delayed broadcasts and divider of each pick
-  // A reservation, broadcast or divide whose micro-op the registered cancel
-  // kills is dropped.
+  // Result-bus reservation, fairness hold, delayed broadcasts and divide window of each pick
+  // A reservation or broadcast whose micro-op the registered cancel kills is dropped.
   logic       [PICKS-1:0][     RES_W-1:0] bus_busy_d;
   ldep_t      [PICKS-1:0][     RES_W-1:0] bus_ldep_d;
+  logic       [PICKS-1:0][     RES_W-1:0] hold_is;
+  logic       [PICKS-1:0][     RES_W-1:0] slot_closed_d;
   wake_slot_t [PICKS-1:0][WAKE_DEPTH-1:0] wake_delay_d;
-  logic       [PICKS-1:0]                 divider_done_is;
-  logic       [PICKS-1:0]                 divider_busy_d;
-  rob_id_t    [PICKS-1:0]                 divider_rob_d;
-  ldep_t      [PICKS-1:0]                 divider_ldep_d;
+  logic       [PICKS-1:0]                 divide_open_d;
 
   always_comb begin
     for (int p = 0; p < PICKS; p++) begin
@@ -621,6 +629,16 @@ module spk_iq
           bus_busy_d[p][k] = 1'b1;
           bus_ldep_d[p][k] = ldep_age(select_ldep_is[p]);
         end
+      end
+
+      // Hold longer latencies for a cycle while a stalled micro-op waits, because their
+      // bookings would meet its bus cycle again
+      for (int k = 0; k < RES_W; k++) begin
+        hold_is[p][k] = 1'b0;
+        for (int i = 0; i < ENTRIES; i++) begin
+          if (stalled_is[p][i] && latency_is[i] < LAT_W'(k + 1)) hold_is[p][k] = 1'b1;
+        end
+        slot_closed_d[p][k] = bus_busy_d[p][k] || hold_is[p][k];
       end
 
       for (int d = 0; d < WAKE_DEPTH; d++) begin
@@ -646,29 +664,10 @@ module spk_iq
         end
       end
 
-      // Free the divider when its result is in the port's own result register
-      if (FP_DIVIDER[p]) begin
-        divider_done_is[p] = byp_all_fp_wb[DIVIDER_BUS[p]].valid
-            && byp_all_fp_wb[DIVIDER_BUS[p]].rob == divider_rob_q[p];
-      end else begin
-        divider_done_is[p] = byp_all_int_wb[DIVIDER_BUS[p]].valid
-            && byp_all_int_wb[DIVIDER_BUS[p]].rob == divider_rob_q[p];
-      end
-      divider_busy_d[p] = divider_busy_q[p] && !divider_done_is[p] &&
-          !ldep_cancelled(divider_ldep_q[p], byp_all_cancel_is) &&
-          !is_flushed(divider_rob_q[p], rcv_all_restore_rs.valid, rcv_all_restore_rs.flush_rob);
-      divider_rob_d[p] = divider_rob_q[p];
-      divider_ldep_d[p] = ldep_age(divider_ldep_q[p]);
-      if (select_divide_is[p]) begin
-        divider_busy_d[p] = 1'b1;
-        divider_rob_d[p]  = select_uop_is[p].ctl.rob;
-        divider_ldep_d[p] = ldep_age(select_ldep_is[p]);
-      end
-      if (!INT_DIVIDER[p] && !FP_DIVIDER[p]) begin
-        divider_busy_d[p] = 1'b0;
-        divider_rob_d[p]  = '0;
-        divider_ldep_d[p] = '0;
-      end
+      // Close divides for two cycles after a divide select, whatever becomes of it, because
+      // the registered divide ready shows the unit's answer to it only from the third cycle
+      divide_open_d[p] = DIVIDER[p] && exe_iq_div_ready_is[p] && !select_divide_is[p] &&
+          !divide_sent_q[p];
     end
   end
 
@@ -682,12 +681,12 @@ module spk_iq
       src_captured_q <= '0;
       src_ldep_q <= '0;
       exe_ready_q <= '0;
+      divide_open_q <= '0;
+      divide_sent_q <= '0;
       bus_busy_q <= '0;
       bus_ldep_q <= '0;
+      slot_closed_q <= '0;
       wake_delay_q <= '0;
-      divider_busy_q <= '0;
-      divider_rob_q <= '0;
-      divider_ldep_q <= '0;
       count_q <= '0;
       pl_valid_q <= '0;
     end else begin
@@ -698,12 +697,12 @@ module spk_iq
       src_captured_q <= captured_d;
       src_ldep_q <= ldep_d;
       exe_ready_q <= exe_iq_ready_is;
+      divide_open_q <= divide_open_d;
+      divide_sent_q <= select_divide_is & DIVIDER;
       bus_busy_q <= bus_busy_d;
       bus_ldep_q <= bus_ldep_d;
+      slot_closed_q <= slot_closed_d;
       wake_delay_q <= wake_delay_d;
-      divider_busy_q <= divider_busy_d;
-      divider_rob_q <= divider_rob_d;
-      divider_ldep_q <= divider_ldep_d;
       count_q <= count_d;
       pl_valid_q <= select_kept_is;
     end

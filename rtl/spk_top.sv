@@ -350,16 +350,18 @@ module spk_top
     localparam int WRITES = int'(queue_writes(QUEUE));
 
     logic    [PICKS-1:0] exe_iq_ready_is;
+    logic    [PICKS-1:0] exe_iq_div_ready_is;
     wake_t   [PICKS-1:0] queue_wake_is;
     select_t [PICKS-1:0] queue_select_is;
     pl_uop_t [PICKS-1:0] queue_uop_pl;
 
     for (genvar pick = 0; pick < PICKS; pick++) begin : g_pick
       localparam port_e PORT = queue_port(QUEUE, pick);
-      assign exe_iq_ready_is[pick]  = exe_spk_ready_is[PORT];
-      assign iq_wake_is[PORT]       = queue_wake_is[pick];
-      assign iq_prf_select_is[PORT] = queue_select_is[pick];
-      assign iq_byp_uop_pl[PORT]    = queue_uop_pl[pick];
+      assign exe_iq_ready_is[pick]     = exe_spk_ready_is[PORT];
+      assign exe_iq_div_ready_is[pick] = exe_spk_div_ready_is[PORT];
+      assign iq_wake_is[PORT]          = queue_wake_is[pick];
+      assign iq_prf_select_is[PORT]    = queue_select_is[pick];
+      assign iq_byp_uop_pl[PORT]       = queue_uop_pl[pick];
     end
 
     spk_iq #(
@@ -376,6 +378,7 @@ module spk_top
         .byp_all_fp_wb      (byp_all_fp_wb),
         .byp_all_cancel_is  (byp_all_cancel_is),
         .exe_iq_ready_is    (exe_iq_ready_is),
+        .exe_iq_div_ready_is(exe_iq_div_ready_is),
         .prf_iq_int_room_wb (spk_exe_int_room_wb),
         .prf_iq_fp_room_wb  (spk_exe_fp_room_wb),
         .rob_all_head_rt    (rob_all_head_rt),

@@ -18,19 +18,21 @@
 
   // A ready FP-to-integer micro-op reaches IB behind two older multiplies and ahead of a stream
   // of younger ones, all on I3. A multiply presented in cycle t holds int bus 3 in t+2, the bus
-  // cycle of an FP-to-integer micro-op presented in t+1, so with oldest-first select the
-  // FP-to-integer micro-op is kept off I3 in every cycle that follows a multiply. Younger
-  // multiplies cannot retire before it, so at most ROB_ENTRIES - 1 of them come ahead of it,
-  // and the wait past its earliest presentation is at most the multiplies ahead plus one idle
-  // cycle. In the long rounds rename stops, on a full ROB (destination x0) or on free registers
+  // cycle of an FP-to-integer micro-op presented in t+1. Once a booking keeps the micro-op off
+  // I3, the queue selects it within FAIR_CYCLES, so its wait past its earliest presentation is
+  // at most the older multiplies plus FAIR_CYCLES. In the long rounds rename stops, on a full
+  // ROB (destination x0) or on free registers
   task test_pair_f2i();
     localparam int OLDER = 2;
+    localparam int FAIR_CYCLES = 2;
     localparam int ROUNDS = 4;
     int younger[ROUNDS] = '{8, 48, 320, 320};
     bit to_x0[ROUNDS] = '{1'b0, 1'b0, 1'b1, 1'b0};
     int behind_younger;
     int queued_together;
     int max_wait;
+    int mul_total;
+    longint mul_span;
     log.note("pair_f2i: a ready FP-to-integer micro-op behind a stream of multiplies on I3");
     stream.script_only = 1;
     stream.simple_wrong_path = 1;
@@ -41,6 +43,8 @@
     behind_younger = 0;
     queued_together = 0;
     max_wait = 0;
+    mul_total = 0;
+    mul_span = 0;
     for (int r = 0; r < ROUNDS && !aborted; r++) begin
       int older_mark;
       int f2i_mark;
@@ -59,6 +63,9 @@
       int renamed_before;
       int waiting_younger;
       longint rob_full;
+      longint mul_first;
+      longint mul_last;
+      int mul_count;
 
       older_mark = 1100 + r;
       f2i_mark = 1110 + r;
@@ -144,7 +151,7 @@
 
       // Check the wait against the multiplies that can come ahead of it
       wait_cycles = f2i.issue_cycle - earliest;
-      bound = (younger[r] < ROB_ENTRIES - 1 ? younger[r] : ROB_ENTRIES - 1) + OLDER + 1;
+      bound = OLDER + FAIR_CYCLES;
       if (wait_cycles > longint'(bound))
         log.fail($sformatf(
                  "round %0d: %s waited %0d cycles past its earliest presentation, bound %0d",
@@ -153,6 +160,24 @@
                  wait_cycles,
                  bound
                  ));
+
+      // Measure the multiply rate of I3 over the round
+      mul_first = -1;
+      mul_last = -1;
+      mul_count = 0;
+      foreach (on_i3[c])
+      if (on_i3[c].dec.uclass == UC_MUL) begin
+        if (mul_first < 0) mul_first = c;
+        mul_last = c;
+        mul_count++;
+      end
+      if (mul_count > 1) begin
+        mul_total += mul_count;
+        mul_span += mul_last - mul_first + 1;
+        $display("RESULT pair_f2i round %0d: I3 multiply throughput %0.3f a cycle (%0d in %0d cycles)",
+                 r, real'(mul_count) / real'(mul_last - mul_first + 1), mul_count,
+                 mul_last - mul_first + 1);
+      end
 
       // Find the first cycle of the round with the ROB full
       rob_full = -1;
@@ -178,5 +203,8 @@
     $display(
         "RESULT pair_f2i: longest wait %0d cycles, %0d of %0d rounds held behind younger multiplies",
         max_wait, behind_younger, ROUNDS);
+    if (mul_span > 0)
+      $display("RESULT pair_f2i: I3 multiply throughput %0.3f a cycle (%0d in %0d cycles)",
+               real'(mul_total) / real'(mul_span), mul_total, mul_span);
     need(longint'(queued_together), "younger multiply queued with the FP-to-integer micro-op");
   endtask

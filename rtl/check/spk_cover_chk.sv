@@ -25,6 +25,7 @@ module spk_cover_chk
     input ren_uop_t    [     DEC_WIDTH-1:0]              arb_dsp_group_rr,
     input logic                                          rcv_all_precise_rt,
     input logic        [     NUM_PORTS-1:0]              spk_exe_valid_ex,
+    input logic        [     NUM_PORTS-1:0]              exe_spk_div_ready_is,
     input iss_uop_t    [     NUM_PORTS-1:0]              spk_exe_uop_ex,
     input cancel_t     [NUM_LOAD_PORTS-1:0]              lsu_spk_cancel_ex,
     input result_t     [ NUM_INT_BUSES-1:0]              byp_all_int_wb,
@@ -201,6 +202,49 @@ module spk_cover_chk
     kind_choice_rs[KIND_SERIAL] = u_recover.choice_rs.serial;
   end
 
+  // Divide waiting on I3 or F1 while only the divide ready holds it
+  // The queue's own two-cycle window after a divide select is excluded.
+  logic [1:0] divide_wait_is;
+  logic [1:0] divide_ready_q;
+  logic [1:0][1:0] divide_sent_q;
+  logic [1:0] divide_held_is;
+
+  assign divide_wait_is[0] = |(g_iq[Q_IB].u_iq.eligible_is & g_iq[Q_IB].u_iq.accept_is[1] &
+                               g_iq[Q_IB].u_iq.divide_is) && g_iq[Q_IB].u_iq.exe_ready_q[1];
+  assign divide_wait_is[1] = |(g_iq[Q_FP].u_iq.eligible_is & g_iq[Q_FP].u_iq.accept_is[1] &
+                               g_iq[Q_FP].u_iq.divide_is) && g_iq[Q_FP].u_iq.exe_ready_q[1];
+
+  always_ff @(posedge clk) begin
+    divide_ready_q <= {exe_spk_div_ready_is[PORT_F1], exe_spk_div_ready_is[PORT_I3]};
+    divide_sent_q[0] <= {
+      divide_sent_q[0][0], g_iq[Q_IB].u_iq.select_divide_is[1]
+    };
+    divide_sent_q[1] <= {
+      divide_sent_q[1][0], g_iq[Q_FP].u_iq.select_divide_is[1]
+    };
+  end
+
+  always_comb begin
+    for (int u = 0; u < 2; u++) begin
+      divide_held_is[u] = divide_wait_is[u] && !divide_ready_q[u] && divide_sent_q[u] == '0;
+    end
+  end
+
+  // FP-to-integer micro-op on I3 selected after a booking kept it off
+  logic f2i_stalled_q;
+  logic f2i_served_is;
+
+  always_ff @(posedge clk) begin
+    f2i_stalled_q <= 1'b0;
+    for (int i = 0; i < int'(queue_entries(CFG, Q_IB)); i++) begin
+      if (g_iq[Q_IB].u_iq.stalled_is[1][i] && g_iq[Q_IB].u_iq.entry_info_q[i].uclass == UC_F2I)
+        f2i_stalled_q <= 1'b1;
+    end
+  end
+
+  assign f2i_served_is = f2i_stalled_q && g_iq[Q_IB].u_iq.select_is[1] &&
+      g_iq[Q_IB].u_iq.select_uop_is[1].ctl.uclass == UC_F2I;
+
   // Interrupt waiting behind a serializing micro-op
   logic irq_held_serial;
   assign irq_held_serial = u_recover.irq_pending_rs && u_recover.serial_inflight_rt;
@@ -315,6 +359,13 @@ module spk_cover_chk
 
   c_precise_leave :
   cover property (@(posedge clk) disable iff (!checking) $fell(rcv_all_precise_rt));
+
+  // Issue queue select
+  c_divide_held :
+  cover property (@(posedge clk) disable iff (!checking) |divide_held_is);
+
+  c_f2i_past_booking :
+  cover property (@(posedge clk) disable iff (!checking) f2i_served_is);
 
   // Interrupt held off by a serializing micro-op
   c_irq_held_serial :

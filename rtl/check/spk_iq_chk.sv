@@ -17,6 +17,7 @@ module spk_iq_chk
     input iq_write_t [   WRITES-1:0]             dsp_iq_write_ds,
     input logic      [ IQ_OCC_W-1:0]             iq_dsp_count_ds,
     input logic      [    PICKS-1:0]             exe_iq_ready_is,
+    input logic      [    PICKS-1:0]             exe_iq_div_ready_is,
     input logic      [NUM_BANKS-1:0][ROOM_W-1:0] prf_iq_int_room_wb,
     input logic      [NUM_BANKS-1:0][ROOM_W-1:0] prf_iq_fp_room_wb,
     input rob_id_t                               rob_all_head_rt,
@@ -42,8 +43,8 @@ module spk_iq_chk
     input logic    [  PICKS-1:0]              now_valid_is,
     input logic    [  PICKS-1:0]              wake_delay_valid_is,
     input logic    [ENTRIES-1:0]              divide_is,
-    input logic    [  PICKS-1:0]              divider_busy_q,
-    input logic    [  PICKS-1:0]              select_divide_is,
+    input logic    [ENTRIES-1:0][        2:0] latency_is,
+    input logic    [  PICKS-1:0][ENTRIES-1:0] stalled_is,
 
     input logic  [NUM_LOAD_PORTS-1:0]              byp_all_cancel_is,
     input logic  [       ENTRIES-1:0]              entry_issued_q,
@@ -99,6 +100,24 @@ module spk_iq_chk
     end
     return 1'b0;
   endfunction
+
+  // Divide selects and the shortest latency kept off by a booking, per pick
+  logic [PICKS-1:0] divide_pick;
+  logic [PICKS-1:0] stalled_any;
+  logic [PICKS-1:0][2:0] stalled_latency;
+
+  always_comb begin
+    for (int p = 0; p < PICKS; p++) begin
+      divide_pick[p] = |(grant_is[p] & divide_is);
+      stalled_any[p] = |stalled_is[p];
+      stalled_latency[p] = '1;
+      for (int i = 0; i < ENTRIES; i++) begin
+        if (stalled_is[p][i] && latency_is[i] < stalled_latency[p]) begin
+          stalled_latency[p] = latency_is[i];
+        end
+      end
+    end
+  end
 
   // Dispatch stays within the registered count
   a_write_room :
@@ -176,21 +195,29 @@ module spk_iq_chk
         !(now_valid_is[p] && wake_delay_valid_is[p]))
     else $error("%m: two broadcasts of pick %0d in one cycle", p);
 
-    // One divide in flight on a divider port
-    a_divider_free :
+    // No divide in the two cycles after a divide select, then only after divide ready
+    a_divide_window :
     assert property (@(posedge clk) disable iff (!rst_n)
-        (grant_is[p] & divide_is) != '0 |-> !divider_busy_q[p])
-    else $error("%m: divide selected on pick %0d while its divider is busy", p);
+        divide_pick[p] |=> !divide_pick[p] ##1 !divide_pick[p])
+    else $error("%m: divide selected on pick %0d within two cycles of another", p);
 
-    a_divider_set :
-    assert property (@(posedge clk) disable iff (!rst_n) select_divide_is[p] |=> divider_busy_q[p])
-    else $error("%m: divide selected on pick %0d left its divider free", p);
+    a_divide_ready :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !exe_iq_div_ready_is[p] |=> !divide_pick[p])
+    else $error("%m: divide selected on pick %0d while its unit was not ready", p);
 
     if (!DIVIDER[p]) begin : g_no_divider
       a_divider_port :
-      assert property (@(posedge clk) disable iff (!rst_n) !divider_busy_q[p])
-      else $error("%m: divider busy on pick %0d, which has none", p);
+      assert property (@(posedge clk) disable iff (!rst_n) !divide_pick[p])
+      else $error("%m: divide selected on pick %0d, which has no divide unit", p);
     end
+
+    // No longer latency in the cycle after a micro-op was kept off only by a booking
+    a_fair_hold :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        stalled_any[p] |=> !(select_is[p] && select_fixed_is[p]
+        && select_latency_is[p] > $past(stalled_latency[p])))
+    else $error("%m: pick %0d booked a longer latency over a stalled micro-op", p);
 
     // Nothing flushed reaches PL after the restore cycle
     a_pl_flushed :
@@ -285,13 +312,14 @@ bind spk_iq spk_iq_chk #(
     .RES_W   (RES_W),
     .INT_RANK(INT_RANK),
     .FP_RANK (FP_RANK),
-    .DIVIDER (INT_DIVIDER | FP_DIVIDER)
+    .DIVIDER (DIVIDER)
 ) u_iq_chk (
     .clk                (clk),
     .rst_n              (rst_n),
     .dsp_iq_write_ds    (dsp_iq_write_ds),
     .iq_dsp_count_ds    (iq_dsp_count_ds),
     .exe_iq_ready_is    (exe_iq_ready_is),
+    .exe_iq_div_ready_is(exe_iq_div_ready_is),
     .prf_iq_int_room_wb (prf_iq_int_room_wb),
     .prf_iq_fp_room_wb  (prf_iq_fp_room_wb),
     .rob_all_head_rt    (rob_all_head_rt),
@@ -316,8 +344,8 @@ bind spk_iq spk_iq_chk #(
     .now_valid_is       (now_valid_is),
     .wake_delay_valid_is(wake_delay_valid_is),
     .divide_is          (divide_is),
-    .divider_busy_q     (divider_busy_q),
-    .select_divide_is   (select_divide_is),
+    .latency_is         (latency_is),
+    .stalled_is         (stalled_is),
     .byp_all_cancel_is  (byp_all_cancel_is),
     .entry_issued_q     (entry_issued_q),
     .src_captured_q     (src_captured_q),

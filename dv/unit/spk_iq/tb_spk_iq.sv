@@ -20,6 +20,10 @@ module tb_spk_iq;
   localparam int REPLAY_PCT = 40;
   localparam int ORDER_MIN = 20;
   localparam int ORDER_SPAN = 120;
+  localparam int DIV_CYCLES = 20;
+  localparam int DIV_LOW_PER_MILLE = 3;
+  localparam int DIV_LOW_MIN = 40;
+  localparam int DIV_LOW_SPAN = 160;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -35,6 +39,7 @@ module tb_spk_iq;
   select_t   [     NUM_PORTS-1:0]                    iq_prf_select_is;
   pl_uop_t   [     NUM_PORTS-1:0]                    iq_byp_uop_pl;
   logic      [     NUM_PORTS-1:0]                    exe_iq_ready_is;
+  logic      [     NUM_PORTS-1:0]                    exe_iq_div_ready_is;
   logic      [     NUM_BANKS-1:0][       ROOM_W-1:0] int_room_wb;
   logic      [     NUM_BANKS-1:0][       ROOM_W-1:0] fp_room_wb;
   rob_id_t                                           rob_all_head_rt;
@@ -58,6 +63,7 @@ module tb_spk_iq;
     localparam int WRITES = int'(queue_writes(QUEUE));
 
     logic    [PICKS-1:0] ready_is;
+    logic    [PICKS-1:0] div_ready_is;
     wake_t   [PICKS-1:0] wake_is;
     select_t [PICKS-1:0] select_is;
     pl_uop_t [PICKS-1:0] uop_pl;
@@ -65,6 +71,7 @@ module tb_spk_iq;
     for (genvar pick = 0; pick < PICKS; pick++) begin : g_pick
       localparam port_e PORT = queue_port(QUEUE, pick);
       assign ready_is[pick]         = exe_iq_ready_is[PORT];
+      assign div_ready_is[pick]     = exe_iq_div_ready_is[PORT];
       assign iq_wake_is[PORT]       = wake_is[pick];
       assign iq_prf_select_is[PORT] = select_is[pick];
       assign iq_byp_uop_pl[PORT]    = uop_pl[pick];
@@ -84,6 +91,7 @@ module tb_spk_iq;
         .byp_all_fp_wb      (byp_all_fp_wb),
         .byp_all_cancel_is  (byp_all_cancel_is),
         .exe_iq_ready_is    (ready_is),
+        .exe_iq_div_ready_is(div_ready_is),
         .prf_iq_int_room_wb (int_room_wb),
         .prf_iq_fp_room_wb  (fp_room_wb),
         .rob_all_head_rt    (rob_all_head_rt),
@@ -213,8 +221,13 @@ module tb_spk_iq;
   int live_seq[NUM_BUSES];
   bit live_zombie[NUM_BUSES];
   int held_seq[NUM_BUSES];
-  int div_seq[NUM_PORTS];
-  int div_until[NUM_PORTS];
+  int div_unit_seq[NUM_PORTS];
+  int div_low_until[NUM_PORTS];
+  int div_sel_cycle[NUM_PORTS];
+  bit div_ready_prev[NUM_PORTS];
+  int fair_limit[NUM_PORTS];
+  int fair_next[NUM_PORTS];
+  int fair_stalled[NUM_PORTS][$];
   int write_queue[$];
   int write_seq[$];
   bit restore_now;
@@ -272,6 +285,10 @@ module tb_spk_iq;
   int cov_divider_wait;
   int cov_divider_flush;
   int cov_divider_kill;
+  int cov_divide_window;
+  int cov_divide_low;
+  int cov_fair_hold;
+  int cov_fair_served;
   int cov_four_writes;
   int selected_total;
   int issued_total;
@@ -665,9 +682,19 @@ module tb_spk_iq;
     WHY_SERIAL,
     WHY_ROOM,
     WHY_BUS,
+    WHY_FAIR,
+    WHY_WINDOW,
     WHY_DIVIDER,
     WHY_ORDER
   } why_e;
+
+  // A class that no other port of the queue executes
+  function automatic bit port_only(int q, int port, uclass_e uclass);
+    for (int pick = 0; pick < picks_of(q); pick++) begin
+      if (port_of(q, pick) != port && executes(port_of(q, pick), uclass)) return 1'b0;
+    end
+    return executes(port, uclass);
+  endfunction
 
   function automatic why_e blocked(int seq, int port, int c, rob_id_t head);
     rec_t r = rec[slot(seq)];
@@ -677,7 +704,13 @@ module tb_spk_iq;
     if (r.uclass == UC_SYS && r.rob != head) return WHY_SERIAL;
     if (!room_ok(seq, port)) return WHY_ROOM;
     if (!bus_free(seq, port, c)) return WHY_BUS;
-    if (is_divide(r.uclass) && c <= div_until[port]) return WHY_DIVIDER;
+
+    // Hold longer latencies for a cycle after a port-only micro-op was kept off by a booking
+    if (r.lat > fair_limit[port]) return WHY_FAIR;
+
+    // Close divides for two cycles after a divide select, then follow last cycle's divide ready
+    if (is_divide(r.uclass) && c <= div_sel_cycle[port] + 2) return WHY_WINDOW;
+    if (is_divide(r.uclass) && !div_ready_prev[port]) return WHY_DIVIDER;
 
     // Hold back a load in order mode unless it is the oldest incomplete micro-op
     if (order_now && r.uclass == UC_LOAD && r.rob != head) return WHY_ORDER;
@@ -693,10 +726,17 @@ module tb_spk_iq;
       bit [WHY_ORDER:0] seen = '0;
       bit passed = 1'b0;
       first[pick] = -1;
+      fair_next[port] = NEVER;
       foreach (queue[q][n]) begin
         int   seq = queue[q][n];
         why_e why;
         why = blocked(seq, port, c, head);
+
+        // Note the shortest latency that only a booking keeps off this port
+        if (why == WHY_BUS && port_only(q, port, rec[slot(seq)].uclass)) begin
+          if (rec[slot(seq)].lat < fair_next[port]) fair_next[port] = rec[slot(seq)].lat;
+          if (!(seq inside {fair_stalled[port]})) fair_stalled[port].push_back(seq);
+        end
         if (pick == 1 && seq == sel_now[port_of(q, 0)]) begin
           if (first[1] < 0 && why == WHY_NONE) passed = 1'b1;
           continue;
@@ -730,6 +770,8 @@ module tb_spk_iq;
       if (seen[WHY_ORDER]) cov_order_wait++;
       if (seen[WHY_READY] && first[pick] < 0) cov_ready_block++;
       if (seen[WHY_DIVIDER]) cov_divider_wait++;
+      if (seen[WHY_WINDOW]) cov_divide_window++;
+      if (seen[WHY_FAIR]) cov_fair_hold++;
     end
     if (picks_of(q) > 1 && first[0] >= 0 && first[1] >= 0) cov_both_picks++;
   endfunction
@@ -803,11 +845,14 @@ module tb_spk_iq;
       end
     end
 
-    // Occupy the port's divider unless the same cycle's restore flushes the divide
-    if (is_divide(r.uclass) && !(restore_now && seq >= restore_seq)) begin
-      if (c <= div_until[p]) fail($sformatf("model divide seq %0d on a busy divider", seq));
-      div_seq[p]   = seq;
-      div_until[p] = poison;
+    // Open the divide window of the port, whatever becomes of the divide
+    if (is_divide(r.uclass)) div_sel_cycle[p] = c;
+    foreach (fair_stalled[p][n]) begin
+      if (fair_stalled[p][n] == seq) begin
+        cov_fair_served++;
+        fair_stalled[p].delete(n);
+        break;
+      end
     end
 
     issue_seq[p][(c+2)%WIN]  = seq;
@@ -1003,6 +1048,14 @@ module tb_spk_iq;
             cancel_cyc[p-int'(PORT_L0)][(c+2)%WIN] = c + 2;
             rec[slot(seq)].var_ready = c + 3 + rnd(8);
             var_pend.push_back(seq);
+          end else if (is_divide(rec[slot(seq)].uclass)) begin
+            if (div_unit_seq[p] >= 0) begin
+              fail($sformatf("port %0d presented divide seq %0d while its divide unit holds seq %0d",
+                             p, seq, div_unit_seq[p]));
+            end
+            div_unit_seq[p] = seq;
+            rec[slot(seq)].var_ready = c + DIV_CYCLES;
+            var_pend.push_back(seq);
           end else if (rec[slot(seq)].lat == 0) begin
             rec[slot(seq)].var_ready = c + 1 + rnd(16);
             var_pend.push_back(seq);
@@ -1055,6 +1108,17 @@ module tb_spk_iq;
         rec[slot(live_seq[b])].bus_cycle = c;
         rec[slot(live_seq[b])].completed = 1'b1;
       end
+    end
+
+    // Drive divide ready from the unit on I3 and F1, free from the cycle of its result
+    exe_iq_div_ready_is = '1;
+    foreach (div_unit_seq[p]) begin
+      if (div_unit_seq[p] >= 0 && rec[slot(div_unit_seq[p])].completed) div_unit_seq[p] = -1;
+      if (!draining && div_low_until[p] < c && rnd(1000) < DIV_LOW_PER_MILLE) begin
+        div_low_until[p] = c + DIV_LOW_MIN + rnd(DIV_LOW_SPAN);
+        cov_divide_low++;
+      end
+      exe_iq_div_ready_is[p] = div_unit_seq[p] < 0 && c > div_low_until[p];
     end
     exe_int_result = '0;
     exe_fp_result  = '0;
@@ -1294,11 +1358,14 @@ module tb_spk_iq;
       kept += queue[q].size();
     end
 
-    // Free a divider whose divide is flushed
+    // Let each divide unit drop a flushed divide
     for (int p = 0; p < NUM_PORTS; p++) begin
-      if (c <= div_until[p] && div_seq[p] >= first) begin
-        div_until[p] = c;
+      if (div_unit_seq[p] >= first) begin
+        div_unit_seq[p] = -1;
         cov_divider_flush++;
+      end
+      for (int n = fair_stalled[p].size() - 1; n >= 0; n--) begin
+        if (fair_stalled[p][n] >= first) fair_stalled[p].delete(n);
       end
     end
     for (int n = pend.size() - 1; n >= 0; n--) if (pend[n] >= first) pend.delete(n);
@@ -1381,19 +1448,10 @@ module tb_spk_iq;
       end
     end
 
-    // Free a divider in the cycle its result is in the port's result register
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      if (c + 1 <= div_until[p] && div_seq[p] >= 0 && rec[slot(
-              div_seq[p]
-          )].bus >= 0 && held_seq[rec[slot(
-              div_seq[p]
-          )].bus] == div_seq[p]) begin
-        div_until[p] = c + 1;
-      end
-    end
-
     for (int p = 0; p < NUM_PORTS; p++) begin
       exe_ready_prev[p] = exe_ready_now[p];
+      div_ready_prev[p] = exe_iq_div_ready_is[p];
+      fair_limit[p] = fair_next[p];
       sel_prev[p] = sel_now[p];
     end
     order_prev = order_now;
@@ -1420,10 +1478,13 @@ module tb_spk_iq;
         cov_cancel_waiting, cov_cancel_snoop, cov_shadow_leave, cov_cancel_restore,
         cov_cancel_squashed);
     $display(
-        "[%0d] pairs: both picks %0d second pick %0d rank split %0d four writes %0d | divider wait %0d flush %0d kill %0d | full IA %0d IB %0d LD %0d FP %0d ST %0d",
-        cycle, cov_both_picks, cov_second_pick, cov_rank_split, cov_four_writes, cov_divider_wait,
-        cov_divider_flush, cov_divider_kill, cov_full[Q_IA], cov_full[Q_IB], cov_full[Q_LD],
-        cov_full[Q_FP], cov_full[Q_ST]);
+        "[%0d] pairs: both picks %0d second pick %0d rank split %0d four writes %0d | full IA %0d IB %0d LD %0d FP %0d ST %0d",
+        cycle, cov_both_picks, cov_second_pick, cov_rank_split, cov_four_writes, cov_full[Q_IA],
+        cov_full[Q_IB], cov_full[Q_LD], cov_full[Q_FP], cov_full[Q_ST]);
+    $display(
+        "[%0d] divides: ready low %0d window %0d long low %0d flushed in unit %0d killed %0d | fairness hold %0d served %0d",
+        cycle, cov_divider_wait, cov_divide_window, cov_divide_low, cov_divider_flush,
+        cov_divider_kill, cov_fair_hold, cov_fair_served);
     $display("[%0d] order mode: load waiting %0d, load at scan %0d, younger non-load %0d", cycle,
              cov_order_wait, cov_order_load, cov_order_other);
   endfunction
@@ -1438,6 +1499,8 @@ module tb_spk_iq;
   // follow from the rules, cycle by cycle.
   int directed_errors;
   int dcycle;
+  bit d_unit_on;
+  int d_unit_free[NUM_PORTS];
 
   function automatic void dfail(string name, string msg);
     directed_errors++;
@@ -1449,6 +1512,7 @@ module tb_spk_iq;
     rst_n = 1'b0;
     dsp_iq_write_ds = '0;
     exe_iq_ready_is = '1;
+    exe_iq_div_ready_is = '1;
     int_room_wb = {NUM_BANKS{ROOM_W'(8)}};
     fp_room_wb = {NUM_BANKS{ROOM_W'(8)}};
     rob_all_head_rt = '0;
@@ -1458,10 +1522,25 @@ module tb_spk_iq;
     exe_int_result = '0;
     exe_fp_result = '0;
     lsu_cancel_ex = '0;
+    d_unit_on = 1'b0;
+    for (int p = 0; p < NUM_PORTS; p++) d_unit_free[p] = 0;
     repeat (2) @(posedge clk);
     #2 rst_n = 1'b1;
     dcycle = 0;
   endtask
+
+  // Take a divide presented on I3 or F1 into its unit, which keeps divide ready low for
+  // DIV_CYCLES from that cycle when the case runs the unit
+  function automatic void d_units();
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (d_unit_on && byp_exe_valid_ex[p] && !byp_exe_kill_ex[p]
+          && is_divide(uclass_e'(byp_exe_uop_ex[p].ctl.uclass))) begin
+        if (dcycle < d_unit_free[p]) dfail("divide unit", $sformatf("divide on busy port %0d", p));
+        d_unit_free[p] = dcycle + DIV_CYCLES;
+      end
+      if (d_unit_on) exe_iq_div_ready_is[p] = dcycle >= d_unit_free[p];
+    end
+  endfunction
 
   // Move to the next cycle, with the one-cycle inputs idle
   task automatic d_next();
@@ -1473,6 +1552,7 @@ module tb_spk_iq;
     exe_fp_result = '0;
     lsu_cancel_ex = '0;
     rcv_all_restore_rs = '0;
+    d_units();
   endtask
 
   function automatic rob_id_t d_rob(int n);
@@ -1669,60 +1749,224 @@ module tb_spk_iq;
     $display("directed: %s done", name);
   endtask
 
-  // Back-to-back divides on I3 and F1 while I2 and F0 keep issuing
-  task automatic d_divider();
-    string name = "busy divider";
+  // Divides every third cycle on I3 and F1 with divide ready high, while I2 and F0 keep issuing
+  task automatic d_divide_window();
+    string name = "divide window";
+    int i3[9] = '{-1, -1, 1, 6, 8, 2, 11, -1, 3};
+    int i2[9] = '{-1, -1, 4, 5, 7, 9, 10, 12, -1};
     d_reset();
-    dsp_iq_write_ds[Q_IB][0] = d_uop(UC_DIV, 1);
-    dsp_iq_write_ds[Q_IB][1] = d_uop(UC_DIV, 2);
-    dsp_iq_write_ds[Q_IB][2] = d_uop(UC_ALU, 3);
-    dsp_iq_write_ds[Q_FP][0] = d_uop(UC_FDIV, 11);
-    dsp_iq_write_ds[Q_FP][1] = d_uop(UC_FDIV, 12);
-    dsp_iq_write_ds[Q_FP][2] = d_uop(UC_FPU, 13);
-    d_next();
-    dsp_iq_write_ds[Q_IB][0] = d_uop(UC_ALU, 4);
-    dsp_iq_write_ds[Q_IB][1] = d_uop(UC_MUL, 5);
-    dsp_iq_write_ds[Q_FP][0] = d_uop(UC_FPU, 14);
-    d_next();
-    d_expect_pl(name, PORT_I2, 3);
-    d_expect_pl(name, PORT_I3, 1);
-    d_expect_pl(name, PORT_F0, 13);
-    d_expect_pl(name, PORT_F1, 11);
-
-    // The second divide waits, and the other classes issue on both ports
-    d_next();
-    d_expect_pl(name, PORT_I2, 4);
-    d_expect_pl(name, PORT_I3, 5);
-    d_expect_pl(name, PORT_F0, 14);
-    d_expect_pl(name, PORT_F1, -1);
-    for (int n = 0; n < 4; n++) begin
+    for (int c = 0; c < 3; c++) begin
+      for (int w = 0; w < 4; w++) begin
+        int n = 1 + c * 4 + w;
+        dsp_iq_write_ds[Q_IB][w] = d_uop(n <= 3 ? UC_DIV : UC_ALU, n);
+        dsp_iq_write_ds[Q_FP][w] = d_uop(n <= 3 ? UC_FDIV : UC_FPU, 20 + n);
+      end
       d_next();
-      d_expect_pl(name, PORT_I3, -1);
-      d_expect_pl(name, PORT_F1, -1);
     end
 
-    // The first results reach the buses and then the result registers
-    exe_int_result[3] = '{valid: 1'b1, rob: d_rob(1), dst: '0, value: 64'h1, fflags: '0};
-    exe_fp_result[1]  = '{valid: 1'b1, rob: d_rob(11), dst: '0, value: 64'h2, fflags: '0};
+    // Compare the PL registers from cycle 3 on
+    for (int t = 3; t < 9; t++) begin
+      d_expect_pl(name, PORT_I3, i3[t]);
+      d_expect_pl(name, PORT_I2, i2[t]);
+      d_expect_pl(name, PORT_F1, i3[t] < 0 ? -1 : 20 + i3[t]);
+      d_expect_pl(name, PORT_F0, i2[t] < 0 ? -1 : 20 + i2[t]);
+      d_next();
+    end
+    d_expect_count(name, Q_IB, 0);
+    d_expect_count(name, Q_FP, 0);
+    $display("directed: %s done", name);
+  endtask
+
+  // Divides behind a 20-cycle unit on I3 and F1, with I2 and F0 issuing beside the busy units
+  task automatic d_divide_unit();
+    string name = "divide unit";
+    int divides = 3;
+    int presented[2][$];
+    int busy_cycles[2];
+    int n = 30;
+    d_reset();
+    d_unit_on = 1'b1;
+    for (int k = 0; k < divides; k++) begin
+      dsp_iq_write_ds[Q_IB][k] = d_uop(UC_DIV, 1 + k);
+      dsp_iq_write_ds[Q_FP][k] = d_uop(UC_FDIV, 11 + k);
+    end
     d_next();
+    busy_cycles = '{0, 0};
+
+    // Keep two ready ALU and two ready FP micro-ops arriving every cycle
+    for (int t = 1; t < divides * (DIV_CYCLES + 3) + 6; t++) begin
+      for (int w = 0; w < 2; w++) begin
+        dsp_iq_write_ds[Q_IB][w] = d_uop(UC_ALU, n);
+        dsp_iq_write_ds[Q_FP][w] = d_uop(UC_FPU, n);
+        n++;
+      end
+      d_next();
+      for (int u = 0; u < 2; u++) begin
+        int port = (u == 0) ? PORT_I3 : PORT_F1;
+        int pair = (u == 0) ? PORT_I2 : PORT_F0;
+        if (byp_exe_valid_ex[port] && is_divide(uclass_e'(byp_exe_uop_ex[port].ctl.uclass)))
+          presented[u].push_back(dcycle);
+        if (dcycle >= 3 && !iq_byp_uop_pl[pair].valid)
+          dfail(name, $sformatf("port %0d selected nothing with ready micro-ops waiting", pair));
+        if (dcycle >= 3 && dcycle < d_unit_free[port] && iq_byp_uop_pl[pair].valid) busy_cycles[u]++;
+      end
+    end
+
+    // Each divide goes on its port three cycles after the unit raises divide ready
+    for (int u = 0; u < 2; u++) begin
+      if (presented[u].size() != divides) begin
+        dfail(name, $sformatf("unit %0d took %0d divides, expected %0d", u, presented[u].size(),
+                              divides));
+      end
+      for (int k = 1; k < presented[u].size(); k++) begin
+        if (presented[u][k] != presented[u][k-1] + DIV_CYCLES + 3) begin
+          dfail(name, $sformatf("unit %0d divide %0d presented at %0d, expected %0d", u, k,
+                                presented[u][k], presented[u][k-1] + DIV_CYCLES + 3));
+        end
+      end
+      if (busy_cycles[u] < 40)
+        dfail(name, $sformatf("only %0d cycles of issue beside busy unit %0d", busy_cycles[u], u));
+    end
+    $display("directed: %s done, %0d and %0d cycles of I2 and F0 issue beside a busy unit", name,
+             busy_cycles[0], busy_cycles[1]);
+  endtask
+
+  // Divide ready low for many cycles, then the divides go in the second cycle after it rises
+  task automatic d_divide_low();
+    string name = "divide ready low";
+    int low = 120;
+    d_reset();
+    exe_iq_div_ready_is[PORT_I3] = 1'b0;
+    exe_iq_div_ready_is[PORT_F1] = 1'b0;
+    dsp_iq_write_ds[Q_IB][0] = d_uop(UC_DIV, 1);
+    dsp_iq_write_ds[Q_FP][0] = d_uop(UC_FDIV, 2);
+    d_next();
+    while (dcycle < low) begin
+      d_expect_pl(name, PORT_I3, -1);
+      d_expect_pl(name, PORT_F1, -1);
+      d_next();
+    end
+    exe_iq_div_ready_is[PORT_I3] = 1'b1;
+    exe_iq_div_ready_is[PORT_F1] = 1'b1;
     d_next();
     d_expect_pl(name, PORT_I3, -1);
     d_expect_pl(name, PORT_F1, -1);
     d_next();
-    d_expect_pl(name, PORT_I3, 2);
-    d_expect_pl(name, PORT_F1, 12);
+    d_expect_pl(name, PORT_I3, 1);
+    d_expect_pl(name, PORT_F1, 2);
+    $display("directed: %s done", name);
+  endtask
 
-    // A restore that flushes the divide frees its divider at once
+  // A divide killed in its load shadow still closes divides for two cycles
+  task automatic d_divide_cancel();
+    string name = "divide cancelled in the load shadow";
+    iq_write_t load;
+    iq_write_t first;
+    d_reset();
+    d_unit_on = 1'b1;
+    load = d_uop(UC_LOAD, 0);
+    load.uop.ctl.dst = '{rclass: RC_INT, idx: PREG_W'(240)};
+    dsp_iq_write_ds[Q_LD][0] = load;
+    repeat (4) d_next();
+
+    // Rob 1 is woken by the load and selected in its shadow in cycle 5, and rob 2 is ready
+    first = d_uop(UC_DIV, 1);
+    first.uop.opnd[0].tag = load.uop.ctl.dst;
+    first.uop.opnd[0].captured = 1'b0;
+    first.uop.opnd[0].ldep[0][1] = 1'b1;
+    dsp_iq_write_ds[Q_IB][0] = first;
+    dsp_iq_write_ds[Q_IB][1] = d_uop(UC_DIV, 2);
     d_next();
+    lsu_cancel_ex[0].valid = 1'b1;
+    lsu_cancel_ex[0].rob   = load.uop.ctl.rob;
+    d_next();
+    d_expect_pl(name, PORT_I3, 1);
+    d_next();
+    d_expect_pl(name, PORT_I3, -1);
+    if (byp_exe_kill_ex[PORT_I3] !== 1'b1) dfail(name, "divide in the load shadow not killed");
+    d_next();
+    d_expect_pl(name, PORT_I3, -1);
+    d_next();
+    d_expect_pl(name, PORT_I3, 2);
+    $display("directed: %s done", name);
+  endtask
+
+  // A divide flushed in PL still closes divides for two cycles
+  task automatic d_divide_flush();
+    string name = "divide flushed in PL";
+    d_reset();
+    d_unit_on = 1'b1;
+
+    // Rob 1 is older and becomes ready in cycle 2, after rob 2 was selected in cycle 1
+    dsp_iq_write_ds[Q_IB][0] = d_uop(UC_DIV, 1, 1'b0);
+    dsp_iq_write_ds[Q_IB][1] = d_uop(UC_DIV, 2);
+    exe_int_result[0] = '{
+        valid: 1'b1,
+        rob: d_rob(30),
+        dst: '{rclass: RC_INT, idx: PREG_W'(250)},
+        value: 64'h3,
+        fflags: '0
+    };
+    d_next();
+    d_next();
+    d_expect_pl(name, PORT_I3, 2);
     rcv_all_restore_rs.valid = 1'b1;
     rcv_all_restore_rs.flush_rob = d_rob(2);
     d_next();
-    dsp_iq_write_ds[Q_IB][0] = d_uop(UC_DIV, 2);
+    d_expect_pl(name, PORT_I3, -1);
+    if (byp_exe_valid_ex[PORT_I3]) dfail(name, "flushed divide presented");
     d_next();
+    d_expect_pl(name, PORT_I3, -1);
+    d_next();
+    d_expect_pl(name, PORT_I3, 1);
+    $display("directed: %s done", name);
+  endtask
+
+  // An FP-to-integer micro-op kept off I3 by multiply bookings is selected two cycles after
+  // the first such cycle, behind older multiplies and then ahead of younger ones
+  task automatic d_f2i_fair();
+    string name = "FP-to-integer behind multiplies";
+    int n;
+    d_reset();
+    dsp_iq_write_ds[Q_IB][0] = d_uop(UC_MUL, 1);
+    dsp_iq_write_ds[Q_IB][1] = d_uop(UC_MUL, 2);
+    dsp_iq_write_ds[Q_IB][2] = d_uop(UC_F2I, 3);
+    dsp_iq_write_ds[Q_IB][3] = d_uop(UC_MUL, 4);
+    d_next();
+    for (int w = 0; w < 4; w++) dsp_iq_write_ds[Q_IB][w] = d_uop(UC_MUL, 5 + w);
+    d_next();
+    d_expect_pl(name, PORT_I3, 1);
     d_next();
     d_expect_pl(name, PORT_I3, 2);
-    d_expect_count(name, Q_IB, 0);
-    d_expect_count(name, Q_FP, 0);
+    d_next();
+    d_expect_pl(name, PORT_I3, -1);
+    d_next();
+    d_expect_pl(name, PORT_I3, 3);
+    for (int k = 4; k <= 8; k++) begin
+      d_next();
+      d_expect_pl(name, PORT_I3, k);
+    end
+
+    // The same with only younger multiplies, after the micro-op is woken in cycle 8
+    d_reset();
+    n = 11;
+    dsp_iq_write_ds[Q_IB][0] = d_uop(UC_F2I, 10, 1'b0);
+    for (int c = 0; c < 4; c++) begin
+      for (int w = (c == 0) ? 1 : 0; w < 4; w++) dsp_iq_write_ds[Q_IB][w] = d_uop(UC_MUL, n++);
+      d_next();
+    end
+    while (dcycle < 6) d_next();
+    exe_int_result[0] = '{
+        valid: 1'b1,
+        rob: d_rob(30),
+        dst: '{rclass: RC_INT, idx: PREG_W'(250)},
+        value: 64'h3,
+        fflags: '0
+    };
+    for (int t = 7; t <= 12; t++) begin
+      d_next();
+      d_expect_pl(name, PORT_I3, (t == 10) ? -1 : (t == 11) ? 10 : (t < 10) ? 10 + t - 1 : 19);
+    end
     $display("directed: %s done", name);
   endtask
 
@@ -1857,7 +2101,12 @@ module tb_spk_iq;
     d_pair_picks();
     d_port_only();
     d_pick_cancel();
-    d_divider();
+    d_divide_window();
+    d_divide_unit();
+    d_divide_low();
+    d_divide_cancel();
+    d_divide_flush();
+    d_f2i_fair();
     d_bus_meet(1'b0);
     d_bus_meet(1'b1);
     d_writes();
@@ -1892,8 +2141,12 @@ module tb_spk_iq;
     for (int p = 0; p < NUM_PORTS; p++) begin
       exe_ready_prev[p] = 1'b0;
       sel_prev[p] = -1;
-      div_seq[p] = -1;
-      div_until[p] = -1;
+      div_unit_seq[p] = -1;
+      div_low_until[p] = -1;
+      div_sel_cycle[p] = -NEVER;
+      div_ready_prev[p] = 1'b0;
+      fair_limit[p] = NEVER;
+      fair_next[p] = NEVER;
       for (int w = 0; w < WIN; w++) begin
         issue_cyc[p][w]  = -1;
         issue_kill[p][w] = 1'b0;
@@ -1921,6 +2174,7 @@ module tb_spk_iq;
     rst_n = 1'b0;
     dsp_iq_write_ds = '0;
     exe_iq_ready_is = '0;
+    exe_iq_div_ready_is = '0;
     int_room_wb = '0;
     fp_room_wb = '0;
     rob_all_head_rt = '0;
@@ -1999,9 +2253,13 @@ module tb_spk_iq;
     require("second pick past the first pick's entry", cov_second_pick);
     require("room for the first port of a pair only", cov_rank_split);
     require("four writes to one queue in a cycle", cov_four_writes);
-    require("divide waiting for a busy divider", cov_divider_wait);
-    require("divider freed by a restore", cov_divider_flush);
+    require("divide withheld by divide ready", cov_divider_wait);
+    require("divide withheld in the two cycles after a divide", cov_divide_window);
+    require("divide ready held low for a long stretch", cov_divide_low);
+    require("flushed divide dropped by its unit", cov_divider_flush);
     require("divide killed by a load cancel", cov_divider_kill);
+    require("longer latency held for a micro-op kept off by a booking", cov_fair_hold);
+    require("micro-op selected after a booking kept it off", cov_fair_served);
 
     if (errors != 0) begin
       $display("TEST FAILED: %0d errors", errors);
