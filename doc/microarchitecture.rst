@@ -467,8 +467,9 @@ An entry requests a port when all of the following hold:
 - the port executes its class (I0 alone takes ``UC_SYS``, I3 alone multiply,
   divide and FP-to-integer, F1 alone FP divide)
 - the port's ready input was high in the previous cycle
-- the port's own result-bus cycle for the micro-op's latency is free, and
-  for a divide the port's divider is free
+- the port's own result-bus cycle for the micro-op's latency is neither
+  booked nor held for fairness, and for a divide the port's divide window is
+  open
 - for a fixed-latency writer, the room of the destination bank is at least
   the port's writer rank (``port_rank`` in ``spk_pkg``)
 - a ``UC_SYS`` micro-op is at the ROB head with the ROB drained, and a load
@@ -498,19 +499,60 @@ Each port keeps its own state, and the two ports of a pair never share it.
      - result-bus cycles already booked on the port's bus, set at select from
        the micro-op's latency, with the load dependence of the booking
        micro-op
+   * - ``slot_closed_q``
+     - the latencies that the port may not select this cycle, which are the
+       booked ones plus those held for fairness
    * - ``wake_delay_q``
      - delayed broadcasts of the port's producers of latency 2 or more
-   * - ``divider_busy_q``, ``divider_rob_q``, ``divider_ldep_q``
-     - a divide is in flight on I3 or F1, with its ROB id and load dependence
+   * - ``divide_open_q``
+     - divides may be selected on I3 or F1 this cycle
+   * - ``divide_sent_q``
+     - the port selected a divide in the previous cycle
    * - ``pl_valid_q``, ``pl_uop_q``
      - the PL register of the port
 
-The divider bit is set when the port selects a divide that the same cycle's
-restore does not flush. It is cleared when a result with the divide's ROB id
-is in the port's own result register (integer bus 3 for I3, FP bus 1 for
-F1), when a restore flushes the divide, or when the registered cancel hits
-its load dependence. While it is set, the port skips divides only, so ALU,
-multiply and FP-to-integer micro-ops still issue on I3.
+Divides
+~~~~~~~
+
+The divide units of I3 and F1 sit in the execution cluster, and each reports
+whether it can take a divide on its own input (``exe_spk_div_ready_is``). The
+queue registers that input like the port ready. The registered value reaches
+the queue too late to reflect a divide that the queue selected two cycles
+before, so the port closes its divide window itself. A port that selects a
+divide in cycle s selects no divide in s+1 and s+2, whether that divide
+later issues, is killed by a load cancel or is flushed. From s+3 on, a divide
+may be selected in cycle t only if the input was high in t-1. The window
+holds back divides only, so ALU, multiply and FP-to-integer micro-ops keep
+issuing on I3 and FP arithmetic on F1. ``divide_open_q`` holds the input
+together with both closing terms, so the select reads a single flop for the
+divide condition.
+
+The queue keeps no copy of the divider's state and reserves no bus cycle for
+the result. The unit must hold its input low from the cycle in which it takes
+a divide until it can take the next one, and drop a divide that is killed or
+flushed.
+
+Fairness on one port
+~~~~~~~~~~~~~~~~~~~~
+
+Oldest-first select alone can starve a micro-op whose bus cycle a younger,
+longer micro-op keeps booking. On I3 a multiply (latency 3) selected in cycle
+t books the bus cycle that an FP-to-integer micro-op (latency 2) selected in
+t+1 would need, so a stream of younger multiplies could keep such a
+micro-op off I3 until the ROB filled.
+
+An entry is stalled on a port when it would request the port but for a
+booking, and its class is one that no other port of the queue executes (I3
+multiply, divide and FP-to-integer, I0 ``UC_SYS``, F1 FP divide). While an
+entry of latency L is stalled in cycle t, the port selects no micro-op of
+latency above L in t+1. The hold is computed from the request terms in
+parallel with the grant and is merged into ``slot_closed_q``, so the select
+path is as deep as before.
+
+An entry that is stalled in cycle t is selected in t+1 or t+2 unless the
+port selects an older micro-op in those cycles. The bound is 2 cycles, and
+``pair_f2i`` checks it at the top level. With ``CFG_SERVER`` only I3 mixes
+fixed latencies, so the hold never acts on the other ports.
 
 A queue takes up to four writes a cycle (ST two). The valid writes form a
 prefix, and a lower index is older. The first half of the writes take the
@@ -547,8 +589,8 @@ has been acted on.
      - each source woken by a broadcast
    * - tag broadcast (``wake_t``)
      - the union of the producer's sources, plus the load itself on L0 and L1
-   * - delayed broadcasts, result-bus reservations and the divider bit of
-       each port (``spk_iq``)
+   * - delayed broadcasts and result-bus reservations of each port
+       (``spk_iq``)
      - the selected micro-op
    * - PL register (``spk_iq``)
      - each source, one place on
@@ -558,8 +600,7 @@ A miss is reported in cycle t+2 for a load on its port in cycle t, and
 cancel acts on every holder of the oldest bit of its port. Sources in the
 queues and in the snoop registers lose their ready bit, entries with such a
 source are not selected, and delayed broadcasts and bus reservations of the
-micro-ops it kills are dropped, and a divider that such a divide holds is
-freed. The miss data wakes those sources later by
+micro-ops it kills are dropped. The miss data wakes those sources later by
 capture. A micro-op selected in t+1 is in PL during the cancel cycle, and one
 selected in t+2 is in PL in t+3. The kill flop of each port is loaded from
 the cancel input for the first and from the registered cancel for the
@@ -577,8 +618,8 @@ AND-OR mux of the tag, broadcast to five queues over ten slots, compare,
 ready flop) is the long path of the block, and the speculation adds only
 inputs that settle early in the cycle. The request of an entry is formed
 from flops and registered inputs only. The issued bit, the registered
-cancel, the port's bus and divider state and the bank room join the ready
-bits there. The load dependence passes the same grant mux as the tag and is
+cancel, the port's closed latencies and divide window and the bank room join
+the ready bits there. The load dependence passes the same grant mux as the tag and is
 stored next to the ready bit after the compare. IA and LD hold integer
 sources only and compare the six integer slots, and IB, FP and ST compare
 all ten. The cancel input reaches only the kill flops, through one AND-OR

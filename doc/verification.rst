@@ -70,7 +70,14 @@ at the top level.
        cancel of a source woken but not selected and of one woken before its
        queue write, a kill in the load shadow also through a child's
        wakeup, reissue after a kill, a cancel in a restore cycle and one for
-       a squashed load, select withheld by bank room and port ready
+       a squashed load, select withheld by bank room and port ready. A
+       divide unit of 20 cycles on I3 and F1 drives divide ready, and the
+       test fails when a divide reaches a busy unit. Directed cases cover
+       divides every third cycle with divide ready high, divide ready low
+       for 120 cycles, a divide killed in its load shadow and one flushed in
+       PL (each followed by a divide in s+3), I2 and F0 issuing beside a
+       busy unit for at least 40 cycles, and an FP-to-integer micro-op held
+       by multiply bookings and selected two cycles after its first stall
    * - ``spk_rob``
      - region retire, exception priority, fflags accumulation, previous
        mappings freed at retire, commit backpressure
@@ -166,14 +173,13 @@ Top-level tests
        stops on a full ROB, and the other gives them registers, so that it
        stops on free registers. A multiply on I3 in cycle t holds int bus 3
        in t+2, the bus cycle of an FP-to-integer micro-op presented in t+1,
-       so oldest-first select keeps the FP-to-integer micro-op off I3 in
-       every cycle after a multiply (design review, finding 40). Every cycle
-       of its wait must have an older micro-op on I3 or follow a multiply on
-       I3. The wait past its earliest presentation (queue write plus 3) must
-       not exceed the multiplies that can come ahead of it plus one idle
-       cycle. At most ``ROB_ENTRIES`` - 1 younger ones can, because none of
-       them retires before it. The test prints the wait of each round and
-       the cycle in which the ROB filled
+       so oldest-first select alone would keep the FP-to-integer micro-op
+       off I3 in every cycle after a multiply (design review, finding 40).
+       Every cycle of its wait must have an older micro-op on I3 or follow a
+       multiply on I3. The wait past its earliest presentation (queue write
+       plus 3) must not exceed the two older multiplies plus the fairness
+       bound of 2 cycles. The test prints the wait of each round, the cycle
+       in which the ROB filled and the multiply rate of I3
    * - ``mispredict_latency``
      - mispredicts with a full decode queue and 200 micro-ops in flight
    * - ``reset_mid``, ``reset_first``
@@ -1004,7 +1010,11 @@ The cover points below must each be hit at least once over the suite:
 * a filtered write and a write kept only by a checkpoint of the same cycle,
 * each recovery kind winning against each other kind in one cycle,
 * precise mode entered and left,
-* an interrupt held off by a serializing micro-op.
+* an interrupt held off by a serializing micro-op,
+* a divide on I3 or F1 withheld by divide ready alone, outside the two
+  cycles after a divide select,
+* an FP-to-integer micro-op selected on I3 in the cycle after a booking kept
+  it off.
 
 Each is written as one or more ``cover property`` statements in bound
 checkers, so that Verilator counts its hits in the coverage data:
@@ -1018,7 +1028,7 @@ checkers, so that Verilator counts its hits in the coverage data:
   ``spk_live_file`` and counts a kept write whose register, from the next
   cycle on, only the checkpoint taken in its cycle names.
 
-``dv/coverage/cover_points.txt`` lists the 32 properties with the case that
+``dv/coverage/cover_points.txt`` lists the 34 properties with the case that
 each stands for. A load-miss cancel is matched to the load issued on the
 same port two cycles earlier with the same ROB id, and a dependent is a
 micro-op in the stage with a source that names the load's destination. The
@@ -1122,7 +1132,7 @@ IA queue of the unit testbench never sees. ST has one pick, so its second-pick l
 ``exactly_one`` never run. Only IA and IB hold one-cycle classes, so only
 they broadcast at select. IA holds no class with a longer fixed latency, so
 it never reserves a result bus or delays a broadcast, and ST never does
-either. Only the divider picks of IB and FP start a divide. Every line and
+either. Only the divider picks of IB and FP open and close a divide window. Every line and
 branch of ``rtl/spk_dispatch.sv`` is covered.
 
 ``redirect_storm`` also runs on seeds 1, 5 and 9, which reach three rare

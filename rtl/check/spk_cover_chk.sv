@@ -25,7 +25,10 @@ module spk_cover_chk
     input ren_uop_t    [     DEC_WIDTH-1:0]              arb_dsp_group_rr,
     input logic                                          rcv_all_precise_rt,
     input logic        [     NUM_PORTS-1:0]              spk_exe_valid_ex,
+    // Only the divide ready of I3 and F1 is read
+    /* verilator lint_off UNUSEDSIGNAL */
     input logic        [     NUM_PORTS-1:0]              exe_spk_div_ready_is,
+    /* verilator lint_on UNUSEDSIGNAL */
     input iss_uop_t    [     NUM_PORTS-1:0]              spk_exe_uop_ex,
     input cancel_t     [NUM_LOAD_PORTS-1:0]              lsu_spk_cancel_ex,
     input result_t     [ NUM_INT_BUSES-1:0]              byp_all_int_wb,
@@ -215,13 +218,9 @@ module spk_cover_chk
                                g_iq[Q_FP].u_iq.divide_is) && g_iq[Q_FP].u_iq.exe_ready_q[1];
 
   always_ff @(posedge clk) begin
-    divide_ready_q <= {exe_spk_div_ready_is[PORT_F1], exe_spk_div_ready_is[PORT_I3]};
-    divide_sent_q[0] <= {
-      divide_sent_q[0][0], g_iq[Q_IB].u_iq.select_divide_is[1]
-    };
-    divide_sent_q[1] <= {
-      divide_sent_q[1][0], g_iq[Q_FP].u_iq.select_divide_is[1]
-    };
+    divide_ready_q   <= {exe_spk_div_ready_is[PORT_F1], exe_spk_div_ready_is[PORT_I3]};
+    divide_sent_q[0] <= {divide_sent_q[0][0], g_iq[Q_IB].u_iq.select_divide_is[1]};
+    divide_sent_q[1] <= {divide_sent_q[1][0], g_iq[Q_FP].u_iq.select_divide_is[1]};
   end
 
   always_comb begin

@@ -103,13 +103,12 @@ module spk_iq_chk
 
   // Divide selects and the shortest latency kept off by a booking, per pick
   logic [PICKS-1:0] divide_pick;
-  logic [PICKS-1:0] stalled_any;
   logic [PICKS-1:0][2:0] stalled_latency;
+  logic [PICKS-1:0][2:0] latency_limit_q;
 
   always_comb begin
     for (int p = 0; p < PICKS; p++) begin
       divide_pick[p] = |(grant_is[p] & divide_is);
-      stalled_any[p] = |stalled_is[p];
       stalled_latency[p] = '1;
       for (int i = 0; i < ENTRIES; i++) begin
         if (stalled_is[p][i] && latency_is[i] < stalled_latency[p]) begin
@@ -117,6 +116,11 @@ module spk_iq_chk
         end
       end
     end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) latency_limit_q <= '1;
+    else latency_limit_q <= stalled_latency;
   end
 
   // Dispatch stays within the registered count
@@ -215,8 +219,7 @@ module spk_iq_chk
     // No longer latency in the cycle after a micro-op was kept off only by a booking
     a_fair_hold :
     assert property (@(posedge clk) disable iff (!rst_n)
-        stalled_any[p] |=> !(select_is[p] && select_fixed_is[p]
-        && select_latency_is[p] > $past(stalled_latency[p])))
+        select_is[p] && select_fixed_is[p] |-> select_latency_is[p] <= latency_limit_q[p])
     else $error("%m: pick %0d booked a longer latency over a stalled micro-op", p);
 
     // Nothing flushed reaches PL after the restore cycle
