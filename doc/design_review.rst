@@ -448,12 +448,13 @@ performance target or timing budget, and minor otherwise.
        FP-to-integer micro-op waiting behind younger multiplies. The
        per-port queues behaved the same.
      - minor
-     - No change. The wait is bounded, because the ROB fills and rename
-       stops.
-     - ``pair_f2i``. Passes. Behind 2 older and 320 younger multiplies with
-       destination x0, the FP-to-integer micro-op was presented 224 cycles
-       after its earliest cycle, 53 cycles after the ROB filled, against a
-       bound of 226
+     - While a micro-op of a class that only its port takes is kept off by
+       a booking, the port selects no longer latency in the next cycle. The
+       micro-op is then selected within 2 cycles unless an older one takes
+       the port.
+     - ``pair_f2i`` and the ``spk_iq`` unit test. Both pass. The
+       FP-to-integer micro-op waited 3 cycles past its earliest cycle in
+       each round, against a bound of 4
    * - 41
      - An interrupt is pending, and the load-store unit starts a
        non-repeatable device read in the cycle that the interrupt is chosen.

@@ -514,7 +514,7 @@ Each figure below names the make target that measured it.
 | bank-conflict stalls, every slot reading one register | none | none in 20,039 cycles | `make test TEST=same_reg SEED=11` |
 | mispredict to first correct-path micro-op in RN1 | 2 cycles with 200 in flight | 2 cycles with 238 to 240 in flight | `make test TEST=mispredict_latency SEED=1` |
 | dependent single-cycle ALU micro-ops | consecutive cycles | 368 of 368 pairs one cycle apart (74 on the producer's port, 42 on the other port of its pair, 252 in the other queue) | `make test TEST=b2b_alu SEED=1` |
-| FP-to-integer micro-op behind multiplies on I3 | wait no longer than the multiplies that can come ahead of it plus one cycle, at most 223 younger ones (design review, finding 40) | 11, 51, 224 and 192 cycles behind 10, 50, 223 and 191 multiplies, against bounds of 11, 51, 226 and 226. With 320 younger multiplies writing x0 it was presented 53 cycles after the ROB filled | `make test TEST=pair_f2i SEED=1` |
+| FP-to-integer micro-op behind multiplies on I3 | wait no longer than the older multiplies plus 2 cycles (design review, finding 40) | 3 cycles behind 2 older multiplies in each of the 4 rounds, against a bound of 4. I3 presented 704 multiplies in 712 cycles (0.989 a cycle), against 704 in 735 (0.958) before the fairness hold | `make test TEST=pair_f2i SEED=1` |
 | load to use of a hitting load | dependent presented 3 cycles after the load | 300 of 300 pairs 3 cycles apart | `make test TEST=load_to_use SEED=1` |
 | cosim replay of `sw/bsearch.S` with random wrong paths | every instruction retired in log order, every operand as the log implies | 5,292 of 5,292 instructions in log order, 6,803 operands, 682 addresses and 86 store values checked against the log, 41,709 operands checked by the reference model, 27,214 wrong-path micro-ops squashed, fflags 01001 as in the log | `make test TEST=cosim PROG=sw/bsearch.S SEED=1` |
 | formal proofs at 16 registers and 4 checkpoints | register conservation, filter safety and arbiter order proved | all pass: `fl_conserve` unbounded (k-induction at depth 2), `reg_conserve` and `filter_safe` bounded at 5 steps with full groups, 6 with groups of two and 6 with groups of at most three, `arb_order` bounded at 4 steps, every cover reached within those depths, among them three checkpoints taken in one group and a restore to one of them, and the cover tasks of `fl_conserve` reach three allocation vectors opened in one cycle and a restore to one of them; one property at a time with two tasks at once took 412 s, 439 s and 35 s on a loaded machine, and `fl_conserve` with its cover tasks 198 s in a later run. `room_equiv` proves the bank room count equal to its earlier form for the integer and FP files, in every state and for every input, in 325 s | `make formal PROP=reg_conserve` (and `filter_safe`, `fl_conserve`, `arb_order`, `room_equiv`) |
@@ -709,11 +709,6 @@ Each line is a missed target, a failing check or a feature not built yet.
   while RN2 holds a checkpoint and AR a bank conflict. The restore cycles
   that still show both are counted for information only, and at seed 1
   there are none, because RN2 and AR are emptied in the restore cycle.
-- On I3, the bus reservations of older multiplies keep an FP-to-integer
-  micro-op waiting behind younger multiplies (doc/design_review.rst, finding
-  40) until rename stops. In `pair_f2i` it waited 224 cycles behind 223
-  multiplies and was presented 53 cycles after the ROB filled. The wait
-  stays within the bound that the ROB sets, and nothing was changed.
 - A non-repeatable device read is protected from an interrupt from the
   cycle it starts, but a replay to the committed checkpoint reported in the
   cycle before the start would still flush it (doc/design_review.rst,
