@@ -15,6 +15,12 @@ module spk_arb
     input  logic     [DEC_WIDTH-1:0][SQ_W-1:0] dsp_arb_sq_rn2,
     output logic                               arb_rat_stall_rn2,
 
+    // History tags of the result registers, of which the levels that age out
+    // before RR are not compared
+    /* verilator lint_off UNUSEDSIGNAL */
+    input hist_tag_t [MAX_HIST_DEPTH-1:0][NUM_BUSES-1:0] byp_arb_hist_rn2,
+    /* verilator lint_on UNUSEDSIGNAL */
+
     // Arbitration
     output logic [DEC_WIDTH-1:0] arb_all_adv_ar,
     output logic                 arb_perf_conflict_ar,
@@ -23,6 +29,8 @@ module spk_arb
     output bank_read_t  [NUM_BANKS-1:0][BANK_READ_PORTS-1:0] arb_prf_int_read_rr,
     output bank_read_t  [NUM_BANKS-1:0][BANK_READ_PORTS-1:0] arb_prf_fp_read_rr,
     output read_route_t [DEC_WIDTH-1:0][        NUM_SRC-1:0] arb_prf_route_rr,
+    output hist_route_t [DEC_WIDTH-1:0][        NUM_SRC-1:0] arb_byp_route_rr,
+    output logic        [DEC_WIDTH-1:0][        NUM_SRC-1:0] arb_dsp_load_rr,
     output ren_uop_t    [DEC_WIDTH-1:0]                      arb_dsp_group_rr,
     input  logic                                             dsp_arb_stall_rr,
 
@@ -35,6 +43,8 @@ module spk_arb
   // Requests are numbered slot * NUM_SRC + source, so a lower number is older
   localparam int REQS = DEC_WIDTH * NUM_SRC;
   localparam int EARLY_SRCS = 2;
+  localparam int HIST = CFG.hist_depth;
+  localparam logic [MAX_HIST_DEPTH-1:0] HIST_LEVELS = MAX_HIST_DEPTH'((1 << HIST) - 1);
 
   typedef struct packed {
     logic fp;
@@ -46,6 +56,8 @@ module spk_arb
   logic        [DEC_WIDTH-1:0]                      ar_early_q;
   ren_uop_t    [DEC_WIDTH-1:0]                      ar_uop_q;
   ren_uop_t    [DEC_WIDTH-1:0]                      ar_uop_d;
+  hist_route_t [DEC_WIDTH-1:0][        NUM_SRC-1:0] ar_hist_q;
+  hist_route_t [DEC_WIDTH-1:0][        NUM_SRC-1:0] hist_rn2;
 
   // Requests and grants
   logic        [     REQS-1:0]                      req_ar;
@@ -56,6 +68,8 @@ module spk_arb
   logic        [     REQS-1:0]                      req_port_ar;
   logic        [     REQS-1:0]                      req_over_ar;
   logic        [     REQS-1:0]                      req_grant_ar;
+  logic        [     REQS-1:0]                      fwd_ar;
+  logic        [     REQS-1:0]                      fwd_grant_ar;
   logic        [DEC_WIDTH-1:0]                      slot_over_ar;
   logic        [DEC_WIDTH-1:0]                      slot_fit_ar;
   logic        [DEC_WIDTH-1:0]                      slot_oldest_ar;
@@ -72,6 +86,8 @@ module spk_arb
   bank_read_t  [NUM_BANKS-1:0][BANK_READ_PORTS-1:0] rr_int_read_q;
   bank_read_t  [NUM_BANKS-1:0][BANK_READ_PORTS-1:0] rr_fp_read_q;
   read_route_t [DEC_WIDTH-1:0][        NUM_SRC-1:0] rr_route_q;
+  hist_route_t [DEC_WIDTH-1:0][        NUM_SRC-1:0] rr_hist_q;
+  hist_route_t [DEC_WIDTH-1:0][        NUM_SRC-1:0] hist_route_ar;
   bank_read_t  [NUM_BANKS-1:0][BANK_READ_PORTS-1:0] int_read_ar;
   bank_read_t  [NUM_BANKS-1:0][BANK_READ_PORTS-1:0] fp_read_ar;
   read_route_t [DEC_WIDTH-1:0][        NUM_SRC-1:0] route_ar;
@@ -83,16 +99,68 @@ module spk_arb
 
   assign restore_rs = rcv_all_restore_rs.valid;
 
+  // Match the ready RN2 sources against the history
+  // RN1 looks a source up against the WB registers at the latest, so in RN2 a
+  // ready source's result is at least one level into the history. Only levels
+  // that are still held when the group reaches RR without waiting are compared.
+  always_comb begin
+    for (int slot = 0; slot < DEC_WIDTH; slot++) begin
+      for (int src = 0; src < NUM_SRC; src++) begin
+        ren_src_t source;
+        logic     wanted;
+
+        source = rat_all_group_rn2[slot].src[src];
+        wanted = source.ready && !source.zero && (source.tag.rclass inside {RC_INT, RC_FP});
+        hist_rn2[slot][src] = '0;
+        for (int level = 1; level <= HIST - 2; level++) begin
+          for (int b = 0; b < NUM_BUSES; b++) begin
+            if (wanted && byp_arb_hist_rn2[level-1][b].valid &&
+                byp_arb_hist_rn2[level-1][b].tag == source.tag) begin
+              hist_rn2[slot][src].level[level+1] = 1'b1;
+              hist_rn2[slot][src].bus[b] = 1'b1;
+            end
+          end
+        end
+        hist_rn2[slot][src].valid = |hist_rn2[slot][src].level;
+      end
+    end
+  end
+
+  // Age the history hits of AR by one level a cycle
+  // The level is the one the entry will have in RR, so a hit that would leave
+  // the history before RR is dropped and the source goes to its bank.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ar_hist_q <= '0;
+    end else if (rn2_fire_rn2) begin
+      ar_hist_q <= hist_rn2;
+    end else begin
+      for (int slot = 0; slot < DEC_WIDTH; slot++) begin
+        for (int src = 0; src < NUM_SRC; src++) begin
+          logic [MAX_HIST_DEPTH-1:0] level;
+
+          level = {ar_hist_q[slot][src].level[MAX_HIST_DEPTH-2:0], 1'b0} & HIST_LEVELS;
+          ar_hist_q[slot][src].level <= level;
+          ar_hist_q[slot][src].valid <= |level;
+        end
+      end
+    end
+  end
+
   // Collect ready sources that need a bank read
-  // Sources 0 and 1 of a slot already read early drop out.
+  // Sources 0 and 1 of a slot already read early drop out, and so does every
+  // source that the history holds.
   for (genvar slot = 0; slot < DEC_WIDTH; slot++) begin : g_req_slot
     for (genvar src = 0; src < NUM_SRC; src++) begin : g_req_src
       localparam int Q = slot * NUM_SRC + src;
       ren_src_t source;
+      logic     pending;
 
       assign source = ar_uop_q[slot].src[src];
-      assign req_ar[Q] = ar_valid_q[slot] && source.ready && !source.zero &&
-          (source.tag.rclass inside {RC_INT, RC_FP}) && !(ar_early_q[slot] && (src < EARLY_SRCS));
+      assign pending = ar_valid_q[slot] && !(ar_early_q[slot] && (src < EARLY_SRCS));
+      assign fwd_ar[Q] = pending && ar_hist_q[slot][src].valid;
+      assign req_ar[Q] = pending && source.ready && !source.zero &&
+          (source.tag.rclass inside {RC_INT, RC_FP}) && !ar_hist_q[slot][src].valid;
       assign req_key_ar[Q] = '{fp: source.tag.rclass == RC_FP, idx: source.tag.idx};
     end
   end
@@ -180,6 +248,8 @@ module spk_arb
       for (int src = 0; src < NUM_SRC; src++) begin
         req_grant_ar[slot*NUM_SRC+src] = req_ar[slot*NUM_SRC+src] &&
             (slot_adv_ar[slot] || (slot_split_ar[slot] && (src < EARLY_SRCS)));
+        fwd_grant_ar[slot*NUM_SRC+src] = fwd_ar[slot*NUM_SRC+src] &&
+            (slot_adv_ar[slot] || (slot_split_ar[slot] && (src < EARLY_SRCS)));
       end
     end
   end
@@ -228,6 +298,7 @@ module spk_arb
               bank: preg_bank(req_key_ar[Q].idx),
               port: req_port_ar[Q]
           };
+      assign hist_route_ar[slot][src] = fwd_grant_ar[Q] ? ar_hist_q[slot][src] : '0;
     end
   end
 
@@ -268,23 +339,33 @@ module spk_arb
 
   // Load the RR register with the slots that advance
   // A split slot copies its micro-op without valid so that its early routes
-  // can be checked against it.
+  // can be checked against it. Reads and routes last only the first RR cycle,
+  // because a history entry can age out while DS holds RR, so dispatch keeps
+  // every operand from that cycle.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rr_valid_q    <= '0;
       rr_int_read_q <= '0;
       rr_fp_read_q  <= '0;
       rr_route_q    <= '0;
+      rr_hist_q     <= '0;
     end else if (restore_rs) begin
       rr_valid_q    <= '0;
       rr_int_read_q <= '0;
       rr_fp_read_q  <= '0;
       rr_route_q    <= '0;
+      rr_hist_q     <= '0;
     end else if (rr_accept_ar) begin
       rr_valid_q    <= slot_adv_ar;
       rr_int_read_q <= int_read_ar;
       rr_fp_read_q  <= fp_read_ar;
       rr_route_q    <= route_ar;
+      rr_hist_q     <= hist_route_ar;
+    end else begin
+      rr_int_read_q <= '0;
+      rr_fp_read_q  <= '0;
+      rr_route_q    <= '0;
+      rr_hist_q     <= '0;
     end
   end
 
@@ -304,5 +385,15 @@ module spk_arb
   assign arb_prf_int_read_rr = rr_int_read_q;
   assign arb_prf_fp_read_rr  = rr_fp_read_q;
   assign arb_prf_route_rr    = rr_route_q;
+  assign arb_byp_route_rr    = rr_hist_q;
+
+  // Mark the sources that take their operand this cycle
+  always_comb begin
+    for (int slot = 0; slot < DEC_WIDTH; slot++) begin
+      for (int src = 0; src < NUM_SRC; src++) begin
+        arb_dsp_load_rr[slot][src] = rr_route_q[slot][src].valid || rr_hist_q[slot][src].valid;
+      end
+    end
+  end
 
 endmodule

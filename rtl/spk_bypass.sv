@@ -3,10 +3,7 @@
 module spk_bypass
   import spk_pkg::*;
 #(
-    // The bypass has no size of its own
-    /* verilator lint_off UNUSEDPARAM */
     parameter cfg_t CFG = CFG_SERVER
-    /* verilator lint_on UNUSEDPARAM */
 ) (
     input logic clk,
     input logic rst_n,
@@ -18,6 +15,11 @@ module spk_bypass
     // Result registers
     output result_t [NUM_INT_BUSES-1:0] byp_all_int_wb,
     output result_t [ NUM_FP_BUSES-1:0] byp_all_fp_wb,
+
+    // History tags for the forward compare, and the forward into RR
+    output hist_tag_t   [MAX_HIST_DEPTH-1:0][NUM_BUSES-1:0]           byp_arb_hist_rn2,
+    input  hist_route_t [     DEC_WIDTH-1:0][  NUM_SRC-1:0]           arb_byp_route_rr,
+    output logic        [     DEC_WIDTH-1:0][  NUM_SRC-1:0][XLEN-1:0] byp_dsp_value_rr,
 
     // Issue registers
     input  pl_uop_t  [NUM_PORTS-1:0] iq_byp_uop_pl,
@@ -39,12 +41,19 @@ module spk_bypass
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
+  localparam int HIST = CFG.hist_depth;
+
   typedef struct packed {
     rob_id_t rob;
     ptag_t dst;
     logic [XLEN-1:0] value;
     logic [FFLAGS_W-1:0] fflags;
   } result_data_t;
+
+  // Check the history depth against the route width
+  if (HIST < 3 || HIST > MAX_HIST_DEPTH) begin : g_hist_check
+    $error("spk_bypass needs 3 <= CFG.hist_depth <= %0d", MAX_HIST_DEPTH);
+  end
 
   function automatic logic is_flushed(rob_id_t rob, logic flush, rob_id_t flush_rob);
     return flush && !rob_older(rob, flush_rob);
@@ -130,6 +139,86 @@ module spk_bypass
       byp_all_fp_wb[b].dst = fp_data_q[b].dst;
       byp_all_fp_wb[b].value = fp_data_q[b].value;
       byp_all_fp_wb[b].fflags = fp_data_q[b].fflags;
+    end
+  end
+
+  // Shift the results that write a register into the history
+  // A restore empties the whole history, because the result registers can
+  // still hold a squashed result in the restore cycle.
+  logic  [NUM_BUSES-1:0]                          wb_valid;
+  ptag_t [NUM_BUSES-1:0]                          wb_tag;
+  logic  [NUM_BUSES-1:0][     XLEN-1:0]           wb_value;
+  logic  [     HIST-1:0][NUM_BUSES-1:0]           hist_valid_q;
+  ptag_t [     HIST-1:0][NUM_BUSES-1:0]           hist_tag_q;
+  logic  [     HIST-1:0][NUM_BUSES-1:0][XLEN-1:0] hist_value_q;
+
+  always_comb begin
+    for (int b = 0; b < NUM_INT_BUSES; b++) begin
+      wb_valid[b] = int_valid_q[b] && int_data_q[b].dst.rclass != RC_NONE;
+      wb_tag[b]   = int_data_q[b].dst;
+      wb_value[b] = int_data_q[b].value;
+    end
+    for (int b = 0; b < NUM_FP_BUSES; b++) begin
+      wb_valid[NUM_INT_BUSES+b] = fp_valid_q[b] && fp_data_q[b].dst.rclass != RC_NONE;
+      wb_tag[NUM_INT_BUSES+b]   = fp_data_q[b].dst;
+      wb_value[NUM_INT_BUSES+b] = fp_data_q[b].value;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hist_valid_q <= '0;
+    end else if (rcv_all_restore_rs.valid) begin
+      hist_valid_q <= '0;
+    end else begin
+      hist_valid_q[0] <= wb_valid;
+      for (int k = 1; k < HIST; k++) hist_valid_q[k] <= hist_valid_q[k-1];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int b = 0; b < NUM_BUSES; b++) begin
+      if (wb_valid[b]) begin
+        hist_tag_q[0][b]   <= wb_tag[b];
+        hist_value_q[0][b] <= wb_value[b];
+      end
+      for (int k = 1; k < HIST; k++) begin
+        if (hist_valid_q[k-1][b]) begin
+          hist_tag_q[k][b]   <= hist_tag_q[k-1][b];
+          hist_value_q[k][b] <= hist_value_q[k-1][b];
+        end
+      end
+    end
+  end
+
+  // Offer the history tags to the compare in RN2
+  always_comb begin
+    byp_arb_hist_rn2 = '0;
+    for (int k = 0; k < HIST; k++) begin
+      for (int b = 0; b < NUM_BUSES; b++) begin
+        byp_arb_hist_rn2[k][b].valid = hist_valid_q[k][b];
+        byp_arb_hist_rn2[k][b].tag   = hist_tag_q[k][b];
+      end
+    end
+  end
+
+  // Forward history values into RR
+  // The level and bus come registered from AR, so this is a plain AND-OR mux.
+  always_comb begin
+    for (int s = 0; s < DEC_WIDTH; s++) begin
+      for (int i = 0; i < NUM_SRC; i++) begin
+        hist_route_t route;
+
+        route = arb_byp_route_rr[s][i];
+        byp_dsp_value_rr[s][i] = '0;
+        for (int k = 0; k < HIST; k++) begin
+          for (int b = 0; b < NUM_BUSES; b++) begin
+            if (route.valid && route.level[k] && route.bus[b]) begin
+              byp_dsp_value_rr[s][i] |= hist_value_q[k][b];
+            end
+          end
+        end
+      end
     end
   end
 

@@ -20,8 +20,10 @@ module spk_dispatch
 
     // Group from the register read
     input  ren_uop_t [DEC_WIDTH-1:0]                        arb_dsp_group_rr,
+    input  logic     [DEC_WIDTH-1:0][NUM_SRC-1:0]           arb_dsp_load_rr,
     input  logic     [DEC_WIDTH-1:0][NUM_SRC-1:0][XLEN-1:0] prf_dsp_int_value_rr,
     input  logic     [DEC_WIDTH-1:0][NUM_SRC-1:0][XLEN-1:0] prf_dsp_fp_value_rr,
+    input  logic     [DEC_WIDTH-1:0][NUM_SRC-1:0][XLEN-1:0] byp_dsp_value_rr,
     output logic                                            dsp_arb_stall_rr,
 
     // Queue write
@@ -101,7 +103,9 @@ module spk_dispatch
     return {1'b0, newer.idx} + entries - {1'b0, older.idx};
   endfunction
 
-  // DS register
+  // RR operands and DS register
+  logic       [ DEC_WIDTH-1:0][     NUM_SRC-1:0][ XLEN-1:0] operand_rr;
+  logic       [ DEC_WIDTH-1:0][     NUM_SRC-1:0][ XLEN-1:0] operand_q;
   logic       [ DEC_WIDTH-1:0]                              valid_ds;
   ren_uop_t   [ DEC_WIDTH-1:0]                              uop_ds;
   logic       [ DEC_WIDTH-1:0][     NUM_SRC-1:0][ XLEN-1:0] value_ds;
@@ -131,6 +135,27 @@ module spk_dispatch
   logic       [   NUM_LSQ-1:0][   DEC_WIDTH-1:0][PTR_W-1:0] index_rn2;
   logic       [   NUM_LSQ-1:0][         PTR_W:0]            free_rn1;
 
+  // Keep every RR operand from the cycle its bank or history read is routed
+  // The routes last one cycle, so later cycles of a held RR group and the
+  // second cycle of a split read take the operand register.
+  always_comb begin
+    for (int s = 0; s < DEC_WIDTH; s++) begin
+      for (int i = 0; i < NUM_SRC; i++) begin
+        operand_rr[s][i] = arb_dsp_load_rr[s][i] ?
+            (prf_dsp_int_value_rr[s][i] | prf_dsp_fp_value_rr[s][i] | byp_dsp_value_rr[s][i]) :
+            operand_q[s][i];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int s = 0; s < DEC_WIDTH; s++) begin
+      for (int i = 0; i < NUM_SRC; i++) begin
+        if (arb_dsp_load_rr[s][i]) operand_q[s][i] <= operand_rr[s][i];
+      end
+    end
+  end
+
   // Take the RR group when DS passes its whole group on
   always_comb begin
     for (int s = 0; s < DEC_WIDTH; s++) valid_rr[s] = arb_dsp_group_rr[s].valid;
@@ -150,15 +175,14 @@ module spk_dispatch
     end
   end
 
-  // Capture the payload and the values read from the banks
+  // Capture the payload and the operands of the ready sources
   always_ff @(posedge clk) begin
     for (int s = 0; s < DEC_WIDTH; s++) begin
       if (load_ds && arb_dsp_group_rr[s].valid) begin
         uop_ds[s] <= arb_dsp_group_rr[s];
         for (int i = 0; i < NUM_SRC; i++) begin
           if (arb_dsp_group_rr[s].src[i].ready && !arb_dsp_group_rr[s].src[i].zero) begin
-            value_ds[s][i] <= (arb_dsp_group_rr[s].src[i].tag.rclass == RC_FP) ?
-                prf_dsp_fp_value_rr[s][i] : prf_dsp_int_value_rr[s][i];
+            value_ds[s][i] <= operand_rr[s][i];
           end
         end
       end
@@ -184,7 +208,7 @@ module spk_dispatch
 
   // Send every ALU micro-op to the emptier queue while the other takes no write, so that
   // alternation never parks a group behind a full queue
-  assign alternate_ds = room_ds[Q_IA] != '0 && room_ds[Q_IB] != '0;
+  assign alternate_ds  = room_ds[Q_IA] != '0 && room_ds[Q_IB] != '0;
 
   // Steer each slot to one queue
   always_comb begin

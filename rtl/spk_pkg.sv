@@ -47,6 +47,7 @@ package spk_pkg;
   localparam int MAX_REGION_ENDS = 2;
   localparam int MAX_PREGS = 256;
   localparam int MAX_SLOTS = 33;
+  localparam int MAX_HIST_DEPTH = 4;
 
   // Configuration
   typedef struct packed {
@@ -68,6 +69,7 @@ package spk_pkg;
     int unsigned lat_f2i;
     int unsigned lat_fpu;
     int unsigned lat_load;
+    int unsigned hist_depth;
   } cfg_t;
 
   localparam cfg_t CFG_SERVER = '{
@@ -88,7 +90,8 @@ package spk_pkg;
       lat_mul: 3,
       lat_f2i: 2,
       lat_fpu: 4,
-      lat_load: 3
+      lat_load: 3,
+      hist_depth: 4
   };
 
   // Reduced size for formal harnesses of single units
@@ -110,7 +113,8 @@ package spk_pkg;
       lat_mul: 3,
       lat_f2i: 2,
       lat_fpu: 4,
-      lat_load: 3
+      lat_load: 3,
+      hist_depth: 4
   };
 
   // Register classes and micro-op classes
@@ -205,8 +209,8 @@ package spk_pkg;
   // Renamed source: zero marks x0, ready marks a value computed at rename
   typedef struct packed {
     ptag_t tag;
-    logic zero;
-    logic ready;
+    logic  zero;
+    logic  ready;
   } ren_src_t;
 
   // Renamed micro-op, carried from RN1 to DS with the same slot position in every stage
@@ -326,9 +330,9 @@ package spk_pkg;
 
   // Commit port
   typedef struct packed {
-    logic [COUNT_W-1:0] retired;
-    logic [COUNT_W-1:0] loads;
-    logic [COUNT_W-1:0] stores;
+    logic [COUNT_W-1:0]  retired;
+    logic [COUNT_W-1:0]  loads;
+    logic [COUNT_W-1:0]  stores;
     logic [FFLAGS_W-1:0] fflags;
   } commit_t;
 
@@ -414,6 +418,21 @@ package spk_pkg;
     logic port;
   } read_route_t;
 
+  // Result tag of one bus in the history
+  typedef struct packed {
+    logic  valid;
+    ptag_t tag;
+  } hist_tag_t;
+
+  // History entry that one source takes in RR
+  // Bit k-1 of level names the WB registers of k cycles before. Buses are numbered
+  // integer first, then FP.
+  typedef struct packed {
+    logic valid;
+    logic [MAX_HIST_DEPTH-1:0] level;
+    logic [NUM_BUSES-1:0] bus;
+  } hist_route_t;
+
   // Exception at the head region, as the ROB reports it to recovery
   typedef struct packed {
     logic valid;
@@ -447,10 +466,10 @@ package spk_pkg;
     logic [ROB_W:0] sum;
     sum = {1'b0, a.idx} + (ROB_W + 1)'(n);
     if (sum >= (ROB_W + 1)'(entries)) begin
-      result.idx = ROB_W'(sum - (ROB_W + 1)'(entries));
+      result.idx  = ROB_W'(sum - (ROB_W + 1)'(entries));
       result.wrap = ~a.wrap;
     end else begin
-      result.idx = sum[ROB_W-1:0];
+      result.idx  = sum[ROB_W-1:0];
       result.wrap = a.wrap;
     end
     return result;
@@ -486,7 +505,10 @@ package spk_pkg;
   };
 
   localparam logic [NUM_QUEUES-1:0][MAX_PICKS-1:0][3:0] QUEUE_PORT = {
-    {PORT_S0, PORT_S0}, {PORT_F1, PORT_F0}, {PORT_L1, PORT_L0}, {PORT_I3, PORT_I2},
+    {PORT_S0, PORT_S0},
+    {PORT_F1, PORT_F0},
+    {PORT_L1, PORT_L0},
+    {PORT_I3, PORT_I2},
     {PORT_I1, PORT_I0}
   };
 

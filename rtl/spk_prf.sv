@@ -26,7 +26,6 @@ module spk_prf
 );
 
   localparam int ROWS = ENTRIES / NUM_BANKS;
-  localparam int HELD = 2;
   localparam int RANKS = (FILE_CLASS == RC_FP) ? NUM_FP_RANKS : NUM_INT_RANKS;
 
   // Stop the build unless the rank table names one port for every writer of the file
@@ -76,9 +75,6 @@ module spk_prf
   logic [NUM_BANKS-1:0][BANK_READ_PORTS-1:0][XLEN-1:0] bank_value_rr;
   logic [DEC_WIDTH-1:0][NUM_SRC-1:0] route_hit_rr;
   logic [DEC_WIDTH-1:0][NUM_SRC-1:0][XLEN-1:0] route_value_rr;
-  logic [HELD-1:0] held_en_rr;
-  logic [HELD-1:0][XLEN-1:0] held_d_rr;
-  logic [HELD-1:0][XLEN-1:0] held_value_q;
 
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
     logic [BANK_READ_PORTS-1:0][ROW_W-1:0] read_row_rr;
@@ -158,44 +154,10 @@ module spk_prf
     end
   end
 
-  // Hold the early pair of a split read
-  // A slot whose three sources share one bank reads sources 0 and 1 a cycle
-  // early, alone in RR, and source 2 with the younger slots in the next cycle.
-  // One pair per file is therefore enough. It is taken from the first slot
-  // routing sources 0 and 1, and only while no source 2 is routed, so the
-  // second cycle of the split, however long DS stalls it, never overwrites it.
-  always_comb begin
-    logic source_late;
-    source_late = 1'b0;
-    for (int slot = 0; slot < DEC_WIDTH; slot++) begin
-      source_late = source_late || route_hit_rr[slot][NUM_SRC-1];
-    end
-    for (int src = 0; src < HELD; src++) begin
-      held_en_rr[src] = 1'b0;
-      held_d_rr[src]  = '0;
-      for (int slot = DEC_WIDTH - 1; slot >= 0; slot--) begin
-        if (route_hit_rr[slot][src]) begin
-          held_en_rr[src] = !source_late;
-          held_d_rr[src]  = route_value_rr[slot][src];
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int src = 0; src < HELD; src++) begin
-      if (held_en_rr[src]) held_value_q[src] <= held_d_rr[src];
-    end
-  end
-
-  // Show the held pair on sources 0 and 1 while their route is idle
+  // Show each routed value, zero elsewhere
   always_comb begin
     for (int slot = 0; slot < DEC_WIDTH; slot++) begin
-      for (int src = 0; src < HELD; src++) begin
-        prf_dsp_value_rr[slot][src] = route_hit_rr[slot][src] ? route_value_rr[slot][src] :
-            held_value_q[src];
-      end
-      for (int src = HELD; src < NUM_SRC; src++) begin
+      for (int src = 0; src < NUM_SRC; src++) begin
         prf_dsp_value_rr[slot][src] = route_hit_rr[slot][src] ? route_value_rr[slot][src] : '0;
       end
     end

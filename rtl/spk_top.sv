@@ -95,6 +95,10 @@ module spk_top
   bank_read_t   [     NUM_BANKS-1:0][BANK_READ_PORTS-1:0]           arb_prf_int_read_rr;
   bank_read_t   [     NUM_BANKS-1:0][BANK_READ_PORTS-1:0]           arb_prf_fp_read_rr;
   read_route_t  [     DEC_WIDTH-1:0][        NUM_SRC-1:0]           arb_prf_route_rr;
+  hist_tag_t    [MAX_HIST_DEPTH-1:0][      NUM_BUSES-1:0]           byp_arb_hist_rn2;
+  hist_route_t  [     DEC_WIDTH-1:0][        NUM_SRC-1:0]           arb_byp_route_rr;
+  logic         [     DEC_WIDTH-1:0][        NUM_SRC-1:0]           arb_dsp_load_rr;
+  logic         [     DEC_WIDTH-1:0][        NUM_SRC-1:0][XLEN-1:0] byp_dsp_value_rr;
   logic         [     DEC_WIDTH-1:0][        NUM_SRC-1:0][XLEN-1:0] prf_dsp_int_value_rr;
   logic         [     DEC_WIDTH-1:0][        NUM_SRC-1:0][XLEN-1:0] prf_dsp_fp_value_rr;
   ren_uop_t     [     DEC_WIDTH-1:0]                                arb_dsp_group_rr;
@@ -270,11 +274,14 @@ module spk_top
       .dsp_arb_lq_rn2      (dsp_arb_lq_rn2),
       .dsp_arb_sq_rn2      (dsp_arb_sq_rn2),
       .arb_rat_stall_rn2   (arb_rat_stall_rn2),
+      .byp_arb_hist_rn2    (byp_arb_hist_rn2),
       .arb_all_adv_ar      (arb_all_adv_ar),
       .arb_perf_conflict_ar(arb_perf_conflict_ar),
       .arb_prf_int_read_rr (arb_prf_int_read_rr),
       .arb_prf_fp_read_rr  (arb_prf_fp_read_rr),
       .arb_prf_route_rr    (arb_prf_route_rr),
+      .arb_byp_route_rr    (arb_byp_route_rr),
+      .arb_dsp_load_rr     (arb_dsp_load_rr),
       .arb_dsp_group_rr    (arb_dsp_group_rr),
       .dsp_arb_stall_rr    (dsp_arb_stall_rr),
       .rcv_all_restore_rs  (rcv_all_restore_rs)
@@ -331,8 +338,10 @@ module spk_top
       .lsu_dsp_credit_rt   (lsu_spk_credit_rt),
       .rob_dsp_commit_rt   (rob_dsp_commit_rt),
       .arb_dsp_group_rr    (arb_dsp_group_rr),
+      .arb_dsp_load_rr     (arb_dsp_load_rr),
       .prf_dsp_int_value_rr(prf_dsp_int_value_rr),
       .prf_dsp_fp_value_rr (prf_dsp_fp_value_rr),
+      .byp_dsp_value_rr    (byp_dsp_value_rr),
       .dsp_arb_stall_rr    (dsp_arb_stall_rr),
       .rdy_dsp_opnd_ds     (rdy_dsp_opnd_ds),
       .dsp_all_adv_ds      (dsp_all_adv_ds),
@@ -421,6 +430,9 @@ module spk_top
       .exe_byp_fp_result (exe_spk_fp_result_ex),
       .byp_all_int_wb    (byp_all_int_wb),
       .byp_all_fp_wb     (byp_all_fp_wb),
+      .byp_arb_hist_rn2  (byp_arb_hist_rn2),
+      .arb_byp_route_rr  (arb_byp_route_rr),
+      .byp_dsp_value_rr  (byp_dsp_value_rr),
       .iq_byp_uop_pl     (iq_byp_uop_pl),
       .byp_exe_valid_ex  (spk_exe_valid_ex),
       .byp_exe_uop_ex    (spk_exe_uop_ex),

@@ -17,21 +17,28 @@ module spk_arb_chk
     input ren_uop_t    [DEC_WIDTH-1:0]                      rr_uop_q,
     input bank_read_t  [NUM_BANKS-1:0][BANK_READ_PORTS-1:0] rr_int_read_q,
     input bank_read_t  [NUM_BANKS-1:0][BANK_READ_PORTS-1:0] rr_fp_read_q,
-    input read_route_t [DEC_WIDTH-1:0][        NUM_SRC-1:0] rr_route_q
+    input read_route_t [DEC_WIDTH-1:0][        NUM_SRC-1:0] rr_route_q,
+    input hist_route_t [DEC_WIDTH-1:0][        NUM_SRC-1:0] ar_hist_q,
+    input hist_route_t [DEC_WIDTH-1:0][        NUM_SRC-1:0] rr_hist_q,
+    input ren_uop_t    [DEC_WIDTH-1:0]                      ar_uop_q
 );
 
   localparam int EARLY_SRCS = 2;
 
-  // Sources already read early, tracked into RR
+  // Sources already read early, tracked into RR, and the first RR cycle
   logic [DEC_WIDTH-1:0] rr_early_q;
+  logic                 rr_first_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rr_early_q <= '0;
+      rr_first_q <= 1'b0;
     end else if (restore_rs) begin
       rr_early_q <= '0;
-    end else if (rr_accept_ar) begin
-      rr_early_q <= ar_early_q & slot_adv_ar;
+      rr_first_q <= 1'b0;
+    end else begin
+      rr_first_q <= rr_accept_ar;
+      if (rr_accept_ar) rr_early_q <= ar_early_q & slot_adv_ar;
     end
   end
 
@@ -99,10 +106,34 @@ module spk_arb_chk
       ))
       else $error("slot %0d source %0d: route does not read its register", slot, src);
 
-      // Every ready source of an RR slot has a route
+      // Every ready source of a new RR slot reads its bank or the history, never both
       a_route_present :
-      assert property (@(posedge clk) disable iff (!rst_n) needs_read |-> route.valid)
-      else $error("slot %0d source %0d: ready source without a route", slot, src);
+      assert property (@(posedge clk) disable iff (!rst_n)
+          needs_read && rr_first_q |-> route.valid != rr_hist_q[slot][src].valid)
+      else $error("slot %0d source %0d: ready source without exactly one route", slot, src);
+
+      // Route nothing after the first RR cycle
+      a_route_once :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          !rr_first_q |-> !route.valid && !rr_hist_q[slot][src].valid)
+      else $error("slot %0d source %0d: read routed while RR is held", slot, src);
+
+      // A forward names one entry of the source's own class
+      a_hist_legal :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          rr_hist_q[slot][src].valid |-> source.ready && !source.zero && $onehot(
+          rr_hist_q[slot][src].level
+      ) && $onehot(
+          rr_hist_q[slot][src].bus
+      ) && ((source.tag.rclass == RC_FP) == (rr_hist_q[slot][src].bus[NUM_INT_BUSES-1:0] == '0)))
+      else $error("slot %0d source %0d: forward of the wrong class or entry", slot, src);
+
+      // Keep history hits in AR on ready sources with a register
+      a_hist_hit_ready :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          ar_valid_q[slot] && ar_hist_q[slot][src].valid |-> ar_uop_q[slot].src[src].ready &&
+          !ar_uop_q[slot].src[src].zero)
+      else $error("slot %0d source %0d: history hit on a source not ready", slot, src);
     end
   end
 
@@ -136,5 +167,8 @@ bind spk_arb spk_arb_chk u_arb_chk (
     .rr_uop_q            (rr_uop_q),
     .rr_int_read_q       (rr_int_read_q),
     .rr_fp_read_q        (rr_fp_read_q),
-    .rr_route_q          (rr_route_q)
+    .rr_route_q          (rr_route_q),
+    .ar_hist_q           (ar_hist_q),
+    .rr_hist_q           (rr_hist_q),
+    .ar_uop_q            (ar_uop_q)
 );

@@ -2,7 +2,9 @@
 
 module spk_bypass_chk
   import spk_pkg::*;
-(
+#(
+    parameter int HIST = 4
+) (
     input logic clk,
     input logic rst_n,
 
@@ -18,7 +20,13 @@ module spk_bypass_chk
     input logic     [     NUM_PORTS-1:0] byp_exe_kill_ex,
     input logic     [     NUM_PORTS-1:0] kill_d,
     input logic                          flush_valid_rs,
-    input rob_id_t                       flush_rob_rs
+    input rob_id_t                       flush_rob_rs,
+
+    input logic        [NUM_BUSES-1:0]                wb_valid,
+    input ptag_t       [NUM_BUSES-1:0]                wb_tag,
+    input logic        [     HIST-1:0][NUM_BUSES-1:0] hist_valid_q,
+    input ptag_t       [     HIST-1:0][NUM_BUSES-1:0] hist_tag_q,
+    input hist_route_t [DEC_WIDTH-1:0][  NUM_SRC-1:0] arb_byp_route_rr
 );
 
   localparam int HORIZON = 3;
@@ -59,6 +67,28 @@ module spk_bypass_chk
     end
     for (int b = 0; b < NUM_FP_BUSES; b++) begin
       if (fp_held[b].valid && !rob_older(fp_held[b].rob, flush_rob)) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Find two entries of the result registers and the history with one tag
+  function automatic logic tag_repeated(
+      logic [NUM_BUSES-1:0] valid_wb, ptag_t [NUM_BUSES-1:0] tag_wb,
+      logic [HIST-1:0][NUM_BUSES-1:0] valid_hist, ptag_t [HIST-1:0][NUM_BUSES-1:0] tag_hist);
+    logic  [(HIST+1)*NUM_BUSES-1:0] valid;
+    ptag_t [(HIST+1)*NUM_BUSES-1:0] tag;
+    for (int b = 0; b < NUM_BUSES; b++) begin
+      valid[b] = valid_wb[b];
+      tag[b]   = tag_wb[b];
+      for (int k = 0; k < HIST; k++) begin
+        valid[(k+1)*NUM_BUSES+b] = valid_hist[k][b];
+        tag[(k+1)*NUM_BUSES+b]   = tag_hist[k][b];
+      end
+    end
+    for (int e = 0; e < (HIST + 1) * NUM_BUSES; e++) begin
+      for (int f = 0; f < e; f++) begin
+        if (valid[e] && valid[f] && tag[e] == tag[f]) return 1'b1;
+      end
     end
     return 1'b0;
   endfunction
@@ -131,6 +161,46 @@ module spk_bypass_chk
     else $error("%m: cancel without its load on the port two cycles before");
   end
 
+  // A register is written at most once within the history, so a tag match
+  // never forwards the value of a register's previous owner
+  a_hist_tag_unique :
+  assert property (@(posedge clk) disable iff (!rst_n) !tag_repeated(
+      wb_valid, wb_tag, hist_valid_q, hist_tag_q
+  ))
+  else $error("%m: one register written twice within the history");
+
+  // A restore empties the history, so no squashed result is forwarded
+  a_hist_restore_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) flush_valid_rs |=> hist_valid_q == '0)
+  else $error("%m: history kept across a restore");
+
+  // Each forward names one valid history entry
+  for (genvar s = 0; s < DEC_WIDTH; s++) begin : g_hist_slot
+    for (genvar i = 0; i < NUM_SRC; i++) begin : g_hist_src
+      hist_route_t route;
+      logic entry_valid;
+
+      assign route = arb_byp_route_rr[s][i];
+
+      always_comb begin
+        entry_valid = 1'b0;
+        for (int k = 0; k < HIST; k++) begin
+          for (int b = 0; b < NUM_BUSES; b++) begin
+            entry_valid |= route.level[k] && route.bus[b] && hist_valid_q[k][b];
+          end
+        end
+      end
+
+      a_hist_route_entry :
+      assert property (@(posedge clk) disable iff (!rst_n) route.valid |-> $onehot(
+          route.level
+      ) && $onehot(
+          route.bus
+      ) && entry_valid)
+      else $error("%m: forward from an empty or ambiguous history entry");
+    end
+  end
+
   // No flushed micro-op issued or held as a result after its restore
   for (genvar k = 1; k <= HORIZON; k++) begin : g_after
     a_issue_flushed :
@@ -154,7 +224,9 @@ module spk_bypass_chk
 
 endmodule
 
-bind spk_bypass spk_bypass_chk u_bypass_chk (
+bind spk_bypass spk_bypass_chk #(
+    .HIST(HIST)
+) u_bypass_chk (
     .clk               (clk),
     .rst_n             (rst_n),
     .exe_byp_int_result(exe_byp_int_result),
@@ -169,5 +241,10 @@ bind spk_bypass spk_bypass_chk u_bypass_chk (
     .byp_exe_kill_ex   (byp_exe_kill_ex),
     .kill_d            (kill_d),
     .flush_valid_rs    (rcv_all_restore_rs.valid),
-    .flush_rob_rs      (rcv_all_restore_rs.flush_rob)
+    .flush_rob_rs      (rcv_all_restore_rs.flush_rob),
+    .wb_valid          (wb_valid),
+    .wb_tag            (wb_tag),
+    .hist_valid_q      (hist_valid_q),
+    .hist_tag_q        (hist_tag_q),
+    .arb_byp_route_rr  (arb_byp_route_rr)
 );

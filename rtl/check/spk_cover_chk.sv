@@ -23,6 +23,8 @@ module spk_cover_chk
     input restore_t                                      rcv_all_restore_rs,
     /* verilator lint_on UNUSEDSIGNAL */
     input ren_uop_t    [     DEC_WIDTH-1:0]              arb_dsp_group_rr,
+    input hist_route_t [     DEC_WIDTH-1:0][NUM_SRC-1:0] arb_byp_route_rr,
+    input logic                                          dsp_arb_stall_rr,
     input logic                                          rcv_all_precise_rt,
     input logic        [     NUM_PORTS-1:0]              spk_exe_valid_ex,
     input iss_uop_t    [     NUM_PORTS-1:0]              spk_exe_uop_ex,
@@ -225,6 +227,43 @@ module spk_cover_chk
 
   c_three_read_split :
   cover property (@(posedge clk) disable iff (!checking) |ar_split_view);
+
+  // History forward, and one held in RR past the history depth
+  localparam int HELD_W = 4;
+
+  logic              hist_loaded_rr;
+  logic              rr_held;
+  logic [HELD_W-1:0] hist_held_q;
+
+  always_comb begin
+    hist_loaded_rr = 1'b0;
+    rr_held = 1'b0;
+    for (int s = 0; s < DEC_WIDTH; s++) begin
+      rr_held = rr_held || arb_dsp_group_rr[s].valid;
+      for (int i = 0; i < NUM_SRC; i++) begin
+        hist_loaded_rr = hist_loaded_rr || (arb_byp_route_rr[s][i].valid && arb_dsp_group_rr[s].valid);
+      end
+    end
+    rr_held = rr_held && dsp_arb_stall_rr && !rcv_all_restore_rs.valid;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hist_held_q <= '0;
+    end else if (!rr_held) begin
+      hist_held_q <= '0;
+    end else if (hist_loaded_rr) begin
+      hist_held_q <= 1;
+    end else if (hist_held_q != '0 && hist_held_q != '1) begin
+      hist_held_q <= hist_held_q + 1'b1;
+    end
+  end
+
+  c_hist_forward :
+  cover property (@(posedge clk) disable iff (!checking) hist_loaded_rr);
+
+  c_hist_held :
+  cover property (@(posedge clk) disable iff (!checking) 32'(hist_held_q) > CFG.hist_depth);
 
   // Load-miss cancel with a dependent in each stage
   c_cancel_dep_rn1 :

@@ -13,6 +13,8 @@ module spk_dispatch_chk
     input logic      [ DEC_WIDTH-1:0]                    valid_ds,
     input logic      [ DEC_WIDTH-1:0]                    dsp_all_adv_ds,
     input logic                                          dsp_arb_stall_rr,
+    input logic      [ DEC_WIDTH-1:0]                    valid_rr,
+    input logic      [ DEC_WIDTH-1:0][      NUM_SRC-1:0] arb_dsp_load_rr,
     input iq_write_t [NUM_QUEUES-1:0][MAX_IQ_WRITES-1:0] dsp_iq_write_ds,
     input logic      [NUM_QUEUES-1:0][     IQ_OCC_W-1:0] iq_dsp_count_ds,
     input logic      [ DEC_WIDTH-1:0][   NUM_QUEUES-1:0] target_ds,
@@ -120,6 +122,12 @@ module spk_dispatch_chk
   a_sq_free :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(dsp_rat_sq_free_rn1) <= CFG.sq_entries);
 
+  // Load no operand into a held RR group, whose bank or history read is over
+  a_rr_held_no_load :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      |valid_rr && dsp_arb_stall_rr && !restore_valid_rs |=> arb_dsp_load_rr == '0)
+  else $error("%m: operand loaded while RR is held");
+
   // Fire only a prefix group from RN2
   a_rn2_prefix :
   assert property (@(posedge clk) disable iff (!rst_n) fire_rn2 |-> rn2_first_valid);
@@ -134,6 +142,8 @@ bind spk_dispatch spk_dispatch_chk #(
     .valid_ds           (valid_ds),
     .dsp_all_adv_ds     (dsp_all_adv_ds),
     .dsp_arb_stall_rr   (dsp_arb_stall_rr),
+    .valid_rr           (valid_rr),
+    .arb_dsp_load_rr    (arb_dsp_load_rr),
     .dsp_iq_write_ds    (dsp_iq_write_ds),
     .iq_dsp_count_ds    (iq_dsp_count_ds),
     .target_ds          (target_ds),

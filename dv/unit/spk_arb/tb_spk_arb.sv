@@ -6,6 +6,9 @@ module tb_spk_arb;
   localparam int INT_REGS = CFG_SERVER.int_pregs;
   localparam int FP_REGS = CFG_SERVER.fp_pregs;
   localparam int INIT_BUSES = 4;
+  localparam int HIST = CFG_SERVER.hist_depth;
+  localparam int WRITE_DELAY = 2;
+  localparam int RANDOM_WRITES = 2;
 
   typedef enum int {
     REGS_UNIFORM,
@@ -27,15 +30,25 @@ module tb_spk_arb;
   bank_read_t [NUM_BANKS-1:0][BANK_READ_PORTS-1:0] int_read_rr;
   bank_read_t [NUM_BANKS-1:0][BANK_READ_PORTS-1:0] fp_read_rr;
   read_route_t [DEC_WIDTH-1:0][NUM_SRC-1:0] route_rr;
+  hist_route_t [DEC_WIDTH-1:0][NUM_SRC-1:0] hist_route_rr;
+  logic [DEC_WIDTH-1:0][NUM_SRC-1:0] load_rr;
   ren_uop_t [DEC_WIDTH-1:0] group_rr;
   logic dsp_stall_rr;
   restore_t restore_rs;
 
-  // Register file ports
+  // Register file and history ports
   logic [DEC_WIDTH-1:0][NUM_SRC-1:0][XLEN-1:0] int_value_rr;
   logic [DEC_WIDTH-1:0][NUM_SRC-1:0][XLEN-1:0] fp_value_rr;
+  logic [DEC_WIDTH-1:0][NUM_SRC-1:0][XLEN-1:0] hist_value_rr;
+  result_t [NUM_INT_BUSES-1:0] int_result_ex;
+  result_t [NUM_FP_BUSES-1:0] fp_result_ex;
   result_t [NUM_INT_BUSES-1:0] int_result_wb;
   result_t [NUM_FP_BUSES-1:0] fp_result_wb;
+  hist_tag_t [MAX_HIST_DEPTH-1:0][NUM_BUSES-1:0] hist_rn2;
+  logic [NUM_PORTS-1:0] issue_valid_ex;
+  iss_uop_t [NUM_PORTS-1:0] issue_uop_ex;
+  logic [NUM_LOAD_PORTS-1:0] cancel_is;
+  logic [NUM_PORTS-1:0] kill_ex;
   select_t [NUM_PORTS-1:0] select_is;
   logic [NUM_BANKS-1:0][ROOM_W-1:0] int_room_wb;
   logic [NUM_BANKS-1:0][ROOM_W-1:0] fp_room_wb;
@@ -50,11 +63,14 @@ module tb_spk_arb;
       .dsp_arb_lq_rn2      (lq_rn2),
       .dsp_arb_sq_rn2      (sq_rn2),
       .arb_rat_stall_rn2   (stall_rn2),
+      .byp_arb_hist_rn2    (hist_rn2),
       .arb_all_adv_ar      (adv_ar),
       .arb_perf_conflict_ar(conflict_ar),
       .arb_prf_int_read_rr (int_read_rr),
       .arb_prf_fp_read_rr  (fp_read_rr),
       .arb_prf_route_rr    (route_rr),
+      .arb_byp_route_rr    (hist_route_rr),
+      .arb_dsp_load_rr     (load_rr),
       .arb_dsp_group_rr    (group_rr),
       .dsp_arb_stall_rr    (dsp_stall_rr),
       .rcv_all_restore_rs  (restore_rs)
@@ -94,6 +110,27 @@ module tb_spk_arb;
       .prf_all_room_wb  (fp_room_wb)
   );
 
+  spk_bypass #(
+      .CFG(CFG_SERVER)
+  ) u_bypass (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .exe_byp_int_result(int_result_ex),
+      .exe_byp_fp_result (fp_result_ex),
+      .byp_all_int_wb    (int_result_wb),
+      .byp_all_fp_wb     (fp_result_wb),
+      .byp_arb_hist_rn2  (hist_rn2),
+      .arb_byp_route_rr  (hist_route_rr),
+      .byp_dsp_value_rr  (hist_value_rr),
+      .iq_byp_uop_pl     ('0),
+      .byp_exe_valid_ex  (issue_valid_ex),
+      .byp_exe_uop_ex    (issue_uop_ex),
+      .lsu_byp_cancel_ex ('0),
+      .byp_all_cancel_is (cancel_is),
+      .byp_exe_kill_ex   (kill_ex),
+      .rcv_all_restore_rs(restore_rs)
+  );
+
   initial begin
     clk = 1'b0;
     forever #5 clk = ~clk;
@@ -113,6 +150,34 @@ module tb_spk_arb;
   bit model_stall;
   bit model_rr_accept;
 
+  // History model: the WB cycle of each register's last kept write, the
+  // fire cycle of each AR slot, and the operands RR loads in its next cycle
+  typedef struct {
+    int slot;
+    int src;
+    bit forward;
+    int key;
+  } rr_load_t;
+
+  typedef struct {
+    int bus_cycle;
+    bit fp;
+    int idx;
+    int bus;
+    logic [XLEN-1:0] value;
+  } write_t;
+
+  int last_wb[int];
+  int write_busy[int];
+  int model_ar_fire[DEC_WIDTH];
+  int last_cut_at_fire[DEC_WIDTH];
+  int last_cut;
+  bit last_restore;
+  rr_load_t model_loads[$];
+  rr_load_t next_loads[$];
+  write_t writes[$];
+  int writes_per_cycle;
+
   // Stimulus state
   ren_uop_t [DEC_WIDTH-1:0] next_group;
   bit group_pending;
@@ -129,6 +194,8 @@ module tb_spk_arb;
   int stat_shared;
   int stat_values;
   int stat_restores;
+  int stat_forwards;
+  int stat_aged;
 
   function automatic void fail(string what);
     errors++;
@@ -152,6 +219,26 @@ module tb_spk_arb;
     return source.ready && !source.zero && source.tag.rclass inside {RC_INT, RC_FP};
   endfunction
 
+  // A source found in the history takes no bank port. Its result must have
+  // left the WB registers by the fire cycle, survive every restore since its
+  // write, and still be held in the RR cycle.
+  function automatic bit history_hit(int slot, int src);
+    ren_src_t source = model_ar[slot].src[src];
+    int w;
+    if (!wants_read(source) || !last_wb.exists(reg_key(source))) return 0;
+    w = last_wb[reg_key(source)];
+    return w > last_cut_at_fire[slot] && model_ar_fire[slot] - w >= 1 && cycle + 1 - w <= HIST;
+  endfunction
+
+  function automatic bit history_aged(int slot, int src);
+    ren_src_t source = model_ar[slot].src[src];
+    int w;
+    if (!wants_read(source) || !last_wb.exists(reg_key(source))) return 0;
+    w = last_wb[reg_key(source)];
+    return w > last_cut_at_fire[slot] && model_ar_fire[slot] - w >= 1 &&
+        model_ar_fire[slot] + 2 - w <= HIST && cycle + 1 - w > HIST;
+  endfunction
+
   // Oldest-first grant with read sharing and two ports per bank
   // Slots are tried in order. A slot advances when the distinct registers of
   // it and every older advancing slot fit in two ports per bank. The first
@@ -163,6 +250,7 @@ module tb_spk_arb;
 
     model_split = -1;
     model_conflict = 0;
+    next_loads.delete();
     for (int s = 0; s < DEC_WIDTH; s++) model_adv[s] = 0;
     if (!model_rr_accept) return;
 
@@ -173,7 +261,7 @@ module tb_spk_arb;
       trial = bank_regs;
       for (int i = 0; i < NUM_SRC; i++) begin
         ren_src_t source = model_ar[s].src[i];
-        if (!wants_read(source) || (model_ar_early[s] && i < 2)) continue;
+        if (!wants_read(source) || (model_ar_early[s] && i < 2) || history_hit(s, i)) continue;
         if (!(reg_key(source) inside {trial[reg_bank(source)]})) begin
           trial[reg_bank(source)].push_back(reg_key(source));
           if (trial[reg_bank(source)].size() > BANK_READ_PORTS) fits = 0;
@@ -188,15 +276,31 @@ module tb_spk_arb;
       model_adv[s] = 1;
       older_valid = 1;
     end
+
+    // Note what RR loads in the next cycle
+    next_loads.delete();
+    for (int s = 0; s < DEC_WIDTH; s++) begin
+      for (int i = 0; i < NUM_SRC; i++) begin
+        bit early = model_ar_early[s] && i < 2;
+        if (!model_ar_valid[s] || !wants_read(model_ar[s].src[i])) continue;
+        if ((model_adv[s] && !early) || (model_split == s && i < 2)) begin
+          next_loads.push_back('{s, i, history_hit(s, i), reg_key(model_ar[s].src[i])});
+          if (history_hit(s, i)) stat_forwards++;
+          if (history_aged(s, i)) stat_aged++;
+        end
+      end
+    end
   endfunction
 
   function automatic void model_clock(bit fire, bit restore);
+    model_loads = next_loads;
     if (restore) begin
       for (int s = 0; s < DEC_WIDTH; s++) begin
         model_ar_valid[s] = 0;
         model_ar_early[s] = 0;
         model_rr_valid[s] = 0;
       end
+      model_loads.delete();
       return;
     end
     if (model_rr_accept) begin
@@ -214,6 +318,8 @@ module tb_spk_arb;
     if (model_split >= 0) model_ar_early[model_split] = 1;
     if (fire) begin
       for (int s = 0; s < DEC_WIDTH; s++) begin
+        model_ar_fire[s] = cycle;
+        last_cut_at_fire[s] = last_cut;
         model_ar[s] = group_rn2[s];
         model_ar[s].rob = rob_rn2[s];
         model_ar[s].lq = lq_rn2[s];
@@ -238,12 +344,26 @@ module tb_spk_arb;
       source.tag.idx = PREG_W'(source.tag.rclass == RC_FP ? $urandom_range(FP_REGS - 1, 0) :
                                $urandom_range(INT_REGS - 1, 0));
     endcase
+    if (writes_per_cycle > 0 && source.tag.rclass != RC_NONE && $urandom_range(99, 0) < 40)
+      source.tag.idx = PREG_W'(recent_register(source.tag.rclass == RC_FP, source.tag.idx));
     if (source.tag.rclass == RC_INT && $urandom_range(19, 0) == 0) begin
       source.tag.idx = '0;
       source.zero = 1'b1;
     end
     source.ready = $urandom_range(99, 0) < ready_percent;
+    if (write_busy.exists(reg_key(source)) && write_busy[reg_key(source)] > cycle)
+      source.ready = 1'b0;
     return source;
+  endfunction
+
+  // A register written in the last few cycles, or the given one
+  function automatic int recent_register(bit fp, int fallback);
+    int picks[$];
+    foreach (last_wb[key]) begin
+      if ((key >= 1000) == fp && cycle - last_wb[key] < HIST + 2) picks.push_back(key % 1000);
+    end
+    if (picks.size() == 0) return fallback;
+    return picks[$urandom_range(picks.size()-1, 0)];
   endfunction
 
   function automatic ren_uop_t random_uop(regs_e regs, int ready_percent);
@@ -293,29 +413,121 @@ module tb_spk_arb;
              "RR slot %0d valid %0d, expected %0d", s, group_rr[s].valid, model_rr_valid[s]));
       end else if (model_rr_valid[s]) begin
         if (group_rr[s] !== model_rr[s]) fail($sformatf("RR slot %0d micro-op differs", s));
-        for (int i = 0; i < NUM_SRC; i++) begin
-          ren_src_t source = model_rr[s].src[i];
-          logic [XLEN-1:0] value;
-          logic [XLEN-1:0] expected;
-          if (!wants_read(source)) continue;
-          value = (source.tag.rclass == RC_FP) ? fp_value_rr[s][i] : int_value_rr[s][i];
-          expected = (source.tag.rclass == RC_FP) ? fp_value_model[source.tag.idx] :
-              int_value_model[source.tag.idx];
-          stat_values++;
-          if (value !== expected) begin
-            fail($sformatf(
-                 "RR slot %0d source %0d (p%0d %s): %h, expected %h",
-                 s,
-                 i,
-                 source.tag.idx,
-                 source.tag.rclass.name(),
-                 value,
-                 expected
-                 ));
-          end
-        end
       end
     end
+    check_loads();
+  endfunction
+
+  // Compare the operands RR loads this cycle, and find no other route
+  function automatic void check_loads();
+    bit loaded[DEC_WIDTH][NUM_SRC];
+    foreach (model_loads[n]) begin
+      rr_load_t load = model_loads[n];
+      bit fp = load.key >= 1000;
+      int idx = load.key % 1000;
+      logic [XLEN-1:0] value;
+      logic [XLEN-1:0] expected;
+      loaded[load.slot][load.src] = 1;
+      if (hist_route_rr[load.slot][load.src].valid !== load.forward ||
+          route_rr[load.slot][load.src].valid !== !load.forward) begin
+        fail($sformatf(
+             "RR slot %0d source %0d: bank route %0d, history %0d, expected history %0d",
+             load.slot,
+             load.src,
+             route_rr[load.slot][load.src].valid,
+             hist_route_rr[load.slot][load.src].valid,
+             load.forward
+             ));
+        continue;
+      end
+      value = load.forward ? hist_value_rr[load.slot][load.src] :
+          fp ? fp_value_rr[load.slot][load.src] : int_value_rr[load.slot][load.src];
+      expected = fp ? fp_value_model[idx] : int_value_model[idx];
+      stat_values++;
+      if (value !== expected) begin
+        fail($sformatf(
+             "RR slot %0d source %0d (p%0d %s, %s): %h, expected %h",
+             load.slot,
+             load.src,
+             idx,
+             fp ? "FP" : "INT",
+             load.forward ? "history" : "bank",
+             value,
+             expected
+             ));
+      end
+    end
+    for (int s = 0; s < DEC_WIDTH; s++) begin
+      for (int i = 0; i < NUM_SRC; i++) begin
+        if (!loaded[s][i] && (route_rr[s][i].valid || hist_route_rr[s][i].valid || load_rr[s][i]))
+          fail($sformatf("RR slot %0d source %0d: read routed without a load", s, i));
+        if (loaded[s][i] && !load_rr[s][i])
+          fail($sformatf("RR slot %0d source %0d: load not marked", s, i));
+      end
+    end
+  endfunction
+
+  // Drive this cycle's writes on the result buses, and select new ones
+  // A write is kept unless a restore falls in its bus cycle or the one before.
+  // The register is busy from its select until its WB cycle.
+  function automatic void drive_writes(bit restore);
+    write_t kept[$];
+    int_result_ex = '0;
+    fp_result_ex = '0;
+    select_is = '0;
+    foreach (writes[n]) begin
+      write_t wr = writes[n];
+      int key = (wr.fp ? 1000 : 0) + wr.idx;
+      if (wr.bus_cycle != cycle) begin
+        kept.push_back(wr);
+        continue;
+      end
+      if (wr.fp) begin
+        fp_result_ex[wr.bus].valid = 1'b1;
+        fp_result_ex[wr.bus].dst   = '{rclass: RC_FP, idx: PREG_W'(wr.idx)};
+        fp_result_ex[wr.bus].value = wr.value;
+      end else begin
+        int_result_ex[wr.bus].valid = 1'b1;
+        int_result_ex[wr.bus].dst   = '{rclass: RC_INT, idx: PREG_W'(wr.idx)};
+        int_result_ex[wr.bus].value = wr.value;
+      end
+      if (!restore && !last_restore) begin
+        last_wb[key] = cycle + 1;
+        if (wr.fp) fp_value_model[wr.idx] = wr.value;
+        else int_value_model[wr.idx] = wr.value;
+      end
+    end
+    writes = kept;
+
+    for (int f = 0; f < 2; f++) begin
+      int banks[$];
+      for (int n = 0; n < writes_per_cycle; n++) begin
+        int idx = $urandom_range(f ? FP_REGS - 1 : INT_REGS - 1, 0);
+        int key = (f ? 1000 : 0) + idx;
+        if (register_in_use(key) || (idx % NUM_BANKS) inside {banks}) continue;
+        if (write_busy.exists(key) && write_busy[key] + HIST + 2 > cycle) continue;
+        banks.push_back(idx % NUM_BANKS);
+        write_busy[key] = cycle + WRITE_DELAY + 1;
+        writes.push_back('{cycle + WRITE_DELAY, f, idx, n, {$urandom, $urandom}});
+        select_is[f?INIT_BUSES+n : n] = '{
+            valid: 1'b1,
+            dst: '{rclass: f ? RC_FP : RC_INT, idx: PREG_W'(idx)},
+            latency: 3'd1
+        };
+      end
+    end
+  endfunction
+
+  // A register named by a ready source of the offered group, AR or RR
+  function automatic bit register_in_use(int key);
+    for (int s = 0; s < DEC_WIDTH; s++) begin
+      for (int i = 0; i < NUM_SRC; i++) begin
+        if (group_pending && next_group[s].valid && reg_key(next_group[s].src[i]) == key) return 1;
+        if (model_ar_valid[s] && reg_key(model_ar[s].src[i]) == key) return 1;
+        if (model_rr_valid[s] && reg_key(model_rr[s].src[i]) == key) return 1;
+      end
+    end
+    return 0;
   endfunction
 
   // One cycle: drive, compare, clock the model
@@ -339,6 +551,7 @@ module tb_spk_arb;
     restore_rs = '0;
     restore_rs.valid = restore;
     restore_rs.slot = CKPT_W'($urandom);
+    drive_writes(restore);
 
     // Arbitrate in the model
     model_rr_accept = 1;
@@ -382,6 +595,8 @@ module tb_spk_arb;
     @(posedge clk);
     model_clock(fire, restore);
     if (fire) group_pending = 0;
+    if (restore) last_cut = cycle;
+    last_restore = restore;
     cycle++;
   endtask
 
@@ -531,11 +746,11 @@ module tb_spk_arb;
     for (int base = 0; base < total + 3 * INIT_BUSES; base += INIT_BUSES) begin
       @(negedge clk);
       select_is = '0;
-      int_result_wb = '0;
-      fp_result_wb = '0;
+      int_result_ex = '0;
+      fp_result_ex = '0;
       for (int b = 0; b < INIT_BUSES; b++) begin
         int idx = base + b;
-        int done = idx - 3 * INIT_BUSES;
+        int done = idx - WRITE_DELAY * INIT_BUSES;
         if (idx < INT_REGS) begin
           select_is[b] = '{
               valid: 1'b1,
@@ -552,22 +767,22 @@ module tb_spk_arb;
         end
         if (done >= 0 && done < INT_REGS) begin
           int_value_model[done]  = {$urandom, $urandom};
-          int_result_wb[b].valid = 1'b1;
-          int_result_wb[b].dst   = '{rclass: RC_INT, idx: PREG_W'(done)};
-          int_result_wb[b].value = int_value_model[done];
+          int_result_ex[b].valid = 1'b1;
+          int_result_ex[b].dst   = '{rclass: RC_INT, idx: PREG_W'(done)};
+          int_result_ex[b].value = int_value_model[done];
         end
         if (done >= 0 && done < FP_REGS) begin
           fp_value_model[done]  = {$urandom, $urandom};
-          fp_result_wb[b].valid = 1'b1;
-          fp_result_wb[b].dst   = '{rclass: RC_FP, idx: PREG_W'(done)};
-          fp_result_wb[b].value = fp_value_model[done];
+          fp_result_ex[b].valid = 1'b1;
+          fp_result_ex[b].dst   = '{rclass: RC_FP, idx: PREG_W'(done)};
+          fp_result_ex[b].value = fp_value_model[done];
         end
       end
     end
     @(negedge clk);
     select_is = '0;
-    int_result_wb = '0;
-    fp_result_wb = '0;
+    int_result_ex = '0;
+    fp_result_ex = '0;
     repeat (12) @(negedge clk);
   endtask
 
@@ -588,8 +803,11 @@ module tb_spk_arb;
     dsp_stall_rr = 1'b0;
     restore_rs = '0;
     select_is = '0;
-    int_result_wb = '0;
-    fp_result_wb = '0;
+    int_result_ex = '0;
+    fp_result_ex = '0;
+    writes_per_cycle = 0;
+    last_cut = 0;
+    last_restore = 0;
     for (int s = 0; s < DEC_WIDTH; s++) begin
       model_ar_valid[s] = 0;
       model_ar_early[s] = 0;
@@ -611,7 +829,8 @@ module tb_spk_arb;
     $display("directed: restore in mid-stall");
     directed_restore();
 
-    $display("random: uniform registers");
+    $display("random: uniform registers, %0d writes a cycle in each file", RANDOM_WRITES);
+    writes_per_cycle = RANDOM_WRITES;
     run_random(3000, REGS_UNIFORM, 60, 20, 5);
     $display("  %0d cycles, %0d slots in, %0d conflicts, %0d splits", stat_cycles, stat_slots_in,
              stat_conflicts, stat_splits);
@@ -623,7 +842,10 @@ module tb_spk_arb;
     run_random(3000, REGS_NARROW, 80, 30, 10);
     $display("  %0d cycles, %0d slots in, %0d conflicts, %0d splits", stat_cycles, stat_slots_in,
              stat_conflicts, stat_splits);
+    writes_per_cycle = 0;
     drain();
+    $display("  %0d sources forwarded from the history, %0d aged out in AR", stat_forwards,
+             stat_aged);
 
     $display("reset in mid-traffic");
     for (int k = 0; k < 3; k++) begin
@@ -638,6 +860,8 @@ module tb_spk_arb;
         model_ar_early[s] = 0;
         model_rr_valid[s] = 0;
       end
+      model_loads.delete();
+      last_cut = cycle;
 
       // Offer a group in the first cycle after reset
       if (!group_pending) random_group(REGS_NARROW, 80);
@@ -651,6 +875,8 @@ module tb_spk_arb;
     if (stat_splits == 0) fail("no split read exercised");
     if (stat_shared == 0) fail("no read sharing exercised");
     if (stat_conflicts == 0) fail("no conflict exercised");
+    if (stat_forwards == 0) fail("no history forward exercised");
+    if (stat_aged == 0) fail("no history hit aged out in AR");
     if (errors == 0) begin
       $display("TEST PASSED");
       $finish;

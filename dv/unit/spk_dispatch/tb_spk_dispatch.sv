@@ -36,6 +36,8 @@ module tb_spk_dispatch;
   ren_uop_t [DEC_WIDTH-1:0] arb_dsp_group_rr;
   logic [DEC_WIDTH-1:0][NUM_SRC-1:0][XLEN-1:0] prf_dsp_int_value_rr;
   logic [DEC_WIDTH-1:0][NUM_SRC-1:0][XLEN-1:0] prf_dsp_fp_value_rr;
+  logic [DEC_WIDTH-1:0][NUM_SRC-1:0] arb_dsp_load_rr;
+  logic [DEC_WIDTH-1:0][NUM_SRC-1:0][XLEN-1:0] byp_dsp_value_rr;
   logic dsp_arb_stall_rr;
   opnd_t [DEC_WIDTH-1:0][NUM_SRC-1:0] rdy_dsp_opnd_ds;
   logic [DEC_WIDTH-1:0] dsp_all_adv_ds;
@@ -59,8 +61,10 @@ module tb_spk_dispatch;
       .lsu_dsp_credit_rt   (lsu_dsp_credit_rt),
       .rob_dsp_commit_rt   (rob_dsp_commit_rt),
       .arb_dsp_group_rr    (arb_dsp_group_rr),
+      .arb_dsp_load_rr     (arb_dsp_load_rr),
       .prf_dsp_int_value_rr(prf_dsp_int_value_rr),
       .prf_dsp_fp_value_rr (prf_dsp_fp_value_rr),
+      .byp_dsp_value_rr    (byp_dsp_value_rr),
       .dsp_arb_stall_rr    (dsp_arb_stall_rr),
       .rdy_dsp_opnd_ds     (rdy_dsp_opnd_ds),
       .dsp_all_adv_ds      (dsp_all_adv_ds),
@@ -86,6 +90,8 @@ module tb_spk_dispatch;
   bit ds_valid[DEC_WIDTH];
   ren_uop_t ds_uop[DEC_WIDTH];
   logic [XLEN-1:0] ds_value[DEC_WIDTH][NUM_SRC];
+  logic [XLEN-1:0] rr_value[DEC_WIDTH][NUM_SRC];
+  bit rr_new;
   int occupancy[NUM_Q];
   int drain_percent[NUM_Q];
   bit occupancy_frozen;
@@ -190,16 +196,16 @@ module tb_spk_dispatch;
   // slot order up to its write limit and its free entries, and the first micro-op that does
   // not fit waits with every younger one.
   task automatic expect_dispatch(output bit adv[DEC_WIDTH], output int target[DEC_WIDTH]);
-    int arrivals [NUM_Q];
+    int arrivals  [NUM_Q];
     int emptier;
     int alu_seen;
     bit older_ok;
     bit alternate;
     foreach (arrivals[q]) arrivals[q] = 0;
-    emptier  = occupancy[1] < occupancy[0] ? 1 : 0;
+    emptier   = occupancy[1] < occupancy[0] ? 1 : 0;
     alternate = occupancy[0] < Q_ENTRIES[0] && occupancy[1] < Q_ENTRIES[1];
-    alu_seen = 0;
-    older_ok = 1;
+    alu_seen  = 0;
+    older_ok  = 1;
     for (int s = 0; s < DEC_WIDTH; s++) begin
       bit queued;
       bit fit;
@@ -260,10 +266,24 @@ module tb_spk_dispatch;
       uop.sq = SQ_W'($urandom_range(0, 31));
       arb_dsp_group_rr[s] = uop;
       for (int i = 0; i < NUM_SRC; i++) begin
-        prf_dsp_int_value_rr[s][i] = {$urandom(), $urandom()};
-        prf_dsp_fp_value_rr[s][i]  = {$urandom(), $urandom()};
+        logic [XLEN-1:0] value;
+        bit from_history;
+        value = {$urandom(), $urandom()};
+        from_history = $urandom_range(0, 99) < 30;
+        prf_dsp_int_value_rr[s][i] = '0;
+        prf_dsp_fp_value_rr[s][i] = '0;
+        byp_dsp_value_rr[s][i] = '0;
+        arb_dsp_load_rr[s][i] = uop.valid && uop.src[i].ready && !uop.src[i].zero &&
+            uop.src[i].tag.rclass != RC_NONE;
+        if (arb_dsp_load_rr[s][i]) begin
+          if (from_history) byp_dsp_value_rr[s][i] = value;
+          else if (uop.src[i].tag.rclass == RC_FP) prf_dsp_fp_value_rr[s][i] = value;
+          else prf_dsp_int_value_rr[s][i] = value;
+        end
+        rr_value[s][i] = value;
       end
     end
+    rr_new = 1;
     directed_group.delete();
   endfunction
 
@@ -462,8 +482,20 @@ module tb_spk_dispatch;
         };
       end
     end
+    // Show garbage and no route while RR is held, as the banks and the history do
+    rr_new = 0;
     if (rr_off) arb_dsp_group_rr = '0;
     else if (want_rr) make_rr_group();
+    if (!rr_new) begin
+      arb_dsp_load_rr = '0;
+      for (int s = 0; s < DEC_WIDTH; s++) begin
+        for (int i = 0; i < NUM_SRC; i++) begin
+          prf_dsp_int_value_rr[s][i] = {$urandom(), $urandom()};
+          prf_dsp_fp_value_rr[s][i]  = {$urandom(), $urandom()};
+          byp_dsp_value_rr[s][i]     = {$urandom(), $urandom()};
+        end
+      end
+    end
     if (want_rn2) make_rn2_group();
     if (clear_rn2) rat_all_group_rn2 = '0;
     clear_rn2 = 0;
@@ -588,10 +620,7 @@ module tb_spk_dispatch;
       for (int s = 0; s < DEC_WIDTH; s++) begin
         ds_valid[s] = arb_dsp_group_rr[s].valid;
         ds_uop[s]   = arb_dsp_group_rr[s];
-        for (int i = 0; i < NUM_SRC; i++) begin
-          ds_value[s][i] = arb_dsp_group_rr[s].src[i].tag.rclass == RC_FP ?
-              prf_dsp_fp_value_rr[s][i] : prf_dsp_int_value_rr[s][i];
-        end
+        for (int i = 0; i < NUM_SRC; i++) ds_value[s][i] = rr_value[s][i];
       end
       want_rr = 1;
     end
@@ -833,6 +862,8 @@ module tb_spk_dispatch;
     arb_dsp_group_rr = '0;
     prf_dsp_int_value_rr = '0;
     prf_dsp_fp_value_rr = '0;
+    arb_dsp_load_rr = '0;
+    byp_dsp_value_rr = '0;
     want_rr = 1;
     want_rn2 = 1;
     clear_rn2 = 0;
