@@ -31,10 +31,12 @@ Pipeline
      - map write, checkpoint copies, ROB and LSQ allocation
    * - AR
      - ``spk_arb``
-     - bank arbitration of ready sources, prefix advance
+     - bank arbitration of ready sources that the result history does not
+       hold, prefix advance
    * - RR
-     - ``spk_arb``, ``spk_prf``
-     - bank read with write-queue forwarding
+     - ``spk_arb``, ``spk_prf``, ``spk_bypass``, ``spk_dispatch``
+     - bank read with write-queue forwarding, history forward, operand
+       register load
    * - DS
      - ``spk_dispatch``, ``spk_ready``
      - steering, queue write, prefix advance
@@ -124,17 +126,29 @@ stages is younger than any restore point.
      - slot s of AR moves to RR at the end of the cycle
    * - ``arb_prf_int_read_rr``, ``arb_prf_fp_read_rr``
      - row read on each bank port in RR
+   * - ``byp_arb_hist_rn2[k][b]``
+     - tag of the result that bus b wrote back k + 1 cycles ago, for the
+       history compare of the RN2 sources
    * - ``arb_prf_route_rr[s][i]``
-     - bank and port that deliver source i of slot s in RR (valid for ready,
-       non-zero sources)
+     - bank and port that deliver source i of slot s, valid only in the first
+       RR cycle of the source
+   * - ``arb_byp_route_rr[s][i]``
+     - history level and bus that deliver source i of slot s, valid only in
+       the first RR cycle of the source
+   * - ``arb_dsp_load_rr[s][i]``
+     - source i of slot s takes its operand this cycle, from a bank or from
+       the history
    * - ``prf_dsp_int_value_rr``, ``prf_dsp_fp_value_rr``
-     - value of each routed source, from the bank or its write queue
+     - value of each routed source, from the bank or its write queue, zero
+       where no route of the file is valid
+   * - ``byp_dsp_value_rr``
+     - value of each source routed to the history, zero elsewhere
    * - ``arb_dsp_group_rr``, ``dsp_arb_stall_rr``
      - the RR register, and DS not taking it this cycle
    * - ``rdy_dsp_opnd_ds[s][i]``
      - snoop state of source i of DS slot s, including the broadcasts and
        result registers of this cycle. Sources that were ready at rename are
-       filled by dispatch from the bank read
+       filled by dispatch from the RR operand register
    * - ``dsp_all_adv_ds[s]``
      - slot s of DS is written to a queue this cycle
    * - ``dsp_iq_write_ds[q][k]``
@@ -385,6 +399,52 @@ That restore differs from a slot restore in three ways:
   the micro-op after the serializing one, which is then the head). Micro-ops
   after the committed checkpoint can have retired one by one, so a restart
   after the checkpoint would run them again.
+
+Banked read
+-----------
+
+Each file has eight banks of two read ports. AR grants the ready sources of
+its slots oldest first, and a slot advances when all its reads are granted
+and every older slot advances. Reads of one register share a port. A slot
+whose sources need three registers in one bank reads sources 0 and 1 in its
+first cycle as the oldest slot and source 2 in the next.
+
+A ready source whose result was written back in the last few cycles takes
+no bank port. ``spk_bypass`` shifts the result registers of every bus that
+writes a register into a history of ``CFG.hist_depth`` levels, which you can
+set from 3 to 4 (4 in ``CFG_SERVER``). Level k holds the results written back
+k cycles before, with their tags. Filtered results enter the history like any
+other, and a restore empties it.
+
+RN1 looks sources up against the result registers of its own cycle, so a
+ready source's result is at least one level deep in RN2 and three levels
+deep in RR. In RN2, ``spk_arb`` compares each ready source with levels 1 to
+``hist_depth - 2`` and loads the match into AR as the level the entry will
+have in RR, with its bus. Each cycle that the slot waits in AR moves the
+level up by one. A match that would pass ``hist_depth`` is dropped, and the
+source then requests its bank like any other. The compare sits in RN2 and
+AR reads one registered bit per source, so the history adds nothing to the
+arbitration path. In RR the history value is picked by the registered level
+and bus through one AND-OR level.
+
+With a depth of 4 the history holds the results that were on a bus 3 or 4
+cycles before AR, and no ready source can be younger. In ``rand_stream``
+with seed 11 these are 13.1% of the ready reads (6.8% at 3 cycles and 6.3%
+at 4), and the bank-conflict stall rate falls from 1.28% to 0.75% of rename
+cycles.
+
+Bank reads and history routes are valid only in the first RR cycle of a
+source. ``spk_dispatch`` keeps each operand in its RR operand register from
+that cycle, and DS takes the operands from that register or, if it takes
+the group in the same cycle, from the read itself. A group held in RR by DS
+therefore does not read again, which matters because a history entry can
+age out while RR is held. The early pair of a split read is kept the same
+way.
+
+Tags in the history are unique. A register that is freed and allocated
+again is written by its next owner at least 9 cycles after the free, longer
+than the history lasts, so a tag match never returns the value of the
+previous owner. A checker asserts this.
 
 Steering
 --------

@@ -61,7 +61,9 @@ at the top level.
        at retire, no register lost or handed out twice
    * - ``spk_arb``
      - oldest-first grants, read sharing, partial advance, the
-       three-reads-in-one-bank case over two cycles
+       three-reads-in-one-bank case over two cycles, history forwards from
+       ``spk_bypass`` and hits that age out while AR waits, every operand
+       routed only in its first RR cycle
    * - ``spk_prf_bank``
      - write order with a full queue, youngest-match forwarding, the room
        count, three or more writes to one bank while its queue is full
@@ -999,6 +1001,8 @@ The cover points below must each be hit at least once over the suite:
   stalled for a checkpoint slot,
 * a bank conflict that holds back a younger slot, and a three-read slot in
   one bank,
+* a source forwarded from the result history, and one held in RR by DS for
+  more cycles than the history depth,
 * a write queue at 8 entries with three new results for its bank,
 * a load-miss cancel with a dependent in each stage from RN1 to DS,
 * a filtered write and a write kept only by a checkpoint of the same cycle,
@@ -1018,7 +1022,7 @@ checkers, so that Verilator counts its hits in the coverage data:
   ``spk_live_file`` and counts a kept write whose register, from the next
   cycle on, only the checkpoint taken in its cycle names.
 
-``dv/coverage/cover_points.txt`` lists the 32 properties with the case that
+``dv/coverage/cover_points.txt`` lists the 34 properties with the case that
 each stands for. A load-miss cancel is matched to the load issued on the
 same port two cycles earlier with the same ROB id, and a dependent is a
 micro-op in the stage with a source that names the load's destination. The

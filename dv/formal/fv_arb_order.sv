@@ -26,6 +26,8 @@ module fv_arb_order
   read_route_t [DEC_WIDTH-1:0][        NUM_SRC-1:0] route_rr;
   ren_uop_t    [DEC_WIDTH-1:0]                      group_rr;
   restore_t                                         restore_rs;
+  hist_route_t [DEC_WIDTH-1:0][        NUM_SRC-1:0] hist_route_rr;
+  logic        [DEC_WIDTH-1:0][        NUM_SRC-1:0] load_rr;
 
   // Present a prefix of valid slots with free sources
   always_comb begin
@@ -53,11 +55,14 @@ module fv_arb_order
       .dsp_arb_lq_rn2      ('0),
       .dsp_arb_sq_rn2      ('0),
       .arb_rat_stall_rn2   (stall_rn2),
+      .byp_arb_hist_rn2    ('0),
       .arb_all_adv_ar      (adv_ar),
       .arb_perf_conflict_ar(conflict_ar),
       .arb_prf_int_read_rr (int_read_rr),
       .arb_prf_fp_read_rr  (fp_read_rr),
       .arb_prf_route_rr    (route_rr),
+      .arb_byp_route_rr    (hist_route_rr),
+      .arb_dsp_load_rr     (load_rr),
       .arb_dsp_group_rr    (group_rr),
       .dsp_arb_stall_rr    (any_stall_rr),
       .rcv_all_restore_rs  (restore_rs)

@@ -115,6 +115,10 @@ module tb_spk_iq;
     end
   end
 
+  // History outputs of the bypass, which no queue reads
+  hist_tag_t [MAX_HIST_DEPTH-1:0][NUM_BUSES-1:0] byp_hist_rn2;
+  logic [DEC_WIDTH-1:0][NUM_SRC-1:0][XLEN-1:0] byp_hist_value_rr;
+
   spk_bypass #(
       .CFG(CFG_SERVER)
   ) u_bypass (
@@ -124,6 +128,9 @@ module tb_spk_iq;
       .exe_byp_fp_result (exe_fp_result),
       .byp_all_int_wb    (byp_all_int_wb),
       .byp_all_fp_wb     (byp_all_fp_wb),
+      .byp_arb_hist_rn2  (byp_hist_rn2),
+      .arb_byp_route_rr  ('0),
+      .byp_dsp_value_rr  (byp_hist_value_rr),
       .iq_byp_uop_pl     (iq_byp_uop_pl),
       .byp_exe_valid_ex  (byp_exe_valid_ex),
       .byp_exe_uop_ex    (byp_exe_uop_ex),
