@@ -424,8 +424,8 @@ have in RR, with its bus. Each cycle that the slot waits in AR moves the
 level up by one. A match that would pass ``hist_depth`` is dropped, and the
 source then requests its bank like any other. The compare sits in RN2 and
 AR reads one registered bit per source, so the history adds nothing to the
-arbitration path. In RR the history value is picked by the registered level
-and bus through one AND-OR level.
+arbitration path. In RR the history value is picked from levels 3 to
+``hist_depth`` by the registered level and bus through one AND-OR level.
 
 With a depth of 4 the history holds the results that were on a bus 3 or 4
 cycles before AR, and no ready source can be younger. In ``rand_stream``

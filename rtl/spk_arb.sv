@@ -112,7 +112,7 @@ module spk_arb
         source = rat_all_group_rn2[slot].src[src];
         wanted = source.ready && !source.zero && (source.tag.rclass inside {RC_INT, RC_FP});
         hist_rn2[slot][src] = '0;
-        for (int level = 1; level <= HIST - 2; level++) begin
+        for (int level = HIST_FIRST_LEVEL - 2; level <= HIST - 2; level++) begin
           for (int b = 0; b < NUM_BUSES; b++) begin
             if (wanted && byp_arb_hist_rn2[level-1][b].valid &&
                 byp_arb_hist_rn2[level-1][b].tag == source.tag) begin

@@ -16,9 +16,12 @@ module spk_bypass
     output result_t [NUM_INT_BUSES-1:0] byp_all_int_wb,
     output result_t [ NUM_FP_BUSES-1:0] byp_all_fp_wb,
 
-    // History tags for the forward compare, and the forward into RR
+    // History tags for the forward compare, and the forward into RR, whose
+    // levels below HIST_FIRST_LEVEL are never set
     output hist_tag_t   [MAX_HIST_DEPTH-1:0][NUM_BUSES-1:0]           byp_arb_hist_rn2,
+    /* verilator lint_off UNUSEDSIGNAL */
     input  hist_route_t [     DEC_WIDTH-1:0][  NUM_SRC-1:0]           arb_byp_route_rr,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic        [     DEC_WIDTH-1:0][  NUM_SRC-1:0][XLEN-1:0] byp_dsp_value_rr,
 
     // Issue registers
@@ -211,7 +214,7 @@ module spk_bypass
 
         route = arb_byp_route_rr[s][i];
         byp_dsp_value_rr[s][i] = '0;
-        for (int k = 0; k < HIST; k++) begin
+        for (int k = HIST_FIRST_LEVEL - 1; k < HIST; k++) begin
           for (int b = 0; b < NUM_BUSES; b++) begin
             if (route.valid && route.level[k] && route.bus[b]) begin
               byp_dsp_value_rr[s][i] |= hist_value_q[k][b];

@@ -49,6 +49,10 @@ package spk_pkg;
   localparam int MAX_SLOTS = 33;
   localparam int MAX_HIST_DEPTH = 4;
 
+  // RN1 finds a source ready once its result is in the WB registers, so in RR
+  // the result of a ready source is at least three levels into the history
+  localparam int HIST_FIRST_LEVEL = 3;
+
   // Configuration
   typedef struct packed {
     int unsigned int_pregs;

@@ -125,7 +125,8 @@ module spk_arb_chk
           rr_hist_q[slot][src].level
       ) && $onehot(
           rr_hist_q[slot][src].bus
-      ) && ((source.tag.rclass == RC_FP) == (rr_hist_q[slot][src].bus[NUM_INT_BUSES-1:0] == '0)))
+      ) && ((source.tag.rclass == RC_FP) == (rr_hist_q[slot][src].bus[NUM_INT_BUSES-1:0] == '0)) &&
+          rr_hist_q[slot][src].level[HIST_FIRST_LEVEL-2:0] == '0)
       else $error("slot %0d source %0d: forward of the wrong class or entry", slot, src);
 
       // Keep history hits in AR on ready sources with a register
