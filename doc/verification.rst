@@ -61,7 +61,9 @@ at the top level.
        at retire, no register lost or handed out twice
    * - ``spk_arb``
      - oldest-first grants, read sharing, partial advance, the
-       three-reads-in-one-bank case over two cycles
+       three-reads-in-one-bank case over two cycles, history forwards from
+       ``spk_bypass`` and hits that age out while AR waits, every operand
+       routed only in its first RR cycle
    * - ``spk_prf_bank``
      - write order with a full queue, youngest-match forwarding, the room
        count, three or more writes to one bank while its queue is full
@@ -1005,6 +1007,8 @@ The cover points below must each be hit at least once over the suite:
   stalled for a checkpoint slot,
 * a bank conflict that holds back a younger slot, and a three-read slot in
   one bank,
+* a source forwarded from the result history, and one held in RR by DS for
+  more cycles than the history depth,
 * a write queue at 8 entries with three new results for its bank,
 * a load-miss cancel with a dependent in each stage from RN1 to DS,
 * a filtered write and a write kept only by a checkpoint of the same cycle,
