@@ -139,8 +139,11 @@ module spk_rat
   logic         [         DEC_WIDTH-1:0]                head_load_rn1;
   logic         [         DEC_WIDTH-1:0]                head_store_rn1;
   logic         [         DEC_WIDTH-1:0]                head_natural_rn1;
+  logic         [         DEC_WIDTH-1:0]                head_cap_rn1;
   logic         [         DEC_WIDTH-1:0]                head_forced_rn1;
   logic         [         DEC_WIDTH-1:0]                head_need_rn1;
+  logic         [         DEC_WIDTH-1:0]                head_branch_rn1;
+  logic         [         DEC_WIDTH-1:0]                head_must_rn1;
   group_count_t [         DEC_WIDTH-1:0]                head_ckpt_before_rn1;
 
   // RN1 rename
@@ -160,12 +163,17 @@ module spk_rat
   slot_t                                                slot_room_rn1;
   logic         [               ROB_W:0]                rob_room_rn1;
   group_count_t                                         ckpt_limit_rn1;
+  logic         [     MAX_REGION_ENDS:0][DEC_WIDTH-1:0] commit_fit_rn1;
+  logic         [     MAX_REGION_ENDS:0][DEC_WIDTH-1:0] commit_bind_rn1;
+  logic         [         DEC_WIDTH-1:0]                slot_fit_rn1;
+  logic         [         DEC_WIDTH-1:0]                slot_bind_rn1;
   logic         [         DEC_WIDTH-1:0]                slot_ok_rn1;
   logic         [         DEC_WIDTH-1:0]                slot_rob_ok_rn1;
   logic         [         DEC_WIDTH-1:0]                slot_ckpt_ok_rn1;
   logic         [         DEC_WIDTH-1:0]                take_rn1;
   logic         [           COUNT_W-1:0]                take_count_rn1;
   logic         [         DEC_WIDTH-1:0]                take_last_rn1;
+  logic         [         DEC_WIDTH-1:0]                head_taker_rn1;
   logic         [         DEC_WIDTH-1:0]                take_ckpt_rn1;
   ckpt_count_t                                          alloc_count_rn1;
   slot_t        [MAX_CKPT_PER_GROUP-1:0]                ckpt_slot_rn1;
@@ -239,14 +247,25 @@ module spk_rat
   // Force a checkpoint on the micro-op that fills the open region
   always_comb begin
     for (int s = 0; s < DEC_WIDTH; s++) begin
-      head_forced_rn1[s] = 1'b0;
+      head_cap_rn1[s] = 1'b0;
       if (REGION_MAX - 1 - s >= 0) begin
-        head_forced_rn1[s] = head_valid_rn1[s] &&
-            region_rn1 == region_t'(REGION_MAX - 1 - s) &&
-            (head_natural_rn1 & DEC_WIDTH'((1 << s) - 1)) == '0;
+        head_cap_rn1[s] = head_valid_rn1[s] && region_rn1 == region_t'(REGION_MAX - 1 - s);
       end
+      head_forced_rn1[s] = head_cap_rn1[s] && (head_natural_rn1 & DEC_WIDTH'((1 << s) - 1)) == '0;
     end
     head_need_rn1 = head_natural_rn1 | head_forced_rn1;
+  end
+
+  // Let a branch bind when no slot is left, unless it closes a region
+  always_comb begin
+    for (int s = 0; s < DEC_WIDTH; s++) begin
+      head_branch_rn1[s] = head_valid_rn1[s] &&
+          dq_rat_head_rn1[s].uclass inside {UC_BRANCH, UC_JALR} && !head_forced_rn1[s];
+      if (s + 1 < DEC_WIDTH) begin
+        head_branch_rn1[s] &= !(head_valid_rn1[s+1] && dq_rat_head_rn1[s+1].uclass == UC_SYS);
+      end
+    end
+    head_must_rn1 = head_need_rn1 & ~head_branch_rn1;
   end
 
   // Count checkpoints ahead of each slot
@@ -370,6 +389,30 @@ module spk_rat
   assign ckpt_limit_rn1 = (slot_room_rn1 >= slot_t'(MAX_CKPT_PER_GROUP)) ?
       group_count_t'(MAX_CKPT_PER_GROUP) : group_count_t'(slot_room_rn1);
 
+  // Judge every slot against each possible commit count, then select by the
+  // count. The commit list arrives late, so it only drives the final select.
+  always_comb begin
+    for (int c = 0; c <= MAX_REGION_ENDS; c++) begin
+      slot_t        room;
+      group_count_t limit;
+      room = rat_free_q + slot_t'(c);
+      limit = (room >= slot_t'(MAX_CKPT_PER_GROUP)) ? group_count_t'(MAX_CKPT_PER_GROUP) :
+          group_count_t'(room);
+      for (int s = 0; s < DEC_WIDTH; s++) begin
+        commit_fit_rn1[c][s]  = head_ckpt_before_rn1[s] < limit;
+        commit_bind_rn1[c][s] = !head_must_rn1[s] && !(room == '0 && head_cap_rn1[s]);
+      end
+    end
+    slot_fit_rn1  = commit_fit_rn1[0];
+    slot_bind_rn1 = commit_bind_rn1[0];
+    for (int c = 1; c <= MAX_REGION_ENDS; c++) begin
+      if (commit_count_rt == ckpt_count_t'(c)) begin
+        slot_fit_rn1  = commit_fit_rn1[c];
+        slot_bind_rn1 = commit_bind_rn1[c];
+      end
+    end
+  end
+
   // Offer the ROB entries that retire this cycle as well
   assign rob_room_rn1 = rob_rat_free_rn1 + (ROB_W + 1)'(retire_count_rt);
 
@@ -379,7 +422,6 @@ module spk_rat
     for (int s = 0; s < DEC_WIDTH; s++) begin
       group_count_t loads;
       group_count_t stores;
-      group_count_t ckpts;
       loads  = '0;
       stores = '0;
       for (int j = 0; j <= s; j++) begin
@@ -387,10 +429,8 @@ module spk_rat
         stores += group_count_t'(head_store_rn1[j]);
       end
 
-      // A close request puts a checkpoint on the youngest slot taken
-      ckpts = head_ckpt_before_rn1[s] + group_count_t'(rob_rat_close_req_rt || head_need_rn1[s]);
-
-      slot_ckpt_ok_rn1[s] = ckpts <= ckpt_limit_rn1;
+      // A close request puts a checkpoint on the youngest slot taken, so no slot may bind
+      slot_ckpt_ok_rn1[s] = slot_fit_rn1[s] || (slot_bind_rn1[s] && !rob_rat_close_req_rt);
       slot_rob_ok_rn1[s] = (ROB_W + 1)'(s + 1) <= rob_room_rn1;
       slot_lsq_ok_rn1[s] = (LQ_W + 1)'(loads) <= dsp_rat_lq_free_rn1 &&
           (SQ_W + 1)'(stores) <= dsp_rat_sq_free_rn1;
@@ -417,8 +457,11 @@ module spk_rat
   // Mark checkpoint takers among the taken slots
   assign take_last_rn1   = take_rn1 & ~(take_rn1 >> 1);
 
+  assign head_taker_rn1  = head_need_rn1 & slot_fit_rn1;
+
   always_comb begin
-    take_ckpt_rn1 = take_rn1 & (head_need_rn1 | (take_last_rn1 & {DEC_WIDTH{rob_rat_close_req_rt}}));
+    take_ckpt_rn1 = take_rn1 &
+        (head_taker_rn1 | (take_last_rn1 & {DEC_WIDTH{rob_rat_close_req_rt}}));
     alloc_count_rn1 = '0;
     for (int s = 0; s < DEC_WIDTH; s++) begin
       alloc_count_rn1 += ckpt_count_t'(take_ckpt_rn1[s]);
@@ -454,12 +497,14 @@ module spk_rat
     end
   end
 
-  // A slot past the group limit is never taken, so its bound is left at the last slot
+  // Bind to the youngest slot that the group takes ahead of this one
   always_comb begin
     for (int s = 0; s < DEC_WIDTH; s++) begin
       rat_fl_bound_rn1[s] = rat_young_q;
       for (int k = 0; k < MAX_CKPT_PER_GROUP; k++) begin
-        if (head_ckpt_before_rn1[s] > group_count_t'(k)) rat_fl_bound_rn1[s] = ckpt_slot_rn1[k];
+        if (head_ckpt_before_rn1[s] > group_count_t'(k) && ckpt_limit_rn1 > group_count_t'(k)) begin
+          rat_fl_bound_rn1[s] = ckpt_slot_rn1[k];
+        end
       end
     end
   end
@@ -469,7 +514,7 @@ module spk_rat
     region_t length;
     length = region_rn1;
     for (int s = 0; s < DEC_WIDTH; s++) begin
-      length = head_need_rn1[s] ? '0 : length + 1'b1;
+      length = head_taker_rn1[s] ? '0 : length + 1'b1;
       region_after_rn1[s] = length;
     end
   end

@@ -48,20 +48,31 @@ module spk_rat_chk
   logic                 rn2_busy;
   logic                 alloc_in_order;
   logic                 bound_nearest;
+  logic                 branch_bind;
   logic                 sys_alone;
 
   // Walk the taken group in slot order to check its allocations and UC_SYS regions
   always_comb begin
     slot_t expected;
     slot_t nearest;
+    int    room;
+    int    taken;
     expected = rat_tail_q;
     nearest = rat_young_q;
+    room = int'(rat_free_q) + $countones(rob_all_commit_rt.valid);
+    taken = 0;
     alloc_in_order = 1'b1;
     bound_nearest = 1'b1;
+    branch_bind = 1'b1;
     sys_alone = 1'b1;
     for (int s = 0; s < DEC_WIDTH; s++) begin
       rn2_ckpt[s] = rat_all_group_rn2[s].valid && rat_all_group_rn2[s].ckpt_valid;
       if (rat_fl_take_rn1[s]) bound_nearest &= group_next_rn1[s].bound == nearest;
+      if (rat_fl_take_rn1[s] && dq_rat_head_rn1[s].uclass inside {UC_BRANCH, UC_JALR} &&
+          !take_ckpt_rn1[s]) begin
+        branch_bind &= taken == MAX_CKPT_PER_GROUP || taken == room;
+      end
+      taken += int'(take_ckpt_rn1[s]);
       if (take_ckpt_rn1[s]) begin
         alloc_in_order &= group_next_rn1[s].ckpt == expected && expected != committed_next_rt;
         nearest  = expected;
@@ -113,6 +124,10 @@ module spk_rat_chk
   // Every taken micro-op binds to the nearest older checkpoint, which can be one of its own group
   a_bound_nearest :
   assert property (@(posedge clk) disable iff (!rst_n) bound_nearest);
+
+  // A branch goes without a checkpoint only when no slot is free or its group took three
+  a_branch_bind :
+  assert property (@(posedge clk) disable iff (!rst_n) branch_bind);
 
   a_alloc_room :
   assert property (@(posedge clk) disable iff (!rst_n) $countones(

@@ -27,7 +27,8 @@ module tb_rat_bench
     M_FORCED,
     M_SYS,
     M_RESTORE,
-    M_DRAIN
+    M_DRAIN,
+    M_BIND
   } mode_e;
 
   typedef struct {
@@ -39,6 +40,9 @@ module tb_rat_bench
     bit ckpt;
     int slot;
     bit sys;
+    bit binds;
+    int bound;
+    int id;
   } rob_ent_t;
 
   typedef int map_t[2][LREGS];
@@ -141,6 +145,7 @@ module tb_rat_bench
   int       stall_pct;
   int       room_pct;
   int       restore_pct;
+  int       retire_pct;
   int       close_pct;
   int       fail_pct;
   int       cycle;
@@ -171,6 +176,14 @@ module tb_rat_bench
   int       cov_first_after_reset;
   int       cov_restore_reset_map;
   int       cov_drained_open;
+  int       cov_bind_fourth;
+  int       cov_bind_ran_out;
+  int       cov_bind_no_slot;
+  int       cov_bind_then_held;
+  int       cov_sys_held;
+  int       cov_forced_held;
+  int       cov_restore_bound_live;
+  int       cov_restore_bound_committed;
 
   // Checkpoint positions of three-taker groups, one pattern per block of six micro-ops
   int       patterns                     [        $];
@@ -182,6 +195,11 @@ module tb_rat_bench
   int       aim_slot;
   int       aim_mask;
   int       aim_k;
+
+  // Restore to the bound checkpoint of one bound branch
+  bit       aim_bind_valid;
+  bit       aim_bind_wait;
+  int       aim_bind_id;
 
   // Restore chosen for this cycle
   bit       r_valid;
@@ -227,6 +245,7 @@ module tb_rat_bench
     m_region = 0;
     m_close_valid = 0;
     aim_valid = 0;
+    aim_bind_valid = 0;
     gen_pos = 0;
     m_seq = 1;
     m_rn2_seq = 0;
@@ -263,6 +282,9 @@ module tb_rat_bench
       M_SYS: uop.uclass = (roll < 15) ? UC_SYS : (roll < 90) ? UC_ALU : UC_FPU;
       M_DRAIN:
       uop.uclass = (roll < 4) ? UC_SYS : (roll < 80) ? UC_ALU : (roll < 90) ? UC_LOAD : UC_FPU;
+      M_BIND:
+      uop.uclass = (roll < 35) ? UC_BRANCH : (roll < 45) ? UC_JALR : (roll < 50) ? UC_SYS :
+          (roll < 80) ? UC_ALU : (roll < 90) ? UC_LOAD : UC_STORE;
       default: begin
         uop.uclass = uclass_e'($urandom_range(12, 0));
       end
@@ -332,7 +354,7 @@ module tb_rat_bench
     rob_all_retire_rt = '0;
     rob_all_commit_rt = '0;
     ends = 0;
-    if (m_rob.size() == 0 || $urandom_range(99, 0) < 20) budget = 0;
+    if (m_rob.size() == 0 || $urandom_range(99, 0) >= retire_pct) budget = 0;
     else budget = precise ? 1 : $urandom_range(DEC_WIDTH, 1);
     last_ckpt = -1;
     for (int e = 0; e < m_rob.size(); e++) if (m_rob[e].ckpt) last_ckpt = e;
@@ -405,6 +427,46 @@ module tb_rat_bench
         return;
       end
       if (!queued) aim_valid = 0;
+    end
+    if (aim_bind_valid && !first_after_reset && !close_commit) begin
+      int hit;
+      bit queued;
+      hit = -1;
+      queued = 0;
+      for (int e = 0; e < m_rob.size(); e++) if (m_rob[e].id == aim_bind_id) hit = e;
+      foreach (m_rn2[k]) if (m_rn2[k].id == aim_bind_id) queued = 1;
+      if (hit >= ret_count) begin
+        int committed;
+        int owner;
+        int bound;
+        bound = m_rob[hit].bound;
+        committed = m_slots[0];
+        for (int k = 0; k < MAX_REGION_ENDS; k++) begin
+          if (rob_all_commit_rt.valid[k]) committed = rob_all_commit_rt.slot[k];
+        end
+        owner = -1;
+        for (int e = ret_count; e < hit; e++)
+        if (m_rob[e].ckpt && m_rob[e].slot == bound) owner = e;
+        if (owner < 0 && bound != committed) fail("bound slot of an aimed branch is not live");
+
+        // Wait for the commit of the bound slot on half of the aims
+        if (owner < 0 && precise) begin
+          aim_bind_valid = 0;
+        end else if ((owner < 0 || !aim_bind_wait) && $urandom_range(99, 0) < 30) begin
+          aim_bind_valid = 0;
+          if (owner < 0) cov_restore_bound_committed++;
+          else cov_restore_bound_live++;
+          r_valid = 1;
+          r_slot = bound;
+          r_rob_keep = (owner < 0) ? ret_count : owner + 1;
+          rcv_all_restore_rs.valid = 1'b1;
+          rcv_all_restore_rs.slot = CKPT_W'(bound);
+          rcv_all_restore_rs.kind = RK_BOUND;
+          return;
+        end
+      end else if (!queued) begin
+        aim_bind_valid = 0;
+      end
     end
     if ($urandom_range(999, 0) >= restore_pct || first_after_reset || close_commit) return;
     committed = m_slots[0];
@@ -500,6 +562,13 @@ module tb_rat_bench
       int present;
       present = ($urandom_range(99, 0) < 85) ? DEC_WIDTH : $urandom_range(DEC_WIDTH, 0);
       if (first_after_reset || mode == M_THREE_CKPTS) present = DEC_WIDTH;
+
+      // Hold a pattern group until three slots are free, because its branches would bind
+      if (mode == M_THREE_CKPTS && !first_after_reset && SLOTS - m_slots.size() + $countones(
+              rob_all_commit_rt.valid
+          ) < MAX_CKPT_PER_GROUP) begin
+        present = 0;
+      end
 
       // Pause the stream now and then under precise retire so the ROB drains
       if (pause > 0) pause--;
@@ -612,6 +681,7 @@ module tb_rat_bench
     int      stores;
     int      ckpts;
     bit      need      [DEC_WIDTH];
+    bit      binds     [DEC_WIDTH];
     bit      forced    [DEC_WIDTH];
     bit      close;
     rclass_e req       [DEC_WIDTH];
@@ -672,27 +742,56 @@ module tb_rat_bench
     ckpts = 0;
     for (int s = 0; s < DEC_WIDTH; s++) begin
       need[s]   = 0;
+      binds[s]  = 0;
       forced[s] = 0;
     end
     if (!r_valid && (!rn2_busy || !arb_rat_stall_rn2) && !sys_wait) begin
       int run;
+      int limit;
+      int branch_ckpts;
+      bit bound_seen;
       run = region;
+      limit = (ckpt_free < MAX_CKPT_PER_GROUP) ? ckpt_free : MAX_CKPT_PER_GROUP;
+      branch_ckpts = 0;
+      bound_seen = 0;
       for (int s = 0; s < DEC_WIDTH; s++) begin
         dec_uop_t uop;
-        int       end_ckpts;
+        bit       branch;
+        bit       serial;
+        bit       at_cap;
         uop = dq_rat_head_rn1[s];
         if (!uop.valid) break;
-        need[s] = class_takes_ckpt(uop.uclass) || (s + 1 < DEC_WIDTH && dq_rat_head_rn1[s+1].valid
-                                                   && dq_rat_head_rn1[s+1].uclass == UC_SYS);
-        if (!need[s] && run + 1 == CFG.region_max) begin
-          need[s]   = 1;
-          forced[s] = 1;
-        end
-        end_ckpts = ckpts + ((rob_rat_close_req_rt || need[s]) ? 1 : 0);
+
+        // Branches take a free slot or bind, the other takers wait for one
+        branch = uop.uclass inside {UC_BRANCH, UC_JALR};
+        serial = uop.uclass == UC_SYS || (s + 1 < DEC_WIDTH && dq_rat_head_rn1[s+1].valid &&
+                                          dq_rat_head_rn1[s+1].uclass == UC_SYS);
+        at_cap = run + 1 == CFG.region_max;
+        forced[s] = at_cap && !branch && !serial;
         if (!avail[s]) break;
-        if (end_ckpts > MAX_CKPT_PER_GROUP || end_ckpts > ckpt_free) begin
-          if (end_ckpts == 3 && ckpt_free == 2) cov_three_two_free++;
-          break;
+        if (serial || at_cap || rob_rat_close_req_rt) begin
+          if (ckpts + 1 > limit) begin
+            if (ckpts == 2 && ckpt_free == 2) cov_three_two_free++;
+            if (ckpt_free == ckpts && !rob_rat_close_req_rt) begin
+              if (serial) cov_sys_held++;
+              else cov_forced_held++;
+              if (bound_seen) cov_bind_then_held++;
+            end
+            break;
+          end
+          need[s] = serial || at_cap || branch;
+        end else if (branch) begin
+          need[s]  = ckpts < limit;
+          binds[s] = !need[s];
+          branch_ckpts += need[s];
+        end
+        if (binds[s]) begin
+          bound_seen = 1;
+          if (branch_ckpts == MAX_CKPT_PER_GROUP && ckpt_free > MAX_CKPT_PER_GROUP) begin
+            cov_bind_fourth++;
+          end
+          if (ckpts == 0) cov_bind_no_slot++;
+          else if (ckpts == ckpt_free) cov_bind_ran_out++;
         end
         if (s + 1 > int'(rob_rat_free_rn1) + ret_count) break;
         if (uop.uclass == UC_LOAD && loads + 1 > int'(dsp_rat_lq_free_rn1)) break;
@@ -771,7 +870,7 @@ module tb_rat_bench
     end
 
     if (take > 0) begin
-      apply_take(take, need, forced, region, rn2_busy ? m_rn2_seq : 0);
+      apply_take(take, need, binds, forced, region, rn2_busy ? m_rn2_seq : 0);
     end else if (close) begin
       m_close_valid = 1;
       m_close_slot  = slot_next(m_slots[$]);
@@ -823,8 +922,8 @@ module tb_rat_bench
     gen_pos = 0;
   endtask
 
-  task automatic apply_take(int take, bit need[DEC_WIDTH], bit forced[DEC_WIDTH], int region,
-                            int rn2_seq);
+  task automatic apply_take(int take, bit need[DEC_WIDTH], bit binds[DEC_WIDTH],
+                            bit forced[DEC_WIDTH], int region, int rn2_seq);
     int run;
     int seq;
     int group_ckpts;
@@ -905,6 +1004,9 @@ module tb_rat_bench
       end
 
       // Checkpoint and bound
+      ent.id = renamed;
+      ent.bound = m_slots[$];
+      ent.binds = binds[s];
       exp.bound = CKPT_W'(m_slots[$]);
       if (int'(rat_fl_bound_rn1[s]) != m_slots[$]) begin
         fail($sformatf("slot %0d bound %0d, expected %0d", s, rat_fl_bound_rn1[s], m_slots[$]));
@@ -925,6 +1027,11 @@ module tb_rat_bench
       end
       if (ent.sys) begin
         if (s > 0) cov_sys_after_ckpt++;
+      end
+      if (binds[s] && mode == M_BIND && !aim_bind_valid && $urandom_range(99, 0) < 50) begin
+        aim_bind_valid = 1;
+        aim_bind_wait = $urandom_range(1, 0);
+        aim_bind_id = ent.id;
       end
       run = need[s] ? 0 : run + 1;
       m_rn2_exp[s] = exp;
@@ -971,6 +1078,7 @@ module tb_rat_bench
     stall_pct = 20;
     room_pct = 90;
     restore_pct = 8;
+    retire_pct = 80;
     close_pct = 60;
     fail_pct = 3;
     case (mode)
@@ -997,6 +1105,13 @@ module tb_rat_bench
       M_DRAIN: begin
         restore_pct = 2;
         precise = 1;
+      end
+      M_BIND: begin
+        stall_pct = 5;
+        room_pct = 100;
+        restore_pct = 2;
+        retire_pct = 25;
+        fail_pct = 0;
       end
       default: ;
     endcase
@@ -1027,7 +1142,8 @@ module tb_rat_bench
         M_FORCED,
         M_SYS,
         M_RESTORE,
-        M_DRAIN
+        M_DRAIN,
+        M_BIND
     };
     while (cycle < CYCLES) begin
       @(negedge clk);
@@ -1044,7 +1160,7 @@ module tb_rat_bench
       in_reset = 0;
       if (cycle % PHASE_CYCLES == 0) begin
         if (cycle / PHASE_CYCLES < order.size()) set_mode(order[cycle/PHASE_CYCLES]);
-        else set_mode(mode_e'($urandom_range(M_DRAIN, 0)));
+        else set_mode(mode_e'($urandom_range(M_BIND, 0)));
       end
       drive_inputs();
       #1;
@@ -1105,6 +1221,16 @@ module tb_rat_bench
     $display("  restore of the reset map soon after reset:              %0d",
              cov_restore_reset_map);
     $display("  open region drained by precise retire:                  %0d", cov_drained_open);
+    $display("  fourth branch bound behind three checkpoints:           %0d", cov_bind_fourth);
+    $display("  branch bound after its group took the last free slot:   %0d", cov_bind_ran_out);
+    $display("  branch bound to an older group with no slot free:       %0d", cov_bind_no_slot);
+    $display("  UC_SYS close held with no slot free:                    %0d", cov_sys_held);
+    $display("  forced checkpoint held with no slot free:               %0d", cov_forced_held);
+    $display("  checkpoint held behind a bound branch of its group:     %0d", cov_bind_then_held);
+    $display("  restore of a live slot bound by a branch:               %0d",
+             cov_restore_bound_live);
+    $display("  restore of a committed slot bound by a branch:          %0d",
+             cov_restore_bound_committed);
     $display("  reset in mid-traffic:                                   %0d", cov_reset_mid);
     $display("  group taken in the first cycle after reset:             %0d",
              cov_first_after_reset);
@@ -1129,6 +1255,15 @@ module tb_rat_bench
     if (cov_restore_fire == 0) missing = {missing, " restore-with-fire"};
     if (cov_restore_reset_map == 0) missing = {missing, " restore-reset-map"};
     if (cov_drained_open == 0) missing = {missing, " drained-region"};
+    if (cov_bind_fourth == 0 || cov_bind_ran_out == 0 || cov_bind_no_slot == 0) begin
+      missing = {missing, " branch-bind"};
+    end
+    if (cov_sys_held == 0 || cov_forced_held == 0 || cov_bind_then_held == 0) begin
+      missing = {missing, " held-without-slot"};
+    end
+    if (cov_restore_bound_live == 0 || cov_restore_bound_committed == 0) begin
+      missing = {missing, " bound-restore"};
+    end
     if (cov_reset_mid == 0 || cov_first_after_reset == 0) missing = {missing, " reset"};
     if (missing != "") begin
       $display("TEST FAILED: rename scenarios not reached:%s", missing);
