@@ -281,10 +281,47 @@ the counts and the speculative live column from slot c, returns the
 allocation vectors of c and every younger slot, and frees every younger slot.
 
 A rename group takes up to three checkpoints (``MAX_CKPT_PER_GROUP``), at any
-slot positions. Branches, ``JALR``, ``UC_SYS`` micro-ops, the micro-op ahead
-of a ``UC_SYS``, forced closes and the close that a request from retire puts
-on the youngest micro-op taken all count as takers. RN1 gives the k-th taker of the group the k-th free slot
-after the youngest one. In RN2 each of the three copies is built from the
+slot positions. RN1 gives the k-th taker of the group the k-th free slot
+after the youngest one. What a taker does when no slot is left for it
+depends on its kind.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Taker
+     - No free slot, or three taken by its group
+   * - conditional branch (``UC_BRANCH``) or ``JALR``
+     - takes no checkpoint, binds, and rename goes on
+   * - ``UC_SYS`` micro-op, and the micro-op ahead of it
+     - waits
+   * - forced close (the micro-op that brings the open region to 32)
+     - waits
+   * - every micro-op of a group that a close request from retire would end
+     - waits
+
+A branch without a checkpoint leaves RN2 with ``ckpt_valid`` clear and
+``bound`` naming the nearest older checkpoint, exactly as a load does. That
+checkpoint can be the third one of its own group, or the youngest slot of an
+older group when no slot was free. From RN2 on the branch is an ordinary
+member of its region. Its ROB entry, allocation vector and live-mask column
+are those of the bound slot, and its mispredict restores the bound slot, so
+the correct-path micro-ops between that slot and the branch run again. The
+first branches of a group take the free slots, so a ``UC_SYS`` or a forced
+close later in the same group can find none left and wait. A branch right
+ahead of a ``UC_SYS``, or one that brings the open region to 32, closes a
+region and waits like the other takers. Bound branches count toward the
+open region, so a long run of them ends in a forced close that waits for a
+slot.
+
+RN1 stops the group before the first waiting taker, and that taker and
+every younger micro-op stay in the decode queue. The slot decision is kept
+off the path from the ROB room to the take count. RN1 judges every slot
+against each commit count that the cycle can bring (none, one or two region
+ends), and the late commit list only selects among the answers. No
+checkpoint logic sits behind the ROB room, and the commit list passes one
+select on its way to the take count.
+
+In RN2 each of the three copies is built from the
 speculative state and the group's slots up to and including its own micro-op,
 so a checkpoint inside the group holds the map, the counts and the live column
 as they stand after its micro-op and before the younger slots of the same
@@ -305,9 +342,7 @@ of the slots after that checkpoint's micro-op, together with every younger
 vector.
 
 Rename allocates slots at the tail of the queue and never past the committed
-slot. When fewer slots are free than the group has takers, RN1 stops the group
-before the first taker that finds no slot, and that taker and every younger
-micro-op wait in the decode queue. A slot is freed when the region bound to it
+slot. A slot is freed when the region bound to it
 retires. In that cycle the commit list names the new committed slot, and the
 old committed slot and any earlier slot in the list are freed. The room that
 RN1 compares against is the free count plus the slots that the commit list of

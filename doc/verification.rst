@@ -55,7 +55,11 @@ at the top level.
      - Checks
    * - ``spk_rat``
      - intra-group and RN1-against-RN2 dependences, x0, three checkpoints
-       per group, one-cycle restore of any slot, the retirement map
+       per group, branches that bind when no slot is left (the fourth branch
+       of a group, a group that takes the last free slots, no slot free at
+       all), ``UC_SYS`` and forced checkpoints that wait for a slot, a
+       restore of a branch's bound slot while it is live and after it has
+       committed, one-cycle restore of any slot, the retirement map
    * - ``spk_freelist``
      - bank-balanced pick, allocation vectors returned by a restore, freeing
        at retire, no register lost or handed out twice
@@ -1219,7 +1223,13 @@ plus the committed one, and a 16-entry ROB). A rename group takes up to
 three checkpoints (``MAX_CKPT_PER_GROUP`` in ``spk_pkg``), and ``spk_rat``
 lets a group take as many as there are free slots, so with four checkpoints
 free a group of six can take three. The cover point ``c_three_ckpts`` shows
-that the harnesses reach it. Every property is written once, as a clocked
+that the harnesses reach it. A branch that finds no slot binds, and the
+harness models its mispredict as restore kind 3 of its environment: the
+slot that the branch is bound to is restored and every ROB entry after that
+slot's micro-op is flushed. When the bound slot has already committed, the
+committed checkpoint is restored instead, or the retirement map in precise
+mode. The environment also asserts that every such branch in its ROB is
+bound to the nearest older checkpoint (``a_env_bound_near``). Every property is written once, as a clocked
 ``assert property`` of one expression, which SymbiYosys proves and Verilator
 runs as a concurrent assertion. Cover points are written the same way as
 ``cover property``.
@@ -1303,6 +1313,17 @@ that the depth proves too little.
      - step 3
      - step 3
      - step 3
+   * - ``c_bound_restore``
+     - a branch without a checkpoint restores the live slot it is bound to
+     - step 4
+     - left out (step 6)
+     - step 5
+   * - ``c_bound_restore_committed``
+     - a branch without a checkpoint restores its bound slot after that slot
+       has become the committed checkpoint
+     - left out (step 5)
+     - left out
+     - step 5
    * - ``c_three_ckpts``
      - a group that fires with three checkpoints
      - step 3

@@ -46,9 +46,14 @@ module spk_formal_env
     output rclass_e [CFG.rob_entries-1:0]             env_dst_class,
     output logic    [CFG.rob_entries-1:0][PREG_W-1:0] env_prev,
 
+    // Restore of a branch without a checkpoint
+    output logic env_bound_restore,
+    output logic env_bound_committed,
+
     // Environment faults that the properties report
     output logic env_overflow,
-    output logic env_close_bad
+    output logic env_close_bad,
+    output logic env_bound_bad
 );
 
   localparam int ENTRIES = CFG.rob_entries;
@@ -58,6 +63,7 @@ module spk_formal_env
   localparam int KIND_ENTRY = 0;
   localparam int KIND_COMMITTED = 1;
   localparam int KIND_RETIRE_MAP = 2;
+  localparam int KIND_BOUND = 3;
 
   typedef struct packed {
     rclass_e cls;
@@ -66,6 +72,8 @@ module spk_formal_env
     logic [PREG_W-1:0] prev;
     logic ckpt_valid;
     logic [CKPT_W-1:0] ckpt;
+    logic branch;
+    logic [CKPT_W-1:0] bound;
   } entry_t;
 
   typedef logic [1:0][LREGS-1:0][PREG_W-1:0] maps_t;
@@ -104,6 +112,8 @@ module spk_formal_env
   logic                   fire;
   logic   [    ENTRY_W:0] group_count;
   logic                   close_mark;
+  logic   [  ENTRIES-1:0] bound_owner;
+  logic                   bound_live;
 
   // Legalize the decode head
   always_comb begin
@@ -173,12 +183,26 @@ module spk_formal_env
     end
   end
 
+  // Find the checkpoint that a branch without one is bound to, among the
+  // entries that stay past this cycle's retire
+  always_comb begin
+    for (int k = 0; k < ENTRIES; k++) begin
+      bound_owner[k] = rel_live[k] && rel[k].ckpt_valid && (k < int'(any_restore_entry_rs)) &&
+          ((ENTRY_W + 1)'(k) >= retire_count) && rel[k].ckpt == rel[any_restore_entry_rs].bound;
+    end
+    bound_live = |bound_owner;
+  end
+
   // Restore a live checkpoint, the committed one at a region boundary, or
-  // the retirement map in precise mode
+  // the retirement map in precise mode. A mispredicted branch without a
+  // checkpoint restores the slot it is bound to and flushes every entry after
+  // that slot's micro-op.
   always_comb begin
     rcv_all_restore_rs = '0;
     keep_count = count_q - retire_count;
     restore = 1'b0;
+    env_bound_restore = 1'b0;
+    env_bound_committed = 1'b0;
     if (any_restore_rs) begin
       unique case (int'(any_restore_kind_rs))
         KIND_COMMITTED: begin
@@ -193,6 +217,28 @@ module spk_formal_env
           rcv_all_restore_rs.slot = committed_next;
           rcv_all_restore_rs.kind = RK_TRAP;
           keep_count = '0;
+        end
+        KIND_BOUND: begin
+          restore = rel_live[any_restore_entry_rs] && rel[any_restore_entry_rs].branch &&
+              !rel[any_restore_entry_rs].ckpt_valid &&
+              ((ENTRY_W + 1)'(any_restore_entry_rs) >= retire_count);
+          rcv_all_restore_rs.slot = rel[any_restore_entry_rs].bound;
+          rcv_all_restore_rs.kind = RK_BOUND;
+          keep_count = '0;
+          for (int k = 0; k < ENTRIES; k++) begin
+            if (bound_owner[k]) keep_count = (ENTRY_W + 1)'(k) + 1'b1 - retire_count;
+          end
+
+          // Without a live owner the bound slot is the committed one, which
+          // precise mode replaces with the retirement map
+          if (!bound_live) begin
+            restore &= rel[any_restore_entry_rs].bound == committed_next &&
+                (precise_q || !partial_next);
+            rcv_all_restore_rs.retire_map = precise_q;
+            if (precise_q) rcv_all_restore_rs.kind = RK_TRAP;
+          end
+          env_bound_restore   = restore;
+          env_bound_committed = restore && !bound_live;
         end
         default: begin
           restore = rel_live[any_restore_entry_rs] && rel[any_restore_entry_rs].ckpt_valid &&
@@ -269,12 +315,30 @@ module spk_formal_env
                 lreg: rat_all_group_rn2[s].dst_lreg[LIDX_W-1:0],
                 prev: rat_all_group_rn2[s].prev,
                 ckpt_valid: rat_all_group_rn2[s].ckpt_valid,
-                ckpt: rat_all_group_rn2[s].ckpt
+                ckpt: rat_all_group_rn2[s].ckpt,
+                branch: rat_all_group_rn2[s].uclass inside {UC_BRANCH, UC_JALR},
+                bound: rat_all_group_rn2[s].bound
             };
             tail = tail + 1'b1;
           end
         end
         count_q <= keep_count + group_count;
+      end
+    end
+  end
+
+  // Report a branch without a checkpoint whose bound slot is not the nearest
+  // older checkpoint, or the committed one when no older entry holds one
+  always_comb begin
+    env_bound_bad = 1'b0;
+    for (int e = 0; e < ENTRIES; e++) begin
+      logic [CKPT_W-1:0] nearest;
+      nearest = committed_q;
+      for (int k = 0; k < e; k++) begin
+        if (rel_live[k] && rel[k].ckpt_valid) nearest = rel[k].ckpt;
+      end
+      if (rel_live[e] && rel[e].branch && !rel[e].ckpt_valid && rel[e].bound != nearest) begin
+        env_bound_bad = 1'b1;
       end
     end
   end

@@ -66,6 +66,9 @@ module spk_formal_rename
   logic        [MAX_PREGS-1:0]              fp_retire_map_rt;
   logic                                     env_overflow;
   logic                                     env_close_bad;
+  logic                                     env_bound_bad;
+  logic                                     env_bound_restore;
+  logic                                     env_bound_committed;
 
   // ROB and recovery model
   spk_formal_env #(
@@ -96,8 +99,11 @@ module spk_formal_rename
       .env_live             (rob_live),
       .env_dst_class        (rob_class),
       .env_prev             (rob_prev),
+      .env_bound_restore    (env_bound_restore),
+      .env_bound_committed  (env_bound_committed),
       .env_overflow         (env_overflow),
-      .env_close_bad        (env_close_bad)
+      .env_close_bad        (env_close_bad),
+      .env_bound_bad        (env_bound_bad)
   );
 
   // Units under proof
@@ -285,6 +291,10 @@ module spk_formal_rename
   a_env_close_open :
   assert property (@(posedge clk) !check_en || !env_close_bad);
 
+  // A branch without a checkpoint is bound to the nearest older one
+  a_env_bound_near :
+  assert property (@(posedge clk) !check_en || !env_bound_bad);
+
   // States that the proof depth must reach
   c_ckpt_all_used :
   cover property (@(posedge clk) check_en && ring_free == '0);
@@ -295,6 +305,19 @@ module spk_formal_rename
 
   c_restore_retire_map :
   cover property (@(posedge clk) check_en && restore_rs.valid && restore_rs.retire_map);
+
+  // A branch without a checkpoint mispredicts and restores its bound slot.
+  // Groups of two reach this one step past the narrow depth, and a restore
+  // after the bound slot has committed comes one step past the wide depth.
+`ifndef FORMAL_NARROW
+  c_bound_restore :
+  cover property (@(posedge clk) check_en && env_bound_restore && !env_bound_committed);
+`endif
+
+`ifdef FORMAL_TRIPLE
+  c_bound_restore_committed :
+  cover property (@(posedge clk) check_en && env_bound_committed);
+`endif
 
   // A group with three checkpoints fires
 `ifndef FORMAL_NARROW
