@@ -303,9 +303,10 @@ A branch without a checkpoint leaves RN2 with ``ckpt_valid`` clear and
 ``bound`` naming the nearest older checkpoint, exactly as a load does. That
 checkpoint can be the third one of its own group, or the youngest slot of an
 older group when no slot was free. From RN2 on the branch is an ordinary
-member of its region. Its ROB entry, allocation vector and live-mask column
-are those of the bound slot, and its mispredict restores the bound slot, so
-the correct-path micro-ops between that slot and the branch run again. The
+member of its region. It retires with the region of the bound slot, its
+register joins that slot's allocation vector, and its mispredict restores
+that slot, so the correct-path micro-ops between the slot and the branch
+run again. The
 first branches of a group take the free slots, so a ``UC_SYS`` or a forced
 close later in the same group can find none left and wait. A branch right
 ahead of a ``UC_SYS``, or one that brings the open region to 32, closes a
@@ -321,9 +322,8 @@ ends), and the late commit list only selects among the answers. No
 checkpoint logic sits behind the ROB room, and the commit list passes one
 select on its way to the take count.
 
-In RN2 each of the three copies is built from the
-speculative state and the group's slots up to and including its own micro-op,
-so a checkpoint inside the group holds the map, the counts and the live column
+In RN2 each of the three copies is built from the speculative state and
+the group's slots up to and including its own micro-op, so a checkpoint inside the group holds the map, the counts and the live column
 as they stand after its micro-op and before the younger slots of the same
 group. The three copies are written in the same cycle through three write
 ports of the map store, and the live masks and the count store take three

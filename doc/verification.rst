@@ -1484,11 +1484,14 @@ distinct registers of one bank (``c_bank_three_regs``), a partial advance
 
 The figures below are from four runs, one property each, of
 ``FORMAL_JOBS=2 FORMAL_TIMEOUT=1800 make formal PROP=<property>`` on a
-shared machine with a load of about 20 on 8 cores. Every task passed, every
-listed cover was reached, and the longest task took 328 seconds. The random
-run took 192 seconds in the first target, nearly all of it the Verilator
-build after a harness change, and 4 to 5 seconds in the others, which found
-the build up to date. The ``fl_conserve`` figures come from a later run of
+shared machine with a load of about 20 on 8 cores. Every task passed and
+every listed cover was reached. The random run took 192 seconds in the
+first target, nearly all of it the Verilator build after a harness change,
+and 4 to 5 seconds in the others, which found the build up to date. The
+``reg_conserve`` and ``filter_safe`` figures come from later runs of the
+same command, after bound branches and their restores were added to the
+harness, with a load of about 15 to 18. Their random runs took 115 and 235
+seconds, most of it the build. The ``fl_conserve`` figures come from a later run of
 ``FORMAL_JOBS=2 make formal PROP=fl_conserve``, after its cover tasks were
 added, with a load of about 10. Its random run took 89 seconds, again
 nearly all of it the build.
@@ -1506,10 +1509,10 @@ Its random run took 223 seconds, nearly all of it the build, and the two
      - Wall time (s)
    * - ``make formal PROP=reg_conserve``
      - pass, 6 of 6 tasks, random run pass
-     - 412
+     - 321
    * - ``make formal PROP=filter_safe``
      - pass, 6 of 6 tasks, random run pass
-     - 439
+     - 613
    * - ``make formal PROP=fl_conserve``
      - pass, 4 of 4 tasks, random run pass
      - 198
@@ -1530,51 +1533,51 @@ Its random run took 223 seconds, nearly all of it the build, and the two
    * - ``reg_conserve_wide``
      - bounded, 5, ``smtbmc bitwuzla``
      -
-     - 172
+     - 110
    * - ``reg_conserve_narrow``
      - bounded, 6, ``smtbmc bitwuzla``
      -
-     - 91
+     - 71
    * - ``reg_conserve_triple``
      - bounded, 6, ``smtbmc bitwuzla``
      -
-     - 204
+     - 202
    * - ``reg_conserve_wide_cover``
      - cover, 5, ``smtbmc yices``
-     - 6 of 6
-     - 46
+     - 7 of 7
+     - 35
    * - ``reg_conserve_narrow_cover``
      - cover, 6, ``smtbmc yices``
      - 4 of 4
-     - 45
+     - 34
    * - ``reg_conserve_triple_cover``
      - cover, 6, ``smtbmc yices``
-     - 8 of 8
-     - 53
+     - 10 of 10
+     - 69
    * - ``filter_safe_wide``
      - bounded, 5, ``smtbmc bitwuzla``
      -
-     - 155
+     - 307
    * - ``filter_safe_narrow``
      - bounded, 6, ``smtbmc bitwuzla``
      -
-     - 106
+     - 153
    * - ``filter_safe_triple``
      - bounded, 6, ``smtbmc bitwuzla``
      -
-     - 328
+     - 272
    * - ``filter_safe_wide_cover``
      - cover, 5, ``smtbmc yices``
-     - 8 of 8
-     - 95
+     - 9 of 9
+     - 77
    * - ``filter_safe_narrow_cover``
      - cover, 6, ``smtbmc yices``
      - 6 of 6
-     - 96
+     - 59
    * - ``filter_safe_triple_cover``
      - cover, 6, ``smtbmc yices``
-     - 10 of 10
-     - 90
+     - 12 of 12
+     - 85
    * - ``arb_order_bmc``
      - bounded, 4, ``smtbmc yices``
      -

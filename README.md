@@ -545,7 +545,7 @@ machine.
 | Run | Cells | Area | Flops | Setup WC | Setup BC | Hold WC | Hold BC | Time | Commit | Worst setup path at WC |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | `spk_decode_queue` | 19,968 | 2,616 | 1,682 | +1766.6 | +2099.3 | +70.2 | +37.4 | 2 min 28 s | 2494027 | `dq_count_q[2]$_DFF_PN0_/QN` to `dq_rat_head_rn1[225]` |
-| `spk_rat` | 214,128 | 25,037 | 18,509 | +1023.6 | +1429.2 | +60.6 | +33.1 | 33 min 09 s | 2494027 | `rob_rat_free_rn1[2]` to `rat_fl_take_rn1[0]` |
+| `spk_rat` | 214,820 | 25,123 | 18,509 | +1046.8 | +1436.7 | +60.6 | +33.1 | 25 min 33 s | 3ee838b | `rob_all_retire_rt[23]` to `rat_fl_take_rn1[5]` |
 | `spk_freelist` | 123,807 | 16,490 | 17,008 | +954.3 | +1392.3 | +78.4 | +36.3 | 35 min 38 s | 2494027 | `rat_fl_req_rn1[3]` to `fl_rat_preg_rn1[43]` |
 | `spk_live` | 177,580 | 21,902 | 14,982 | +930.0 | +1387.5 | +72.4 | +39.7 | 61 min 31 s | 6643f49 | `byp_all_int_wb[75]` to `live_prf_int_keep_wb[0]` |
 | `spk_ready` | 122,806 | 15,175 | 6,032 | +1054.0 | +1441.6 | +60.6 | +48.0 | 24 min 53 s | 2494027 | `rat_all_group_rn2[367]` to `rdy_rat_ready_rn1[14]` |
