@@ -844,6 +844,82 @@ slots that a commit frees in the same cycle, and counts the slots taken by
 each reason (class, ahead of a ``UC_SYS``, region length 32, close request,
 idle close) with the slots that each reason holds on average.
 
+Age of ready reads
+~~~~~~~~~~~~~~~~~~
+
+``rand_stream`` also sorts the ready reads by age, which is the number of
+cycles from the result bus of the producer to the first cycle in which the
+reader's group is in AR. The testbench rebuilds the AR register from the
+probe points as described in the microarchitecture guide. A group counts as
+conflicting when ``arb_perf_conflict_ar`` is high in any of its AR cycles.
+Each read is counted per source and per register after read sharing. From
+the same ages, the test counts the groups that need more than two distinct
+registers in one bank, first with every read and then with the reads of
+results up to 1, 2, 3 and 4 cycles old left off the banks. With every read,
+that count must equal the number of conflicting groups, which checks the
+rebuilt AR against the arbiter.
+
+Seed 11 gives the figures below over the 39,726 groups of the measurement
+window, 604 of them conflicting. They were measured with the divider still
+modelled inside the issue queues, at 4.566 micro-ops a cycle. No ready
+source is younger than three cycles, because its result must reach the WB
+registers by the RN1 cycle of its reader.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Age in AR
+     - Ready sources
+     - Up to this age
+     - Sources in conflicting groups
+     - Up to this age
+   * - 1 and 2 cycles
+     - 0.00%
+     - 0.00%
+     - 0.00%
+     - 0.00%
+   * - 3 cycles
+     - 6.88%
+     - 6.88%
+     - 5.22%
+     - 5.22%
+   * - 4 cycles
+     - 6.33%
+     - 13.20%
+     - 6.02%
+     - 11.24%
+   * - 5 cycles
+     - 5.53%
+     - 18.73%
+     - 5.84%
+     - 17.09%
+   * - 6 cycles
+     - 5.05%
+     - 23.79%
+     - 5.20%
+     - 22.28%
+   * - 7 cycles
+     - 4.40%
+     - 28.19%
+     - 4.60%
+     - 26.88%
+   * - 8 cycles
+     - 3.96%
+     - 32.15%
+     - 4.13%
+     - 31.01%
+   * - over 8 cycles, or never written
+     - 67.85%
+     - 100.00%
+     - 68.99%
+     - 100.00%
+
+Counted per register after read sharing, 7.78% of the ready reads are 3
+cycles old and 14.93% are at most 4 cycles old (5.66% and 11.88% in
+conflicting groups). With the reads of results up to 1, 2, 3 and 4 cycles
+old left off the banks, 604, 604, 503 and 411 groups would still need more
+than two distinct registers in one bank.
+
 Invariants
 ----------
 

@@ -328,6 +328,7 @@ class spk_tb_env;
     note_rename();
     if (rate != null && measure) rate.sample(cycle);
     if (rate != null) rate.note_ports(cycle);
+    if (rate != null) rate.note_reads(cycle, measure);
 
     // Check the range of the bank room counts
     for (int b = 0; b < NUM_BANKS; b++)

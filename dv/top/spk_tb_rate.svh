@@ -366,6 +366,7 @@ class spk_tb_rate;
         total > 0 ? 100.0 * real'(lost[i]) / real'(total) : 0.0,
         cycles > 0 ? real'(lost[i]) / real'(cycles) : 0.0
     );
+    print_reads();
     if (timed == 0) return;
     $display(
         "RESULT cycles rename to issue      %0.2f on average, %0d at least (RN2 entry to the port)",
@@ -790,5 +791,205 @@ class spk_tb_rate;
     $display(
         "RESULT   selects withheld for room %0.2f%% of %0d port cycles with a candidate (%0d withheld), by port%s",
         wanted > 0 ? 100.0 * real'(withheld) / real'(wanted) : 0.0, wanted, withheld, by_port);
+  endfunction
+  // Age of ready reads at AR
+  //
+  // Age is counted from the cycle a result was on its bus to the first cycle its reader's group
+  // is in AR. The AR register is rebuilt from RN2 firing, AR advance and restores, and a group
+  // counts as conflicting when a bank conflict holds back one of its slots in any of its cycles.
+  localparam int AGE_SPAN = 8;
+  localparam int AGE_KINDS = AGE_SPAN + 2;
+  localparam int AGE_OLD = AGE_SPAN + 1;
+  localparam int HISTORY_MAX = 4;
+
+  longint bus_last[2][1<<PREG_W];
+  bit bus_known[2][1<<PREG_W];
+
+  ren_uop_t ar_slot[DEC_WIDTH];
+  logic [DEC_WIDTH-1:0] ar_busy;
+  ren_uop_t rn2_before[DEC_WIDTH];
+  bit fire_before;
+  logic [DEC_WIDTH-1:0] adv_before;
+  bit restore_before;
+
+  bit group_open;
+  bit group_counted;
+  bit group_conflict;
+  longint group_src[AGE_KINDS];
+  longint group_reg[AGE_KINDS];
+  bit group_over[HISTORY_MAX+1];
+
+  // Index 0 counts every group, index 1 the groups with a conflict
+  longint age_src[2][AGE_KINDS];
+  longint age_reg[2][AGE_KINDS];
+  longint age_groups[2];
+  longint over_groups[2][HISTORY_MAX+1];
+
+  function int age_of(ptag_t tag, longint cycle);
+    int file;
+    longint age;
+    file = tag.rclass == RC_FP ? 1 : 0;
+    if (!bus_known[file][tag.idx]) return AGE_OLD;
+    age = cycle - bus_last[file][tag.idx];
+    if (age < 1) return 0;
+    if (age > AGE_SPAN) return AGE_OLD;
+    return int'(age);
+  endfunction
+
+  // Follow results, the AR register and its conflicts once a cycle
+  function void note_reads(longint cycle, bit counted);
+    bit any;
+
+    // Note the bus cycle of every result in WB
+    for (int b = 0; b < NUM_INT_BUSES + NUM_FP_BUSES; b++) begin
+      result_t r;
+      r = b < NUM_INT_BUSES ? vif.probe_int_wb[b] : vif.probe_fp_wb[b-NUM_INT_BUSES];
+      if (!r.valid || r.dst.rclass == RC_NONE) continue;
+      bus_last[r.dst.rclass == RC_FP ? 1 : 0][r.dst.idx] = cycle - 1;
+      bus_known[r.dst.rclass == RC_FP ? 1 : 0][r.dst.idx] = 1'b1;
+    end
+
+    // Rebuild AR for this cycle
+    if (restore_before) begin
+      close_group();
+      ar_busy = '0;
+    end else if (fire_before) begin
+      close_group();
+      ar_busy = '0;
+      for (int s = 0; s < DEC_WIDTH; s++) begin
+        ar_slot[s] = rn2_before[s];
+        ar_busy[s] = rn2_before[s].valid;
+      end
+      open_group(cycle, counted);
+    end else begin
+      ar_busy &= ~adv_before;
+      if (ar_busy == '0) close_group();
+    end
+    if (group_open && vif.probe_conflict_ar) group_conflict = 1'b1;
+
+    // Keep this cycle's probe values for the next
+    any = 1'b0;
+    for (int s = 0; s < DEC_WIDTH; s++) begin
+      rn2_before[s] = vif.probe_group_rn2[s];
+      any |= vif.probe_group_rn2[s].valid;
+    end
+    fire_before    = any && !vif.probe_stall_rn2 && !vif.probe_restore_rs.valid;
+    adv_before     = vif.probe_adv_ar;
+    restore_before = vif.probe_restore_rs.valid;
+  endfunction
+
+  // Sort the ready reads of a group entering AR by age
+  function void open_group(longint cycle, bit counted);
+    ptag_t seen[$];
+    int seen_age[$];
+
+    group_open     = 1'b1;
+    group_counted  = counted;
+    group_conflict = 1'b0;
+    foreach (group_src[j]) begin
+      group_src[j] = 0;
+      group_reg[j] = 0;
+    end
+
+    // Count sources, then distinct registers as read sharing merges them
+    for (int s = 0; s < DEC_WIDTH; s++) begin
+      if (!ar_busy[s]) continue;
+      for (int i = 0; i < NUM_SRC; i++) begin
+        ren_src_t src;
+        int age;
+        bit shared;
+        src = ar_slot[s].src[i];
+        if (!src.ready || src.zero || !(src.tag.rclass inside {RC_INT, RC_FP})) continue;
+        age = age_of(src.tag, cycle);
+        group_src[age]++;
+        shared = 1'b0;
+        foreach (seen[j]) if (seen[j] == src.tag) shared = 1'b1;
+        if (shared) continue;
+        seen.push_back(src.tag);
+        seen_age.push_back(age);
+        group_reg[age]++;
+      end
+    end
+
+    // Estimate the conflict left when reads of results up to h cycles old leave the banks
+    for (int h = 0; h <= HISTORY_MAX; h++) begin
+      int per_bank[2][NUM_BANKS];
+      foreach (per_bank[f, b]) per_bank[f][b] = 0;
+      group_over[h] = 1'b0;
+      foreach (seen[j]) begin
+        int file;
+        int bank;
+        if (seen_age[j] >= 1 && seen_age[j] <= h) continue;
+        file = seen[j].rclass == RC_FP ? 1 : 0;
+        bank = int'(preg_bank(seen[j].idx));
+        per_bank[file][bank]++;
+        if (per_bank[file][bank] > BANK_READ_PORTS) group_over[h] = 1'b1;
+      end
+    end
+  endfunction
+
+  function void close_group();
+    if (!group_open) return;
+    group_open = 1'b0;
+    if (!group_counted) return;
+    for (int kind = 0; kind < 2; kind++) begin
+      if (kind == 1 && !group_conflict) continue;
+      age_groups[kind]++;
+      for (int j = 0; j < AGE_KINDS; j++) begin
+        age_src[kind][j] += group_src[j];
+        age_reg[kind][j] += group_reg[j];
+      end
+      for (int h = 0; h <= HISTORY_MAX; h++) over_groups[kind][h] += longint'(group_over[h]);
+    end
+  endfunction
+
+  function real share(longint part, longint whole);
+    return whole > 0 ? 100.0 * real'(part) / real'(whole) : 0.0;
+  endfunction
+
+  function void print_reads();
+    longint total_src[2];
+    longint total_reg[2];
+    longint run_src[2];
+    longint run_reg[2];
+    string line;
+
+    foreach (total_src[kind]) begin
+      total_src[kind] = 0;
+      total_reg[kind] = 0;
+      run_src[kind] = 0;
+      run_reg[kind] = 0;
+      foreach (age_src[kind][j]) begin
+        total_src[kind] += age_src[kind][j];
+        total_reg[kind] += age_reg[kind][j];
+      end
+    end
+    $display("RESULT ready reads by cycles from their result bus to AR: %0d groups, %0d of them with a bank conflict",
+             age_groups[0], age_groups[1]);
+    $display("RESULT   sources: %0d in every group, %0d in conflict groups; registers after read sharing: %0d and %0d",
+             total_src[0], total_src[1], total_reg[0], total_reg[1]);
+    $display("RESULT   %-8s %16s %16s %16s %16s", "cycles", "sources", "conflict srcs",
+             "registers", "conflict regs");
+    for (int j = 0; j < AGE_KINDS; j++) begin
+      if (j == 0 && age_src[0][0] == 0) continue;
+      line = "";
+      for (int kind = 0; kind < 2; kind++) begin
+        run_src[kind] += age_src[kind][j];
+        line = {line, $sformatf(" %6.2f%% %6.2f%%", share(age_src[kind][j], total_src[kind]),
+                                share(run_src[kind], total_src[kind]))};
+      end
+      for (int kind = 0; kind < 2; kind++) begin
+        run_reg[kind] += age_reg[kind][j];
+        line = {line, $sformatf(" %6.2f%% %6.2f%%", share(age_reg[kind][j], total_reg[kind]),
+                                share(run_reg[kind], total_reg[kind]))};
+      end
+      $display("RESULT   %-8s%s", j == 0 ? "0" : j == AGE_OLD ? $sformatf("over %0d", AGE_SPAN) :
+               $sformatf("%0d", j), line);
+    end
+    line = "";
+    for (int h = 1; h <= HISTORY_MAX; h++)
+      line = {line, $sformatf(", up to %0d: %0d", h, over_groups[0][h])};
+    $display("RESULT   groups with over %0d distinct reads in one bank %0d (%0d of them conflicting), reads of results taken off the banks%s",
+             BANK_READ_PORTS, over_groups[0][0], over_groups[1][0], line);
   endfunction
 endclass
