@@ -174,6 +174,57 @@ Top-level tests
        cycle. At most ``ROB_ENTRIES`` - 1 younger ones can, because none of
        them retires before it. The test prints the wait of each round and
        the cycle in which the ROB filled
+   * - ``hist_ds_hold``
+     - IA and IB are filled with ALU micro-ops whose ports are held off, so
+       the next integer micro-op waits in DS. A load (or an FP micro-op)
+       writes x5 (f5) ahead of it, and its reader follows one group behind
+       and sits in RR for 8 to 11 cycles. The gap after the producer grows
+       over 24 rounds, so that the result is 3 to 10 cycles old when the
+       reader is in AR. The test fails unless some round reads a result at
+       most 4 cycles old and holds RR for more than 5 cycles
+   * - ``hist_realloc``
+     - in each of 40 rounds a branch behind a chain mispredicts while its
+       wrong path rewrites x5 to x8, and the correct path rewrites them and
+       reads them at once. For every ready read in its first AR cycle, the
+       test looks for an earlier owner's result on the same register. It
+       prints the closest one and fails unless some read finds one within 16
+       cycles. Closer reuse cannot happen, because a register is freed at
+       retire or restore and its next owner writes back at least 9 cycles
+       later
+   * - ``hist_filtered``
+     - a held divide writes x5 (f5), and its reader and a rewrite of x5
+       share the next group. The divide is released as the group reaches
+       RN1, AR or RR, so its write is filtered while the reader is still
+       between rename and dispatch. The test fails unless some write is
+       filtered that way
+   * - ``hist_restore``
+     - three held divides write x5, x9 and x10. A branch on x5 mispredicts,
+       and the other two are released 0 to 2 and 3 to 6 cycles after the
+       first. The wrong path reads x9 and x5 in every group, and the first
+       correct-path micro-op reads x9 and x10. The test fails unless some
+       restore finds a ready reader of a result at most 4 cycles old in AR,
+       some finds one in RR, and some correct-path read takes a result at
+       most 4 cycles old
+   * - ``hist_mixed``
+     - the first and last slots of a group read x5 soon after it is
+       written, and the four slots between read three registers of one bank
+       two at a time, which holds the last slot in AR for three more
+       cycles. The test fails unless some group reads x5 at most 4 cycles
+       old in its first slot and older than 4 cycles in its last
+   * - ``div_b2b``
+     - eight divides and eight FP divides a round, ready and back to back,
+       in four rounds, with nothing else on I3 and F1. A divide that has
+       waited in its queue must be presented in every cycle whose
+       divide-ready input three cycles before was high, unless a divide was
+       presented on the port in one of the two cycles before. The test also
+       fails unless some divide of each port is presented exactly three
+       cycles after the result of the one before
+   * - ``div_ready_low``
+     - divide-ready is held low on I3 and F1 for 400 cycles while 24
+       divides and 24 FP divides wait among multiplies, FP-to-integer, ALU
+       and FP micro-ops, then toggles at random for 400 cycles. No divide
+       may issue while the input is held low, I3 and F1 must keep
+       presenting other micro-ops, and every divide must issue in the end
    * - ``mispredict_latency``
      - mispredicts with a full decode queue and 200 micro-ops in flight
    * - ``reset_mid``, ``reset_first``
@@ -555,8 +606,9 @@ after 1,000 cycles of warmup, on one stream that is fixed before the run and
 never adapts to the rate it measures. A micro-op counts as renamed when it
 enters RN2.
 
-The execution models are always ready. Every port accepts every cycle, and
-every unit returns at its stated latency: the configuration's latencies for
+The execution models are always ready. Every port accepts every cycle, the
+divide-ready inputs stay high and each divide unit takes a divide every
+cycle, and every unit returns at its stated latency: the configuration's latencies for
 ALU, multiply, FP-to-integer and FP micro-ops, the load hit latency
 ``lat_load`` (3, so a load on its port in cycle t presents its result in
 t+2) for every load, and ``DIV_LATENCY`` and ``FDIV_LATENCY`` (20 cycles)
@@ -569,6 +621,9 @@ destination bank, as every variable-latency writer must.
 The commit port is always ready, LSQ entries are returned as soon as a
 commit record names them, and there are no mispredicts, replays, exceptions
 or interrupts.
+After the measurement window, the test gives I3 and F1 the unpipelined
+dividers of the other tests for 12,000 cycles and prints, for information,
+the micro-ops accepted and retired a cycle over the last 10,000 of them.
 
 The register model is the following:
 
@@ -932,14 +987,15 @@ every test:
 * No filtered register is ever read.
 * No write queue overflows, and no issue port receives a micro-op that it
   could not accept.
-* No result bus carries two results in one cycle. The dividers of I3 and F1
-  are unpipelined, each with a random latency (8 to 30 cycles for a divide,
-  10 to 30 for an FP divide). A divide presented on I3 or F1 fails the test
-  earlier than four cycles after the previous divide's result, one cycle
-  after the flush that squashed it, or two cycles after its kill. The last
-  two limits are looser than the interface guide's, so the check passes a
-  design that frees the divider earlier after a flush or a kill. A killed
-  divide never starts.
+* No result bus carries two results in one cycle.
+* No divide reaches a busy divider. In every test except ``rand_stream``,
+  I3 and F1 each have one unpipelined divider of 20 cycles. It drives
+  ``exe_spk_div_ready_is`` low from the cycle a divide is on its port until
+  the cycle its result is presented, and it drops a divide that is killed
+  or squashed. A divide presented three cycles after a low input fails the
+  test, and so does one that reaches the divider while it still holds
+  another. Killed and squashed presentations are checked against the input
+  only.
 * Every valid/ready output holds its payload until it is taken.
 
 Register conservation

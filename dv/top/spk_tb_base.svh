@@ -27,6 +27,7 @@ class spk_tb_knobs;
   int sp_pct = 20;
   int dep_span = 0;
   bit stated_lat = 0;
+  bit div_always_ready = 0;
   bit own_stream_rng = 0;
   bit int_only = 0;
   bit all_sp = 0;

@@ -157,6 +157,7 @@ class spk_tb_env;
         k.cycles = 50000;
         k.load_miss_pm = 0;
         k.stated_lat = 1;
+        k.div_always_ready = 1;
         k.own_stream_rng = 1;
         k.dep_span = DEP_SPAN;
         if ($value$plusargs("DEP_SPAN=%d", k.dep_span))
@@ -241,6 +242,12 @@ class spk_tb_env;
       end
       "wb_ar_rr", "wq_full_burst":                                      ;
       "pair_bus", "pair_div", "pair_pick", "pair_f2i":                  ;
+      "hist_ds_hold", "hist_filtered", "hist_mixed":                    k.load_miss_pm = 0;
+      "hist_realloc", "hist_restore": begin
+        k.load_miss_pm = 0;
+        k.allow_mp = 1;
+      end
+      "div_b2b", "div_ready_low":                                       ;
       "mp_ckpt_stall", "filter_ckpt":                                   k.allow_mp = 1;
       "replay_committed": begin
         k.addr_model   = 1;
@@ -946,6 +953,8 @@ class spk_tb_env;
     longint uniform_cycles;
     spk_tb_ideal ideal_free;
     spk_tb_ideal ideal_capped;
+    longint serial_renamed;
+    longint serial_retired;
 
     log.note($sformatf(
              "rand_stream: %0d cycles at full width, stack pointer in one integer source in five",
@@ -984,6 +993,17 @@ class spk_tb_env;
     ready_share = m_src_total > 0 ? 100.0 * real'(m_src_ready) / real'(m_src_total) : 0.0;
     ready_in_band = ready_share >= 38.0 && ready_share <= 42.0;
 
+    // Run one unpipelined divider a port, for information
+    log.note("rand_stream: 12000 cycles with one unpipelined divider on I3 and on F1");
+    k.div_always_ready = 0;
+    run_cycles(2000);
+    serial_renamed = model.kept_count;
+    serial_retired = model.retired_count;
+    run_cycles(10000);
+    serial_renamed = model.kept_count - serial_renamed;
+    serial_retired = model.retired_count - serial_retired;
+    k.div_always_ready = 1;
+
     // Uniform register choice, for information
     log.note("rand_stream: 10000 cycles with uniform registers and no stack-pointer share");
     stream.sp_pct = 0;
@@ -1011,6 +1031,8 @@ class spk_tb_env;
     rate.print_bounds(ideal_free);
     $display("RESULT stream renamed at 5.4      %0.1f%% of sources ready at rename (calibration)",
              ideal_capped.ready_share());
+    $display("RESULT unpipelined dividers      %0.3f micro-ops a cycle accepted, %0.3f retired, over 10000 cycles (for information)",
+             real'(serial_renamed) / 10000.0, real'(serial_retired) / 10000.0);
     $display("RESULT bank-conflict stall rate   %0.3f%% of rename cycles %s", stall_rate, verdict(
              stall_rate < 1.0, "target under 1%"));
     $display("RESULT uniform-register stall rate %0.3f%% of %0d cycles (for information)",
@@ -1989,6 +2011,13 @@ class spk_tb_env;
         "pair_div": test_pair_div();
         "pair_pick": test_pair_pick();
         "pair_f2i": test_pair_f2i();
+        "hist_ds_hold": test_hist_ds_hold();
+        "hist_realloc": test_hist_realloc();
+        "hist_filtered": test_hist_filtered();
+        "hist_restore": test_hist_restore();
+        "hist_mixed": test_hist_mixed();
+        "div_b2b": test_div_b2b();
+        "div_ready_low": test_div_ready_low();
         "ckpt3_mispredict": test_ckpt3_mispredict();
         "ckpt3_filter": test_ckpt3_filter();
         "ckpt3_replay": test_ckpt3_replay();
@@ -2028,4 +2057,5 @@ class spk_tb_env;
   `include "spk_tb_test_pair.svh"
   `include "spk_tb_test_f2i.svh"
   `include "spk_tb_test_ckpt.svh"
+  `include "spk_tb_test_hist.svh"
 endclass

@@ -13,11 +13,11 @@ class spk_tb_exec;
   spk_tb_uop var_q[$];
   spk_tb_uop store_q[$];
 
-  // Unpipelined dividers of I3 and F1: divides waiting their turn, the divide that the last
-  // presentation put in flight, and the results driven on each bus this cycle
+  // Unpipelined dividers of I3 and F1, their divide-ready history (newest first) and the
+  // results driven on each bus this cycle
   spk_tb_uop div_q[2][$];
-  spk_tb_uop div_flight[2];
-  longint div_free_at[2];
+  logic [NUM_PORTS-1:0] div_ready_hist[4];
+  logic [NUM_PORTS-1:0] div_block_ports;
   spk_tb_uop bus_int_now[NUM_INT_BUSES];
   spk_tb_uop bus_fp_now[NUM_FP_BUSES];
   spk_tb_uop loads_live[$];
@@ -85,7 +85,9 @@ class spk_tb_exec;
     log = log_h;
     model = model_h;
     foreach (ready_hist[i]) ready_hist[i] = '1;
+    foreach (div_ready_hist[i]) div_ready_hist[i] = '1;
     block_ports = '0;
+    div_block_ports = '0;
     irq_next = k.irq_gap > 0 ? longint'(k.irq_gap) : -1;
     tie_mark = -1;
     void'($value$plusargs("LOAD_HIT_ROOM=%d", k.load_hit_room));
@@ -142,9 +144,14 @@ class spk_tb_exec;
       int unit;
       unit = divider_of(port, u.dec.uclass);
       divides[unit]++;
-      div_q[unit].push_back(u);
-      if (div_q[unit].size() == 1) start_divide(unit, cycle);
-      else div_waits[unit]++;
+      if (k.div_always_ready) begin
+        u.due = cycle + longint'(stated_latency(u.dec.uclass)) - 1;
+        var_q.push_back(u);
+      end else begin
+        div_q[unit].push_back(u);
+        if (div_q[unit].size() == 1) start_divide(unit, cycle);
+        else div_waits[unit]++;
+      end
     end else begin
       lat = rand_range(10, 30);
       if (k.stated_lat) lat = stated_latency(u.dec.uclass);
@@ -160,14 +167,11 @@ class spk_tb_exec;
     return -1;
   endfunction
 
-  // Start the divide at the head of a divider with its own random latency
+  // Start the divide at the head of a divider
   function void start_divide(int unit, longint cycle);
     spk_tb_uop u;
-    int lat;
     u = div_q[unit][0];
-    lat = unit == 0 ? rand_range(8, 30) : rand_range(10, 30);
-    if (k.stated_lat) lat = stated_latency(u.dec.uclass);
-    u.due = cycle + longint'(lat) - 1;
+    u.due = cycle + longint'(stated_latency(u.dec.uclass)) - 1;
     var_q.push_back(u);
   endfunction
 
@@ -184,11 +188,9 @@ class spk_tb_exec;
     end
   endfunction
 
-  // Check that a divide reaches I3 or F1 only while that divider holds none. A divide holds it
-  // until four cycles after its result was presented, or until the cycle after the flush that
-  // squashes it. A killed divide never starts and frees the divider two cycles after its kill.
-  // A killed presentation that meets a busy divider fails too, because select must skip a divide
-  // while the divider is busy
+  // Check each divide on I3 and F1 against the divide-ready input three cycles before, and
+  // check that the divider holds no other divide when it takes one. A killed or squashed
+  // presentation never reaches the divider, so only the input applies to it.
   function void check_dividers(longint cycle);
     for (int unit = 0; unit < 2; unit++) begin
       int port;
@@ -199,30 +201,34 @@ class spk_tb_exec;
       if (divider_of(port, uclass_e'(vif.spk_exe_uop_ex[port].ctl.uclass)) < 0) continue;
       u = model.by_ftag.exists(tag_t'(vif.spk_exe_uop_ex[port].ctl.ftag)) ?
           model.by_ftag[tag_t'(vif.spk_exe_uop_ex[port].ctl.ftag)] : null;
-      busy = div_flight[unit];
-      if (u != null && u.squashed) continue;
-      if (busy != null && busy != u && !(busy.has_result && cycle >= busy.result_cycle + 4) &&
-          !(busy.squashed && cycle > busy.squash_cycle)) begin
+
+      // Check the input
+      if (!div_ready_hist[2][port]) begin
         div_clashes++;
         log.fail($sformatf(
-                 "port %0d presented %s%s while its divider still holds %s (presented at %0d, result at %0d)",
+                 "port %0d presented %s three cycles after divide-ready was low",
                  port,
-                 u == null ? string'("a divide") : u.name(),
-                 vif.spk_exe_kill_ex[port] ? string'(" with a kill") : "",
-                 busy.name(),
-                 busy.issue_cycle,
-                 busy.result_cycle
+                 u == null ? string'("a divide") : u.name()
                  ));
-      end else if (cycle < div_free_at[unit]) begin
+      end
+      if (k.div_always_ready || vif.spk_exe_kill_ex[port] || u == null || u.squashed) continue;
+
+      // Check the divider
+      busy = null;
+      foreach (div_q[unit][i])
+      if (busy == null && div_q[unit][i] != u && !div_q[unit][i].squashed &&
+          !div_q[unit][i].has_result)
+        busy = div_q[unit][i];
+      if (busy != null) begin
         div_clashes++;
         log.fail($sformatf(
-                 "port %0d presented %s within two cycles of a killed divide", port,
-                 u == null ? string'("a divide") : u.name()));
+                 "port %0d presented %s while its divider still holds %s (presented at %0d)",
+                 port,
+                 u.name(),
+                 busy.name(),
+                 busy.issue_cycle
+                 ));
       end
-      if (vif.spk_exe_kill_ex[port]) begin
-        div_flight[unit]  = null;
-        div_free_at[unit] = cycle + 2;
-      end else if (u != null && u.issued && u.issue_cycle == cycle) div_flight[unit] = u;
     end
   endfunction
 
@@ -364,6 +370,7 @@ class spk_tb_exec;
     cancel_t [NUM_LOAD_PORTS-1:0] cancel;
     credit_t credit;
     logic [NUM_PORTS-1:0] ready;
+    logic [NUM_PORTS-1:0] div_ready;
     spk_tb_uop keep_q[$];
 
     int_res = '0;
@@ -589,6 +596,13 @@ class spk_tb_exec;
     for (int i = 3; i > 0; i--) ready_hist[i] = ready_hist[i-1];
     ready_hist[0] = ready;
 
+    // Divide-ready, low from the presentation of a divide until the divider is free
+    div_ready = ~div_block_ports;
+    div_ready[PORT_I3] &= k.div_always_ready || div_q[0].size() == 0;
+    div_ready[PORT_F1] &= k.div_always_ready || div_q[1].size() == 0;
+    for (int i = 3; i > 0; i--) div_ready_hist[i] = div_ready_hist[i-1];
+    div_ready_hist[0] = div_ready;
+
     // Interrupt request, held until taken
     if (!irq && irq_next >= 0 && cycle >= irq_next) irq = 1'b1;
 
@@ -600,6 +614,7 @@ class spk_tb_exec;
     vif.lsu_spk_cancel_ex = cancel;
     vif.lsu_spk_credit_rt = credit;
     vif.exe_spk_ready_is = ready;
+    vif.exe_spk_div_ready_is = div_ready;
     vif.irq_spk_pending = irq;
     vif.lsu_spk_nonrep_rt = nonrep;
   endfunction
