@@ -15,7 +15,9 @@ of the paired issue queues and three checkpoints a group, findings 31 to 34
 from the review of the plan for that change and findings 35 to 40 from a
 fresh review of the changed text. Each of these reviews worked from the
 requirements and the changed text alone. Finding 41 was found by
-``nonrep_random`` in top-level tests.
+``nonrep_random`` in top-level tests. Findings 42 and 43 came from a fresh
+review of the divide-ready input and of forwarding from a short history of
+results, which worked from the requirements and the changed text alone.
 
 A finding is closed when the test or run in the last column passes. Where
 that column says "not built yet", no test covers the case so far, and the
@@ -469,3 +471,35 @@ performance target or timing budget, and minor otherwise.
        younger stores waiting until the read starts, and is listed in the
        README's known issues.
      - ``nonrep_random`` (seed 1 in the suite, seeds 2 and 3 run once)
+   * - 42
+     - Divide-ready is registered at the block boundary. Divide D1 is
+       selected in cycle s and is on its port in s+2, where the unit lowers
+       the input, and the block sees the low input in s+3. A select that
+       obeys the input alone puts a second divide selected in s+1 or s+2 on
+       a busy divider. A divide cancelled in the load shadow or flushed
+       before its port never reaches the unit, so a select that waits for
+       the divide to reach its port can wait for ever.
+     - critical
+     - A port that selects a divide in cycle s selects no divide in s+1 and
+       s+2, whatever becomes of it, and from s+3 it follows the input alone.
+       The unit drives the input low from the cycle a divide is on its port
+       until it can take another. The interface guide (Issue ports) gives
+       the cycle table.
+     - ``div_b2b``, ``div_ready_low``, and in every top-level test but
+       ``rand_stream`` the unpipelined divider model, which fails a divide
+       that reaches a busy divider or follows a low input by three cycles.
+       RESULT_42
+   * - 43
+     - With a history of four WB cycles, a producer writes back in cycle w
+       and its reader's AR in w+3 takes the value from the history and no
+       bank port. DS holds RR until w+6, the entry is gone when RR reads
+       again, and the snoop does not cover sources that were ready at
+       rename, so a wrong operand issues.
+     - critical
+     - RR loads every operand, from a bank, a write queue or the history,
+       in its first cycle and holds it while DS stalls.
+     - ``hist_ds_hold``, which holds a reader of a result 3 or 4 cycles old
+       in RR for 8 to 11 cycles, with its operands checked by the reference
+       model. ``hist_realloc``, ``hist_filtered``, ``hist_restore`` and
+       ``hist_mixed`` cover register reuse, filtered writes, restores and a
+       register read both ways in one group. RESULT_43

@@ -899,6 +899,10 @@ slots that a commit frees in the same cycle, and counts the slots taken by
 each reason (class, ahead of a ``UC_SYS``, region length 32, close request,
 idle close) with the slots that each reason holds on average.
 
+The bank-conflict stall rate is the share of the window's cycles in which
+``arb_perf_conflict_ar`` reports that a bank conflict holds back at least
+one AR slot. A cycle counts once, however many slots are held back.
+
 Age of ready reads
 ~~~~~~~~~~~~~~~~~~
 

@@ -204,10 +204,9 @@ class spk_tb_rate;
   logic [NUM_BANKS-1:0][ROOM_W-1:0] ring_fp_room[SPLIT_RING];
   longint ring_cycle[SPLIT_RING];
 
-  // Divider of I3 and F1 holding a divide, by the select cycle two before the presentation
+  // Divide-ready of I3 and F1 low for a select cycle
   bit ring_divider_busy[2][SPLIT_RING];
   longint ring_divider_cycle[SPLIT_RING];
-  spk_tb_uop divider_holds[2];
   longint split_sum[NUM_CLASSES][SPLIT_KINDS];
   longint split_count[NUM_CLASSES];
   longint split_unmatched;
@@ -223,24 +222,14 @@ class spk_tb_rate;
     note_dividers(cycle);
   endfunction
 
-  // Follow each divider as the interface guide states it: a divide holds it from its
-  // presentation until four cycles after its result
+  // Note for this cycle's select whether the divide-ready input of the cycle before withholds
+  // divides on I3 and F1
   function void note_dividers(longint cycle);
     int at;
-    at = int'((cycle + SPLIT_RING - 2) % SPLIT_RING);
-    ring_divider_cycle[at] = cycle - 2;
-    for (int unit = 0; unit < 2; unit++) begin
-      int port;
-      spk_tb_uop held;
-      port = unit == 0 ? int'(PORT_I3) : int'(PORT_F1);
-      held = divider_holds[unit];
-      ring_divider_busy[unit][at] = held != null && !held.squashed &&
-          !(held.has_result && cycle >= held.result_cycle + 4);
-      if (vif.spk_exe_valid_ex[port] && !vif.spk_exe_kill_ex[port] &&
-          vif.spk_exe_uop_ex[port].ctl.uclass inside {UC_DIV, UC_FDIV} &&
-          model.by_ftag.exists(tag_t'(vif.spk_exe_uop_ex[port].ctl.ftag)))
-        divider_holds[unit] = model.by_ftag[tag_t'(vif.spk_exe_uop_ex[port].ctl.ftag)];
-    end
+    at = int'(cycle % SPLIT_RING);
+    ring_divider_cycle[at] = cycle;
+    ring_divider_busy[0][at] = !vif.exe_spk_div_ready_is[PORT_I3];
+    ring_divider_busy[1][at] = !vif.exe_spk_div_ready_is[PORT_F1];
   endfunction
 
   // Writer rank of a port in each file, as the queues compare it with the room count

@@ -31,6 +31,7 @@
     int behind_younger;
     int queued_together;
     int max_wait;
+    int booked;
     int mul_total;
     longint mul_span;
     log.note("pair_f2i: a ready FP-to-integer micro-op behind a stream of multiplies on I3");
@@ -43,6 +44,7 @@
     behind_younger = 0;
     queued_together = 0;
     max_wait = 0;
+    booked = 0;
     mul_total = 0;
     mul_span = 0;
     for (int r = 0; r < ROUNDS && !aborted; r++) begin
@@ -137,6 +139,7 @@
         if (!on_i3.exists(c)) idle++;
         else if (older_now) ahead_older++;
         else ahead_younger++;
+        if (!older_now && mul_before) booked++;
         if (c >= earliest + 1 && !older_now && !mul_before)
           log.fail($sformatf(
                    "round %0d: %s waited ready in cycle %0d, with no multiply on I3 in cycle %0d and %s",
@@ -206,5 +209,8 @@
     if (mul_span > 0)
       $display("RESULT pair_f2i: I3 multiply throughput %0.3f a cycle (%0d in %0d cycles)",
                real'(mul_total) / real'(mul_span), mul_total, mul_span);
+    $display("RESULT pair_f2i: %0d waiting cycles kept off I3 by a multiply's bus booking alone",
+             booked);
     need(longint'(queued_together), "younger multiply queued with the FP-to-integer micro-op");
+    need(longint'(booked), "waiting cycle of the FP-to-integer micro-op kept off I3 by a booking");
   endtask

@@ -409,10 +409,10 @@
     need(longint'(filtered), "filtered write with its reader between rename and dispatch");
   endtask
 
-  // Three held divides write x5, x9 and x10. The first feeds a mispredicting branch, and the
-  // other two are released a swept number of cycles after it. The wrong path reads x5 and x9
-  // in every group, so the restore meets readers of recent results in AR and RR, and the
-  // first correct-path micro-op reads x9 and x10
+  // A held divide writes x5 and feeds a mispredicting branch. A held FP divide writes f9 and a
+  // missing load x10, and the two are released a swept number of cycles after the divide. After
+  // a pause the wrong path reads f9 and x5 in every group, so the restore meets readers of
+  // recent results in AR and RR, and the first correct-path micro-op reads x10
   task test_hist_restore();
     localparam int ROUNDS = 24;
     int reads;
@@ -428,37 +428,45 @@
       int base;
       int early;
       int last;
+      longint released;
       longint resolved;
       longint age;
       base = 3800 + 10 * r;
-      early = r % 3;
-      last = 3 + (r / 3) % 4;
+      early = r % 4;
+      last = 2 + (r / 4) % 6;
       hist_restore_mark = base + 1;
       exec.hold_mark[base] = 1;
       exec.hold_mark[base+1] = 1;
       exec.hold_mark[base+2] = 1;
+      exec.miss_mark[base+2] = 1;
 
-      // Divides, then the branch on the first
+      // Producers, then the branch on the divide
       stream.script.push_back(item(UC_DIV, xr(3), xr(4), xr(5), base));
-      stream.script.push_back(item(UC_DIV, xr(3), xr(4), xr(9), base + 1));
-      it = item(UC_DIV, xr(4), xr(3), xr(10), base + 2);
+      stream.script.push_back(item(UC_FDIV, fr(1), fr(2), fr(9), base + 1));
+      it = item(UC_LOAD, xr(2), none(), xr(10), base + 2);
       it.end_group = 1;
       stream.script.push_back(it);
       branch = item(UC_BRANCH, xr(5), xr(2), none(), base + 3);
       branch.force_mp = 1;
       branch.end_group = 1;
-      for (int n = 0; n < 36; n++) begin
-        it = item(UC_ALU, xr(n % 2 == 0 ? 9 : 5), xr(3), xr(11 + n % 4), 0);
+      it = item(UC_ALU, xr(2), xr(3), xr(11), 0);
+      it.end_group = 1;
+      it.gap_after = 22;
+      branch.wrong_path.push_back(it);
+      for (int n = 0; n < 60; n++) begin
+        it = n % 2 == 0 ? item(UC_FPU, fr(9), fr(1), fr(11 + n % 4), 0) :
+            item(UC_ALU, xr(5), xr(3), xr(11 + n % 4), 0);
         it.end_group = n % 3 == 2;
         branch.wrong_path.push_back(it);
       end
       stream.script.push_back(branch);
-      it = item(UC_ALU, xr(9), xr(10), xr(6), base + 4);
+      it = item(UC_ALU, xr(10), xr(3), xr(6), base + 4);
       it.end_group = 1;
       stream.script.push_back(it);
 
-      // Let the wrong path fill rename, then release the divides
+      // Let the wrong path fill rename, then release the producers
       hist_cycles(30);
+      released = cycle;
       for (int d = 0; d < 3; d++) begin
         hist_release_mark.push_back(base + d);
         hist_release_at.push_back(cycle + longint'(d == 0 ? 0 : d == 1 ? early : last));
@@ -470,6 +478,7 @@
       end
       if (resolved < 0) log.fail($sformatf("round %0d: the branch never resolved", r));
       hist_settle(base + 4, 2000);
+      exec.miss_mark.delete(base + 2);
       if (aborted) break;
 
       reader = hist_find(base + 4);
@@ -477,8 +486,11 @@
       age = hist_age(reader, writer);
       if (age >= 1 && age <= HIST_DEPTH_MAX) reads++;
       log.note($sformatf(
-               "round %0d: resolved at %0d, correct-path reader in AR at %0d, x10 %s; restores met %0d readers in AR and %0d in RR so far",
+               "round %0d: released at %0d, f9 %0d and x10 %0d later, resolved at %0d, correct-path reader in AR at %0d, x10 %s; restores met %0d readers in AR and %0d in RR so far",
                r,
+               released,
+               early,
+               last,
                resolved,
                reader == null ? -1 : reader.rn2_last + 1,
                age < 0 ? string'("not ready at rename") : $sformatf("%0d cycles old", age),

@@ -272,7 +272,7 @@
       for (int n = 0; n < 240; n++) begin
         spk_tb_item it;
         bit fp;
-        fp = (n / 6) % 2 != 0;
+        fp = (n / 40) % 2 != 0;
         it = fp ? item(UC_FPU, fr(1 + n % 3), fr(2), fr(10 + n % 8), 703) :
             item(UC_ALU, xr(2 + n % 3), xr(3), xr(10 + n % 8), 702);
         it.end_group = n % 6 == 5;
