@@ -163,27 +163,26 @@ Top-level tests
        left waiting, and the two ports never present the same micro-op
    * - ``pair_f2i``
      - a ready FP-to-integer micro-op queued in IB behind two older
-       multiplies and ahead of 8, 48 or 320 younger ones. Of the two rounds
-       with 320, one gives the multiplies destination x0, so that rename
-       stops on a full ROB, and the other gives them registers, so that it
-       stops on free registers. A multiply on I3 in cycle t holds int bus 3
-       in t+2, the bus cycle of an FP-to-integer micro-op presented in t+1,
-       so oldest-first select keeps the FP-to-integer micro-op off I3 in
-       every cycle after a multiply (design review, finding 40). Every cycle
-       of its wait must have an older micro-op on I3 or follow a multiply on
-       I3. The wait past its earliest presentation (queue write plus 3) must
-       not exceed the multiplies that can come ahead of it plus one idle
-       cycle. At most ``ROB_ENTRIES`` - 1 younger ones can, because none of
-       them retires before it. The test prints the wait of each round and
-       the cycle in which the ROB filled
+       multiplies and ahead of 8, 48 or 320 younger ones, with destinations
+       x10 to x17 or, in one round of 320, x0. A multiply on I3 in cycle t
+       holds int bus 3 in t+2, the bus cycle of an FP-to-integer micro-op
+       presented in t+1 (design review, finding 40). Once such a booking
+       keeps the FP-to-integer micro-op off I3, I3 must take it within two
+       cycles, so its wait past its earliest presentation (queue write plus
+       3) must not exceed the two older multiplies plus two cycles. Every
+       cycle of the wait must have an older micro-op on I3 or follow a
+       multiply on I3, and the test fails unless some cycle of the wait was
+       kept off by a booking alone. The test prints the wait of each round,
+       the cycle in which the ROB filled and the multiply throughput of I3
    * - ``hist_ds_hold``
      - IA and IB are filled with ALU micro-ops whose ports are held off, so
        the next integer micro-op waits in DS. A load (or an FP micro-op)
        writes x5 (f5) ahead of it, and its reader follows one group behind
-       and sits in RR for 8 to 11 cycles. The gap after the producer grows
+       and sits in RR for at least 8 cycles. The gap after the producer grows
        over 24 rounds, so that the result is 3 to 10 cycles old when the
-       reader is in AR. The test fails unless some round reads a result at
-       most 4 cycles old and holds RR for more than 5 cycles
+       reader is in AR. The test fails unless some round reads a result no
+       older than ``hist_depth`` (4 in ``CFG_SERVER``) and holds RR for
+       more than ``hist_depth`` + 1 cycles
    * - ``hist_realloc``
      - in each of 40 rounds a branch behind a chain mispredicts while its
        wrong path rewrites x5 to x8, and the correct path rewrites them and
@@ -196,23 +195,25 @@ Top-level tests
    * - ``hist_filtered``
      - a held divide writes x5 (f5), and its reader and a rewrite of x5
        share the next group. The divide is released as the group reaches
-       RN1, AR or RR, so its write is filtered while the reader is still
-       between rename and dispatch. The test fails unless some write is
-       filtered that way
+       RN1, AR or RR. In the last two cases no map names the divide's
+       register by its write-back, so the write is filtered while the
+       reader is still between rename and dispatch. The test fails unless
+       some write is filtered that way
    * - ``hist_restore``
-     - three held divides write x5, x9 and x10. A branch on x5 mispredicts,
-       and the other two are released 0 to 2 and 3 to 6 cycles after the
-       first. The wrong path reads x9 and x5 in every group, and the first
-       correct-path micro-op reads x9 and x10. The test fails unless some
-       restore finds a ready reader of a result at most 4 cycles old in AR,
-       some finds one in RR, and some correct-path read takes a result at
-       most 4 cycles old
+     - a held divide writes x5 and feeds a branch that mispredicts. A held
+       FP divide writes f9 and a missing load x10, and they are released 0
+       to 3 and 2 to 7 cycles after the divide. After a pause of 22 cycles
+       the wrong path reads f9 and x5 in every group, and the first
+       correct-path micro-op reads x10. The test fails unless some
+       restore finds a ready reader of a result no older than ``hist_depth``
+       in AR, some finds one in RR, and some correct-path read takes such a
+       result
    * - ``hist_mixed``
      - the first and last slots of a group read x5 soon after it is
        written, and the four slots between read three registers of one bank
        two at a time, which holds the last slot in AR for three more
-       cycles. The test fails unless some group reads x5 at most 4 cycles
-       old in its first slot and older than 4 cycles in its last
+       cycles. The test fails unless some group reads x5 no older than
+       ``hist_depth`` in its first slot and older in its last
    * - ``div_b2b``
      - eight divides and eight FP divides a round, ready and back to back,
        in four rounds, with nothing else on I3 and F1. A divide that has
@@ -857,9 +858,11 @@ queues cost 0.124 against 0.176 for one queue a port, and three checkpoints
 a group cost 0.004 against 0.047 for two. The limits overlap, so their costs
 alone add up to more than the drop with all four (0.382 against 0.329 under
 the new rules). The checkpoint slots are now the largest cost. The margin
-over 5.4 is only 0.018 to 0.042, while the rest of the block costs 0.886 at
-seed 11 (4.556 measured against 5.442), most of it in the unpipelined
-dividers of I3 and F1, which the ideal machine does not model.
+over 5.4 is only 0.018 to 0.042. The rest of the block cost 0.886 at seed 11
+(4.556 measured against 5.442) while the issue queues modelled an
+unpipelined divider on I3 and F1, which the ideal machine does not model.
+On the current block, with the divide units always ready and the result
+history in place, it costs 0.257 (5.169 against 5.426).
 
 An ST of 24 entries changes no bound at any seed measured, because ST does
 not fill. Under the new rules with all four limits at seed 11, it holds at
@@ -916,15 +919,12 @@ conflicting when ``arb_perf_conflict_ar`` is high in any of its AR cycles.
 Each read is counted per source and per register after read sharing. From
 the same ages, the test counts the groups that need more than two distinct
 registers in one bank, first with every read and then with the reads of
-results up to 1, 2, 3 and 4 cycles old left off the banks. With every read,
-that count must equal the number of conflicting groups, which checks the
-rebuilt AR against the arbiter.
+results up to 1, 2, 3 and 4 cycles old left off the banks.
 
-Seed 11 gives the figures below over the 39,726 groups of the measurement
-window, 604 of them conflicting. They were measured with the divider still
-modelled inside the issue queues, at 4.566 micro-ops a cycle. No ready
-source is younger than three cycles, because its result must reach the WB
-registers by the RN1 cycle of its reader.
+Seed 11 gives the figures below over the 44,773 groups of the measurement
+window, 303 of them conflicting. No ready source is younger than three
+cycles, because its result must reach the WB registers by the RN1 cycle of
+its reader. The history of ``spk_bypass`` holds the reads of ages 3 and 4.
 
 .. list-table::
    :header-rows: 1
@@ -940,46 +940,53 @@ registers by the RN1 cycle of its reader.
      - 0.00%
      - 0.00%
    * - 3 cycles
-     - 6.88%
-     - 6.88%
-     - 5.22%
-     - 5.22%
+     - 7.70%
+     - 7.70%
+     - 2.70%
+     - 2.70%
    * - 4 cycles
-     - 6.33%
-     - 13.20%
-     - 6.02%
-     - 11.24%
+     - 6.86%
+     - 14.56%
+     - 2.65%
+     - 5.35%
    * - 5 cycles
-     - 5.53%
-     - 18.73%
-     - 5.84%
-     - 17.09%
+     - 6.18%
+     - 20.74%
+     - 6.86%
+     - 12.21%
    * - 6 cycles
-     - 5.05%
-     - 23.79%
-     - 5.20%
-     - 22.28%
+     - 5.52%
+     - 26.26%
+     - 7.69%
+     - 19.90%
    * - 7 cycles
-     - 4.40%
-     - 28.19%
-     - 4.60%
-     - 26.88%
+     - 4.90%
+     - 31.17%
+     - 6.49%
+     - 26.39%
    * - 8 cycles
-     - 3.96%
-     - 32.15%
-     - 4.13%
-     - 31.01%
+     - 4.34%
+     - 35.51%
+     - 5.35%
+     - 31.74%
    * - over 8 cycles, or never written
-     - 67.85%
+     - 64.49%
      - 100.00%
-     - 68.99%
+     - 68.26%
      - 100.00%
 
-Counted per register after read sharing, 7.78% of the ready reads are 3
-cycles old and 14.93% are at most 4 cycles old (5.66% and 11.88% in
-conflicting groups). With the reads of results up to 1, 2, 3 and 4 cycles
-old left off the banks, 604, 604, 503 and 411 groups would still need more
-than two distinct registers in one bank.
+Counted per register after read sharing, 16.60% of the ready reads are at
+most 4 cycles old (5.67% in conflicting groups). With every read on the
+banks, 496 groups would need more than two distinct registers in one bank,
+and with the reads up to 1, 2, 3 and 4 cycles old left off, 496, 496, 390
+and 300. The last figure is close to the 303 conflicting groups.
+
+The history depth was chosen from the same measurement on the block before
+the history and the divide-ready input were added (4.566 micro-ops a cycle).
+There, 6.88% of the ready sources were 3 cycles old and 6.33% 4 cycles old,
+and 604 groups conflicted, all of them found by the count with every read.
+Leaving the reads up to 3 and 4 cycles old off the banks lowered the count
+to 503 and 411.
 
 Invariants
 ----------
@@ -1287,21 +1294,25 @@ Measured figures
    * - micro-ops per cycle through rename and retire, 50,000 cycles
      - at least 5.4, with 38% to 42% of sources ready at rename
      - ``make test TEST=rand_stream SEED=11``
-     - 4.556 with 40.3% ready, missed
+     - 5.169 with 37.9% ready, missed
    * - bound of the stream with the checkpoint, region and issue queue
        limits (ideal machine)
      - for information
      - ``make test TEST=rand_stream SEED=11``
-     - 5.442
+     - 5.426
+   * - micro-ops per cycle with one unpipelined divider on I3 and on F1
+     - for information
+     - ``make test TEST=rand_stream SEED=11``
+     - 4.697 accepted and 4.694 retired over 10,000 cycles
    * - rename cycles with a bank-conflict stall
      - under 1%, and 0 when every slot reads one register
      - ``make test TEST=rand_stream SEED=11``, ``make test TEST=same_reg
        SEED=11``
-     - 1.156%, missed, and 0 in 20,039 cycles
+     - 0.634%, met, and 0 in 20,056 cycles
    * - share of filtered writes
      - printed for information
      - ``make test TEST=rand_stream SEED=11``
-     - 9.31%
+     - 9.35%
    * - cycles from a mispredict to the first correct-path micro-op in RN1,
        with 200 micro-ops in flight
      - 2

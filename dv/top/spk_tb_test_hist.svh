@@ -1,6 +1,6 @@
 // History forwarding and divide-ready tests
 
-  localparam int HIST_DEPTH_MAX = 4;
+  localparam int HIST_DEPTH = int'(CFG_SERVER.hist_depth);
   localparam int HIST_TAGS = 2 << PREG_W;
   localparam int HIST_KEEP = 4;
   localparam logic [NUM_PORTS-1:0] INT_ALU_PORTS = 9'b0_0000_1111;
@@ -147,11 +147,11 @@
           longint age;
           if (hist_source_of(in_ar, marked[i])) begin
             age = hist_age(in_ar, marked[i]);
-            if (age >= 1 && age <= HIST_DEPTH_MAX) hist_restore_ar++;
+            if (age >= 1 && age <= HIST_DEPTH) hist_restore_ar++;
           end
           if (hist_source_of(in_rr, marked[i])) begin
             age = hist_age(in_rr, marked[i]);
-            if (age >= 1 && age <= HIST_DEPTH_MAX) hist_restore_rr++;
+            if (age >= 1 && age <= HIST_DEPTH) hist_restore_rr++;
           end
         end
       end
@@ -254,7 +254,7 @@
       age = hist_age(reader, producer);
       held = reader.rr_last - reader.rr_first + 1;
       if (age > 0) ready_rounds++;
-      if (age >= 1 && age <= HIST_DEPTH_MAX && held > HIST_DEPTH_MAX + 1) hits++;
+      if (age >= 1 && age <= HIST_DEPTH && held > HIST_DEPTH + 1) hits++;
       if (held > longest) longest = held;
       log.note($sformatf(
                "round %0d (%s, gap %0d): result on its bus at %0d, reader in AR at %0d (%s), in RR for %0d cycles",
@@ -271,8 +271,8 @@
     drain(4000);
     $display(
         "RESULT hist_ds_hold: %0d of %0d rounds read a result at most %0d cycles old and held RR over %0d cycles, %0d ready at rename, longest hold %0d",
-        hits, ROUNDS, HIST_DEPTH_MAX, HIST_DEPTH_MAX + 1, ready_rounds, longest);
-    need(longint'(hits), "reader of a result at most four cycles old held in RR past the history");
+        hits, ROUNDS, HIST_DEPTH, HIST_DEPTH + 1, ready_rounds, longest);
+    need(longint'(hits), "reader of a result within the history depth held in RR past it");
   endtask
 
   // A delayed branch mispredicts behind a wrong path that rewrites x5 to x8, and the correct
@@ -484,7 +484,7 @@
       reader = hist_find(base + 4);
       writer = hist_find(base + 2);
       age = hist_age(reader, writer);
-      if (age >= 1 && age <= HIST_DEPTH_MAX) reads++;
+      if (age >= 1 && age <= HIST_DEPTH) reads++;
       log.note($sformatf(
                "round %0d: released at %0d, f9 %0d and x10 %0d later, resolved at %0d, correct-path reader in AR at %0d, x10 %s; restores met %0d readers in AR and %0d in RR so far",
                r,
@@ -502,10 +502,10 @@
     drain(4000);
     $display(
         "RESULT hist_restore: restores with a ready reader of a result at most %0d cycles old in AR %0d, in RR %0d; correct-path reads of such a result %0d",
-        HIST_DEPTH_MAX, hist_restore_ar, hist_restore_rr, reads);
+        HIST_DEPTH, hist_restore_ar, hist_restore_rr, reads);
     need(hist_restore_ar, "restore with a ready reader of a recent result in AR");
     need(hist_restore_rr, "restore with a ready reader of a recent result in RR");
-    need(longint'(reads), "correct-path read of a result at most four cycles old after a restore");
+    need(longint'(reads), "correct-path read of a result within the history depth after a restore");
   endtask
 
   // The first and last slots of a group read x5 shortly after its producer wrote it, and the
@@ -555,7 +555,7 @@
       if (producer == null || first == null || last == null || last.rr_first < 0) continue;
       first_age = hist_age(first, producer);
       last_age = last_age_of(last, producer);
-      if (first_age >= 1 && first_age <= HIST_DEPTH_MAX && last_age > HIST_DEPTH_MAX) mixed++;
+      if (first_age >= 1 && first_age <= HIST_DEPTH && last_age > HIST_DEPTH) mixed++;
       log.note($sformatf(
                "round %0d: x5 written at %0d, first reader leaves AR at %0d (%0d cycles old), last at %0d (%0d cycles old)",
                r,
@@ -569,7 +569,7 @@
     drain(4000);
     $display(
         "RESULT hist_mixed: %0d of %0d groups read x5 at most %0d cycles old in their first slot and older in their last",
-        mixed, ROUNDS, HIST_DEPTH_MAX);
+        mixed, ROUNDS, HIST_DEPTH);
     need(longint'(mixed), "group reading one register from a recent result and from its bank");
   endtask
 

@@ -371,7 +371,7 @@
         "RESULT pair_div: %0d cycles checked on I2 (%0d with the I3 divider busy), %0d on F0 (%0d with the F1 divider busy)",
         checked[0], busy_checked[0], checked[1], busy_checked[1]);
     $display(
-        "RESULT pair_div: %0d divides, next divide 4, 5, 6, 7 or more cycles after a result: %0d, %0d, %0d, %0d (%0d queued before it); %0d FP divides: %0d, %0d, %0d, %0d (%0d queued before it)",
+        "RESULT pair_div: %0d divides, next divide at most 4, 5, 6, 7 or more cycles after a result: %0d, %0d, %0d, %0d (%0d queued before it); %0d FP divides: %0d, %0d, %0d, %0d (%0d queued before it)",
         divides[0], div_gap[0][0], div_gap[0][1], div_gap[0][2], div_gap[0][3], div_waited[0],
         divides[1], div_gap[1][0], div_gap[1][1], div_gap[1][2], div_gap[1][3], div_waited[1]);
     need(longint'(busy_checked[0]), "cycle with ready ALU micro-ops in IB and the I3 divider busy");
