@@ -272,7 +272,7 @@
       for (int n = 0; n < 240; n++) begin
         spk_tb_item it;
         bit fp;
-        fp = (n / 6) % 2 != 0;
+        fp = (n / 40) % 2 != 0;
         it = fp ? item(UC_FPU, fr(1 + n % 3), fr(2), fr(10 + n % 8), 703) :
             item(UC_ALU, xr(2 + n % 3), xr(3), xr(10 + n % 8), 702);
         it.end_group = n % 6 == 5;
@@ -371,7 +371,7 @@
         "RESULT pair_div: %0d cycles checked on I2 (%0d with the I3 divider busy), %0d on F0 (%0d with the F1 divider busy)",
         checked[0], busy_checked[0], checked[1], busy_checked[1]);
     $display(
-        "RESULT pair_div: %0d divides, next divide 4, 5, 6, 7 or more cycles after a result: %0d, %0d, %0d, %0d (%0d queued before it); %0d FP divides: %0d, %0d, %0d, %0d (%0d queued before it)",
+        "RESULT pair_div: %0d divides, next divide at most 4, 5, 6, 7 or more cycles after a result: %0d, %0d, %0d, %0d (%0d queued before it); %0d FP divides: %0d, %0d, %0d, %0d (%0d queued before it)",
         divides[0], div_gap[0][0], div_gap[0][1], div_gap[0][2], div_gap[0][3], div_waited[0],
         divides[1], div_gap[1][0], div_gap[1][1], div_gap[1][2], div_gap[1][3], div_waited[1]);
     need(longint'(busy_checked[0]), "cycle with ready ALU micro-ops in IB and the I3 divider busy");
