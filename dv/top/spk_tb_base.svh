@@ -115,6 +115,7 @@ class spk_tb_uop;
   bit fault_reported;
   bit resolved;
   bit region_end;
+  bit bound;
   bit rtl_retired;
   bit ran;
   longint ask_cycle;

@@ -97,6 +97,7 @@ class spk_tb_cosim_test;
     longint limit;
     longint start;
     int min_hold;
+    int min_bound;
 
     if (!$value$plusargs("MP_PCT=%d", mp_pct)) mp_pct = 20;
     if (!$value$plusargs("PROG=%s", prog)) prog = "(no PROG)";
@@ -175,6 +176,18 @@ class spk_tb_cosim_test;
              cosim.entries[$].fflags_acc);
     if (env.exec.mispredicts == 0 || wrong_kept == 0)
       env.log.fail("no wrong path was taken, so the run checked no squash");
+
+    $display("RESULT mispredicts restored from a bound checkpoint %0d (%0d branches bound for want of a slot, %0d by the group limit)",
+             env.bound_restores, env.bound_by_slots, env.bound_by_group);
+
+    // A program written for branches without a checkpoint states how many must be restored
+    min_bound = program_count(prog, "min-bound-restores");
+    if (min_bound > 0 && env.bound_restores < longint'(min_bound))
+      env.log.fail($sformatf(
+                   "%0d mispredicts restored from a bound checkpoint, the program states at least %0d",
+                   env.bound_restores,
+                   min_bound
+                   ));
 
     // A program written to fill the fetch-target queue states how often fetch must hold
     min_hold = program_count(prog, "min-fetch-hold");

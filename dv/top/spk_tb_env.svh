@@ -42,6 +42,7 @@ class spk_tb_env;
   longint viol_prev_cycle;
   spk_tb_uop mp_winner;
   longint mp_expect_cycle;
+  longint unsigned mp_start;
   spk_tb_uop viol_live;
   bit viol_at_once;
   bit viol_live_precise;
@@ -96,6 +97,15 @@ class spk_tb_env;
   longint cov_flushed_resolution;
   longint cov_flushed_mp_resolution;
   longint cov_replay_committed;
+
+  // Branches renamed without a checkpoint, and the mispredicts restored from their bound one
+  longint bound_by_group;
+  longint bound_by_slots;
+  longint bound_restores;
+  longint bound_to_committed;
+  longint bound_in_precise;
+  logic [CKPT_W-1:0] slot_free_last;
+  bit restore_near;
   longint precise_at_once;
   longint precise_as_replay;
   longint precise_cycles;
@@ -258,6 +268,9 @@ class spk_tb_env;
           "precise_retired_trap", "precise_retired_replay", "irq_region_retire":
       configure_ckpt(test);
       "nonrep_store", "nonrep_random":                                  configure_nonrep(test);
+      "bound_group4", "bound_live", "bound_committed", "bound_precise", "bound_tie", "bound_late",
+          "bound_trap":
+      configure_bound(test);
       "precise_entry": begin
         k.allow_replay  = 1;
         k.allow_exc     = 1;
@@ -387,6 +400,14 @@ class spk_tb_env;
                    vif.spk_exe_uop_ex[p].ctl.ftag,
                    vif.spk_exe_kill_ex[p] ? string'(" with a kill") : ""
                    ));
+        if (u != null && u.dec.uclass inside {UC_BRANCH, UC_JALR} && u.rn2_cycle >= 0 &&
+            vif.spk_exe_uop_ex[p].ctl.bound != u.bound)
+          log.fail($sformatf(
+                   "%s issued with bound %0d, but it entered RN2 %s",
+                   u.name(),
+                   vif.spk_exe_uop_ex[p].ctl.bound,
+                   u.bound ? string'("without a checkpoint") : string'("with its own checkpoint")
+                   ));
         if (u != null) exec.issue(u, p, vif.spk_exe_uop_ex[p], cycle);
       end
     end
@@ -456,6 +477,8 @@ class spk_tb_env;
     end
 
     note_stages();
+    slot_free_last = vif.probe_slot_free_rn1;
+    restore_near = vif.probe_restore_rs.valid || fl.valid;
 
     // Watchdog
     if (model.kept.size() > 0 && cycle - last_retire > longint'(WATCHDOG_CYCLES)) begin
@@ -486,8 +509,7 @@ class spk_tb_env;
       if (u.rn2_cycle < 0) begin
         u.rn2_cycle  = cycle;
         u.region_end = vif.probe_group_rn2[s].ckpt_valid;
-        if (u.takes_ckpt() && !u.region_end && !u.squashed)
-          log.fail($sformatf("%s entered RN2 without a checkpoint", u.name()));
+        if (u.takes_ckpt() && !u.region_end && !u.squashed) note_bound(u, s);
         if (measure) m_entered_rn2++;
         count_ready(u, vif.probe_group_rn2[s], measure);
         if (trace && u.is_load())
@@ -508,6 +530,39 @@ class spk_tb_env;
         model.kept[i].region_end = 1'b1;
         break;
       end
+  endfunction
+
+  // Only a branch may go without its checkpoint, and only when its group has taken three or
+  // when RN1 saw no more free slots than the older takers of its group
+  function void note_bound(spk_tb_uop u, int s);
+    int older;
+    if (u.dec.uclass == UC_SYS) begin
+      log.fail($sformatf("%s entered RN2 without a checkpoint", u.name()));
+      return;
+    end
+    u.bound = 1'b1;
+    older = 0;
+    for (int i = 0; i < s; i++)
+    if (vif.probe_group_rn2[i].valid && vif.probe_group_rn2[i].ckpt_valid) older++;
+    if (older >= MAX_CKPT_PER_GROUP) bound_by_group++;
+    else bound_by_slots++;
+    if (older < MAX_CKPT_PER_GROUP && !restore_near && int'(slot_free_last) > older)
+      log.fail($sformatf(
+               "%s entered RN2 bound to slot %0d with %0d older takers in its group, while RN1 saw %0d free slots",
+               u.name(),
+               vif.probe_group_rn2[s].bound,
+               older,
+               slot_free_last
+               ));
+    if (trace)
+      log.note($sformatf("%s bound to slot %0d, %0d older takers in its group", u.name(),
+                         vif.probe_group_rn2[s].bound, older));
+  endfunction
+
+  // First micro-op that the mispredict of a branch flushes, as a sequence number
+  function longint unsigned mispredict_start(spk_tb_uop b);
+    if (!b.bound) return b.kseq + 1;
+    return model.replay_start(b);
   endfunction
 
   // A source is ready at rename when its producer's result reached the WB registers by RN1
@@ -572,7 +627,7 @@ class spk_tb_env;
     prev   = cut > 0 ? model.kept[cut-1] : model.last_popped;
 
     case (fl.kind)
-      RK_MISPREDICT:
+      RK_MISPREDICT, RK_BOUND:
       allowed = k.mp_pm > 0 || k.wp_mp_pm > 0 || k.allow_mp || k.test == "mispredict_latency";
       RK_REPLAY: allowed = k.replay_pm > 0 || k.allow_replay;
       RK_EXCEPTION:
@@ -612,7 +667,11 @@ class spk_tb_env;
                    prev.name(),
                    mp_winner == null ? string'("an older replay") : mp_winner.name()
                    ));
+        else if (prev.bound)
+          log.fail($sformatf("%s holds no checkpoint of its own, expected an RK_BOUND flush",
+                             prev.name()));
       end
+      RK_BOUND: check_bound_flush(fl, cut);
       RK_REPLAY: begin
         if (viol_live == null || viol_expect_cycle != cycle)
           log.fail($sformatf(
@@ -627,7 +686,9 @@ class spk_tb_env;
                    last_viol_precise
                    ));
         else if (cut <= model.rtl_retired) cov_replay_committed++;
-        if (mp_winner != null && mp_expect_cycle == cycle && cut > model.index_of(mp_winner))
+        if (mp_winner != null && mp_expect_cycle == cycle && viol_live != null &&
+            (model.base_kseq() + longint'(cut) > mp_start ||
+             model.base_kseq() + longint'(cut) == mp_start && viol_live.kseq > mp_winner.kseq))
           log.fail($sformatf("replay won over the older or equal mispredict of %s", mp_winner.name()
                    ));
       end
@@ -703,7 +764,7 @@ class spk_tb_env;
                ));
     exec.drop_squashed();
 
-    if (fl.kind == RK_MISPREDICT) begin
+    if (fl.kind inside {RK_MISPREDICT, RK_BOUND}) begin
       discard = 0;
     end else begin
       discard = 1;
@@ -714,6 +775,41 @@ class spk_tb_env;
       if (k.throwaway && stream.enabled) stream.offer_throwaway_group();
       else stream.gap_count = 1;
     end
+  endfunction
+
+  // Check the restore of a mispredicting branch without a checkpoint. It flushes from the micro-op
+  // after its bound checkpoint, or from the ROB head for the committed checkpoint and the
+  // retirement map, and names the branch
+  function void check_bound_flush(flush_t fl, int cut);
+    longint unsigned first;
+    first = model.base_kseq() + longint'(cut);
+    if (mp_winner == null || mp_expect_cycle != cycle) begin
+      log.fail($sformatf("RK_BOUND flush at rob %0d.%0d follows no mispredict resolved at %0d",
+                         fl.rob.wrap, fl.rob.idx, cycle - 2));
+      return;
+    end
+    if (!mp_winner.bound)
+      log.fail($sformatf("RK_BOUND flush for %s, which holds a checkpoint of its own",
+                         mp_winner.name()));
+    if (first != mp_start)
+      log.fail($sformatf(
+               "RK_BOUND flush of %s from sequence %0d, expected %0d (%0d retired ahead)",
+               mp_winner.name(),
+               first,
+               mp_start,
+               model.rtl_retired
+               ));
+    if (fl.branch_rob != mp_winner.rob || tag_t'(fl.branch_ftag) != ftag_key(mp_winner.ftag))
+      log.fail($sformatf(
+               "RK_BOUND flush names branch rob %0d.%0d ftag %0d, expected %s",
+               fl.branch_rob.wrap,
+               fl.branch_rob.idx,
+               fl.branch_ftag,
+               mp_winner.name()
+               ));
+    bound_restores++;
+    if (cut <= model.rtl_retired) bound_to_committed++;
+    if (precise_hist[0]) bound_in_precise++;
   endfunction
 
   // Check the restore of a violation. A precise request at a region boundary outside precise mode
@@ -765,6 +861,7 @@ class spk_tb_env;
   // Offer the correct successor of the winning mispredict in its restore cycle
   function void switch_decode();
     spk_tb_uop win;
+    longint unsigned win_start;
     if (viol_prev != null && viol_prev_cycle == cycle - 1 && !viol_prev.squashed) begin
       viol_live = viol_prev;
       viol_expect_cycle = cycle + 1;
@@ -782,18 +879,43 @@ class spk_tb_env;
                  viol_start
                  ));
     end
+    // Take the oldest restore point, and of one restore point the oldest branch
     win = null;
+    win_start = 0;
     if (mp_prev_cycle == cycle - 1)
       foreach (mp_prev[i])
-      if (!mp_prev[i].squashed && (win == null || mp_prev[i].kseq < win.kseq)) win = mp_prev[i];
+      if (!mp_prev[i].squashed) begin
+        longint unsigned start;
+        start = mispredict_start(mp_prev[i]);
+        if (win == null || start < win_start || start == win_start && mp_prev[i].kseq < win.kseq)
+        begin
+          win = mp_prev[i];
+          win_start = start;
+        end
+      end
     if (win == null) return;
     if (viol_live != null && viol_expect_cycle == cycle + 1 &&
-        (viol_at_once || viol_start <= win.kseq))
+        (viol_at_once || viol_start < win_start ||
+         viol_start == win_start && viol_live.kseq < win.kseq))
       return;
     mp_winner = win;
     mp_expect_cycle = cycle + 1;
-    stream.redirect(win.pos + 1);
+    mp_start = win_start;
     discard = 0;
+    if (!win.bound) begin
+      stream.redirect(win.pos + 1);
+      return;
+    end
+
+    // Fetch again from the micro-op after the bound checkpoint, with the branch corrected
+    stream.correct(win.pos);
+    stream.redirect(model.kept[restart_index(win_start)].pos);
+  endfunction
+
+  function int restart_index(longint unsigned start);
+    longint unsigned base;
+    base = model.base_kseq();
+    return int'(start - base);
   endfunction
 
   function void classify(flush_t fl);
@@ -801,6 +923,7 @@ class spk_tb_env;
     if (!pend_valid) return;
     if (pend_cycle != cycle - 1) log.fail("testbench lost a decode group");
     if (fl.valid && fl.kind == RK_MISPREDICT) keep = 1;
+    else if (fl.valid && fl.kind == RK_BOUND && pend_new_stream) keep = 1;
     else if (discard) begin
       keep = pend_cycle > discard_flush_cycle && pend_new_stream;
       if (keep) discard = 0;
@@ -1367,18 +1490,25 @@ class spk_tb_env;
     if (!$value$plusargs("FILL=%d", fill)) fill = 170;
     stream.script_only = 1;
     stream.simple_wrong_path = 1;
-    for (int r = 0; r < 5 && !aborted; r++) begin
+    for (int r = 0; r < 8 && !aborted; r++) begin
       spk_tb_uop branch;
       longint inflight;
       longint resolve;
       int waited;
       bit released;
+      bit bound;
       exec.hold_mark[60] = 1;
       exec.hold_mark[61] = 1;
 
-      // Block retire with an FP divide, so the branch's integer divide is the only one in flight
+      // Block retire with an FP divide, so the branch's integer divide is the only one in flight.
+      // From round 5 on, one filler in four is a branch, so the slots run out and the branch binds
+      bound = r >= 5;
       stream.script.push_back(item(UC_FDIV, fr(9), fr(9), fr(9), 60));
       for (int n = 0; n < fill; n++) begin
+        if (bound && n % 4 == 3) begin
+          stream.script.push_back(item(UC_BRANCH, xr(2), xr(2), none(), 0));
+          continue;
+        end
         case (n % 3)
           0: stream.script.push_back(item(UC_ALU, xr(2), none(), xr(11 + n % 8), 0));
           1: stream.script.push_back(item(UC_FPU, none(), none(), fr(1 + n % 8), 0));
@@ -1413,6 +1543,13 @@ class spk_tb_env;
           released = 1;
           watch_pos = branch.pos + 1;
           watch_accept = -1;
+
+          // A bound branch restarts at the micro-op after its bound checkpoint
+          if (bound != branch.bound)
+            log.fail($sformatf("round %0d: %s entered RN2 %s", r, branch.name(),
+                               branch.bound ? string'("bound") : string'("with a checkpoint")));
+          if (branch.bound)
+            watch_pos = model.kept[restart_index(model.replay_start(branch))].pos;
         end
         if (branch != null && branch.resolved && resolve < 0) begin
           resolve  = branch.resolve_cycle;
@@ -1434,8 +1571,9 @@ class spk_tb_env;
                  ));
       end else begin
         $display(
-            "RESULT round %0d: %0d micro-ops in flight, first correct-path micro-op enters RN1 %0d cycles after the resolution (target 2)",
-            r, inflight, watch_accept + 1 - resolve);
+            "RESULT round %0d: %0d micro-ops in flight, first correct-path micro-op enters RN1 %0d cycles after the resolution of a branch %s (target 2)",
+            r, inflight, watch_accept + 1 - resolve,
+            bound ? "bound for want of a slot" : "with its own checkpoint");
         if (watch_accept + 1 - resolve != 2)
           log.fail($sformatf(
                    "round %0d: restart took %0d cycles, the interface states 2",
@@ -1904,8 +2042,8 @@ class spk_tb_env;
 
   function void print_recovery();
     $display(
-        "RESULT flushes: mispredict %0d, replay %0d, exception %0d, interrupt %0d, serial %0d, trap %0d",
-        flush_kind_count[RK_MISPREDICT], flush_kind_count[RK_REPLAY],
+        "RESULT flushes: mispredict %0d, bound mispredict %0d, replay %0d, exception %0d, interrupt %0d, serial %0d, trap %0d",
+        flush_kind_count[RK_MISPREDICT], flush_kind_count[RK_BOUND], flush_kind_count[RK_REPLAY],
         flush_kind_count[RK_EXCEPTION], flush_kind_count[RK_INTERRUPT],
         flush_kind_count[RK_SERIAL], flush_kind_count[RK_TRAP]);
     $display(
@@ -1995,6 +2133,13 @@ class spk_tb_env;
         "precise_retired_trap": test_precise_retired_trap();
         "precise_retired_replay": test_precise_retired_replay();
         "irq_region_retire": test_irq_region_retire();
+        "bound_group4": test_bound_group4();
+        "bound_live": test_bound_slots(0);
+        "bound_committed": test_bound_slots(1);
+        "bound_precise": test_bound_precise();
+        "bound_tie": test_bound_tie();
+        "bound_late": test_bound_late();
+        "bound_trap": test_bound_trap();
         default: ;
       endcase
 
@@ -2027,4 +2172,5 @@ class spk_tb_env;
   `include "spk_tb_test_pair.svh"
   `include "spk_tb_test_f2i.svh"
   `include "spk_tb_test_ckpt.svh"
+  `include "spk_tb_test_bound.svh"
 endclass

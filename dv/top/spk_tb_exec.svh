@@ -24,6 +24,10 @@ class spk_tb_exec;
   spk_tb_uop resolve_now[NUM_BRANCH_PORTS];
   bit hold_mark[int];
 
+  // Input of the older of two resolutions in one cycle: 0 for the issue port, 1 for input 0,
+  // 2 for input 1
+  int resolve_order;
+
   // Load misses by load port and cancel cycle, and loads that must miss
   spk_tb_uop cancel_at[NUM_LOAD_PORTS][longint];
   bit miss_mark[int];
@@ -534,7 +538,14 @@ class spk_tb_exec;
       end
     end
 
-    // Resolve branches issued this cycle
+    // Resolve branches issued this cycle, the older one on the input the test asks for
+    if (resolve_order != 0 && resolve_now[0] != null && resolve_now[1] != null &&
+        (resolve_now[0].kseq < resolve_now[1].kseq) != (resolve_order == 1)) begin
+      spk_tb_uop swap;
+      swap = resolve_now[0];
+      resolve_now[0] = resolve_now[1];
+      resolve_now[1] = swap;
+    end
     for (int p = 0; p < NUM_BRANCH_PORTS; p++)
     if (resolve_now[p] != null) begin
       spk_tb_uop b;

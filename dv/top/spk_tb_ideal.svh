@@ -19,8 +19,9 @@ class spk_tb_ideal;
   localparam int HIST = ROB_ENTRIES + WIDTH;
 
   // Limits of the block that can be added to the frame, one bit each. The old and the new
-  // checkpoint group and queue organization are separate limits, and the last two bits
-  // widen the store queue of the paired queues and the region ends of a retire cycle.
+  // checkpoint group and queue organization are separate limits, the next two bits widen
+  // the store queue of the paired queues and the region ends of a retire cycle, and the last
+  // one lets a branch bind instead of waiting for a slot.
   localparam int LIMIT_SLOTS = 1;
   localparam int LIMIT_GROUP_TWO = 2;
   localparam int LIMIT_REGION = 4;
@@ -29,6 +30,7 @@ class spk_tb_ideal;
   localparam int LIMIT_PAIR_QUEUES = 32;
   localparam int LIMIT_STORE_24 = 64;
   localparam int LIMIT_THREE_ENDS = 128;
+  localparam int LIMIT_BIND = 256;
 
   // Old and new rules with every limit
   localparam int LIMIT_BEFORE = LIMIT_SLOTS | LIMIT_GROUP_TWO | LIMIT_REGION | LIMIT_PORT_QUEUES;
@@ -111,6 +113,11 @@ class spk_tb_ideal;
   longint forced_ckpts;
   int region_length;
 
+  // Branches that took no slot, and those of them stopped by the group limit
+  longint branches;
+  longint bound_branches;
+  longint bound_in_group;
+
   // Region being completed, and the retire cycles of the last region ends
   longint region_first;
   longint region_done;
@@ -173,6 +180,9 @@ class spk_tb_ideal;
     ckpt_retired = 0;
     forced_ckpts = 0;
     region_length = 0;
+    branches = 0;
+    bound_branches = 0;
+    bound_in_group = 0;
     region_first = 0;
     region_done = -100;
     region_ends = 0;
@@ -265,6 +275,23 @@ class spk_tb_ideal;
     if (count >= ROB_ENTRIES) r = max2(r, retire_of(count - ROB_ENTRIES) + WINDOW_REUSE);
     if (rate_cap > 0.0) r = max2(r, longint'($floor(real'(count) / rate_cap)));
 
+    // Bind a branch that finds no slot or a full group, and rename it in the same cycle
+    if (u.uclass inside {UC_BRANCH, UC_JALR}) branches++;
+    if (ckpt && has(LIMIT_BIND) && u.uclass inside {UC_BRANCH, UC_JALR} &&
+        region_length + 1 < REGION_MAX) begin
+      bit full_group;
+      bit no_slot;
+      full_group = group_ckpts > 0 && ckpt_count >= group_ckpts &&
+          ckpt_rename[(ckpt_count-group_ckpts)%CKPT_RING] >= r;
+      no_slot = has(LIMIT_SLOTS) && ckpt_count >= CKPT_SLOTS - 1 &&
+          slot_retire(ckpt_count - (CKPT_SLOTS - 1)) + WINDOW_REUSE > r;
+      if (full_group || no_slot) begin
+        ckpt = 0;
+        bound_branches++;
+        if (full_group) bound_in_group++;
+      end
+    end
+
     // Move a checkpoint past the group limit to the next group
     if (ckpt && group_ckpts > 0 && ckpt_count >= group_ckpts)
       r = max2(r, ckpt_rename[(ckpt_count-group_ckpts)%CKPT_RING] + 1);
@@ -272,17 +299,8 @@ class spk_tb_ideal;
     // Wait for a free checkpoint slot, which checkpoint j finds once checkpoint j-32 has
     // retired and become the committed one. Take the freed slot to be free for rename as soon
     // as a freed ROB entry is, the earliest that the rename cycle allows.
-    if (ckpt && has(LIMIT_SLOTS) && ckpt_count >= CKPT_SLOTS - 1) begin
-      if (ckpt_retired <= ckpt_count - (CKPT_SLOTS - 1))
-        $fatal(
-            1,
-            "ideal machine (%s): checkpoint %0d is needed retired at micro-op %0d",
-            limit_label(),
-            ckpt_count - (CKPT_SLOTS - 1),
-            count
-        );
-      r = max2(r, ckpt_retire[(ckpt_count-(CKPT_SLOTS-1))%CKPT_RING] + WINDOW_REUSE);
-    end
+    if (ckpt && has(LIMIT_SLOTS) && ckpt_count >= CKPT_SLOTS - 1)
+      r = max2(r, slot_retire(ckpt_count - (CKPT_SLOTS - 1)) + WINDOW_REUSE);
 
     // Start a new group behind the one before it
     if (group_size > 0 && r > group_rename) begin
@@ -309,6 +327,19 @@ class spk_tb_ideal;
     if (count == longint'(warmup)) first_rename = r;
     last_rename = r;
     count++;
+  endfunction
+
+  // Retire cycle of checkpoint j, which must be settled by the time a later one needs its slot
+  function longint slot_retire(longint j);
+    if (ckpt_retired <= j)
+      $fatal(
+          1,
+          "ideal machine (%s): checkpoint %0d is needed retired at micro-op %0d",
+          limit_label(),
+          j,
+          count
+      );
+    return ckpt_retire[j%CKPT_RING];
   endfunction
 
   function longint retire_of(longint n);
@@ -677,6 +708,9 @@ class spk_tb_ideal;
       LIMIT_AFTER | LIMIT_STORE_24: return "new rules, ST of 24";
       LIMIT_AFTER | LIMIT_THREE_ENDS: return "new rules, three ends";
       LIMIT_AFTER | LIMIT_STORE_24 | LIMIT_THREE_ENDS: return "new rules, both";
+      LIMIT_SLOTS | LIMIT_BIND: return "33 slots, branches bind";
+      LIMIT_GROUP_THREE | LIMIT_BIND: return "three a group, branches bind";
+      LIMIT_AFTER | LIMIT_BIND: return "all, new rules, branches bind";
       default: return $sformatf("set %0d", limits);
     endcase
   endfunction

@@ -653,11 +653,12 @@ class spk_tb_rate;
 
   // Ideal machines with the block's limits, each alone and with all of them, under the old
   // rules (one queue a port, two checkpoints a group) and the new ones (paired queues, three
-  // checkpoints a group), and the candidates added to the new rules
+  // checkpoints a group), the candidates added to the new rules, and the slot limit with
+  // branches that bind instead of waiting
   spk_tb_ideal bounds[$];
 
   function void make_bounds(int warmup);
-    int limit_sets[11];
+    int limit_sets[14];
     limit_sets = '{
         spk_tb_ideal::LIMIT_SLOTS,
         spk_tb_ideal::LIMIT_GROUP_TWO,
@@ -669,7 +670,10 @@ class spk_tb_rate;
         spk_tb_ideal::LIMIT_AFTER,
         spk_tb_ideal::LIMIT_AFTER | spk_tb_ideal::LIMIT_STORE_24,
         spk_tb_ideal::LIMIT_AFTER | spk_tb_ideal::LIMIT_THREE_ENDS,
-        spk_tb_ideal::LIMIT_AFTER | spk_tb_ideal::LIMIT_STORE_24 | spk_tb_ideal::LIMIT_THREE_ENDS
+        spk_tb_ideal::LIMIT_AFTER | spk_tb_ideal::LIMIT_STORE_24 | spk_tb_ideal::LIMIT_THREE_ENDS,
+        spk_tb_ideal::LIMIT_SLOTS | spk_tb_ideal::LIMIT_BIND,
+        spk_tb_ideal::LIMIT_GROUP_THREE | spk_tb_ideal::LIMIT_BIND,
+        spk_tb_ideal::LIMIT_AFTER | spk_tb_ideal::LIMIT_BIND
     };
     bounds.delete();
     foreach (limit_sets[i]) begin
@@ -694,6 +698,7 @@ class spk_tb_rate;
     new_all = bound_of(spk_tb_ideal::LIMIT_AFTER);
     print_all("old rules", old_all);
     print_all("new rules", new_all);
+    print_all("new rules, branches bind", bound_of(spk_tb_ideal::LIMIT_AFTER | spk_tb_ideal::LIMIT_BIND));
     if (new_all.sys_count > 0)
       $display(
           "RESULT   %0d UC_SYS micro-ops took a checkpoint without the close before them",
@@ -723,6 +728,9 @@ class spk_tb_rate;
             spk_tb_ideal::LIMIT_AFTER | spk_tb_ideal::LIMIT_STORE_24 | spk_tb_ideal::LIMIT_THREE_ENDS
         ).rename_rate());
 
+    // Slot limit with waiting branches against binding ones
+    print_slot_rule();
+
     if (!$test$plusargs("RATE_DETAIL")) return;
     $display("RESULT   ideal machine limits       rename  retire  ready  below none  DS waits");
     $display("RESULT   %-26s %6.3f  %6.3f  %4.1f%%", unlimited.limit_label(),
@@ -738,6 +746,24 @@ class spk_tb_rate;
         bounds[i].dispatch_stalls
     );
     foreach (bounds[i]) if (bounds[i].has_queues()) bounds[i].print_queues();
+  endfunction
+
+  function void print_slot_rule();
+    spk_tb_ideal wait_all;
+    spk_tb_ideal bind_all;
+    wait_all = bound_of(spk_tb_ideal::LIMIT_AFTER);
+    bind_all = bound_of(spk_tb_ideal::LIMIT_AFTER | spk_tb_ideal::LIMIT_BIND);
+    $display("RESULT   %-27s %6s  %6s", "branch without a slot", "waits", "binds");
+    print_pair("33 checkpoint slots", bound_of(spk_tb_ideal::LIMIT_SLOTS),
+               bound_of(spk_tb_ideal::LIMIT_SLOTS | spk_tb_ideal::LIMIT_BIND));
+    print_pair("three checkpoints a group", bound_of(spk_tb_ideal::LIMIT_GROUP_THREE),
+               bound_of(spk_tb_ideal::LIMIT_GROUP_THREE | spk_tb_ideal::LIMIT_BIND));
+    print_pair("all four, new rules", wait_all, bind_all);
+    $display(
+        "RESULT   with all four and binding, %0d of %0d branches bound (%0.2f%%), %0d of them by the group limit",
+        bind_all.bound_branches, bind_all.branches,
+        bind_all.branches > 0 ? 100.0 * real'(bind_all.bound_branches) / real'(bind_all.branches) : 0.0,
+        bind_all.bound_in_group);
   endfunction
 
   function void print_all(string rules, spk_tb_ideal all);

@@ -34,6 +34,9 @@ class spk_tb_stream;
   int dep_span;
   bit [63:0] rng_state;
 
+  // Branches that the branch unit has resolved, fetched once more on their correct path
+  bit corrected[longint unsigned];
+
   // Dataflow models fed with the main path in program order
   spk_tb_ideal ideal[$];
 
@@ -331,6 +334,10 @@ class spk_tb_stream;
       path = cursor >> 32;
       if (u.dec.uclass inside {UC_BRANCH, UC_JALR} && !u.dec.exc_valid)
         u.mispredict = it.force_mp || chance_pm(path == 0 ? k.mp_pm : k.wp_mp_pm);
+      if (corrected.exists(cursor)) begin
+        u.mispredict = 1'b0;
+        corrected.delete(cursor);
+      end
       if (u.mispredict) begin
         u.next_pos = (next_path++) << 32;
         foreach (it.wrong_path[i]) content[u.next_pos+longint'(i)] = it.wrong_path[i];
@@ -353,6 +360,11 @@ class spk_tb_stream;
     offer_throwaway = 1'b0;
     need_new_stream = 1'b1;
     gap_count = 0;
+  endfunction
+
+  // Fetch the branch at a position on its correct path the next time
+  function void correct(longint unsigned pos);
+    corrected[pos] = 1'b1;
   endfunction
 
   // Offer in the flush cycle a group that the block must discard

@@ -366,6 +366,7 @@
     viol_here = viol_live != null && viol_expect_cycle == cycle;
     case (fl.kind)
       RK_MISPREDICT: kind = "mispredict";
+      RK_BOUND: kind = "mispredict of a branch without a checkpoint";
       RK_REPLAY:
       if (viol_here && viol_live_precise) kind = "precise replay handled as a plain replay";
       else if (to_committed) kind = "replay to the committed checkpoint";
@@ -396,9 +397,10 @@
   endfunction
 
   // Restore kinds that the storm must see won, in report order
-  function void storm_kinds(output string kinds[9]);
+  function void storm_kinds(output string kinds[10]);
     kinds = '{
         "mispredict",
+        "mispredict of a branch without a checkpoint",
         "replay to a live checkpoint",
         "replay to the committed checkpoint",
         "precise replay restoring the committed checkpoint",
@@ -419,28 +421,34 @@
   // rates of the events that lead to the missing kinds and is repeated until
   // every kind has been won or the rounds run out.
   task storm_make_up();
-    string kinds[9];
+    string kinds[10];
     int rounds;
     int window;
-    int saved[7];
-    int mix[4];
+    int saved[9];
+    int mix[5];
     longint dense_groups;
     longint dense_rn2;
+    longint dense_slots;
+    longint dense_restores;
     rounds = 8;
     window = 3000;
     storm_kinds(kinds);
 
     // Run two branch-dense windows at full width first, where most decode groups carry three or
-    // more checkpoint takers, and count them as decode takes them and as RN2 fires them
-    mix = '{k.w_branch, k.w_jalr, k.full_width, k.gap_pct};
+    // more checkpoint takers, and count them as decode takes them and as RN2 fires them. Divides
+    // behind the busy divider hold retire, so the slots run out and branches bind
+    mix = '{k.w_branch, k.w_jalr, k.full_width, k.gap_pct, k.w_div};
     dense_groups = 0;
     dense_rn2 = 0;
+    dense_slots = bound_by_slots;
+    dense_restores = bound_restores;
     for (int dense = 1; dense <= 2 && !aborted; dense++) begin
       log.note($sformatf("storm: branch-dense window %0d of %0d cycles", dense, window));
       k.w_branch = 700;
       k.w_jalr = 60;
       k.full_width = 1;
       k.gap_pct = 2;
+      k.w_div = 40;
       for (int n = 0; n < window && !aborted; n++) begin
         int takers;
         int ckpts;
@@ -460,13 +468,22 @@
       k.w_jalr = mix[1];
       k.full_width = mix[2];
       k.gap_pct = mix[3];
+      k.w_div = mix[4];
     end
+    dense_slots = bound_by_slots - dense_slots;
+    dense_restores = bound_restores - dense_restores;
     $display(
         "RESULT storm branch-dense windows: %0d decode groups with three or more takers taken, %0d RN2 groups fired with three checkpoints",
         dense_groups, dense_rn2);
+    $display(
+        "RESULT storm branch-dense windows: %0d branches bound for want of a slot, %0d mispredicts restored from a bound checkpoint",
+        dense_slots, dense_restores);
     need(dense_groups, "decode group with three or more checkpoint takers");
     if (MAX_CKPT_PER_GROUP >= 3) need(dense_rn2, "RN2 group firing three checkpoints");
-    saved = '{k.mp_pm, k.replay_pm, k.precise_pct, k.dec_fault_pm, k.exec_fault_pm, k.irq_gap, k.w_sys};
+    need(dense_slots, "branch bound for want of a slot in a branch-dense window");
+    need(dense_restores, "mispredict restored from a bound checkpoint in a branch-dense window");
+    saved = '{k.mp_pm, k.replay_pm, k.precise_pct, k.dec_fault_pm, k.exec_fault_pm, k.irq_gap,
+              k.w_sys, k.w_branch, k.w_div};
     for (int round = 1; round <= rounds && !aborted; round++) begin
       string missing;
       missing = "";
@@ -480,25 +497,30 @@
       if (storm_won(kinds[i]) == 0)
         case (i)
           0: k.mp_pm = 300;
-          1, 2: k.replay_pm = 200;
-          3, 4: begin
+          1: begin
+            k.mp_pm = 300;
+            k.w_branch = 700;
+            k.w_div = 40;
+          end
+          2, 3: k.replay_pm = 200;
+          4, 5: begin
             k.replay_pm   = 200;
             k.precise_pct = 100;
           end
-          5: begin
+          6: begin
             k.dec_fault_pm  = 10;
             k.exec_fault_pm = 20;
           end
-          6: begin
+          7: begin
             k.exec_fault_pm = 20;
             k.replay_pm     = 200;
             k.precise_pct   = 100;
           end
-          7: begin
+          8: begin
             k.irq_gap = 150;
             if (exec.irq_next < 0 || exec.irq_next > cycle + 150) exec.irq_next = cycle + 150;
           end
-          8: k.w_sys = 12;
+          9: k.w_sys = 12;
           default: ;
         endcase
       run_cycles(window);
@@ -509,11 +531,13 @@
       k.exec_fault_pm = saved[4];
       k.irq_gap = saved[5];
       k.w_sys = saved[6];
+      k.w_branch = saved[7];
+      k.w_div = saved[8];
     end
   endtask
 
   function void storm_report();
-    string kinds[9];
+    string kinds[10];
     storm_kinds(kinds);
     foreach (kinds[i]) begin
       longint n;
@@ -522,6 +546,9 @@
       need(n, {"restore won by ", kinds[i]});
     end
     if (storm_wins.exists("unknown")) log.fail("flush of an unknown kind");
+    $display(
+        "RESULT branches without a checkpoint: %0d bound by the group limit, %0d for want of a slot; %0d restored from their bound checkpoint, %0d of them the committed checkpoint or the retirement map",
+        bound_by_group, bound_by_slots, bound_restores, bound_to_committed);
     $display(
         "RESULT backpressure cycles: port %0d, commit %0d, credit hold %0d; variable-latency results %0d",
         port_bp_cycles, commit_bp_cycles, credit_hold_cycles, exec.var_results);
