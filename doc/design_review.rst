@@ -15,7 +15,10 @@ of the paired issue queues and three checkpoints a group, findings 31 to 34
 from the review of the plan for that change and findings 35 to 40 from a
 fresh review of the changed text. Each of these reviews worked from the
 requirements and the changed text alone. Finding 41 was found by
-``nonrep_random`` in top-level tests.
+``nonrep_random`` in top-level tests. Findings 42 to 46 came from a fresh
+review of branches without a checkpoint, the divide-ready input, the LSQ
+sizes and history forwarding, which worked from the requirements and the
+changed text alone.
 
 A finding is closed when the test or run in the last column passes. Where
 that column says "not built yet", no test covers the case so far, and the
@@ -469,3 +472,59 @@ performance target or timing budget, and minor otherwise.
        younger stores waiting until the read starts, and is listed in the
        README's known issues.
      - ``nonrep_random`` (seed 1 in the suite, seeds 2 and 3 run once)
+   * - 42
+     - In precise mode micro-op a (x5 to Pa) retires alone, then X traps at
+       the head. The retirement map is restored and precise mode ends, but
+       the committed slot still maps x5 to Pold and holds Pa in its
+       allocation vector. A replay, an exception or an interrupt in the
+       handler's first region restores it, so x5 maps to Pold, which has a
+       new owner, and Pa is freed while it is named.
+     - critical
+     - A restore of the retirement map also rewrites the committed
+       checkpoint (map, live-mask column, empty allocation vector, LSQ
+       tails). The RTL already did this, and the plan now says so.
+     - ``bound_trap`` (a replay bound to the committed checkpoint, an
+       exception and an interrupt in the handler's first region, every
+       reader of x5 checked, register conservation on)
+   * - 43
+     - Divide-ready is registered at the boundary. D1 is selected in s, the
+       unit sees it on its port in s+2 and lowers the input, which the block
+       sees in s+3. Obeying the input from s+2 lets D2 be selected onto a
+       busy divider. A cancelled or flushed D1 never reaches the port.
+     - critical
+     - Divides are withheld in s+1 and s+2 after a divide select, whatever
+       becomes of it, and the input alone governs from s+3. The unit drives
+       the input low from the cycle a divide is on its port.
+     - not built yet. The ``spk_iq`` unit test with an unpipelined divider
+       model and the top-level check that no divide reaches a busy divider
+       are missing
+   * - 44
+     - B0 takes checkpoint c0 and B1 in the same group binds to c0. Both
+       mispredict in one cycle and both restore c0. If B1 wins, decode
+       restarts after c0 on B0's wrong path, and B0, which is not squashed,
+       has lost its one-cycle event.
+     - critical
+     - Of requests with the same restore point, the oldest micro-op wins,
+       which squashes the others.
+     - ``bound_tie`` (both orders of the two resolution inputs, and a bound
+       branch against a replay bound to the same checkpoint, each of the two
+       older)
+   * - 45
+     - History depth 4. A producer writes back in w, its consumer's AR in
+       w+3 takes the value from the history and no bank port, and DS holds
+       RR through w+6. Reading again finds the entry gone, and the snoop
+       does not cover ready sources, so a wrong operand issues.
+     - critical
+     - RR loads every operand, from a bank, a write queue or the history, in
+       its first cycle and holds it while DS stalls.
+     - not built yet. A top-level test that holds DS for longer than the
+       history depth behind a forwarded source is missing
+   * - 46
+     - A JALR without a checkpoint completes at WB in e+1, and its region,
+       which holds its own wrong path, retires in e+2. A resolution in e+2
+       restores in e+3 and undoes retired micro-ops and committed stores.
+     - critical
+     - A branch resolution must arrive no later than the branch's
+       completion, as violation and exception reports must.
+     - ``bound_late`` (the resolution in the result cycle of a bound branch
+       or JALR whose region is otherwise complete)

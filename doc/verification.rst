@@ -104,14 +104,18 @@ Top-level tests
        results without a load-miss cancel. Two branch-dense windows of 3,000
        cycles follow at full width, with nearly one micro-op in two a
        conditional branch or JALR, so that most decode groups carry three or
-       more checkpoint takers. The test fails when no such group was taken,
-       and, where ``MAX_CKPT_PER_GROUP`` is three or more, when no RN2 group
-       fired three checkpoints. When a restore kind has not been won by then,
+       more checkpoint takers. One micro-op in 30 is a divide there, and the
+       divides queue behind the one divider and hold retire, so the
+       checkpoint slots run out and later branches are bound. The test fails
+       when no such group was taken, where ``MAX_CKPT_PER_GROUP`` is three
+       or more when no RN2 group fired three checkpoints, and when these
+       windows bound no branch for want of a slot or restored no mispredict
+       from a bound checkpoint. When a restore kind has not been won by then,
        windows of 3,000 cycles follow, up to eight, each raising the rates of
-       the events behind the kinds still missing (mispredicts, replays,
-       precise requests, faults, interrupts or ``UC_SYS`` micro-ops). The
-       test prints the restores won by each event kind and fails when a kind
-       or a kind of backpressure is missing
+       the events behind the kinds still missing (mispredicts, mispredicts
+       of bound branches, replays, precise requests, faults, interrupts or
+       ``UC_SYS`` micro-ops). The test prints the restores won by each event
+       kind and fails when a kind or a kind of backpressure is missing
    * - ``cosim``
      - a program built with ``gcc-riscv64-unknown-elf``, replayed from an
        ISA simulator's commit log with random wrong paths (``PROG=``)
@@ -175,7 +179,12 @@ Top-level tests
        them retires before it. The test prints the wait of each round and
        the cycle in which the ROB filled
    * - ``mispredict_latency``
-     - mispredicts with a full decode queue and 200 micro-ops in flight
+     - mispredicts with a full decode queue and 200 micro-ops in flight. In
+       rounds 0 to 4 the branch holds its own checkpoint. In rounds 5 to 7
+       one filler in four is a branch, so the slots run out, and the
+       mispredicting branch is bound. Its first correct-path micro-op is the
+       one after its bound checkpoint, which decode offers from the restore
+       cycle on
    * - ``reset_mid``, ``reset_first``
      - reset in mid-traffic, and a decode group in the first cycle after it
    * - ``replay_repeat``
@@ -201,6 +210,9 @@ Top-level tests
        ``precise_retired_replay``, ``irq_region_retire``
      - the cases of three checkpoints a group and of precise-mode retire
        below
+   * - ``bound_group4``, ``bound_live``, ``bound_committed``,
+       ``bound_precise``, ``bound_tie``, ``bound_late``, ``bound_trap``
+     - the cases of branches without a checkpoint below
    * - ``perf_counters``
      - every event counter against the testbench's own count, under
        mispredicts, replays, precise requests, exceptions, interrupts,
@@ -472,6 +484,119 @@ the reference model stay on.
        least that many cycles. No micro-op may retire in any restore cycle,
        and every store must commit exactly once.
 
+Branches without a checkpoint
+-----------------------------
+
+A conditional branch or JALR takes a checkpoint slot only if one is free and
+its group has taken fewer than three. Otherwise it is bound to the nearest
+older checkpoint, or to the committed checkpoint, and rename goes on. Its
+mispredict restores that checkpoint with flush kind ``RK_BOUND``, and the
+flush names the branch in ``branch_rob`` and ``branch_ftag``. The testbench
+follows this rule in every test:
+
+* A branch is bound when it enters RN2 without ``ckpt_valid``. A branch may
+  do so only when the older takers of its RN2 group number three, or when
+  the free count that RN1 saw in the cycle before (``probe_slot_free_rn1``)
+  was no larger than those takers. The check is left out in the cycles next
+  to a restore. A ``UC_SYS`` micro-op never enters RN2 without a checkpoint.
+* An issued ``UC_BRANCH`` or ``UC_JALR`` must carry ``ctl.bound`` exactly
+  when it entered RN2 bound.
+* Of the mispredicts presented in one cycle, the one whose restore point is
+  oldest wins, and of one restore point the oldest branch. A branch with
+  its own checkpoint restores after itself. A bound branch restores after
+  its bound checkpoint, or at the ROB head when that is the committed
+  checkpoint or, in precise mode, the retirement map. A violation competes
+  by the same rule.
+* The winner of an ``RK_BOUND`` restore must be a bound branch. Its flush
+  must start at the micro-op that the rule gives and name that branch.
+  Decode offers the micro-op after the bound checkpoint as a new stream from
+  the restore cycle on, and fetches the branch once more on its correct
+  path.
+
+The directed tests below find the checkpoint of each micro-op in
+``rat_all_group_rn2`` (``ckpt_valid``, ``ckpt`` and ``bound``) and the
+restore in ``rcv_all_restore_rs``, as the tests of three checkpoints a group
+do. Each one counts its case, prints the count and fails when it is zero.
+Every round also checks how often each marked micro-op committed (a
+retired micro-op once, a wrong-path store never), and the operand and retire
+checks of the reference model and register conservation stay on.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Test
+     - How it is reached and checked
+   * - a fourth branch in one group
+     - ``bound_group4``
+     - Three branches and a fourth one that waits on a held divide are
+       renamed in one group, with a writer of x20 between the third and the
+       fourth in odd rounds. The fourth must enter RN2 bound to the third
+       one's slot. Its mispredict must restore that slot and flush from the
+       writer or from the branch itself, and a reader of x20 on the correct
+       path checks the writer's value.
+   * - a bound branch mispredicts while its checkpoint is live
+     - ``bound_live``
+     - An FP divide holds retire while 32 branches take every slot. A
+       writer, a store and a branch that waits on a held divide follow, and
+       the branch must be bound to the slot of the 32nd branch. Its
+       mispredict must restore that slot and flush from the writer. The
+       writer, the store and the branch commit once, and the store on the
+       wrong path never.
+   * - a bound branch mispredicts while bound to the committed checkpoint
+     - ``bound_committed``
+     - As ``bound_live``, but the FP divide is let go first, and the branch
+       resolves only once the 32nd branch has retired and holds the
+       committed checkpoint. The restore must name the committed slot and
+       flush from the ROB head, which is the writer.
+   * - a bound branch mispredicts in precise mode
+     - ``bound_precise``
+     - A device read enters precise mode. The read and a writer of x5 retire
+       one by one, while the first of four branches in a group waits on a
+       held divide, so that precise mode stays on. The fourth branch reads a
+       held missing load and mispredicts. The restore must take the third
+       branch's slot while ``spk_lsu_precise_rt`` is high, and the read must
+       be performed once. Every precise-mode entry restores the committed
+       checkpoint and frees every other slot, and the first checkpoint taken
+       after it ends precise mode when it retires, so a bound branch in
+       precise mode is always bound to a live checkpoint.
+   * - a checkpoint's own branch and a younger branch bound to it mispredict
+       in one cycle, in both orders of the two resolution inputs (design
+       review, finding 44)
+     - ``bound_tie``, rounds 0 and 1 of four
+     - The third taker of a group mispredicts, and the fourth branch, on its
+       wrong path and bound to its slot, mispredicts in the same cycle. Both
+       wait on one held divide. The execution model puts the older
+       resolution on input 0 and then on input 1. The restore must be the
+       third taker's own (``RK_MISPREDICT``), flushing from the micro-op
+       after it.
+   * - a bound branch and a replay bound to the same checkpoint in one
+       cycle (finding 44)
+     - ``bound_tie``, rounds 2 and 3 of four
+     - A held store is let go in the cycle that a bound branch mispredicts,
+       and finds a violation on a load bound to the same checkpoint. When
+       the branch is older, the restore must be ``RK_BOUND`` from the
+       branch, and when the load is older, ``RK_REPLAY`` from the load. The
+       store must commit once.
+   * - a resolution presented in the completion cycle of a bound branch
+       whose region is otherwise complete (finding 46)
+     - ``bound_late``
+     - The fourth branch of a group (a JALR in odd rounds) waits on a held
+       divide while its own wrong path, a store, an ALU micro-op and a
+       branch that takes the next checkpoint, completes. The resolution
+       must come in the branch's result cycle, the restore must be
+       ``RK_BOUND`` from the branch, no micro-op of the region may retire,
+       and the wrong path must never commit.
+   * - a restore of the committed checkpoint in the first region after a
+       trap in precise mode (finding 42)
+     - ``bound_trap``
+     - A faulting load enters precise mode, its writer of x5 runs again and
+       retires alone, and the load traps at the head. In the handler's
+       first region, a replay bound to the committed checkpoint, an
+       exception, or an interrupt (in turn) must restore the committed
+       slot, and every reader of x5 in the handler must take the writer's
+       value.
+
 Cosim test
 ----------
 
@@ -539,6 +664,15 @@ The program states
 full queue. While fetch holds, a decode model that reused a live entry would
 fail the check of each issued tag against its program counter, or find no
 free entry and fail at once.
+
+``dv/tests/cases/cosim_bind.S`` (seed 3) runs 48 conditional branches, each
+behind an add, after a chain of six divides in each round, so rename runs
+out of checkpoint slots and binds the later branches. A mispredict of a
+bound branch restarts at the instruction after its bound checkpoint, and
+decode fetches the instructions up to the branch again from the log, with
+the branch on its correct path this time. The program states
+``cosim-min-bound-restores: 1``, and the test fails when no mispredict was
+restored from a bound checkpoint. Every run prints that count.
 
 ``make test`` also checks the conversion itself. It runs
 ``dv/tests/cases/cosim_basic.S``, a few instructions of each kind, through

@@ -48,6 +48,7 @@
   endtask
 
   function void bound_count(string what);
+    log.note($sformatf("reached: %s", what));
     if (bound_reached.exists(what)) bound_reached[what]++;
     else bound_reached[what] = 1;
   endfunction
@@ -157,7 +158,8 @@
     string line;
     line = "";
     foreach (cases[i]) begin
-      line = {line, $sformatf("%s%s %0d", i == 0 ? "" : ", ", cases[i], bound_count_of(cases[i]))};
+      if (i > 0) line = {line, ", "};
+      line = {line, $sformatf("%s %0d", cases[i], bound_count_of(cases[i]))};
     end
     $display("RESULT %s: %s", test, line);
     $display("RESULT %s: %0d restores from a bound checkpoint, %0d of them from the ROB head", test,
