@@ -771,6 +771,12 @@ one that gives the higher rate:
        Checkpoint j waits until checkpoint j-32 has retired and become the
        committed checkpoint. The freed slot can go to a micro-op that enters
        RN2 one cycle after that retire, as a freed ROB entry can
+   * - branches bind (new form of the 33 slots)
+     - a conditional branch or ``UC_JALR`` micro-op that finds no slot free
+       in its rename cycle, or whose rename cycle already holds the group's
+       limit of checkpoints, takes no slot, stays in its region and is
+       renamed in that cycle. A ``UC_SYS`` micro-op and a micro-op that
+       brings its region to 32 still wait
    * - two checkpoints a group (old)
      - a third checkpoint in one rename cycle moves to the next cycle
    * - three checkpoints a group (new)
@@ -937,6 +943,32 @@ the new rules). The checkpoint slots are now the largest cost. The margin
 over 5.4 is only 0.018 to 0.042, while the rest of the block costs 0.886 at
 seed 11 (4.556 measured against 5.442), most of it in the unpipelined
 dividers of I3 and F1, which the ideal machine does not model.
+
+Every run also prints the slot limit with branches that wait for a slot
+against branches that bind, alone, with three checkpoints a group, and with
+all four limits of the new rules. At seed 11 the bounds were:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Limits of the ideal machine
+     - Branch without a slot waits
+     - Branch without a slot binds
+   * - 33 checkpoint slots
+     - 5.598
+     - 5.771
+   * - three checkpoints a group
+     - 5.767
+     - 5.771
+   * - all four, new rules
+     - 5.441
+     - 5.597
+
+With all four limits and binding, 1,908 of the 30,088 branches of the
+window (6.34%) were bound, 99 of them by the limit of three a group. The
+stream has no mispredicts, so a bound branch costs nothing there, and the
+slots no longer lower the bound alone. The ideal machine with all four new
+limits printed 5.441 where the table above gives 5.442.
 
 An ST of 24 entries changes no bound at any seed measured, because ST does
 not fill. Under the new rules with all four limits at seed 11, it holds at
@@ -1287,6 +1319,10 @@ Measured figures
      - for information
      - ``make test TEST=rand_stream SEED=11``
      - 5.442
+   * - the same bound with branches that bind when no slot is free
+     - for information
+     - ``make test TEST=rand_stream SEED=11``
+     - 5.597 (5.441 with branches that wait, in the same run)
    * - rename cycles with a bank-conflict stall
      - under 1%, and 0 when every slot reads one register
      - ``make test TEST=rand_stream SEED=11``, ``make test TEST=same_reg

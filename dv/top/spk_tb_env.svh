@@ -1573,7 +1573,7 @@ class spk_tb_env;
         $display(
             "RESULT round %0d: %0d micro-ops in flight, first correct-path micro-op enters RN1 %0d cycles after the resolution of a branch %s (target 2)",
             r, inflight, watch_accept + 1 - resolve,
-            bound ? "bound for want of a slot" : "with its own checkpoint");
+            bound ? string'("bound for want of a slot") : string'("with its own checkpoint"));
         if (watch_accept + 1 - resolve != 2)
           log.fail($sformatf(
                    "round %0d: restart took %0d cycles, the interface states 2",

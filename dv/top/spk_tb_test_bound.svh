@@ -257,7 +257,7 @@
       if (expect_flush($sformatf("round %0d", r), branch.resolve_cycle, RK_BOUND,
                        between && writer != null ? writer.kseq : branch.kseq,
                        ckpt_slot.exists(third.ftag) ? ckpt_slot[third.ftag] : -1, 0))
-        bound_count(between ? "restart at a writer before the branch" : "restart at the branch");
+        bound_count(between ? string'("restart at a writer before the branch") : string'("restart at the branch"));
       bound_settle(base + 60, 2000);
       need_commits(base + 30, 1, $sformatf("round %0d fourth branch", r));
       need_commits(base + 40, 0, $sformatf("round %0d wrong-path store", r));
@@ -282,7 +282,7 @@
     int rounds;
     string test;
     rounds = 6;
-    test = committed ? "bound_committed" : "bound_live";
+    test = committed ? string'("bound_committed") : string'("bound_live");
     log.note($sformatf("%s: a branch bound for want of a slot mispredicts", test));
     stream.script_only = 1;
     stream.simple_wrong_path = 1;
@@ -372,7 +372,7 @@
         bound_run(3);
         if (expect_flush($sformatf("%s round %0d", test, r), branch.resolve_cycle, RK_BOUND,
                          writer.kseq, slot, committed))
-          bound_count(committed ? "restore of the committed checkpoint" : "restore of a live checkpoint");
+          bound_count(committed ? string'("restore of the committed checkpoint") : string'("restore of a live checkpoint"));
       end
       exec.hold_mark.delete(base + 1);
       bound_settle(base + 60, 3000);
@@ -382,8 +382,8 @@
       need_commits(base + 40, 0, $sformatf("%s round %0d wrong-path store", test, r));
     end
     drain(3000);
-    bound_report(test, '{committed ? "restore of the committed checkpoint" :
-                                     "restore of a live checkpoint"});
+    bound_report(test, '{committed ? string'("restore of the committed checkpoint") :
+                                     string'("restore of a live checkpoint")});
   endtask
 
   //--------------------------------------------------------------------------
@@ -612,8 +612,8 @@
               log.note($sformatf("bound_tie round %0d: the two branches resolved apart", r));
             else if (expect_flush($sformatf("bound_tie round %0d", r), t, RK_MISPREDICT,
                                   third.kseq + 1, slot, 0))
-              bound_count(mode == 0 ? "own branch on input 0 against a bound one" :
-                                      "own branch on input 1 against a bound one");
+              bound_count(mode == 0 ? string'("own branch on input 0 against a bound one") :
+                                      string'("own branch on input 1 against a bound one"));
           end
           2: begin
             if (exec.tie_cycles.size() == 0 || exec.tie_cycles[$] != t)
@@ -724,7 +724,7 @@
                              branch.resolve_cycle, branch.result_cycle));
         if (expect_flush($sformatf("bound_late round %0d", r), branch.resolve_cycle, RK_BOUND,
                          branch.kseq, -1, 0))
-          bound_count(jalr ? "JALR resolved at its completion" : "branch resolved at its completion");
+          bound_count(jalr ? string'("JALR resolved at its completion") : string'("branch resolved at its completion"));
       end
       bound_settle(base + 60, 3000);
       need_commits(base + 30, 1, $sformatf("bound_late round %0d branch", r));
@@ -855,8 +855,8 @@
           log.fail($sformatf("bound_trap round %0d: %s did not restore the committed slot", r,
                              want.name()));
         else if (has_retired(writer) && !writer.region_end)
-          bound_count(mode == 0 ? "replay to the committed checkpoint after the trap" :
-                      mode == 1 ? "exception after the trap" : "interrupt after the trap");
+          bound_count(mode == 0 ? string'("replay to the committed checkpoint after the trap") :
+                      mode == 1 ? string'("exception after the trap") : string'("interrupt after the trap"));
       end
       bound_settle(base + 40, 3000);
       need_commits(base + 1, 1, $sformatf("bound_trap round %0d writer", r));
@@ -869,7 +869,7 @@
       if ((marked[i].mark == base + 10 || marked[i].mark == base + 30) && marked[i].retired &&
           marked[i].prod[0] != writer)
         log.fail($sformatf("bound_trap round %0d: %s does not read x5 from %s", r,
-                           marked[i].name(), writer == null ? "the writer" : writer.name()));
+                           marked[i].name(), writer == null ? string'("the writer") : writer.name()));
     end
     drain(3000);
     bound_report("bound_trap", '{
