@@ -967,8 +967,11 @@ all four limits of the new rules. At seed 11 the bounds were:
 With all four limits and binding, 1,908 of the 30,088 branches of the
 window (6.34%) were bound, 99 of them by the limit of three a group. The
 stream has no mispredicts, so a bound branch costs nothing there, and the
-slots no longer lower the bound alone. The ideal machine with all four new
-limits printed 5.441 where the table above gives 5.442.
+slots no longer lower the bound alone. The ideal machines take the stream
+over the micro-ops that the block renames in the measured window, so their
+bounds move by a few thousandths with the block's own rate. These figures
+come from a run on the RTL before branches could bind, which renamed 4.566
+micro-ops a cycle.
 
 An ST of 24 entries changes no bound at any seed measured, because ST does
 not fill. Under the new rules with all four limits at seed 11, it holds at

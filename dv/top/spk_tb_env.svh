@@ -1145,6 +1145,8 @@ class spk_tb_env;
         real'(m_renamed) / real'(m_cycles), 100.0 * real'(m_dec_ready_low) / real'(m_cycles));
     $display("RESULT micro-ops in flight         %0.1f on average, decode queue included",
              real'(m_inflight) / real'(m_cycles));
+    $display("RESULT branches without a checkpoint %0d for want of a slot, %0d by the group limit",
+             bound_by_slots, bound_by_group);
     rate.print();
     if ($test$plusargs("RATE_DETAIL")) ideal_free.print_classes("ideal");
     perf_window_report();
