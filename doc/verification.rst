@@ -181,7 +181,8 @@ Top-level tests
    * - ``mispredict_latency``
      - mispredicts with a full decode queue and 200 micro-ops in flight. In
        rounds 0 to 4 the branch holds its own checkpoint. In rounds 5 to 7
-       one filler in four is a branch, so the slots run out, and the
+       one in four of the last 136 fillers is a branch, so the slots run
+       out, and the
        mispredicting branch is bound. Its first correct-path micro-op is the
        one after its bound checkpoint, which decode offers from the restore
        cycle on

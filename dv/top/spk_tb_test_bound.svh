@@ -257,14 +257,16 @@
       if (expect_flush($sformatf("round %0d", r), branch.resolve_cycle, RK_BOUND,
                        between && writer != null ? writer.kseq : branch.kseq,
                        ckpt_slot.exists(third.ftag) ? ckpt_slot[third.ftag] : -1, 0))
-        bound_count(between ? string'("restart at a writer before the branch") : string'("restart at the branch"));
+        bound_count(between ? string'("restart at a writer before the branch") :
+                              string'("restart at the branch"));
       bound_settle(base + 60, 2000);
       need_commits(base + 30, 1, $sformatf("round %0d fourth branch", r));
       need_commits(base + 40, 0, $sformatf("round %0d wrong-path store", r));
       if (between) need_commits(base + 20, 1, $sformatf("round %0d writer", r));
     end
     drain(3000);
-    bound_report("bound_group4", '{"restart at the branch", "restart at a writer before the branch"});
+    bound_report("bound_group4",
+                 '{"restart at the branch", "restart at a writer before the branch"});
   endtask
 
   task bound_run(int n);
@@ -357,7 +359,8 @@
       // Retire up to the bound checkpoint first when it must be the committed one
       if (committed) begin
         exec.hold_mark.delete(base + 1);
-        for (int waited = 0; waited < 1500 && !aborted && !has_retired(last); waited++) bound_tick();
+        for (int waited = 0; waited < 1500 && !aborted && !has_retired(last); waited++)
+          bound_tick();
         if (!has_retired(last))
           log.fail($sformatf("%s round %0d: the 32nd branch did not retire", test, r));
         bound_run(4);
@@ -372,7 +375,8 @@
         bound_run(3);
         if (expect_flush($sformatf("%s round %0d", test, r), branch.resolve_cycle, RK_BOUND,
                          writer.kseq, slot, committed))
-          bound_count(committed ? string'("restore of the committed checkpoint") : string'("restore of a live checkpoint"));
+          bound_count(committed ? string'("restore of the committed checkpoint") :
+                                  string'("restore of a live checkpoint"));
       end
       exec.hold_mark.delete(base + 1);
       bound_settle(base + 60, 3000);
@@ -709,7 +713,8 @@
         drain(3000);
         continue;
       end
-      if (!branch.bound) log.fail($sformatf("bound_late round %0d: %s took a checkpoint", r, branch.name()));
+      if (!branch.bound)
+        log.fail($sformatf("bound_late round %0d: %s took a checkpoint", r, branch.name()));
       if (!wrong[2].region_end)
         log.fail($sformatf("bound_late round %0d: the wrong-path branch took no checkpoint", r));
 
@@ -724,7 +729,8 @@
                              branch.resolve_cycle, branch.result_cycle));
         if (expect_flush($sformatf("bound_late round %0d", r), branch.resolve_cycle, RK_BOUND,
                          branch.kseq, -1, 0))
-          bound_count(jalr ? string'("JALR resolved at its completion") : string'("branch resolved at its completion"));
+          bound_count(jalr ? string'("JALR resolved at its completion") :
+                             string'("branch resolved at its completion"));
       end
       bound_settle(base + 60, 3000);
       need_commits(base + 30, 1, $sformatf("bound_late round %0d branch", r));
@@ -732,7 +738,8 @@
         need_commits(base + 40 + n, 0, $sformatf("bound_late round %0d wrong-path micro-op", r));
     end
     drain(3000);
-    bound_report("bound_late", '{"branch resolved at its completion", "JALR resolved at its completion"});
+    bound_report("bound_late",
+                 '{"branch resolved at its completion", "JALR resolved at its completion"});
   endtask
 
   //--------------------------------------------------------------------------
