@@ -300,7 +300,7 @@ module spk_dispatch
   // so they return to the retired pointers. Only a mispredict or a replay of a live checkpoint
   // uses the tails saved with the checkpoint.
   assign use_retired_rs = rcv_all_restore_rs.retire_map ||
-      !(rcv_all_restore_rs.kind inside {RK_MISPREDICT, RK_REPLAY});
+      !(rcv_all_restore_rs.kind inside {RK_MISPREDICT, RK_BOUND, RK_REPLAY});
 
   // Track the youngest checkpoint seen in RN2
   //

@@ -155,7 +155,7 @@ module spk_perf
     inc_ct[PC_STALL_ROB] = inc_t'(rat_perf_stall_rn2.rob);
     inc_ct[PC_STALL_PREG] = inc_t'(rat_perf_stall_rn2.preg);
     inc_ct[PC_STALL_CKPT] = inc_t'(rat_perf_stall_rn2.ckpt);
-    inc_ct[PC_MISPREDICT] = inc_t'(ev.flush_valid && ev.flush_kind == RK_MISPREDICT);
+    inc_ct[PC_MISPREDICT] = inc_t'(ev.flush_valid && ev.flush_kind inside {RK_MISPREDICT, RK_BOUND});
     inc_ct[PC_REPLAY] = inc_t'(ev.flush_valid && ev.flush_kind == RK_REPLAY);
     inc_ct[PC_EXCEPTION] = inc_t'(ev.flush_valid && ev.flush_kind == RK_EXCEPTION);
     inc_ct[PC_TRAP] = inc_t'(ev.flush_valid && ev.flush_kind == RK_TRAP);

@@ -15,22 +15,23 @@ module spk_recover
     input logic                              lsu_rcv_nonrep_rt,
 
     // ROB state and lookups
-    input  rob_id_t                                       rob_all_head_rt,
-    output rob_id_t      [NUM_BRANCH_PORTS:0]             rcv_rob_lookup_rs,
-    input  logic         [NUM_BRANCH_PORTS:0][CKPT_W-1:0] rob_rcv_slot_rs,
-    input  rob_id_t      [     MAX_SLOTS-1:0]             rob_rcv_slot_rob_rs,
-    input  rob_exc_t                                      rob_rcv_exc_rt,
-    input  logic                                          rob_rcv_serial_rt,
-    input  logic         [        CKPT_W-1:0]             rob_rcv_serial_slot_rt,
-    input  rob_id_t                                       rob_rcv_serial_rob_rt,
-    input  logic                                          rob_rcv_region_busy_rt,
-    input  logic         [        FTAG_W-1:0]             rob_rcv_head_ftag_rt,
-    input  logic                                          rob_rcv_empty_rt,
-    input  ckpt_commit_t                                  rob_all_commit_rt,
-    input  logic         [        CKPT_W-1:0]             rat_rcv_committed_rt,
-    input  logic                                          iq_rcv_serial_issued_is,
-    input  logic         [          LQ_W-1:0]             dsp_rcv_lq_tail_rs,
-    input  logic         [          SQ_W-1:0]             dsp_rcv_sq_tail_rs,
+    input  rob_id_t                                         rob_all_head_rt,
+    output rob_id_t      [  NUM_BRANCH_PORTS:0]             rcv_rob_lookup_rs,
+    input  logic         [  NUM_BRANCH_PORTS:0][CKPT_W-1:0] rob_rcv_slot_rs,
+    input  logic         [NUM_BRANCH_PORTS-1:0]             rob_rcv_bound_rs,
+    input  rob_id_t      [       MAX_SLOTS-1:0]             rob_rcv_slot_rob_rs,
+    input  rob_exc_t                                        rob_rcv_exc_rt,
+    input  logic                                            rob_rcv_serial_rt,
+    input  logic         [          CKPT_W-1:0]             rob_rcv_serial_slot_rt,
+    input  rob_id_t                                         rob_rcv_serial_rob_rt,
+    input  logic                                            rob_rcv_region_busy_rt,
+    input  logic         [          FTAG_W-1:0]             rob_rcv_head_ftag_rt,
+    input  logic                                            rob_rcv_empty_rt,
+    input  ckpt_commit_t                                    rob_all_commit_rt,
+    input  logic         [          CKPT_W-1:0]             rat_rcv_committed_rt,
+    input  logic                                            iq_rcv_serial_issued_is,
+    input  logic         [            LQ_W-1:0]             dsp_rcv_lq_tail_rs,
+    input  logic         [            SQ_W-1:0]             dsp_rcv_sq_tail_rs,
 
     // Restore and redirect
     output restore_t rcv_all_restore_rs,
@@ -80,6 +81,8 @@ module spk_recover
   logic flush_valid_rs;
   rkind_e flush_kind_rs;
   rob_id_t flush_rob_rs;
+  rob_id_t flush_branch_rob_rs;
+  logic [FTAG_W-1:0] flush_branch_ftag_rs;
   trap_t trap_rs;
 
   request_t request_rs;
@@ -89,6 +92,15 @@ module spk_recover
   logic replay_committed_rs;
   logic branch0_older_rs;
   logic [NUM_BRANCH_PORTS-1:0] branch_older_load_rs;
+  logic [NUM_BRANCH_PORTS-1:0] branch_older_exc_rs;
+  logic load_older_exc_rs;
+  logic [NUM_BRANCH_PORTS-1:0] branch_committed_rs;
+  logic oldest_committed_rs;
+  logic oldest_before_exc_rs;
+  logic oldest_before_load_rs;
+  logic oldest_wins_rs;
+  logic [NUM_BRANCH_PORTS-1:0] branch_choice_rs;
+  logic [NUM_BRANCH_PORTS-1:0] bound_choice_rs;
   logic [NUM_BRANCH_PORTS-1:0] branch_flushed_rs;
   logic load_flushed_rs;
   logic head_flushed_rs;
@@ -97,6 +109,7 @@ module spk_recover
   rob_id_t [NUM_BRANCH_PORTS-1:0] branch_next_rs;
   rob_id_t [MAX_SLOTS-1:0] slot_next_rs;
   rob_id_t replay_next_rs;
+  rob_id_t [NUM_BRANCH_PORTS-1:0] bound_next_rs;
   rob_id_t serial_next_rs;
   logic [CKPT_W-1:0] committed_next_rs;
   logic precise_commit_rt;
@@ -165,9 +178,11 @@ module spk_recover
 
   // Compare the ages of the raw request ids
   always_comb begin
-    branch0_older_rs = rob_older(resolve_rs[0].rob, resolve_rs[1].rob);
+    branch0_older_rs  = rob_older(resolve_rs[0].rob, resolve_rs[1].rob);
+    load_older_exc_rs = rob_older(violation_rs.rob, rob_rcv_exc_rt.rob);
     for (int b = 0; b < NUM_BRANCH_PORTS; b++) begin
       branch_older_load_rs[b] = rob_older(resolve_rs[b].rob, violation_rs.rob);
+      branch_older_exc_rs[b]  = rob_older(resolve_rs[b].rob, rob_rcv_exc_rt.rob);
     end
   end
 
@@ -193,31 +208,62 @@ module spk_recover
     request_rs.branch1 = resolve_rs[1].valid && resolve_rs[1].mispredict && !branch_flushed_rs[1];
   end
 
+  // Find the requests bound to the committed checkpoint
+  always_comb begin
+    for (int b = 0; b < NUM_BRANCH_PORTS; b++) begin
+      branch_committed_rs[b] = rob_rcv_bound_rs[b] && rob_rcv_slot_rs[b] == rat_rcv_committed_rt;
+    end
+    replay_committed_rs = rob_rcv_slot_rs[NUM_BRANCH_PORTS] == rat_rcv_committed_rt;
+  end
+
   // Choose the request whose restore point is oldest
   //
-  // A branch restores its own checkpoint and a load restores the nearest checkpoint older
-  // than the load, so the branch's restore point is at least as old exactly when the branch is
-  // older than the load. This keeps the ROB lookups out of the choice.
+  // An older micro-op never has a younger restore point, so branches and the plain replay are
+  // ordered by age alone and their ROB lookups stay out of that part of the choice. The exception
+  // and the precise replay restore the committed checkpoint whatever their micro-op is bound to,
+  // so they lose only to an older request that is bound to the committed checkpoint as well.
   always_comb begin
-    committed_kind_rs = request_rs.serial || request_rs.irq || request_rs.trap ||
-        request_rs.exception || request_rs.precise_replay;
-
     choice_rs = '0;
+    choice_rs.replay = request_rs.replay &&
+        !(request_rs.branch0 && branch_older_load_rs[0]) &&
+        !(request_rs.branch1 && branch_older_load_rs[1]);
+    choice_rs.branch0 = request_rs.branch0 && !choice_rs.replay &&
+        (!request_rs.branch1 || branch0_older_rs);
+    choice_rs.branch1 = request_rs.branch1 && !choice_rs.replay &&
+        (!request_rs.branch0 || !branch0_older_rs);
+
+    oldest_committed_rs = (choice_rs.replay && replay_committed_rs) ||
+        (choice_rs.branch0 && branch_committed_rs[0]) ||
+        (choice_rs.branch1 && branch_committed_rs[1]);
+    oldest_before_exc_rs = (choice_rs.replay && load_older_exc_rs) ||
+        (choice_rs.branch0 && branch_older_exc_rs[0]) ||
+        (choice_rs.branch1 && branch_older_exc_rs[1]);
+    oldest_before_load_rs = (choice_rs.branch0 && branch_older_load_rs[0]) ||
+        (choice_rs.branch1 && branch_older_load_rs[1]);
+    oldest_wins_rs = oldest_committed_rs &&
+        (!request_rs.exception || oldest_before_exc_rs) &&
+        (!request_rs.precise_replay || oldest_before_load_rs);
+
+    committed_kind_rs = request_rs.serial || request_rs.irq || request_rs.trap ||
+        ((request_rs.exception || request_rs.precise_replay) && !oldest_wins_rs);
+
     choice_rs.serial = request_rs.serial;
     choice_rs.irq = request_rs.irq && !request_rs.serial;
     choice_rs.trap = request_rs.trap && !request_rs.serial && !request_rs.irq;
-    choice_rs.exception = request_rs.exception && !request_rs.serial && !request_rs.irq;
+    choice_rs.exception = request_rs.exception && !request_rs.serial && !request_rs.irq &&
+        !oldest_wins_rs;
     choice_rs.precise_replay = request_rs.precise_replay && !request_rs.serial &&
-        !request_rs.irq && !request_rs.exception;
-    choice_rs.replay = request_rs.replay && !committed_kind_rs &&
-        !(request_rs.branch0 && branch_older_load_rs[0]) &&
-        !(request_rs.branch1 && branch_older_load_rs[1]);
-    choice_rs.branch0 = request_rs.branch0 && !committed_kind_rs && !choice_rs.replay &&
-        (!request_rs.branch1 || branch0_older_rs);
-    choice_rs.branch1 = request_rs.branch1 && !committed_kind_rs && !choice_rs.replay &&
-        (!request_rs.branch0 || !branch0_older_rs);
+        !request_rs.irq && !request_rs.exception && !oldest_wins_rs;
+    if (committed_kind_rs) begin
+      choice_rs.replay  = 1'b0;
+      choice_rs.branch0 = 1'b0;
+      choice_rs.branch1 = 1'b0;
+    end
+
     head_restore_rs = choice_rs.irq || choice_rs.trap || choice_rs.exception ||
         choice_rs.precise_replay;
+    branch_choice_rs = {choice_rs.branch1, choice_rs.branch0};
+    bound_choice_rs = branch_choice_rs & rob_rcv_bound_rs;
   end
 
   // Compute the flush ids of every candidate in parallel
@@ -231,24 +277,30 @@ module spk_recover
     serial_next_rs = rob_add(serial_rs.rob, 1, CFG.rob_entries);
   end
 
-  // Select the restore point of the load
+  // Select the restore points of the load and of the bound branches
   always_comb begin
     replay_next_rs = '0;
+    bound_next_rs  = '0;
     for (int c = 0; c < MAX_SLOTS; c++) begin
       if (rob_rcv_slot_rs[NUM_BRANCH_PORTS] == CKPT_W'(c)) begin
         replay_next_rs = slot_next_rs[c];
       end
+      for (int b = 0; b < NUM_BRANCH_PORTS; b++) begin
+        if (rob_rcv_slot_rs[b] == CKPT_W'(c)) begin
+          bound_next_rs[b] = slot_next_rs[c];
+        end
+      end
     end
-    replay_committed_rs = rob_rcv_slot_rs[NUM_BRANCH_PORTS] == rat_rcv_committed_rt;
   end
 
   // Build the restore command from the one-hot choice
   always_comb begin
     restore_rs = '0;
-    restore_rs.valid = |choice_rs;
+    restore_rs.valid = |request_rs;
 
     // Kind
     restore_rs.kind = RK_MISPREDICT;
+    if (bound_choice_rs != '0) restore_rs.kind = RK_BOUND;
     if (choice_rs.serial) restore_rs.kind = RK_SERIAL;
     if (choice_rs.irq) restore_rs.kind = RK_INTERRUPT;
     if (choice_rs.trap) restore_rs.kind = RK_TRAP;
@@ -265,11 +317,23 @@ module spk_recover
     // Retirement map in precise mode
     restore_rs.retire_map = precise_rt.valid &&
         (choice_rs.serial || choice_rs.irq || choice_rs.trap ||
-         (choice_rs.replay && replay_committed_rs));
+         (choice_rs.replay && replay_committed_rs) ||
+         (choice_rs.branch0 && branch_committed_rs[0]) ||
+         (choice_rs.branch1 && branch_committed_rs[1]));
 
     // Oldest flushed micro-op
-    restore_rs.flush_rob = ({$bits(rob_id_t) {choice_rs.branch0}} & branch_next_rs[0]) |
-        ({$bits(rob_id_t) {choice_rs.branch1}} & branch_next_rs[1]) |
+    for (int b = 0; b < NUM_BRANCH_PORTS; b++) begin
+      if (branch_choice_rs[b]) begin
+        if (!rob_rcv_bound_rs[b]) begin
+          restore_rs.flush_rob = branch_next_rs[b];
+        end else if (branch_committed_rs[b]) begin
+          restore_rs.flush_rob = rob_all_head_rt;
+        end else begin
+          restore_rs.flush_rob = bound_next_rs[b];
+        end
+      end
+    end
+    restore_rs.flush_rob = restore_rs.flush_rob |
         ({$bits(rob_id_t) {choice_rs.replay && !replay_committed_rs}} & replay_next_rs) |
         ({$bits(rob_id_t) {choice_rs.serial}} & serial_next_rs) |
         ({$bits(rob_id_t) {head_restore_rs || (choice_rs.replay && replay_committed_rs)}} &
@@ -341,12 +405,18 @@ module spk_recover
       flush_valid_rs <= 1'b0;
       flush_kind_rs <= RK_MISPREDICT;
       flush_rob_rs <= '0;
+      flush_branch_rob_rs <= '0;
+      flush_branch_ftag_rs <= '0;
       trap_rs <= '0;
     end else begin
       flush_valid_rs <= restore_rs.valid;
       if (restore_rs.valid) begin
         flush_kind_rs <= restore_rs.kind;
-        flush_rob_rs  <= restore_rs.flush_rob;
+        flush_rob_rs <= restore_rs.flush_rob;
+        flush_branch_rob_rs <= bound_choice_rs[0] ? resolve_rs[0].rob :
+            bound_choice_rs[1] ? resolve_rs[1].rob : '0;
+        flush_branch_ftag_rs <= bound_choice_rs[0] ? resolve_rs[0].ftag :
+            bound_choice_rs[1] ? resolve_rs[1].ftag : '0;
       end
       trap_rs.valid <= choice_rs.trap || choice_rs.irq;
       if (choice_rs.trap || choice_rs.irq) begin
@@ -379,8 +449,8 @@ module spk_recover
     rcv_fe_flush_rs.rob = flush_rob_rs;
     rcv_fe_flush_rs.lq_tail = flush_valid_rs ? dsp_rcv_lq_tail_rs : '0;
     rcv_fe_flush_rs.sq_tail = flush_valid_rs ? dsp_rcv_sq_tail_rs : '0;
-    rcv_fe_flush_rs.branch_rob = '0;
-    rcv_fe_flush_rs.branch_ftag = '0;
+    rcv_fe_flush_rs.branch_rob = flush_valid_rs ? flush_branch_rob_rs : '0;
+    rcv_fe_flush_rs.branch_ftag = flush_valid_rs ? flush_branch_ftag_rs : '0;
   end
 
   assign rcv_fe_trap_rs = trap_rs;

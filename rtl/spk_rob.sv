@@ -33,18 +33,19 @@ module spk_rob
     input  logic                         lsu_rob_commit_ready_rt,
 
     // Recovery
-    input  rob_id_t  [NUM_BRANCH_PORTS:0]             rcv_rob_lookup_rs,
-    output logic     [NUM_BRANCH_PORTS:0][CKPT_W-1:0] rob_rcv_slot_rs,
-    output rob_id_t  [     MAX_SLOTS-1:0]             rob_rcv_slot_rob_rs,
-    output rob_exc_t                                  rob_rcv_exc_rt,
-    output logic                                      rob_rcv_serial_rt,
-    output logic     [        CKPT_W-1:0]             rob_rcv_serial_slot_rt,
-    output rob_id_t                                   rob_rcv_serial_rob_rt,
-    output logic                                      rob_rcv_region_busy_rt,
-    output logic     [        FTAG_W-1:0]             rob_rcv_head_ftag_rt,
-    output logic                                      rob_rcv_empty_rt,
-    input  logic                                      rcv_all_precise_rt,
-    input  restore_t                                  rcv_all_restore_rs
+    input  rob_id_t  [  NUM_BRANCH_PORTS:0]             rcv_rob_lookup_rs,
+    output logic     [  NUM_BRANCH_PORTS:0][CKPT_W-1:0] rob_rcv_slot_rs,
+    output logic     [NUM_BRANCH_PORTS-1:0]             rob_rcv_bound_rs,
+    output rob_id_t  [       MAX_SLOTS-1:0]             rob_rcv_slot_rob_rs,
+    output rob_exc_t                                    rob_rcv_exc_rt,
+    output logic                                        rob_rcv_serial_rt,
+    output logic     [          CKPT_W-1:0]             rob_rcv_serial_slot_rt,
+    output rob_id_t                                     rob_rcv_serial_rob_rt,
+    output logic                                        rob_rcv_region_busy_rt,
+    output logic     [          FTAG_W-1:0]             rob_rcv_head_ftag_rt,
+    output logic                                        rob_rcv_empty_rt,
+    input  logic                                        rcv_all_precise_rt,
+    input  restore_t                                    rcv_all_restore_rs
 );
 
   localparam int unsigned ENTRIES = CFG.rob_entries;
@@ -82,6 +83,7 @@ module spk_rob
     kind_e kind;
     logic [FTAG_W-1:0] ftag;
     logic [CKPT_W-1:0] bound;
+    logic own_ckpt;
   } payload_t;
 
   // Checkpoint taken by an entry (the end of its region)
@@ -228,6 +230,7 @@ module spk_rob
       alloc_payload_rn2[b].prev = rat_all_group_rn2[alloc_pick_rn2[b]].prev;
       alloc_payload_rn2[b].ftag = rat_all_group_rn2[alloc_pick_rn2[b]].ftag;
       alloc_payload_rn2[b].bound = rat_all_group_rn2[alloc_pick_rn2[b]].bound;
+      alloc_payload_rn2[b].own_ckpt = rat_all_group_rn2[alloc_pick_rn2[b]].ckpt_valid;
       unique case (rat_all_group_rn2[alloc_pick_rn2[b]].uclass)
         UC_LOAD:  alloc_payload_rn2[b].kind = KIND_LOAD;
         UC_STORE: alloc_payload_rn2[b].kind = KIND_STORE;
@@ -745,6 +748,9 @@ module spk_rob
   end
 
   // Look up the slot a branch took and the slot a load is bound to
+  //
+  // A branch that took no checkpoint at rename gives its bound slot, even when a close has
+  // since marked its entry, because decode restarts after the bound checkpoint for it.
   place_t [NUM_BRANCH_PORTS:0] lookup_place;
 
   always_comb begin
@@ -752,7 +758,10 @@ module spk_rob
       lookup_place[k] = place_of(rcv_rob_lookup_rs[k].idx);
     end
     for (int k = 0; k < NUM_BRANCH_PORTS; k++) begin
-      rob_rcv_slot_rs[k] = mark_slot_view[lookup_place[k].row][lookup_place[k].bank];
+      rob_rcv_bound_rs[k] = !payload_view[lookup_place[k].row][lookup_place[k].bank].own_ckpt;
+      rob_rcv_slot_rs[k] = rob_rcv_bound_rs[k] ?
+          payload_view[lookup_place[k].row][lookup_place[k].bank].bound :
+          mark_slot_view[lookup_place[k].row][lookup_place[k].bank];
     end
     rob_rcv_slot_rs[NUM_BRANCH_PORTS] = payload_view[lookup_place[NUM_BRANCH_PORTS].row][
         lookup_place[NUM_BRANCH_PORTS].bank].bound;

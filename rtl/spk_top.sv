@@ -431,6 +431,8 @@ module spk_top
   );
 
   // Reorder buffer
+  logic [NUM_BRANCH_PORTS-1:0] rob_rcv_bound_rs;
+
   spk_rob #(
       .CFG(CFG)
   ) u_rob (
@@ -456,6 +458,7 @@ module spk_top
       .lsu_rob_commit_ready_rt(lsu_spk_commit_ready_rt),
       .rcv_rob_lookup_rs      (rcv_rob_lookup_rs),
       .rob_rcv_slot_rs        (rob_rcv_slot_rs),
+      .rob_rcv_bound_rs       (rob_rcv_bound_rs),
       .rob_rcv_slot_rob_rs    (rob_rcv_slot_rob_rs),
       .rob_rcv_exc_rt         (rob_rcv_exc_rt),
       .rob_rcv_serial_rt      (rob_rcv_serial_rt),
@@ -481,6 +484,7 @@ module spk_top
       .rob_all_head_rt        (rob_all_head_rt),
       .rcv_rob_lookup_rs      (rcv_rob_lookup_rs),
       .rob_rcv_slot_rs        (rob_rcv_slot_rs),
+      .rob_rcv_bound_rs       (rob_rcv_bound_rs),
       .rob_rcv_slot_rob_rs    (rob_rcv_slot_rob_rs),
       .rob_rcv_exc_rt         (rob_rcv_exc_rt),
       .rob_rcv_serial_rt      (rob_rcv_serial_rt),

@@ -13,6 +13,7 @@ module tb_spk_recover;
   localparam int K_BRANCH = 1;
   localparam int K_LOAD = 2;
   localparam int K_SYS = 3;
+  localparam int K_BOUND = 4;
 
   // Request priorities among equal restore points
   localparam int P_SERIAL = 0;
@@ -39,7 +40,10 @@ module tb_spk_recover;
     int slot;
     longint flush_seq;
     longint key;
+    longint age;
     int prio;
+    longint branch_seq;
+    logic [FTAG_W-1:0] branch_ftag;
     bit enter_precise;
     bit trap;
     bit interrupt;
@@ -56,6 +60,7 @@ module tb_spk_recover;
   rob_id_t rob_all_head_rt;
   rob_id_t [NUM_BRANCH_PORTS:0] rcv_rob_lookup_rs;
   logic [NUM_BRANCH_PORTS:0][CKPT_W-1:0] rob_rcv_slot_rs;
+  logic [NUM_BRANCH_PORTS-1:0] rob_rcv_bound_rs;
   rob_id_t [MAX_SLOTS-1:0] rob_rcv_slot_rob_rs;
   rob_exc_t rob_rcv_exc_rt;
   logic rob_rcv_serial_rt;
@@ -88,6 +93,7 @@ module tb_spk_recover;
       .rob_all_head_rt        (rob_all_head_rt),
       .rcv_rob_lookup_rs      (rcv_rob_lookup_rs),
       .rob_rcv_slot_rs        (rob_rcv_slot_rs),
+      .rob_rcv_bound_rs       (rob_rcv_bound_rs),
       .rob_rcv_slot_rob_rs    (rob_rcv_slot_rob_rs),
       .rob_rcv_exc_rt         (rob_rcv_exc_rt),
       .rob_rcv_serial_rt      (rob_rcv_serial_rt),
@@ -123,7 +129,7 @@ module tb_spk_recover;
   int count_order;
   int count_order_end;
   int restore_count;
-  int kind_count[6];
+  int kind_count[7];
 
   // Events presented in the current cycle
   resolve_t [NUM_BRANCH_PORTS-1:0] ev_resolve;
@@ -143,6 +149,7 @@ module tb_spk_recover;
     bit valid;
     bit flag;
     longint seq;
+    logic [FTAG_W-1:0] ftag;
   } mreq_t;
 
   mreq_t m_resolve[NUM_BRANCH_PORTS];
@@ -212,6 +219,24 @@ module tb_spk_recover;
     return entry.seq;
   endfunction
 
+  // Fetch tag of the last resolution made for a micro-op, which may since have been flushed
+  logic [FTAG_W-1:0] resolved_ftag[longint];
+
+  function automatic logic [FTAG_W-1:0] ev_ftag_of(longint seq);
+    return resolved_ftag.exists(seq) ? resolved_ftag[seq] : '0;
+  endfunction
+
+  // Resolution of a micro-op in the ROB model, with its fetch tag
+  function automatic resolve_t resolution(longint seq, bit mispredict);
+    resolve_t res;
+    res.valid = 1'b1;
+    res.rob = id_of(seq);
+    res.ftag = rob_q[find_seq(seq)].ftag;
+    res.mispredict = mispredict;
+    resolved_ftag[seq] = res.ftag;
+    return res;
+  endfunction
+
   function automatic void reset_world();
     rob_q.delete();
     tail_seq = longint'($urandom_range(0, 4 * ROB_SIZE));
@@ -242,9 +267,14 @@ module tb_spk_recover;
       int index;
       index = find_id(rcv_rob_lookup_rs[l]);
       rob_rcv_slot_rs[l] = '0;
+      if (l < NUM_BRANCH_PORTS) rob_rcv_bound_rs[l] = 1'b0;
       if (index >= 0) begin
-        rob_rcv_slot_rs[l] = CKPT_W'((l < NUM_BRANCH_PORTS) ? rob_q[index].slot :
-                                     rob_q[index].bound);
+        if (l < NUM_BRANCH_PORTS && rob_q[index].slot >= 0) begin
+          rob_rcv_slot_rs[l] = CKPT_W'(rob_q[index].slot);
+        end else begin
+          rob_rcv_slot_rs[l] = CKPT_W'(rob_q[index].bound);
+          if (l < NUM_BRANCH_PORTS) rob_rcv_bound_rs[l] = 1'b1;
+        end
       end
     end
     dsp_rcv_lq_tail_rs = LQ_W'($urandom_range(0, CFG.lq_entries - 1));
@@ -274,12 +304,15 @@ module tb_spk_recover;
 
   function automatic void offer(ref cand_t best, input cand_t cand);
     if (!cand.valid) return;
-    if (!best.valid || cand.key < best.key || (cand.key == best.key && cand.prio < best.prio)) begin
+    if (!best.valid || cand.key < best.key ||
+        (cand.key == best.key && cand.age < best.age) ||
+        (cand.key == best.key && cand.age == best.age && cand.prio < best.prio)) begin
       best = cand;
     end
   endfunction
 
-  // Choose the expected restore from the spec: oldest restore point, ties by kind
+  // Choose the expected restore from the spec: oldest restore point, then oldest micro-op, then
+  // kind. A serializing retire and an interrupt come before every micro-op in flight.
   function automatic cand_t expect_restore();
     cand_t  best;
     cand_t  cand;
@@ -295,6 +328,7 @@ module tb_spk_recover;
       cand.slot = m_serial_slot;
       cand.flush_seq = m_serial_seq + 1;
       cand.key = -1;
+      cand.age = -3;
       cand.prio = P_SERIAL;
       offer(best, cand);
     end
@@ -307,6 +341,7 @@ module tb_spk_recover;
       cand.slot = committed_slot;
       cand.flush_seq = head;
       cand.key = -1;
+      cand.age = -2;
       cand.prio = P_IRQ;
       cand.trap = 1;
       cand.interrupt = 1;
@@ -323,6 +358,7 @@ module tb_spk_recover;
         cand.slot = committed_slot;
         cand.flush_seq = head;
         cand.key = -1;
+        cand.age = rob_q[index].seq;
         if (!m_precise) begin
           cand.kind = RK_EXCEPTION;
           cand.prio = P_EXCEPTION;
@@ -345,6 +381,7 @@ module tb_spk_recover;
       index = find_seq(m_violation.seq);
       cand = '{kind: RK_MISPREDICT, default: 0};
       cand.valid = 1;
+      cand.age = m_violation.seq;
       if (m_violation.flag && !m_precise && !ev_busy) begin
         cand.kind = RK_EXCEPTION;
         cand.prio = P_PRECISE_REPLAY;
@@ -374,11 +411,27 @@ module tb_spk_recover;
         index = find_seq(m_resolve[b].seq);
         cand = '{kind: RK_MISPREDICT, default: 0};
         cand.valid = 1;
-        cand.kind = RK_MISPREDICT;
         cand.prio = P_MISPREDICT;
-        cand.slot = rob_q[index].slot;
-        cand.key = m_resolve[b].seq;
-        cand.flush_seq = m_resolve[b].seq + 1;
+        cand.age = m_resolve[b].seq;
+        if (rob_q[index].slot >= 0) begin
+          cand.kind = RK_MISPREDICT;
+          cand.slot = rob_q[index].slot;
+          cand.key = m_resolve[b].seq;
+          cand.flush_seq = m_resolve[b].seq + 1;
+        end else begin
+          cand.kind = RK_BOUND;
+          cand.slot = rob_q[index].bound;
+          cand.branch_seq = m_resolve[b].seq;
+          cand.branch_ftag = m_resolve[b].ftag;
+          if (cand.slot == committed_slot) begin
+            cand.key = -1;
+            cand.flush_seq = head;
+            cand.retire_map = m_precise;
+          end else begin
+            cand.key = slot_seq[cand.slot];
+            cand.flush_seq = slot_seq[cand.slot] + 1;
+          end
+        end
         offer(best, cand);
       end
     end
@@ -430,6 +483,16 @@ module tb_spk_recover;
               rcv_fe_flush_rs.sq_tail !== dsp_rcv_sq_tail_rs) begin
         fail("flush output fields differ from the restore");
       end
+    end
+    if (m_expect_flush.valid && m_expect_flush.kind == RK_BOUND) begin
+      if (rcv_fe_flush_rs.branch_rob !== id_of(m_expect_flush.branch_seq) ||
+          rcv_fe_flush_rs.branch_ftag !== m_expect_flush.branch_ftag) begin
+        fail($sformatf("bound flush names rob %0d ftag %0h, expected %0d ftag %0h",
+                       rcv_fe_flush_rs.branch_rob.idx, rcv_fe_flush_rs.branch_ftag,
+                       id_of(m_expect_flush.branch_seq).idx, m_expect_flush.branch_ftag));
+      end
+    end else if (rcv_fe_flush_rs.branch_rob !== '0 || rcv_fe_flush_rs.branch_ftag !== '0) begin
+      fail("flush names a branch outside a bound-branch flush");
     end
 
     if (rcv_fe_trap_rs.valid !== m_expect_trap.trap) begin
@@ -525,6 +588,7 @@ module tb_spk_recover;
       m_resolve[b].valid = ev_resolve[b].valid;
       m_resolve[b].flag  = ev_resolve[b].mispredict;
       m_resolve[b].seq   = ev_resolve_seq[b];
+      m_resolve[b].ftag  = ev_resolve[b].ftag;
     end
     m_violation.valid = ev_violation.valid;
     m_violation.flag = ev_violation.precise;
@@ -603,8 +667,8 @@ module tb_spk_recover;
     void'(alloc(K_LOAD));
     younger = alloc(K_BRANCH);
     void'(alloc(K_OTHER));
-    ev_resolve[0] = '{valid: 1'b1, rob: id_of(younger), mispredict: 1'b1};
-    ev_resolve[1] = '{valid: 1'b1, rob: id_of(older), mispredict: 1'b1};
+    ev_resolve[0] = resolution(younger, 1'b1);
+    ev_resolve[1] = resolution(older, 1'b1);
     step();
     step_expect("two mispredicts", 1'b1, RK_MISPREDICT, older_slot);
     if (rcv_all_restore_rs.slot != CKPT_W'(older_slot)) fail("older branch did not win");
@@ -613,8 +677,8 @@ module tb_spk_recover;
     older = alloc(K_BRANCH);
     older_slot = last_slot;
     younger = alloc(K_BRANCH);
-    ev_resolve[0] = '{valid: 1'b1, rob: id_of(older), mispredict: 1'b1};
-    ev_resolve[1] = '{valid: 1'b1, rob: id_of(younger), mispredict: 1'b1};
+    ev_resolve[0] = resolution(older, 1'b1);
+    ev_resolve[1] = resolution(younger, 1'b1);
     step();
     step_expect("two mispredicts swapped", 1'b1, RK_MISPREDICT, older_slot);
     settle(2);
@@ -630,7 +694,7 @@ module tb_spk_recover;
     slot   = last_slot;
     void'(alloc(K_OTHER));
     load = alloc(K_LOAD);
-    ev_resolve[1] = '{valid: 1'b1, rob: id_of(branch), mispredict: 1'b1};
+    ev_resolve[1] = resolution(branch, 1'b1);
     ev_violation = '{valid: 1'b1, rob: id_of(load), precise: 1'b0};
     step();
     step_expect("same checkpoint", 1'b1, RK_MISPREDICT, slot);
@@ -642,7 +706,7 @@ module tb_spk_recover;
     slot = last_slot;
     load = alloc(K_LOAD);
     branch = alloc(K_BRANCH);
-    ev_resolve[0] = '{valid: 1'b1, rob: id_of(branch), mispredict: 1'b1};
+    ev_resolve[0] = resolution(branch, 1'b1);
     ev_violation = '{valid: 1'b1, rob: id_of(load), precise: 1'b0};
     step();
     step_expect("older replay", 1'b1, RK_REPLAY, slot);
@@ -656,7 +720,7 @@ module tb_spk_recover;
     next_slot = (committed_slot + 1) % SLOTS;
     load = alloc(K_LOAD);
     branch = alloc(K_BRANCH);
-    ev_resolve[0] = '{valid: 1'b1, rob: id_of(branch), mispredict: 1'b1};
+    ev_resolve[0] = resolution(branch, 1'b1);
     ev_violation = '{valid: 1'b1, rob: id_of(load), precise: 1'b0};
     step();
     step_expect("committed replay", 1'b1, RK_REPLAY, committed_slot);
@@ -673,9 +737,9 @@ module tb_spk_recover;
     first = alloc(K_BRANCH);
     second = alloc(K_BRANCH);
     load = alloc(K_LOAD);
-    ev_resolve[0] = '{valid: 1'b1, rob: id_of(first), mispredict: 1'b1};
+    ev_resolve[0] = resolution(first, 1'b1);
     step();
-    ev_resolve[1] = '{valid: 1'b1, rob: id_of(second), mispredict: 1'b1};
+    ev_resolve[1] = resolution(second, 1'b1);
     ev_violation  = '{valid: 1'b1, rob: id_of(load), precise: 1'b0};
     step_expect("first restore", 1'b1, RK_MISPREDICT);
     step_expect("flushed requests", 1'b0);
@@ -792,6 +856,205 @@ module tb_spk_recover;
     settle(2);
   endtask
 
+  // Start from an empty ROB whose open region is bound to the committed checkpoint
+  task automatic empty_rob(int gap);
+    rob_q.delete();
+    tail_seq  = tail_seq + gap;
+    last_slot = committed_slot;
+    next_slot = (committed_slot + 1) % SLOTS;
+  endtask
+
+  // Check the branch named by the flush output of the last restore
+  task automatic expect_flush_branch(string name, longint branch, logic [FTAG_W-1:0] ftag);
+    step();
+    if (!rcv_fe_flush_rs.valid || rcv_fe_flush_rs.kind != RK_BOUND ||
+        rcv_fe_flush_rs.branch_rob != id_of(branch) || rcv_fe_flush_rs.branch_ftag != ftag) begin
+      fail($sformatf("%s: flush does not name the bound branch", name));
+    end
+  endtask
+
+  // Directed: a checkpoint's own branch and a younger branch bound to that checkpoint
+  task automatic test_bound_own_checkpoint();
+    longint own;
+    longint bound;
+    longint older;
+    int slot;
+    int older_slot;
+    $display("directed: own-checkpoint branch against a bound branch on its slot");
+    for (int order = 0; order < 2; order++) begin
+      void'(alloc(K_OTHER));
+      own  = alloc(K_BRANCH);
+      slot = last_slot;
+      void'(alloc(K_OTHER));
+      bound = alloc(K_BOUND);
+      void'(alloc(K_OTHER));
+      ev_resolve[order] = resolution(own, 1'b1);
+      ev_resolve[1-order] = resolution(bound, 1'b1);
+      step();
+      step_expect($sformatf("own branch on port %0d", order), 1'b1, RK_MISPREDICT, slot);
+      if (rcv_all_restore_rs.flush_rob != id_of(own + 1)) fail("own branch flush id wrong");
+      settle(2);
+    end
+
+    // A bound branch older than a checkpoint's branch restores its own bound slot
+    void'(alloc(K_BRANCH));
+    older_slot = last_slot;
+    void'(alloc(K_OTHER));
+    older = alloc(K_BOUND);
+    own = alloc(K_BRANCH);
+    ev_resolve[0] = resolution(own, 1'b1);
+    ev_resolve[1] = resolution(older, 1'b1);
+    step();
+    step_expect("older bound branch", 1'b1, RK_BOUND, older_slot);
+    if (rcv_all_restore_rs.flush_rob != id_of(slot_seq[older_slot] + 1))
+      fail("bound branch must flush after its bound checkpoint");
+    expect_flush_branch("older bound branch", older, ev_ftag_of(older));
+    settle(2);
+  endtask
+
+  // Directed: a bound branch and a replay bound to the same checkpoint, in both age orders
+  task automatic test_bound_replay();
+    longint bound;
+    longint load;
+    int slot;
+    $display("directed: bound branch against a replay on the same checkpoint");
+    void'(alloc(K_BRANCH));
+    slot = last_slot;
+    load = alloc(K_LOAD);
+    bound = alloc(K_BOUND);
+    ev_resolve[1] = resolution(bound, 1'b1);
+    ev_violation = '{valid: 1'b1, rob: id_of(load), precise: 1'b0};
+    step();
+    step_expect("older load", 1'b1, RK_REPLAY, slot);
+    settle(2);
+
+    void'(alloc(K_BRANCH));
+    slot = last_slot;
+    bound = alloc(K_BOUND);
+    load = alloc(K_LOAD);
+    ev_resolve[0] = resolution(bound, 1'b1);
+    ev_violation = '{valid: 1'b1, rob: id_of(load), precise: 1'b0};
+    step();
+    step_expect("older bound branch", 1'b1, RK_BOUND, slot);
+    if (rcv_all_restore_rs.flush_rob != id_of(slot_seq[slot] + 1))
+      fail("bound branch flush id wrong");
+    expect_flush_branch("bound branch over replay", bound, ev_ftag_of(bound));
+    settle(2);
+  endtask
+
+  // Directed: a bound branch on the committed checkpoint, out of and in precise mode
+  task automatic test_bound_committed();
+    longint bound;
+    longint fault;
+    longint own;
+    $display("directed: bound branch on the committed checkpoint");
+    empty_rob(3);
+    void'(alloc(K_OTHER));
+    bound = alloc(K_BOUND);
+    void'(alloc(K_OTHER));
+    ev_resolve[1] = resolution(bound, 1'b1);
+    step();
+    step_expect("committed, normal mode", 1'b1, RK_BOUND, committed_slot);
+    if (rcv_all_restore_rs.retire_map) fail("retirement map restored outside precise mode");
+    if (rcv_all_restore_rs.flush_rob != rob_all_head_rt) fail("committed bound flush not at head");
+    expect_flush_branch("committed, normal mode", bound, ev_ftag_of(bound));
+    settle(2);
+
+    // Enter precise mode, then retire one micro-op ahead of the bound branch
+    empty_rob(4);
+    void'(alloc(K_OTHER));
+    fault = alloc(K_OTHER);
+    ev_exc = '{valid: 1'b1, rob: id_of(fault), cause: 6'd7, ftag: 40'h777, at_head: 1'b0};
+    step_expect("exception for precise mode", 1'b1, RK_EXCEPTION);
+    step();
+    if (!rcv_all_precise_rt) fail("precise mode not entered");
+    void'(alloc(K_OTHER));
+    bound = alloc(K_BOUND);
+    own = alloc(K_BRANCH);
+    step();
+    ev_retire = 1;
+    step(1'b1);
+    ev_resolve[0] = resolution(own, 1'b1);
+    ev_resolve[1] = resolution(bound, 1'b1);
+    step();
+    step_expect("committed, precise mode", 1'b1, RK_BOUND);
+    if (!rcv_all_restore_rs.retire_map) fail("precise bound restore must use the retirement map");
+    if (rcv_all_restore_rs.flush_rob != id_of(bound)) fail("precise bound flush not at the head");
+    expect_flush_branch("committed, precise mode", bound, ev_ftag_of(bound));
+    if (!rcv_all_precise_rt) fail("precise mode left by a bound-branch restore");
+
+    // Leave precise mode through a trap at the head
+    empty_rob(2);
+    fault = alloc(K_OTHER);
+    ev_exc = '{valid: 1'b1, rob: id_of(fault), cause: 6'd3, ftag: 40'h3, at_head: 1'b1};
+    step_expect("trap", 1'b1, RK_TRAP);
+    settle(2);
+    if (rcv_all_precise_rt) fail("precise mode not left");
+  endtask
+
+  // Directed: a bound branch on the committed checkpoint against an exception
+  task automatic test_bound_exception();
+    longint bound;
+    longint fault;
+    longint load;
+    $display("directed: bound branch against an exception");
+
+    // Older branch squashes the exception on its wrong path
+    empty_rob(5);
+    void'(alloc(K_OTHER));
+    bound = alloc(K_BOUND);
+    fault = alloc(K_OTHER);
+    ev_resolve[0] = resolution(bound, 1'b1);
+    step();
+    ev_exc = '{valid: 1'b1, rob: id_of(fault), cause: 6'd4, ftag: 40'h44, at_head: 1'b0};
+    step_expect("older bound branch", 1'b1, RK_BOUND, committed_slot);
+    if (rcv_all_precise_rt) fail("precise mode entered for a squashed exception");
+    settle(2);
+    if (rcv_all_precise_rt) fail("precise mode entered for a squashed exception");
+
+    // Older exception wins and enters precise mode
+    empty_rob(5);
+    fault = alloc(K_OTHER);
+    bound = alloc(K_BOUND);
+    ev_resolve[1] = resolution(bound, 1'b1);
+    step();
+    ev_exc = '{valid: 1'b1, rob: id_of(fault), cause: 6'd4, ftag: 40'h45, at_head: 1'b0};
+    step_expect("older exception", 1'b1, RK_EXCEPTION, committed_slot);
+    step();
+    if (!rcv_all_precise_rt) fail("precise mode not entered");
+    empty_rob(2);
+    fault = alloc(K_OTHER);
+    ev_exc = '{valid: 1'b1, rob: id_of(fault), cause: 6'd3, ftag: 40'h3, at_head: 1'b1};
+    step_expect("trap after exception", 1'b1, RK_TRAP);
+    settle(2);
+
+    // A bound branch on a live checkpoint loses to a younger exception
+    empty_rob(5);
+    void'(alloc(K_BRANCH));
+    bound = alloc(K_BOUND);
+    fault = alloc(K_OTHER);
+    ev_resolve[0] = resolution(bound, 1'b1);
+    step();
+    ev_exc = '{valid: 1'b1, rob: id_of(fault), cause: 6'd4, ftag: 40'h46, at_head: 1'b0};
+    step_expect("live bound branch", 1'b1, RK_EXCEPTION, committed_slot);
+    step();
+    empty_rob(2);
+    fault = alloc(K_OTHER);
+    ev_exc = '{valid: 1'b1, rob: id_of(fault), cause: 6'd3, ftag: 40'h3, at_head: 1'b1};
+    step_expect("trap after exception", 1'b1, RK_TRAP);
+    settle(2);
+
+    // A replay on the committed checkpoint follows the same rule
+    empty_rob(5);
+    load = alloc(K_LOAD);
+    fault = alloc(K_OTHER);
+    ev_violation = '{valid: 1'b1, rob: id_of(load), precise: 1'b0};
+    step();
+    ev_exc = '{valid: 1'b1, rob: id_of(fault), cause: 6'd4, ftag: 40'h47, at_head: 1'b0};
+    step_expect("older committed replay", 1'b1, RK_REPLAY, committed_slot);
+    settle(2);
+  endtask
+
   // Random traffic against the model
   task automatic random_traffic(int cycles);
     for (int n = 0; n < cycles; n++) begin
@@ -803,8 +1066,10 @@ module tb_spk_recover;
           int roll;
           int kind;
           roll = $urandom_range(0, 99);
-          kind = roll < 18 ? K_BRANCH : roll < 40 ? K_LOAD : roll < 42 ? K_SYS : K_OTHER;
-          if (kind inside {K_BRANCH, K_SYS} && live_slots() >= SLOTS - 3) kind = K_OTHER;
+          kind = roll < 13 ? K_BRANCH : roll < 18 ? K_BOUND : roll < 40 ? K_LOAD :
+              roll < 42 ? K_SYS : K_OTHER;
+          if (kind == K_BRANCH && live_slots() >= SLOTS - 3) kind = K_BOUND;
+          if (kind == K_SYS && live_slots() >= SLOTS - 3) kind = K_OTHER;
           void'(alloc(kind));
         end
       end
@@ -814,12 +1079,8 @@ module tb_spk_recover;
         for (int b = 0; b < NUM_BRANCH_PORTS; b++) begin
           int index;
           index = $urandom_range(0, rob_q.size() - 1);
-          if (rob_q[index].kind == K_BRANCH && $urandom_range(0, 99) < 25) begin
-            ev_resolve[b] = '{
-                valid: 1'b1,
-                rob: id_of(rob_q[index].seq),
-                mispredict: 1'($urandom_range(0, 99) < 40)
-            };
+          if (rob_q[index].kind inside {K_BRANCH, K_BOUND} && $urandom_range(0, 99) < 25) begin
+            ev_resolve[b] = resolution(rob_q[index].seq, 1'($urandom_range(0, 99) < 40));
             rob_q[index].pinned = cycle_count + 3;
           end
         end
@@ -893,13 +1154,18 @@ module tb_spk_recover;
     test_flushed_ignored();
     test_interrupt_gates();
     test_precise_trap();
+    test_bound_own_checkpoint();
+    test_bound_replay();
+    test_bound_committed();
+    test_bound_exception();
     $display("directed tests done at cycle %0d, %0d errors", cycle_count, error_count);
 
     random_traffic(RANDOM_CYCLES);
-    $display(
-        "restores by kind: mispredict %0d replay %0d exception %0d interrupt %0d serial %0d trap %0d",
-        kind_count[RK_MISPREDICT], kind_count[RK_REPLAY], kind_count[RK_EXCEPTION],
-        kind_count[RK_INTERRUPT], kind_count[RK_SERIAL], kind_count[RK_TRAP]);
+    $display("restores by kind: mispredict %0d bound %0d replay %0d exception %0d",
+             kind_count[RK_MISPREDICT], kind_count[RK_BOUND], kind_count[RK_REPLAY],
+             kind_count[RK_EXCEPTION]);
+    $display("restores by kind: interrupt %0d serial %0d trap %0d", kind_count[RK_INTERRUPT],
+             kind_count[RK_SERIAL], kind_count[RK_TRAP]);
 
     foreach (kind_count[k]) begin
       if (kind_count[k] == 0) fail($sformatf("no restore of kind %0d in the run", k));

@@ -9,6 +9,7 @@ package spk_rob_model_pkg;
   typedef struct {
     rob_id_t id;
     ren_uop_t uop;
+    bit own_ckpt;
     int done_visible;
     int exc_visible;
     logic [CAUSE_W-1:0] cause;

@@ -34,6 +34,7 @@ module tb_spk_rob;
   logic lsu_rob_commit_ready_rt;
   rob_id_t [NUM_BRANCH_PORTS:0] rcv_rob_lookup_rs;
   logic [NUM_BRANCH_PORTS:0][CKPT_W-1:0] rob_rcv_slot_rs;
+  logic [NUM_BRANCH_PORTS-1:0] rob_rcv_bound_rs;
   rob_id_t [MAX_SLOTS-1:0] rob_rcv_slot_rob_rs;
   rob_exc_t rob_rcv_exc_rt;
   logic rob_rcv_serial_rt;
@@ -69,6 +70,7 @@ module tb_spk_rob;
       .lsu_rob_commit_ready_rt(lsu_rob_commit_ready_rt),
       .rcv_rob_lookup_rs      (rcv_rob_lookup_rs),
       .rob_rcv_slot_rs        (rob_rcv_slot_rs),
+      .rob_rcv_bound_rs       (rob_rcv_bound_rs),
       .rob_rcv_slot_rob_rs    (rob_rcv_slot_rob_rs),
       .rob_rcv_exc_rt         (rob_rcv_exc_rt),
       .rob_rcv_serial_rt      (rob_rcv_serial_rt),
@@ -146,6 +148,7 @@ module tb_spk_rob;
   int count_restores;
   int count_serial;
   int count_closes;
+  int count_closed_lookups;
   int count_port_stalls;
   int count_precise_retired;
   int count_full;
@@ -288,6 +291,7 @@ module tb_spk_rob;
     entry_t entry;
     entry.id = id;
     entry.uop = uop;
+    entry.own_ckpt = uop.ckpt_valid;
     entry.cause = uop.exc_cause;
     entry.fflags = '0;
     entry.by_report = (uop.uclass == UC_STORE);
@@ -539,9 +543,16 @@ module tb_spk_rob;
         int pos;
         pos = model.find(rcv_rob_lookup_rs[k]);
         if (pos < 0) continue;
-        if (k < NUM_BRANCH_PORTS && model.rob[pos].uop.ckpt_valid &&
-            rob_rcv_slot_rs[k] != model.rob[pos].uop.ckpt)
-          fail($sformatf("branch lookup %0d slot %0d", k, rob_rcv_slot_rs[k]));
+        if (k < NUM_BRANCH_PORTS) begin
+          int expect_slot;
+          expect_slot = model.rob[pos].own_ckpt ? model.rob[pos].uop.ckpt : model.rob[pos].uop.bound;
+          if (rob_rcv_bound_rs[k] != !model.rob[pos].own_ckpt)
+            fail($sformatf("branch lookup %0d bound flag %0b", k, rob_rcv_bound_rs[k]));
+          if (rob_rcv_slot_rs[k] != CKPT_W'(expect_slot))
+            fail($sformatf(
+                 "branch lookup %0d slot %0d, expected %0d", k, rob_rcv_slot_rs[k], expect_slot));
+          if (!model.rob[pos].own_ckpt && model.rob[pos].uop.ckpt_valid) count_closed_lookups++;
+        end
         if (k == NUM_BRANCH_PORTS && rob_rcv_slot_rs[k] != model.rob[pos].uop.bound)
           fail($sformatf(
                "load lookup slot %0d, expected %0d", rob_rcv_slot_rs[k], model.rob[pos].uop.bound));
@@ -1064,6 +1075,8 @@ module tb_spk_rob;
       fail("exception reports not seen both at and behind the head");
     if (count_serial == 0) fail("no serializing retire");
     if (count_closes == 0) fail("no region closed on request");
+    $display("[%0t] branch lookups of entries marked by a close: %0d", $time, count_closed_lookups);
+    if (count_closed_lookups == 0) fail("no branch lookup of an entry marked by a close");
     if (count_port_stalls == 0) fail("commit backpressure never held a retire");
     if (count_precise_retired == 0) fail("nothing retired in precise mode");
     if (count_full == 0) fail("ROB never filled");
