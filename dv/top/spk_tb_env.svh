@@ -1593,6 +1593,9 @@ class spk_tb_env;
       exec.hold_mark.delete(60);
       exec.hold_mark.delete(61);
       watch_pos = '1;
+
+      // Fetch the rest of the round first, because a bound branch restarts well before itself
+      for (int n = 0; n < 3000 && !aborted && stream.script.size() > 0; n++) tick();
       drain(3000);
       marked.delete();
     end
