@@ -181,7 +181,7 @@ Top-level tests
    * - ``mispredict_latency``
      - mispredicts with a full decode queue and 200 micro-ops in flight. In
        rounds 0 to 4 the branch holds its own checkpoint. In rounds 5 to 7
-       one in four of the last 136 fillers is a branch, so the slots run
+       one in four of the last 128 fillers is a branch, so the slots run
        out, and the
        mispredicting branch is bound. Its first correct-path micro-op is the
        one after its bound checkpoint, which decode offers from the restore
@@ -956,23 +956,26 @@ all four limits of the new rules. At seed 11 the bounds were:
      - Branch without a slot waits
      - Branch without a slot binds
    * - 33 checkpoint slots
-     - 5.598
-     - 5.771
+     - 5.596
+     - 5.769
    * - three checkpoints a group
-     - 5.767
-     - 5.771
+     - 5.765
+     - 5.769
    * - all four, new rules
-     - 5.441
-     - 5.597
+     - 5.439
+     - 5.594
 
-With all four limits and binding, 1,908 of the 30,088 branches of the
-window (6.34%) were bound, 99 of them by the limit of three a group. The
+With all four limits and binding, 1,968 of the 30,804 branches of the
+window (6.39%) were bound, 100 of them by the limit of three a group. The
 stream has no mispredicts, so a bound branch costs nothing there, and the
 slots no longer lower the bound alone. The ideal machines take the stream
 over the micro-ops that the block renames in the measured window, so their
-bounds move by a few thousandths with the block's own rate. These figures
-come from a run on the RTL before branches could bind, which renamed 4.566
-micro-ops a cycle.
+bounds move by a few thousandths with the block's own rate. The figures
+above come from the RTL in which branches bind. It renamed 4.676 micro-ops
+a cycle with 39.1% of sources ready, and bound 2,298 branches for want of a
+slot and 144 by the group limit. On the RTL before that change (4.566 a
+cycle) the same run gave 5.441 with branches that wait and 5.597 with
+branches that bind.
 
 An ST of 24 entries changes no bound at any seed measured, because ST does
 not fill. Under the new rules with all four limits at seed 11, it holds at
@@ -1326,7 +1329,7 @@ Measured figures
    * - the same bound with branches that bind when no slot is free
      - for information
      - ``make test TEST=rand_stream SEED=11``
-     - 5.597 (5.441 with branches that wait, in the same run)
+     - 5.594 (5.439 with branches that wait, in the same run)
    * - rename cycles with a bank-conflict stall
      - under 1%, and 0 when every slot reads one register
      - ``make test TEST=rand_stream SEED=11``, ``make test TEST=same_reg

@@ -1503,14 +1503,14 @@ class spk_tb_env;
       exec.hold_mark[61] = 1;
 
       // Block retire with an FP divide, so the branch's integer divide is the only one in flight.
-      // From round 5 on, one in four of the last 136 fillers is a branch, so the slots run out and
-      // the branch binds. The region after the last slot reaches 32 on the wrong path, and its
-      // forced checkpoint waits for a slot that the held divide never frees, so fewer micro-ops
-      // are in flight at the release
+      // From round 5 on, one in four of the last 128 fillers is a branch, the last filler
+      // included, so the slots run out just before the branch and it binds. The region after
+      // the last slot reaches 32 on the wrong path, and its forced checkpoint waits for a slot
+      // that the held divide never frees, so fewer micro-ops are in flight at the release
       bound = r >= 5;
       stream.script.push_back(item(UC_FDIV, fr(9), fr(9), fr(9), 60));
       for (int n = 0; n < fill; n++) begin
-        if (bound && n % 4 == 3 && n >= fill - 136) begin
+        if (bound && (fill - 1 - n) % 4 == 0 && n >= fill - 128) begin
           stream.script.push_back(item(UC_BRANCH, xr(2), xr(2), none(), 0));
           continue;
         end
