@@ -485,7 +485,7 @@ performance target or timing budget, and minor otherwise.
        tails). The RTL already did this, and the plan now says so.
      - ``bound_trap`` (a replay bound to the committed checkpoint, an
        exception and an interrupt in the handler's first region, every
-       reader of x5 checked, register conservation on)
+       reader of x5 checked, register conservation on). Passes
    * - 43
      - Divide-ready is registered at the boundary. D1 is selected in s, the
        unit sees it on its port in s+2 and lowers the input, which the block
@@ -508,7 +508,7 @@ performance target or timing budget, and minor otherwise.
        which squashes the others.
      - ``bound_tie`` (both orders of the two resolution inputs, and a bound
        branch against a replay bound to the same checkpoint, each of the two
-       older)
+       older). Passes
    * - 45
      - History depth 4. A producer writes back in w, its consumer's AR in
        w+3 takes the value from the history and no bank port, and DS holds
@@ -527,4 +527,4 @@ performance target or timing budget, and minor otherwise.
      - A branch resolution must arrive no later than the branch's
        completion, as violation and exception reports must.
      - ``bound_late`` (the resolution in the result cycle of a bound branch
-       or JALR whose region is otherwise complete)
+       or JALR whose region is otherwise complete). Passes

@@ -673,7 +673,8 @@ bound branch restarts at the instruction after its bound checkpoint, and
 decode fetches the instructions up to the branch again from the log, with
 the branch on its correct path this time. The program states
 ``cosim-min-bound-restores: 1``, and the test fails when no mispredict was
-restored from a bound checkpoint. Every run prints that count.
+restored from a bound checkpoint. Every run prints that count, which was 13
+for this program at seed 3 and 2 for ``sw/bsearch.S`` at seed 1.
 
 ``make test`` also checks the conversion itself. It runs
 ``dv/tests/cases/cosim_basic.S``, a few instructions of each kind, through
