@@ -598,6 +598,10 @@ checks of the reference model and register conservation stay on.
        slot, and every reader of x5 in the handler must take the writer's
        value.
 
+All seven pass at seed 1. Run on the RTL before branches could bind, every
+one of them except ``bound_trap`` failed, on the binding check or on the
+restore.
+
 Cosim test
 ----------
 
@@ -1344,7 +1348,8 @@ Measured figures
        with 200 micro-ops in flight
      - 2
      - ``make test TEST=mispredict_latency SEED=1``
-     - 2, with 238 to 240 in flight
+     - 2, with 238 to 240 in flight for a branch with its own checkpoint and
+       216 for a bound branch
    * - dependent single-cycle micro-ops issued in consecutive cycles
      - yes
      - ``make test TEST=b2b_alu SEED=1``

@@ -103,7 +103,6 @@ class spk_tb_env;
   longint bound_by_slots;
   longint bound_restores;
   longint bound_to_committed;
-  longint bound_in_precise;
   logic [CKPT_W-1:0] slot_free_last;
   bit restore_near;
   longint precise_at_once;
@@ -809,7 +808,6 @@ class spk_tb_env;
                ));
     bound_restores++;
     if (cut <= model.rtl_retired) bound_to_committed++;
-    if (precise_hist[0]) bound_in_precise++;
   endfunction
 
   // Check the restore of a violation. A precise request at a region boundary outside precise mode
@@ -1503,10 +1501,9 @@ class spk_tb_env;
       exec.hold_mark[61] = 1;
 
       // Block retire with an FP divide, so the branch's integer divide is the only one in flight.
-      // From round 5 on, one in four of the last 128 fillers is a branch, the last filler
-      // included, so the slots run out just before the branch and it binds. The region after
-      // the last slot reaches 32 on the wrong path, and its forced checkpoint waits for a slot
-      // that the held divide never frees, so fewer micro-ops are in flight at the release
+      // From round 5 on, one in four of the last 128 fillers is a branch, so the slots run out
+      // just before the branch and it binds. Its wrong path then stops at a forced checkpoint
+      // with no slot, so fewer micro-ops are in flight at the release
       bound = r >= 5;
       stream.script.push_back(item(UC_FDIV, fr(9), fr(9), fr(9), 60));
       for (int n = 0; n < fill; n++) begin
