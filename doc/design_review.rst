@@ -15,9 +15,10 @@ of the paired issue queues and three checkpoints a group, findings 31 to 34
 from the review of the plan for that change and findings 35 to 40 from a
 fresh review of the changed text. Each of these reviews worked from the
 requirements and the changed text alone. Finding 41 was found by
-``nonrep_random`` in top-level tests. Findings 42 and 43 came from a fresh
-review of the divide-ready input and of forwarding from a short history of
-results, which worked from the requirements and the changed text alone.
+``nonrep_random`` in top-level tests. Findings 42 to 46 came from a fresh
+review of branches without a checkpoint, the divide-ready input, the LSQ
+sizes and history forwarding, which worked from the requirements and the
+changed text alone.
 
 A finding is closed when the test or run in the last column passes. Where
 that column says "not built yet", no test covers the case so far, and the
@@ -473,6 +474,20 @@ performance target or timing budget, and minor otherwise.
        README's known issues.
      - ``nonrep_random`` (seed 1 in the suite, seeds 2 and 3 run once)
    * - 42
+     - In precise mode micro-op a (x5 to Pa) retires alone, then X traps at
+       the head. The retirement map is restored and precise mode ends, but
+       the committed slot still maps x5 to Pold and holds Pa in its
+       allocation vector. A replay, an exception or an interrupt in the
+       handler's first region restores it, so x5 maps to Pold, which has a
+       new owner, and Pa is freed while it is named.
+     - critical
+     - A restore of the retirement map also rewrites the committed
+       checkpoint (map, live-mask column, empty allocation vector, LSQ
+       tails). The RTL already did this, and the plan now says so.
+     - ``bound_trap`` (a replay bound to the committed checkpoint, an
+       exception and an interrupt in the handler's first region, every
+       reader of x5 checked, register conservation on). Passes
+   * - 43
      - Divide-ready is registered at the block boundary. Divide D1 is
        selected in cycle s and is on its port in s+2, where the unit lowers
        the input, and the block sees the low input in s+3. A select that
@@ -493,7 +508,18 @@ performance target or timing budget, and minor otherwise.
        the change, whose issue queues still modelled the divider. At seed 1,
        31 of 32 divides and 31 of 32 FP divides in ``div_b2b`` were presented
        three cycles after the result of the one before
-   * - 43
+   * - 44
+     - B0 takes checkpoint c0 and B1 in the same group binds to c0. Both
+       mispredict in one cycle and both restore c0. If B1 wins, decode
+       restarts after c0 on B0's wrong path, and B0, which is not squashed,
+       has lost its one-cycle event.
+     - critical
+     - Of requests with the same restore point, the oldest micro-op wins,
+       which squashes the others.
+     - ``bound_tie`` (both orders of the two resolution inputs, and a bound
+       branch against a replay bound to the same checkpoint, each of the two
+       older). Passes
+   * - 45
      - With a history of four WB cycles, a producer writes back in cycle w
        and its reader's AR in w+3 takes the value from the history and no
        bank port. DS holds RR until w+6, the entry is gone when RR reads
@@ -509,3 +535,12 @@ performance target or timing budget, and minor otherwise.
        register read both ways in one group. All pass at seeds 1, 2 and 3.
        At seed 1, ``hist_ds_hold`` held four readers of a result 3 or 4
        cycles old in RR for 12 to 15 cycles
+   * - 46
+     - A JALR without a checkpoint completes at WB in e+1, and its region,
+       which holds its own wrong path, retires in e+2. A resolution in e+2
+       restores in e+3 and undoes retired micro-ops and committed stores.
+     - critical
+     - A branch resolution must arrive no later than the branch's
+       completion, as violation and exception reports must.
+     - ``bound_late`` (the resolution in the result cycle of a bound branch
+       or JALR whose region is otherwise complete). Passes
