@@ -257,11 +257,23 @@ Recovery and the decode queue
 A restore happens in the cycle after the winning request was presented (the
 *restore cycle*). In the restore cycle the decode queue drops what it holds.
 
-* When a mispredict wins the restore, decode must offer the branch's correct
-  successor from the restore cycle on, as the first group of a new stream
-  (``new_stream`` set). The group offered in the restore cycle is taken, and
-  its first micro-op enters rename (RN1) two cycles after the resolution was
-  presented.
+* When a mispredict wins the restore (kind ``RK_MISPREDICT``), decode must
+  offer the branch's correct successor from the restore cycle on, as the
+  first group of a new stream (``new_stream`` set). The group offered in the
+  restore cycle is taken, and its first micro-op enters rename (RN1) two
+  cycles after the resolution was presented.
+* When the mispredict of a branch without a checkpoint wins (kind
+  ``RK_BOUND``), the restart is the micro-op after the branch's bound
+  checkpoint, and decode offers it as the first group of a new stream. The
+  correct-path micro-ops from there up to the branch are fetched again, and
+  at the branch decode follows the target that the branch unit resolved.
+  Decode knows that a branch has no checkpoint from ``bound`` on the issue
+  port, so it can offer the restart group from the restore cycle on, and
+  that group is taken as after a mispredict. Otherwise it offers the group
+  once it sees the flush, which names the branch.
+* After either kind of mispredict, every group offered without
+  ``new_stream`` is discarded until the first group with ``new_stream`` set,
+  which is taken in any cycle from the restore cycle on.
 * After any other restore, decode learns of it from the flush output (valid
   in the cycle after the restore cycle). The block discards every offered
   group until one with ``new_stream`` set is offered in a cycle after the
@@ -518,9 +530,21 @@ Branch resolution
 
 A resolution names the branch's ROB id and fetch tag (``ftag``, as
 presented on the issue port) and whether it mispredicted. Every
-``UC_BRANCH`` and ``UC_JALR`` presents exactly one resolution, no later than
-its result. A mispredicting resolution restores the branch's checkpoint in
-the next cycle and flushes every younger micro-op.
+``UC_BRANCH`` and ``UC_JALR`` presents exactly one resolution, in the same
+cycle as its result or earlier. A branch without a checkpoint shares its
+region with its own wrong path, and that region can retire in the cycle
+after the branch completes, so a later resolution could restore a state that
+has already retired. The block asserts this rule.
+
+A mispredicting resolution is decided in the next cycle. If the branch took
+a checkpoint at rename, its checkpoint is restored and every younger
+micro-op is flushed (kind ``RK_MISPREDICT``). If it took none (``bound`` set
+on the issue port), its bound checkpoint is restored and every micro-op after
+that checkpoint is flushed, the branch included (kind ``RK_BOUND``). The bound
+checkpoint is the nearest older live checkpoint, or the committed checkpoint.
+In precise mode a branch bound to the committed checkpoint restores the
+retirement map instead, and the flush starts at the ROB head, as for a replay
+bound to the committed checkpoint.
 
 Memory-order violation
 ----------------------
@@ -660,6 +684,47 @@ cycle on, execution units and the load-store unit must drop every micro-op
 whose ROB id is at or younger than ``flush.rob`` and present no result,
 resolution or report for it. Results that arrive in the restore cycle for
 flushed micro-ops are dropped by the block.
+
+.. list-table:: Flush kinds
+   :header-rows: 1
+
+   * - Kind
+     - Request
+     - Oldest flushed micro-op (``flush.rob``)
+     - Restart
+   * - ``RK_MISPREDICT``
+     - mispredict of a branch with its own checkpoint
+     - the micro-op after the branch
+     - the branch's correct successor
+   * - ``RK_BOUND``
+     - mispredict of a branch without a checkpoint
+     - the micro-op after the bound checkpoint, or the ROB head when the
+       branch is bound to the committed checkpoint
+     - ``flush.rob``, with the branch (``branch_rob``, ``branch_ftag``)
+       steered to its resolved target
+   * - ``RK_REPLAY``
+     - memory-order violation
+     - the micro-op after the load's bound checkpoint, or the ROB head when
+       the load is bound to the committed checkpoint
+     - ``flush.rob``
+   * - ``RK_EXCEPTION``
+     - exception, or a violation with ``precise`` set
+     - the ROB head
+     - ``flush.rob``, in precise mode
+   * - ``RK_TRAP``
+     - exception in precise mode, at the ROB head
+     - the ROB head
+     - the trap handler
+   * - ``RK_INTERRUPT``
+     - interrupt
+     - the ROB head
+     - the trap handler, which returns to ``flush.rob``
+   * - ``RK_SERIAL``
+     - retire of a ``UC_SYS`` micro-op
+     - the micro-op after it
+     - ``flush.rob``
+
+``branch_rob`` and ``branch_ftag`` are zero in a flush of any other kind.
 
 Interrupt and non-repeatable accesses
 -------------------------------------
@@ -802,6 +867,7 @@ cycle in which the named signal shows it.
      - ``MISPREDICT``
      - read/write
      - cycles in which ``spk_fe_flush_rs`` is valid with kind ``RK_MISPREDICT``
+       or ``RK_BOUND``
    * - 0x1B
      - ``REPLAY``
      - read/write
@@ -951,18 +1017,8 @@ Requests that meet
 
    * - Case
      - Outcome
-   * - two requests in one cycle
-     - the request whose restore point is oldest wins. The committed
-       checkpoint and the retirement map are older than every live
-       checkpoint
-   * - mispredict and replay restoring the same checkpoint
-     - the mispredict wins, so the restart is the branch's correct successor
-   * - several requests restoring the committed checkpoint or the retirement
-       map
-     - the first of: serializing retire, interrupt, exception or trap, precise
-       replay, replay
-   * - two mispredicts
-     - the older branch wins
+   * - two or more recovery requests in one cycle
+     - one wins, see Recovery requests in one cycle
    * - request for a micro-op flushed earlier or in the same cycle
      - ignored
    * - two results for one register in a cycle
@@ -983,3 +1039,67 @@ Requests that meet
        micro-op that the load woke is younger than the load and squashed too
    * - cancel for a killed load, or miss data in the cycle of its cancel
      - not allowed
+
+Recovery requests in one cycle
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The block restores once a cycle. A serializing retire wins over every other
+request, and an interrupt over every request except that one, because both
+act ahead of the oldest micro-op in flight. The other requests are ordered by
+their restore point, and the oldest restore point wins. The committed
+checkpoint and the retirement map are older than every live checkpoint. Of
+requests with the same restore point, the one for the oldest micro-op wins.
+An exception and a precise replay restore the committed checkpoint whatever
+their micro-op is bound to.
+
+The winning flush always squashes the micro-ops of the losing requests, so a
+losing request is dropped and is not presented again. The table gives the
+outcome for every pair. A branch with a checkpoint is one that took a
+checkpoint at rename, and a replay is a violation handled as a plain replay.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Requests
+     - Outcome
+   * - serializing retire and any other request
+     - the serializing retire wins
+   * - interrupt and any request except a serializing retire
+     - the interrupt wins
+   * - trap and a replay or a branch of either kind
+     - the trap wins, because its micro-op is at the ROB head
+   * - trap and an exception or a precise replay
+     - cannot meet, because a trap is taken only in precise mode and the
+       other two only outside it
+   * - exception and precise replay
+     - the exception is taken. Both restore the committed checkpoint, flush
+       from the ROB head and start precise mode, so the outcome is the same
+   * - exception and replay
+     - the replay wins if its load is bound to the committed checkpoint and
+       is older than the faulting micro-op, otherwise the exception wins
+   * - exception and branch with a checkpoint
+     - the exception wins
+   * - exception and branch without a checkpoint
+     - the branch wins if it is bound to the committed checkpoint and is
+       older than the faulting micro-op, otherwise the exception wins
+   * - precise replay and replay
+     - cannot meet, because both come from the one violation input
+   * - precise replay and branch with a checkpoint
+     - the precise replay wins, also over an older branch
+   * - precise replay and branch without a checkpoint
+     - the branch wins if it is bound to the committed checkpoint and is
+       older than the load, otherwise the precise replay wins
+   * - replay and branch with a checkpoint
+     - the older micro-op wins. When the load is bound to the branch's
+       checkpoint, the branch wins
+   * - replay and branch without a checkpoint
+     - the older micro-op wins, also when both are bound to the same
+       checkpoint
+   * - two branches with a checkpoint
+     - the older branch wins
+   * - branch with a checkpoint and branch without one
+     - the older branch wins, on either resolution input. A checkpoint's own
+       branch therefore wins over a younger branch bound to that checkpoint
+   * - two branches without a checkpoint
+     - the older branch wins

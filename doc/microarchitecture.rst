@@ -172,8 +172,11 @@ stages is younger than any restore point.
    * - ``rat_rcv_committed_rt``
      - the committed checkpoint slot
    * - ``rcv_rob_lookup_rs``, ``rob_rcv_slot_rs``
-     - for the two resolutions, the checkpoint slot the branch took. For the
-       violation, the load's bound slot
+     - for the two resolutions, the checkpoint slot the branch took at
+       rename, or its bound slot if it took none. For the violation, the
+       load's bound slot
+   * - ``rob_rcv_bound_rs[b]``
+     - the branch of resolution b took no checkpoint at rename
    * - ``rob_rcv_slot_rob_rs[c]``
      - ROB id of the micro-op that took checkpoint c
    * - ``rcv_all_restore_rs``
@@ -368,13 +371,63 @@ Nothing retires in a restore cycle. A region can retire whole in one cycle,
 so an interrupt that restored the committed checkpoint in that cycle would
 otherwise run the region and its stores again.
 
+Request choice
+~~~~~~~~~~~~~~
+
+Resolutions and violations are registered at the boundary. In the restore
+cycle their ROB ids look up the ROB, which returns for each branch the slot
+it took at rename, or its bound slot and ``rob_rcv_bound_rs`` if it took
+none, and for the load its bound slot. The lookup reads the flag that rename
+wrote at allocation, not the region mark. A close can put a mark on a branch
+without a checkpoint, and the branch must still restore its bound slot,
+because decode restarts after that slot for it.
+
+The order of the interface guide is built in two steps, so that most of the
+choice does not wait for the lookup:
+
+1. The two branches and the plain replay are compared by age alone. Every
+   micro-op restores its own checkpoint or the nearest older one, so an
+   older micro-op never has a younger restore point, and the oldest
+   micro-op also has the oldest restore point. This comparison uses only the
+   registered ids.
+2. An exception or a precise replay restores the committed checkpoint. It
+   loses only to the winner of step 1 when that winner is bound to the
+   committed checkpoint (its slot equals ``rat_rcv_committed_rt``) and is
+   older than the faulting micro-op or the load. This is the one place where
+   the lookup reaches the choice, through a 6-bit compare.
+
+A serializing retire, an interrupt and a trap win over both groups. For a
+bound branch bound to the committed checkpoint this means that an interrupt
+wins, because it is taken ahead of the oldest micro-op, and a trap wins,
+because its micro-op is the ROB head. An exception or precise replay against
+such a branch is decided by age, as any two requests on one restore point.
+
+``rcv_all_restore_rs.valid`` is the OR of the requests, which always equals
+the OR of the one-hot choice, so the valid bit with its large fan-out stays
+off the lookup path. The path from the lookup runs through the slot compare
+and the choice into the slot and flush-id muxes. The flush id of a bound
+branch comes from the same table of checkpoint owners (``rob_rcv_slot_rob_rs``)
+as that of a replay. ``spk_recover_chk`` checks the choice against the
+restore points directly, by the distance of each slot from the committed
+slot.
+
+A chosen branch without a checkpoint gives kind ``RK_BOUND``, and its ROB id
+and fetch tag are registered with the flush. Units that take the saved LSQ
+tails of a live slot, and the decode queue, which keeps a ``new_stream``
+group offered in the restore cycle, treat ``RK_BOUND`` as they treat
+``RK_MISPREDICT``. The ``MISPREDICT`` counter counts both kinds.
+
+Retirement-map restore
+~~~~~~~~~~~~~~~~~~~~~~
+
 Outside precise mode a request restores a checkpoint slot, as described in
-Checkpoints. In precise mode a serializing retire, an interrupt, a trap and a
-replay bound to the committed checkpoint restore the retirement map instead.
-That restore differs from a slot restore in three ways:
+Checkpoints. In precise mode a serializing retire, an interrupt, a trap, and
+a replay or bound branch bound to the committed checkpoint restore the
+retirement map instead. That restore differs from a slot restore in three
+ways:
 
 - The speculative map and the speculative live column take the retirement
-  map, and the committed slot takes its map, column and per-bank counts.
+  map.
 - The freelist frees every register whose bit in the retirement-map live
   column is clear, drops every allocation vector and recounts the mapped
   registers of each bank from that column. Returning the committed slot's
@@ -385,6 +438,16 @@ That restore differs from a slot restore in three ways:
   the micro-op after the serializing one, which is then the head). Micro-ops
   after the committed checkpoint can have retired one by one, so a restart
   after the checkpoint would run them again.
+
+The same restore also rewrites the committed slot from the retirement map.
+``spk_rat`` writes the map into it, ``spk_live`` writes the retirement-map
+column into it, and ``spk_freelist`` saves the recounted per-bank counts for
+it and leaves its allocation vector empty. ``spk_dispatch`` saves the LSQ
+tails for it when the first group after the restore fires, which is before
+any micro-op bound to the slot can request a restore. Without the rewrite, a
+replay, exception or interrupt in the first region after a trap would restore
+the older map of the committed slot, naming registers that have since been
+freed and handed to new owners.
 
 Steering
 --------

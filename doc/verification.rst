@@ -73,14 +73,20 @@ at the top level.
        a squashed load, select withheld by bank room and port ready
    * - ``spk_rob``
      - region retire, exception priority, fflags accumulation, previous
-       mappings freed at retire, commit backpressure
+       mappings freed at retire, commit backpressure, the branch lookup of an
+       entry that took no checkpoint at rename, also after a close marked it
    * - ``spk_live``
      - reference masks, the write filter, a checkpoint copied in the cycle of
        the write
    * - ``spk_dispatch``
      - steering by queue rank, prefix advance, LSQ indices and credits
    * - ``spk_recover``
-     - request priority, precise mode entry and exit, interrupt acceptance
+     - request priority, precise mode entry and exit, interrupt acceptance,
+       branches without a checkpoint: against the own-checkpoint branch of
+       their slot on either resolution input, against a replay on the same
+       slot in both age orders, bound to the committed checkpoint in and out
+       of precise mode, and against an exception. The model orders requests
+       by restore point, then micro-op age, then kind
 
 Top-level tests
 ---------------
@@ -896,6 +902,26 @@ but not yet written.
 
 Because the top-level testbench compiles every file of ``rtl/check``, the
 checker runs in every top-level test.
+
+Recovery order and resolution deadline
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``rtl/check/spk_recover_chk.sv`` restates the choice of ``spk_recover`` from
+the restore points. For every branch, replay, precise replay and exception
+request of the cycle it takes the distance of the restore slot from the
+committed slot (zero for the committed checkpoint) and asserts that no
+request has a smaller distance than the winner, or the same distance and an
+older micro-op (``a_restore_point_order``). It also asserts that a chosen
+branch gives ``RK_BOUND`` exactly when it took no checkpoint, that a flush of
+any other kind names no branch, and that every retirement-map restore flushes
+from the ROB head.
+
+``rtl/check/spk_resolve_chk.sv`` is bound into ``spk_top`` and asserts that
+no resolution is presented after the result of its branch
+(``a_resolve_by_result``). It finds an earlier result on the WB registers or
+in the ROB's done bit. To show that it sees real resolutions, the check was
+once made one cycle stricter, so that it also failed on a result presented
+in the same cycle, and ``mispredict_latency`` 1 then failed on it at 795 ns.
 
 Counter port
 ~~~~~~~~~~~~

@@ -306,7 +306,7 @@ class spk_tb_perf;
     fl = vif.spk_fe_flush_rs;
     if (fl.valid)
       case (fl.kind)
-        RK_MISPREDICT: events[PC_MISPREDICT] = 1;
+        RK_MISPREDICT, RK_BOUND: events[PC_MISPREDICT] = 1;
         RK_REPLAY:     events[PC_REPLAY] = 1;
         RK_EXCEPTION:  events[PC_EXCEPTION] = 1;
         RK_TRAP:       events[PC_TRAP] = 1;
