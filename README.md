@@ -544,7 +544,7 @@ machine.
 
 | Run | Cells | Area | Flops | Setup WC | Setup BC | Hold WC | Hold BC | Time | Commit | Worst setup path at WC |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `spk_decode_queue` | 19,968 | 2,616 | 1,682 | +1766.6 | +2099.3 | +70.2 | +37.4 | 2 min 28 s | 2494027 | `dq_count_q[2]$_DFF_PN0_/QN` to `dq_rat_head_rn1[225]` |
+| `spk_decode_queue` | 16,289 | 2,424 | 1,682 | +1770.8 | +2102.0 | +71.2 | +47.2 | 0 min 55 s | 9eb69f8 | `dq_count_q[4]$_DFF_PN0_/QN` to `dq_rat_head_rn1[482]` |
 | `spk_rat` | 214,820 | 25,123 | 18,509 | +1046.8 | +1436.7 | +60.6 | +33.1 | 25 min 33 s | 3ee838b | `rob_all_retire_rt[23]` to `rat_fl_take_rn1[5]` |
 | `spk_freelist` | 123,807 | 16,490 | 17,008 | +954.3 | +1392.3 | +78.4 | +36.3 | 35 min 38 s | 2494027 | `rat_fl_req_rn1[3]` to `fl_rat_preg_rn1[43]` |
 | `spk_live` | 177,580 | 21,902 | 14,982 | +930.0 | +1387.5 | +72.4 | +39.7 | 61 min 31 s | 6643f49 | `byp_all_int_wb[75]` to `live_prf_int_keep_wb[0]` |
@@ -552,31 +552,36 @@ machine.
 | `spk_arb` | 16,128 | 2,205 | 2,195 | +1290.6 | +1552.4 | +61.0 | +37.4 | 3 min 32 s | 2494027 | `rcv_all_restore_rs[19]` to `arb_rat_stall_rn2` |
 | `spk_prf_int` | 240,500 | 27,828 | 19,200 | +560.3 | +1346.2 | +92.3 | +44.6 | 27 min 57 s | 95d0fe0 | `live_prf_keep_wb[0]` to `g_bank[2].u_room.room_prf_count_wb[2]$_DFF_PN0_/D` |
 | `spk_prf_fp` | 211,934 | 24,446 | 17,152 | +563.4 | +1377.8 | +90.2 | +43.4 | 24 min 37 s | 95d0fe0 | `byp_prf_result_wb[158]` to `g_bank[0].u_room.room_prf_count_wb[1]$_DFF_PN0_/D` |
-| `spk_dispatch` | 44,957 | 5,230 | 2,413 | +943.6 | +1383.2 | +31.1 | +36.5 | 6 min 36 s | 6643f49 | `iq_dsp_count_ds[6]` to `dsp_iq_write_ds[1664]` |
+| `spk_dispatch` | 44,756 | 5,258 | 2,419 | +965.5 | +1402.2 | +31.1 | +36.6 | 2 min 38 s | 9eb69f8 | `iq_dsp_count_ds[7]` to `dsp_iq_write_ds[398]` |
 | `spk_iq_ia` | 228,810 | 27,126 | 12,556 | +570.1 | +1196.8 | +31.1 | +34.1 | 42 min 01 s | 2494027 | `rob_all_head_rt[2]` to `iq_wake_is[18]` |
 | `spk_iq_ib` | 238,855 | 28,083 | 12,580 | +552.8 | +1197.5 | +31.1 | +37.4 | 41 min 07 s | 2494027 | `prf_iq_int_room_wb[30]` to `iq_wake_is[22]` |
 | `spk_iq_ld` | 222,570 | 26,545 | 12,566 | +428.9 | +1140.3 | +31.1 | +30.8 | 41 min 38 s | 2494027 | `rob_all_scan_rt[2]` to `iq_prf_select_is[15]` |
 | `spk_iq_fp` | 238,995 | 28,291 | 12,638 | +582.3 | +1209.9 | +31.1 | +36.7 | 42 min 35 s | 2494027 | `rob_all_scan_rt[4]` to `iq_wake_is[21]` |
 | `spk_iq_st` | 80,670 | 10,379 | 5,986 | +1085.9 | +1453.9 | +31.1 | +36.6 | 17 min 41 s | 6643f49 | `byp_all_cancel_is[0]` to `iq_prf_select_is[13]` |
 | `spk_bypass` | 50,505 | 6,639 | 3,422 | +704.8 | +959.1 | +31.1 | +38.5 | 8 min 40 s | 2494027 | `exe_byp_int_result[426]` to `byp_exe_uop_ex[1024]$_DFFE_PP_/D` |
-| `spk_rob` | 206,712 | 23,308 | 14,381 | +896.0 | +1359.8 | +31.1 | +38.0 | 23 min 16 s | 9b8a1cc | `rat_rob_close_rn2[6]` to `rob_rcv_serial_rob_rt[8]` |
-| `spk_recover` | 2,141 | 255 | 99 | +1221.9 | +1524.0 | +31.1 | +38.5 | 0 min 47 s | 2494027 | `rob_rcv_slot_rs[14]` to `rcv_all_restore_rs[8]` |
-| `spk_perf` | 13,243 | 1,728 | 1,458 | +1654.9 | +2048.7 | +31.1 | +38.5 | 2 min 04 s | 2494027 | `rat_perf_stall_rn2[4]` to `perf_count_q[506]$_DFFE_PN0P_/D` |
+| `spk_rob` | 214,810 | 23,889 | 14,605 | +838.8 | +1337.3 | +31.1 | +38.0 | 10 min 47 s | 65975c7 | `rcv_all_precise_rt` to `rob_all_commit_rt[9]` |
+| `spk_recover` | 3,733 | 426 | 141 | +1169.3 | +1492.7 | +31.1 | +38.5 | 0 min 26 s | 65975c7 | `rob_rcv_exc_rt[23]` to `rcv_all_restore_rs[12]` |
+| `spk_perf` | 13,190 | 1,726 | 1,458 | +1708.8 | +2076.8 | +31.1 | +38.5 | 0 min 54 s | 9eb69f8 | `rat_perf_stall_rn2[2]` to `perf_count_q[638]$_DFFE_PN0P_/D` |
 
 Every run has positive setup and hold slack at both corners. The `rtl/` of
-each commit differs from that of this tree only in files that its unit does
-not read: 6643f49 and 2494027 in `spk_rob.sv`, `spk_prf_room.sv` and the ROB
-checker, 95d0fe0
-in `spk_rob.sv` and one comment of `spk_prf_room.sv`, and 9b8a1cc in
-`spk_prf_room.sv`. The runs of commit 2494027 and later ran up to six at a
+65975c7, 9eb69f8 and 3ee838b differs from that of this tree only in files
+that their units do not read. The older commits also differ in
+`spk_pkg.sv`, which every unit reads, because the LSQ sizes of
+`CFG_SERVER`, the fetch tag of a resolution, the flush fields of a branch
+without a checkpoint and the `bound` bit of an issued micro-op were added
+after them, and their units have not been synthesized again since. Apart
+from that, 95d0fe0 differs in one comment of `spk_prf_room.sv`, and every
+older commit in files that its unit does not read. The runs of commit
+2494027 and later ran up to six at a
 time on the 8-core machine, beside other builds, and the runs of 6643f49
-beside a CI run. In `spk_rob` the worst path runs from the close request of
-RN2 down the six-entry retire chain to the ROB id of a serializing
-micro-op, in `spk_rat` from the ROB room (`rob_rat_free_rn1`) into the RN1
+beside a CI run. The runs of 65975c7 and 9eb69f8 ran one at a time, beside
+top-level test builds. In `spk_rob` the worst path runs from the
+precise-mode input to the commit list (`rob_all_commit_rt`), in `spk_rat`
+from the ROB room (`rob_rat_free_rn1`) into the RN1
 take, and in the register files from the keep bits of `spk_live` or a
 result bus into the bank room count. In the 32-entry queues the worst paths
 run from the ROB head or scan point or from the bank room into the select
-and the tag broadcast. The ROB holds 14,381 flops, against the 16,000 of
+and the tag broadcast. The ROB holds 14,605 flops, against the 16,000 of
 its budget.
 
 ## Known issues
