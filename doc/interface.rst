@@ -152,8 +152,10 @@ Classes and ports:
      - completes when renamed
 
 Conditional branches (``UC_BRANCH``), ``UC_JALR`` and ``UC_SYS`` take a
-rename checkpoint. A ``UC_SYS`` micro-op sits alone in its region and issues
-only when it is the oldest micro-op in the ROB. At its retire, every younger
+rename checkpoint. When no slot is left for it, a branch or ``UC_JALR`` can
+also go on without one, and is then issued with ``bound`` set (see Branch
+resolution). A ``UC_SYS`` micro-op sits alone in its region and issues only
+when it is the oldest micro-op in the ROB. At its retire, every younger
 micro-op is flushed (kind ``RK_SERIAL``) and decode restarts after it.
 
 Decoding RV64GC
