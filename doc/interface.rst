@@ -264,18 +264,19 @@ A restore happens in the cycle after the winning request was presented (the
   first group of a new stream (``new_stream`` set). The group offered in the
   restore cycle is taken, and its first micro-op enters rename (RN1) two
   cycles after the resolution was presented.
+* After a mispredict, every group offered without ``new_stream`` is
+  discarded until the first group with ``new_stream`` set, which is taken in
+  any cycle from the restore cycle on.
 * When the mispredict of a branch without a checkpoint wins (kind
   ``RK_BOUND``), the restart is the micro-op after the branch's bound
-  checkpoint, and decode offers it as the first group of a new stream. The
-  correct-path micro-ops from there up to the branch are fetched again, and
-  at the branch decode follows the target that the branch unit resolved.
-  Decode knows that a branch has no checkpoint from ``bound`` on the issue
-  port, so it can offer the restart group from the restore cycle on, and
-  that group is taken as after a mispredict. Otherwise it offers the group
-  once it sees the flush, which names the branch.
-* After either kind of mispredict, every group offered without
-  ``new_stream`` is discarded until the first group with ``new_stream`` set,
-  which is taken in any cycle from the restore cycle on.
+  checkpoint (``flush.rob``). Decode offers it as the first group of a new
+  stream once it sees the flush, which names the branch, and the restore is
+  handled as any other restore below. The correct-path micro-ops from the
+  restart up to the branch are fetched again, and at the branch decode
+  follows the target that the branch unit resolved. Decode cannot know the
+  bound checkpoint before the flush, so a group offered in the restore cycle
+  or the flush cycle is discarded. ``bound`` on the issue port tells decode
+  that the branch's target is not the restart.
 * After any other restore, decode learns of it from the flush output (valid
   in the cycle after the restore cycle). The block discards every offered
   group until one with ``new_stream`` set is offered in a cycle after the

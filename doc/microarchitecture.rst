@@ -462,9 +462,12 @@ slot.
 
 A chosen branch without a checkpoint gives kind ``RK_BOUND``, and its ROB id
 and fetch tag are registered with the flush. Units that take the saved LSQ
-tails of a live slot, and the decode queue, which keeps a ``new_stream``
-group offered in the restore cycle, treat ``RK_BOUND`` as they treat
-``RK_MISPREDICT``. The ``MISPREDICT`` counter counts both kinds.
+tails of a live slot treat ``RK_BOUND`` as they treat ``RK_MISPREDICT``, and
+the ``MISPREDICT`` counter counts both kinds. The decode queue treats
+``RK_BOUND`` as a replay and discards ``new_stream`` groups in the restore
+and flush cycles, because decode cannot know the bound checkpoint before the
+flush. A group kept earlier could belong to the restart of a request that a
+restore in the same cycle has just squashed.
 
 Retirement-map restore
 ~~~~~~~~~~~~~~~~~~~~~~

@@ -90,7 +90,7 @@ module spk_decode_queue
 
   // Decide whether the offered group is kept
   assign rcv_restore_rs    = rcv_all_restore_rs.valid;
-  assign rcv_mispredict_rs = rcv_all_restore_rs.kind inside {RK_MISPREDICT, RK_BOUND};
+  assign rcv_mispredict_rs = rcv_all_restore_rs.kind == RK_MISPREDICT;
   assign dec_handshake_dq  = dec_dq_valid_dq && dq_ready_q;
 
   always_comb begin
