@@ -1553,8 +1553,9 @@ Measured figures
    * - mutants killed
      - 30 drawn, at most two waived survivors
      - ``make mutants``
-     - 32 rows, 30 killed and 2 waived as equivalent (m33 and m40), none
-       survived unwaived
+     - 32 rows, 31 killed and 1 waived as equivalent (m40), none survived
+       unwaived. m33, waived before, is killed by the directed cases of the
+       ``spk_iq`` unit test that start in the first cycles after reset
    * - worst setup slack of the whole block at 333 MHz, slow corner
      - 0 ps or more
      - ``make synth`` (outside CI)
