@@ -817,6 +817,10 @@ they retire, the same execution latencies, 6 cycles from
 RN2 to the first EX cycle, 3 cycles from the result bus to the retire slots,
 and no bank, port, queue, checkpoint, LSQ or region limit. If the bound is
 below 5.4, the stream caps the rate, and the stream model must be fixed.
+The two latencies are the least that the block shows, and every run prints
+them next to the block's own (``6 at least`` and ``3 at least``). The delay
+from the result bus to retire, the retire width and the region length are
+set per instance, and only the candidates below change them.
 
 The ideal machine can also add the block's limits, each on its own switch.
 Two of them come in an old and a new form, so that the old rules and the new
@@ -1102,6 +1106,150 @@ idle close) with the slots that each reason holds on average.
 The bank-conflict stall rate is the share of the window's cycles in which
 ``arb_perf_conflict_ar`` reports that a bank conflict holds back at least
 one AR slot. A cycle counts once, however many slots are held back.
+
+Retire-loop candidates
+~~~~~~~~~~~~~~~~~~~~~~
+
+A change to the retire loop or to the queues is built only if it raises the
+bound with all four limits and binding branches by at least 0.03. Every run
+prints the candidates below, each on top of that bound and for information:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Candidate
+     - How the ideal machine applies it
+   * - result bus to retire in 2 cycles
+     - a region retires two cycles after its last result instead of three
+   * - three region ends
+     - at most three region ends retire in one cycle
+   * - retire eight a cycle
+     - up to eight micro-ops retire a cycle, with rename still six wide
+   * - regions of 16
+     - rename forces a checkpoint when the open region reaches 16 micro-ops
+   * - ST written four a cycle
+     - DS writes up to four micro-ops a cycle to ST
+   * - IA, IB, LD and FP of 48
+     - the four paired queues hold 48 entries each
+   * - without region retire
+     - every micro-op retires on its own, in order, three cycles after its
+       result
+   * - without issue queues
+     - DS, the paired queues and the issue ports are left out
+
+The last two are not changes that can be built. They show how much region
+retire and the issue queues cost with every other limit in place. Run
+``make test TEST=rand_stream SEED=<n>`` to print the bounds. They were
+measured with that target at seed 11, and at seeds 1, 2 and 3 with
+``build/top/sim +TEST=rand_stream +SEED=<n> +verilator+rand+reset+2
++verilator+seed+<n>`` on the same binary. The table gives each candidate as
+a gain over the bound with all four limits and binding:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Ideal machine bound
+     - Seed 11
+     - Seed 1
+     - Seed 2
+     - Seed 3
+   * - all four limits, branches bind
+     - 5.578
+     - 5.572
+     - 5.541
+     - 5.557
+   * - result bus to retire in 2 cycles
+     - +0.026
+     - +0.029
+     - +0.029
+     - +0.027
+   * - three region ends
+     - +0.011
+     - +0.010
+     - +0.013
+     - +0.014
+   * - retire eight a cycle
+     - +0.010
+     - +0.011
+     - +0.012
+     - +0.013
+   * - regions of 16
+     - +0.016
+     - +0.013
+     - +0.013
+     - +0.016
+   * - ST written four a cycle
+     - +0.019
+     - +0.022
+     - +0.022
+     - +0.022
+   * - IA, IB, LD and FP of 48
+     - +0.000
+     - +0.000
+     - +0.000
+     - +0.000
+   * - without region retire
+     - +0.050
+     - +0.049
+     - +0.056
+     - +0.055
+   * - without issue queues
+     - +0.104
+     - +0.102
+     - +0.111
+     - +0.110
+
+No candidate reaches 0.03 at any seed. Retiring a cycle sooner after the
+result bus comes closest (0.026 to 0.029), ahead of two DS writes more to
+ST (0.019 to 0.022). Shorter regions, a third region end and a wider retire
+each add 0.010 to 0.016. Region retire as a whole costs 0.05 and the issue
+queues 0.10, so no single change to either limit can recover more than that.
+
+The test also prints the average stay of a micro-op that executes in each
+stage, for the block and for the ideal machine with all four limits and
+binding, and the regions of both. A region's wait is counted from its last
+result, and again from the last result of it and every older region, to
+the retire of its end. At seed 11 the figures were the following:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycles on average
+     - Block
+     - Ideal machine
+     - Block over ideal
+   * - RN2 entry to the port
+     - 9.24
+     - 9.03
+     - 0.22
+   * - port to result bus
+     - 1.18
+     - 1.18
+     - 0.01
+   * - result bus to retire slot
+     - 30.42
+     - 28.19
+     - 2.23
+   * - a region's last result to the retire of its end
+     - 24.46
+     - 22.75
+     - 1.71
+   * - last result of the region and every older one to the retire of its
+       end
+     - 17.27
+     - 16.41
+     - 0.86
+
+Both have 8.2 micro-ops a region and take at least 6 cycles from RN2 to the
+port and 3 from the result bus to the retire slot. Seeds 1, 2 and 3 give the
+same picture, with the block over the ideal machine by 0.23 to 0.26 cycles
+from RN2 to the port and 2.34 to 2.42 from the result bus to retire. The
+block therefore loses its rate against the ideal machine (5.307 against
+5.578 at seed 11) between the result bus and the retire slot. Counted by
+region, it retires an end 0.86 cycles later than the ideal machine once
+every older result has arrived (0.92 to 1.03 at seeds 1, 2 and 3), and 1.71
+cycles later from the region's own last result. You can read the stage times
+by class with ``+RATE_DETAIL``.
 
 Age of ready reads
 ~~~~~~~~~~~~~~~~~~
@@ -1527,6 +1675,10 @@ Measured figures
      - for information
      - ``make test TEST=rand_stream SEED=11``
      - 5.594 (5.439 with branches that wait, in the same run)
+   * - gain in that bound from one cycle less between result bus and retire
+     - at least 0.03 for the change to be built
+     - ``make test TEST=rand_stream SEED=11``
+     - 0.026 (5.604 against 5.578), not met
    * - rename cycles with a bank-conflict stall
      - under 1%, and 0 when every slot reads one register
      - ``make test TEST=rand_stream SEED=11``, ``make test TEST=same_reg

@@ -16,12 +16,14 @@ class spk_tb_ideal;
   localparam int WINDOW_REUSE = 1;
 
   localparam int WIDTH = DEC_WIDTH;
-  localparam int HIST = ROB_ENTRIES + WIDTH;
+  localparam int WIDE_RETIRE = 8;
+  localparam int HIST = ROB_ENTRIES + WIDE_RETIRE;
 
   // Limits of the block that can be added to the frame, one bit each. The old and the new
   // checkpoint group and queue organization are separate limits, the next two bits widen
-  // the store queue of the paired queues and the region ends of a retire cycle, and the last
-  // one lets a branch bind instead of waiting for a slot.
+  // the store queue of the paired queues and the region ends of a retire cycle, and the next
+  // one lets a branch bind instead of waiting for a slot. The last five are candidates that
+  // shorten or widen the retire loop or widen the paired queues.
   localparam int LIMIT_SLOTS = 1;
   localparam int LIMIT_GROUP_TWO = 2;
   localparam int LIMIT_REGION = 4;
@@ -31,6 +33,11 @@ class spk_tb_ideal;
   localparam int LIMIT_STORE_24 = 64;
   localparam int LIMIT_THREE_ENDS = 128;
   localparam int LIMIT_BIND = 256;
+  localparam int LIMIT_EARLY_RETIRE = 512;
+  localparam int LIMIT_WIDE_RETIRE = 1024;
+  localparam int LIMIT_SHORT_REGION = 2048;
+  localparam int LIMIT_STORE_FOUR = 4096;
+  localparam int LIMIT_WIDE_QUEUES = 8192;
 
   // Old and new rules with every limit
   localparam int LIMIT_BEFORE = LIMIT_SLOTS | LIMIT_GROUP_TWO | LIMIT_REGION | LIMIT_PORT_QUEUES;
@@ -40,6 +47,7 @@ class spk_tb_ideal;
   localparam int CKPT_SLOTS = 33;
   localparam int CKPT_RING = 64;
   localparam int REGION_MAX = 32;
+  localparam int SHORT_REGION_MAX = 16;
   localparam int MAX_REGION_ENDS = 3;
 
   // Ports in port order (I0 to I3, L0, L1, S0, F0, F1), and at most one queue a port
@@ -58,6 +66,7 @@ class spk_tb_ideal;
   localparam int QUEUE_ST = 3;
   localparam int QUEUE_FP = 4;
   localparam int PAIR_ENTRIES = 32;
+  localparam int PAIR_ENTRIES_WIDE = 48;
   localparam int PAIR_WRITES = 4;
   localparam int STORE_ENTRIES = 16;
   localparam int STORE_ENTRIES_WIDE = 24;
@@ -70,6 +79,11 @@ class spk_tb_ideal;
   real rate_cap;
   int warmup;
   int limits;
+
+  // Retire loop, at the block's values unless a candidate changes them
+  int retire_delay;
+  int retire_width;
+  int region_max;
 
   // Per logical register, the last EX cycle and latency of its youngest writer
   longint prod_execute[64];
@@ -153,6 +167,23 @@ class spk_tb_ideal;
   longint class_rename_execute[16];
   longint class_done_retire[16];
 
+  // Stage times of the micro-ops that execute, as the block's account times them
+  longint timed;
+  longint timed_retired;
+  longint stay_issue;
+  longint stay_execute;
+  longint stay_retire;
+  longint least_issue;
+  longint least_retire;
+
+  // Regions after the warmup, their micro-ops, and the cycles to the retire of each end from
+  // the region's own last result and from the last result of it and every older region
+  longint regions;
+  longint region_uops;
+  longint region_wait;
+  longint frontier_wait;
+  longint frontier;
+
   // Ready share at rename
   longint src_total;
   longint src_ready;
@@ -192,6 +223,21 @@ class spk_tb_ideal;
     sys_count = 0;
     group_ckpts = has(LIMIT_GROUP_TWO) ? 2 : (has(LIMIT_GROUP_THREE) ? 3 : 0);
     retire_ends = has(LIMIT_THREE_ENDS) ? 3 : 2;
+    retire_delay = has(LIMIT_EARLY_RETIRE) ? EXECUTE_TO_RETIRE - 1 : EXECUTE_TO_RETIRE;
+    retire_width = has(LIMIT_WIDE_RETIRE) ? WIDE_RETIRE : WIDTH;
+    region_max = has(LIMIT_SHORT_REGION) ? SHORT_REGION_MAX : REGION_MAX;
+    timed = 0;
+    timed_retired = 0;
+    stay_issue = 0;
+    stay_execute = 0;
+    stay_retire = 0;
+    least_issue = -1;
+    least_retire = -1;
+    regions = 0;
+    region_uops = 0;
+    region_wait = 0;
+    frontier_wait = 0;
+    frontier = -100;
     organize_queues();
   endfunction
 
@@ -208,11 +254,11 @@ class spk_tb_ideal;
     if (has(LIMIT_PAIR_QUEUES)) begin
       queue_count = PAIR_QUEUES;
       foreach (queue_entries[q]) begin
-        queue_entries[q] = PAIR_ENTRIES;
+        queue_entries[q] = has(LIMIT_WIDE_QUEUES) ? PAIR_ENTRIES_WIDE : PAIR_ENTRIES;
         queue_writes[q]  = PAIR_WRITES;
       end
       queue_entries[QUEUE_ST] = has(LIMIT_STORE_24) ? STORE_ENTRIES_WIDE : STORE_ENTRIES;
-      queue_writes[QUEUE_ST]  = STORE_WRITES;
+      queue_writes[QUEUE_ST]  = has(LIMIT_STORE_FOUR) ? PAIR_WRITES : STORE_WRITES;
     end else begin
       queue_count = PORTS;
       foreach (queue_entries[q]) begin
@@ -260,11 +306,11 @@ class spk_tb_ideal;
 
     slot = int'(count % HIST);
 
-    // Close the region on a checkpoint-taking micro-op, or when it reaches REGION_MAX.
+    // Close the region on a checkpoint-taking micro-op, or when it reaches its length limit.
     // The close before a UC_SYS micro-op and the close that retire requests are not
     // modelled. The first needs a UC_SYS micro-op (counted and printed), and the second
     // fires only when rename runs dry, which the ideal machine's rename never does.
-    ckpt = u.uclass inside {UC_BRANCH, UC_JALR, UC_SYS} || region_length + 1 >= REGION_MAX;
+    ckpt = u.uclass inside {UC_BRANCH, UC_JALR, UC_SYS} || region_length + 1 >= region_max;
     if (ckpt && !(u.uclass inside {UC_BRANCH, UC_JALR, UC_SYS})) forced_ckpts++;
     if (u.uclass == UC_SYS) sys_count++;
 
@@ -278,7 +324,7 @@ class spk_tb_ideal;
     // Bind a branch that finds no slot or a full group, and rename it in the same cycle
     if (u.uclass inside {UC_BRANCH, UC_JALR}) branches++;
     if (ckpt && has(LIMIT_BIND) && u.uclass inside {UC_BRANCH, UC_JALR} &&
-        region_length + 1 < REGION_MAX) begin
+        region_length + 1 < region_max) begin
       bit full_group;
       bit no_slot;
       full_group = group_ckpts > 0 && ckpt_count >= group_ckpts &&
@@ -638,27 +684,45 @@ class spk_tb_ideal;
     if (n >= longint'(warmup)) begin
       class_count[u.uclass]++;
       class_rename_execute[u.uclass] += e - r;
+      if (executes(slot)) begin
+        timed++;
+        stay_issue += e - r;
+        stay_execute += c - e;
+        if (least_issue < 0 || e - r < least_issue) least_issue = e - r;
+      end
     end
 
     if (!has(LIMIT_REGION)) begin
-      retire(n, c + EXECUTE_TO_RETIRE);
+      retire(n, c + longint'(retire_delay));
       return;
     end
 
     // Retire a region once its last micro-op has completed
     region_done = max2(region_done, c);
     if (!ckpt_at[slot]) return;
-    for (longint m = region_first; m <= n; m++) retire(m, region_done + EXECUTE_TO_RETIRE);
+    for (longint m = region_first; m <= n; m++) retire(m, region_done + longint'(retire_delay));
+    frontier = max2(frontier, region_done);
+    if (region_first >= longint'(warmup)) begin
+      regions++;
+      region_uops += n + 1 - region_first;
+      region_wait += retire_at[slot] - region_done;
+      frontier_wait += retire_at[slot] - frontier;
+    end
     region_first = n + 1;
     region_done  = -100;
   endfunction
 
-  // Retire in order, six a cycle, and with region retire two or three region ends a cycle
+  function bit executes(int slot);
+    return !class_no_exec(uop_at[slot].uclass) && !uop_at[slot].exc_valid;
+  endfunction
+
+  // Retire in order, six or eight a cycle, and with region retire two or three region ends a
+  // cycle
   function void retire(longint n, longint t);
     int slot;
     slot = int'(n % HIST);
     if (n > 0) t = max2(t, retire_at[(n-1)%HIST]);
-    if (n >= WIDTH) t = max2(t, retire_at[(n-WIDTH)%HIST] + 1);
+    if (n >= retire_width) t = max2(t, retire_at[(n-retire_width)%HIST] + 1);
     if (has(LIMIT_REGION) && ckpt_at[slot]) begin
       t = max2(t, end_retire[region_ends%retire_ends] + 1);
       end_retire[region_ends%retire_ends] = t;
@@ -670,6 +734,12 @@ class spk_tb_ideal;
     end
     retire_at[slot] = t;
     if (n >= longint'(warmup)) class_done_retire[uop_at[slot].uclass] += t - complete_at[slot];
+    if (n >= longint'(warmup) && executes(slot)) begin
+      timed_retired++;
+      stay_retire += t - complete_at[slot];
+      if (least_retire < 0 || t - complete_at[slot] < least_retire)
+        least_retire = t - complete_at[slot];
+    end
     if (n == longint'(warmup)) first_retire = t;
     last_retire = t;
     retired++;
@@ -711,8 +781,21 @@ class spk_tb_ideal;
       LIMIT_SLOTS | LIMIT_BIND: return "33 slots, branches bind";
       LIMIT_GROUP_THREE | LIMIT_BIND: return "three a group, branches bind";
       LIMIT_AFTER | LIMIT_BIND: return "all, new rules, branches bind";
+      LIMIT_AFTER | LIMIT_BIND | LIMIT_EARLY_RETIRE: return "bind, retire a cycle sooner";
+      LIMIT_AFTER | LIMIT_BIND | LIMIT_THREE_ENDS: return "bind, three ends";
+      LIMIT_AFTER | LIMIT_BIND | LIMIT_WIDE_RETIRE: return "bind, retire eight";
+      LIMIT_AFTER | LIMIT_BIND | LIMIT_SHORT_REGION: return "bind, regions of 16";
+      LIMIT_AFTER | LIMIT_BIND | LIMIT_STORE_FOUR: return "bind, ST four writes";
+      LIMIT_AFTER | LIMIT_BIND | LIMIT_WIDE_QUEUES: return "bind, queues of 48";
+      (LIMIT_AFTER | LIMIT_BIND) & ~LIMIT_REGION: return "bind, no region retire";
+      (LIMIT_AFTER | LIMIT_BIND) & ~LIMIT_PAIR_QUEUES: return "bind, no issue queues";
       default: return $sformatf("set %0d", limits);
     endcase
+  endfunction
+
+  // Average cycles a micro-op that executes stays in each stage
+  function real stay(longint cycles, longint micro_ops);
+    return micro_ops > 0 ? real'(cycles) / real'(micro_ops) : 0.0;
   endfunction
 
   function void print_queues();

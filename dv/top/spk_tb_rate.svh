@@ -29,6 +29,16 @@ class spk_tb_rate;
   longint min_done_retire;
   int retired_before;
 
+  // Regions retired in the window, their micro-ops, and the cycles to the retire of each end
+  // from the region's own last result and from the last result of it and every older region
+  longint region_last_result;
+  longint last_result;
+  longint region_size;
+  longint regions;
+  longint region_uops;
+  longint region_wait;
+  longint frontier_wait;
+
   // Issue delay beyond the pipeline depth and the producers' stated latencies, by the class
   // of the producer that set the earliest issue cycle (NUM_CLASSES for none)
   localparam int NUM_CLASSES = 16;
@@ -48,6 +58,9 @@ class spk_tb_rate;
     foreach (lost[i]) lost[i] = 0;
     min_rename_issue = -1;
     min_done_retire  = -1;
+    region_last_result = -1;
+    last_result = -1;
+    region_size = 0;
   endfunction
 
   // Charge the slots that RN1 did not take this cycle to the first reason
@@ -140,6 +153,8 @@ class spk_tb_rate;
 
   // Time the micro-ops that the retire slots named this cycle
   function void after_retire(longint cycle, bit counted);
+    for (int i = retired_before; i < model.rtl_retired && i < model.kept.size(); i++)
+      note_region(model.kept[i], cycle, counted);
     if (!counted) return;
     for (int i = retired_before; i < model.rtl_retired && i < model.kept.size(); i++) begin
       spk_tb_uop u;
@@ -160,6 +175,25 @@ class spk_tb_rate;
       if (min_done_retire < 0 || cycle - u.result_cycle < min_done_retire)
         min_done_retire = cycle - u.result_cycle;
     end
+  endfunction
+
+  // Follow the region of each retired micro-op. A micro-op without a result counts from its
+  // RN2 cycle, as the ideal machine counts it.
+  function void note_region(spk_tb_uop u, longint cycle, bit counted);
+    longint done;
+    done = u.result_cycle >= 0 ? u.result_cycle : u.rn2_cycle - 1;
+    if (done > region_last_result) region_last_result = done;
+    if (done > last_result) last_result = done;
+    region_size++;
+    if (!u.region_end) return;
+    if (counted) begin
+      regions++;
+      region_uops += region_size;
+      region_wait += cycle - region_last_result;
+      frontier_wait += cycle - last_result;
+    end
+    region_last_result = -1;
+    region_size = 0;
   endfunction
 
   // Find the earliest issue cycle that the pipeline and the producers allow
@@ -365,6 +399,7 @@ class spk_tb_rate;
     $display(
         "RESULT cycles completion to retire %0.2f on average, %0d at least (result bus to retire slot)",
         real'(done_retire) / real'(timed), min_done_retire);
+    print_ideal_stays();
     print_split();
     $display(
         "RESULT issue delay beyond dataflow  %0.2f cycles on average (after the pipeline depth and the producers' latencies)",
@@ -643,12 +678,15 @@ class spk_tb_rate;
 
   // Ideal machines with the block's limits, each alone and with all of them, under the old
   // rules (one queue a port, two checkpoints a group) and the new ones (paired queues, three
-  // checkpoints a group), the candidates added to the new rules, and the slot limit with
-  // branches that bind instead of waiting
+  // checkpoints a group), the candidates added to the new rules, the slot limit with
+  // branches that bind instead of waiting, and the retire-loop and queue candidates added to
+  // binding
   spk_tb_ideal bounds[$];
 
+  localparam int BIND_ALL = spk_tb_ideal::LIMIT_AFTER | spk_tb_ideal::LIMIT_BIND;
+
   function void make_bounds(int warmup);
-    int limit_sets[14];
+    int limit_sets[22];
     limit_sets = '{
         spk_tb_ideal::LIMIT_SLOTS,
         spk_tb_ideal::LIMIT_GROUP_TWO,
@@ -663,7 +701,15 @@ class spk_tb_rate;
         spk_tb_ideal::LIMIT_AFTER | spk_tb_ideal::LIMIT_STORE_24 | spk_tb_ideal::LIMIT_THREE_ENDS,
         spk_tb_ideal::LIMIT_SLOTS | spk_tb_ideal::LIMIT_BIND,
         spk_tb_ideal::LIMIT_GROUP_THREE | spk_tb_ideal::LIMIT_BIND,
-        spk_tb_ideal::LIMIT_AFTER | spk_tb_ideal::LIMIT_BIND
+        BIND_ALL,
+        BIND_ALL | spk_tb_ideal::LIMIT_EARLY_RETIRE,
+        BIND_ALL | spk_tb_ideal::LIMIT_THREE_ENDS,
+        BIND_ALL | spk_tb_ideal::LIMIT_WIDE_RETIRE,
+        BIND_ALL | spk_tb_ideal::LIMIT_SHORT_REGION,
+        BIND_ALL | spk_tb_ideal::LIMIT_STORE_FOUR,
+        BIND_ALL | spk_tb_ideal::LIMIT_WIDE_QUEUES,
+        BIND_ALL & ~spk_tb_ideal::LIMIT_REGION,
+        BIND_ALL & ~spk_tb_ideal::LIMIT_PAIR_QUEUES
     };
     bounds.delete();
     foreach (limit_sets[i]) begin
@@ -721,6 +767,9 @@ class spk_tb_rate;
     // Slot limit with waiting branches against binding ones
     print_slot_rule();
 
+    // Retire-loop and queue candidates and upper bounds, each on top of binding
+    print_retire_loop();
+
     if (!$test$plusargs("RATE_DETAIL")) return;
     $display("RESULT   ideal machine limits       rename  retire  ready  below none  DS waits");
     $display("RESULT   %-26s %6.3f  %6.3f  %4.1f%%", unlimited.limit_label(),
@@ -756,6 +805,37 @@ class spk_tb_rate;
         bind_all.bound_in_group);
   endfunction
 
+  function void print_retire_loop();
+    real base;
+    base = bound_of(BIND_ALL).rename_rate();
+    $display("RESULT   all four with binding %0.3f, %s, %s, %s, %s (for information)", base,
+             candidate($sformatf("result bus to retire in %0d cycles",
+                                 spk_tb_ideal::EXECUTE_TO_RETIRE - 1),
+                       BIND_ALL | spk_tb_ideal::LIMIT_EARLY_RETIRE, base),
+             candidate("three region ends", BIND_ALL | spk_tb_ideal::LIMIT_THREE_ENDS, base),
+             candidate("retire eight a cycle", BIND_ALL | spk_tb_ideal::LIMIT_WIDE_RETIRE, base),
+             candidate("regions of 16", BIND_ALL | spk_tb_ideal::LIMIT_SHORT_REGION, base));
+    $display("RESULT   all four with binding, %s, %s (for information)",
+             candidate("ST written four a cycle", BIND_ALL | spk_tb_ideal::LIMIT_STORE_FOUR, base),
+             candidate("IA, IB, LD and FP of 48", BIND_ALL | spk_tb_ideal::LIMIT_WIDE_QUEUES, base));
+    $display("RESULT   all four with binding, %s, %s (for information)",
+             candidate("without region retire", BIND_ALL & ~spk_tb_ideal::LIMIT_REGION, base),
+             candidate("without issue queues", BIND_ALL & ~spk_tb_ideal::LIMIT_PAIR_QUEUES, base));
+  endfunction
+
+  // Name, bound and gain over base of one limit set
+  function string candidate(string name, int limit_set, real base);
+    real rate;
+    rate = bound_of(limit_set).rename_rate();
+    return $sformatf("%s %0.3f (%s)", name, rate, signed_text(rate - base));
+  endfunction
+
+  // Print a change that rounds to zero as +0.000
+  function string signed_text(real value);
+    if (value <= -0.0005) return $sformatf("-%0.3f", -value);
+    return $sformatf("+%0.3f", value < 0.0 ? -value : value);
+  endfunction
+
   function void print_all(string rules, spk_tb_ideal all);
     string against_target;
     against_target = "(below 5.4: these limits alone cap the rate)";
@@ -780,6 +860,29 @@ class spk_tb_rate;
       room_wanted[p]++;
       if (vif.probe_iq_request_is[p] == '0) room_withheld[p]++;
     end
+  endfunction
+
+  // Stage times of the ideal machine with all four limits and binding, against the block's
+  function void print_ideal_stays();
+    spk_tb_ideal all;
+    if (bounds.size() == 0) return;
+    all = bound_of(BIND_ALL);
+    $display(
+        "RESULT   ideal machine, all four with binding: rename to issue %0.2f (%0d at least), issue to completion %0.2f, completion to retire %0.2f (%0d at least)",
+        all.stay(all.stay_issue, all.timed), all.least_issue,
+        all.stay(all.stay_execute, all.timed), all.stay(all.stay_retire, all.timed_retired),
+        all.least_retire);
+    $display(
+        "RESULT   block over the ideal machine: rename to issue %0.2f, issue to completion %0.2f, completion to retire %0.2f cycles",
+        real'(rename_issue) / real'(timed) - all.stay(all.stay_issue, all.timed),
+        real'(issue_done) / real'(timed) - all.stay(all.stay_execute, all.timed),
+        real'(done_retire) / real'(timed) - all.stay(all.stay_retire, all.timed_retired));
+    if (regions == 0 || all.regions == 0) return;
+    $display(
+        "RESULT   regions: block %0.2f micro-ops, ideal machine %0.2f; cycles to the retire of the end from the region's last result %0.2f and %0.2f, from the last result of it and all older regions %0.2f and %0.2f",
+        real'(region_uops) / real'(regions), real'(all.region_uops) / real'(all.regions),
+        real'(region_wait) / real'(regions), real'(all.region_wait) / real'(all.regions),
+        real'(frontier_wait) / real'(regions), real'(all.frontier_wait) / real'(all.regions));
   endfunction
 
   function void print_room();
