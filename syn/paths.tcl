@@ -21,4 +21,11 @@ set named_paths {
   cancel_kill {
     -from_port lsu_spk_cancel_ex*
   } u_bypass/*kill*/D
+  history_compare {
+    -through u_arb/byp_arb_hist_rn2*
+  } u_arb/*/D
+  history_mux {
+    -through u_bypass/arb_byp_route_rr*
+    -through u_bypass/byp_dsp_value_rr*
+  } u_dispatch/*/D
 }
