@@ -234,6 +234,8 @@ pass, and each one's worst path is shown in full in `build/sta/sta.log`:
 | `retire_take` | the retire slots of `spk_rob` through `spk_rat` to the RN1 take |
 | `select_room` | the select of a queue to the bank room count of a register file |
 | `cancel_kill` | the load-miss cancel ports to the issue kill flops of `spk_bypass` |
+| `history_compare` | the result history of `spk_bypass` through the RN2 tag compare into the AR history flops of `spk_arb` |
+| `history_mux` | the RR history route of `spk_arb` through the history mux of `spk_bypass` into the operand registers of `spk_dispatch` |
 
 The first timings of the paired queues found three paths over the cycle,
 each fixed in the RTL. The ROB head and scan point reached the select of
@@ -245,7 +247,11 @@ room count of the register files, which took 1,815 ps from the select, so
 `spk_prf_room` now works out the room for every possible count of the late
 selects ahead of them (proved equal to the earlier form by
 `make formal PROP=room_equiv`). The slow-corner setup slack went from
--1,057.5 ps to -350.9 ps and then to +53.0 ps.
+-1,057.5 ps to -350.9 ps and then to +53.0 ps. With branches that bind to an
+older checkpoint, the restore decision of `spk_recover` also depends on the
+ROB lookup of each resolving branch, and the worst path now runs from that
+lookup through `spk_rob` and the restore choice into the occupancy count of
+an issue queue, at +25.1 ps.
 
 After a unit changes, run `make synth UNIT=<run>` for it and then
 `make sta`. While some runs have no netlist yet, `STA_PARTIAL=1 make sta`
@@ -426,15 +432,16 @@ Each figure below names the make target that measured it.
 
 | Figure | Target | Result | Measured by |
 | --- | --- | --- | --- |
-| micro-ops per cycle through rename | at least 5.4, with 38% to 42% of sources ready at rename | 4.556, missed | `make test TEST=rand_stream SEED=11` |
-| micro-ops per cycle through retire | at least 5.4, with 38% to 42% of sources ready at rename | 4.556, missed | `make test TEST=rand_stream SEED=11` |
-| sources ready at rename | 38% to 42% | 40.3% | `make test TEST=rand_stream SEED=11` |
-| dataflow bound of the stream (ideal machine) | at least 5.4 | 5.771 | `make test TEST=rand_stream SEED=11` |
-| bound of the stream with the checkpoint, region and issue queue limits (ideal machine) | for information | 5.442 | `make test TEST=rand_stream SEED=11` |
-| sources ready at rename with the stream renamed at 5.4 (calibration) | 40% | 40.0% | `make test TEST=rand_stream SEED=11` |
-| bank-conflict stalls | under 1% of rename cycles | 1.156%, missed | `make test TEST=rand_stream SEED=11` |
-| bank-conflict stalls with uniform register choice | for information | 2.660% | `make test TEST=rand_stream SEED=11` |
-| filtered writes | for information | 9.31% of writes with a destination | `make test TEST=rand_stream SEED=11` |
+| micro-ops per cycle through rename | at least 5.4, with 38% to 42% of sources ready at rename | 5.307, missed | `make test TEST=rand_stream SEED=11` |
+| micro-ops per cycle through retire | at least 5.4, with 38% to 42% of sources ready at rename | 5.307, missed | `make test TEST=rand_stream SEED=11` |
+| micro-ops per cycle with one unpipelined divider on I3 and on F1 | for information | 4.808 over 10,000 cycles | `make test TEST=rand_stream SEED=11` |
+| sources ready at rename | 38% to 42% | 36.7%, missed | `make test TEST=rand_stream SEED=11` |
+| dataflow bound of the stream (ideal machine) | at least 5.4 | 5.752 | `make test TEST=rand_stream SEED=11` |
+| bound of the stream with the checkpoint, region and issue queue limits (ideal machine) | for information | 5.578 with branches that bind when no slot is free, 5.426 with branches that wait | `make test TEST=rand_stream SEED=11` |
+| sources ready at rename with the stream renamed at 5.4 (calibration) | 40% | 39.9% | `make test TEST=rand_stream SEED=11` |
+| bank-conflict stalls | under 1% of rename cycles | 0.502%, with ready sources of results up to 4 cycles old forwarded from the history | `make test TEST=rand_stream SEED=11` |
+| bank-conflict stalls with uniform register choice | for information | 1.470% | `make test TEST=rand_stream SEED=11` |
+| filtered writes | for information | 9.69% of writes with a destination | `make test TEST=rand_stream SEED=11` |
 | bank-conflict stalls, every slot reading one register | none | none in 20,039 cycles | `make test TEST=same_reg SEED=11` |
 | mispredict to first correct-path micro-op in RN1 | 2 cycles with 200 in flight | 2 cycles with 238 to 240 in flight | `make test TEST=mispredict_latency SEED=1` |
 | dependent single-cycle ALU micro-ops | consecutive cycles | 368 of 368 pairs one cycle apart (74 on the producer's port, 42 on the other port of its pair, 252 in the other queue) | `make test TEST=b2b_alu SEED=1` |
@@ -446,9 +453,9 @@ Each figure below names the make target that measured it.
 | mutants caught | 30, at most 2 waived | 32 rows, 31 killed and 1 waived as equivalent (m40), none survived unwaived. m33, waived before, is now killed by the directed cases of the `spk_iq` unit test that start in the first cycles after reset | `make mutants` |
 | three or more writes into a full write queue at the top level | the queue of one bank reaches 8 entries with three or more writes | 8 separate bursts filled a write queue to 8, 40 cycles of three or more writes to one bank, every result written in order | `make test TEST=wq_full_burst SEED=1` |
 | `spk_prf_bank` layout | routed, no DRC, no negative slack | every net routed, 0 router DRC, setup +592.3 ps and hold +63.9 ps at the slow corner, setup +1176.9 ps and hold +33.1 ps at the fast corner, 23,865 cells after synthesis and 59,793 instances after placement | `make pnr UNIT=spk_prf_bank`, on the bank without the room count, which now sits in `spk_prf_room` |
-| unit synthesis at 333 MHz | no negative slack in every one of the 18 runs | met: every run has positive setup and hold slack at both corners, the least being +428.9 ps setup (`spk_iq_ld`) and +31.1 ps hold at the slow corner (see the table below) | `make synth` |
+| unit synthesis at 333 MHz | no negative slack in every one of the 18 runs | met: every run has positive setup and hold slack at both corners, the least being +470.3 ps setup (`spk_iq_ld`) and +31.1 ps hold at the slow corner (see the table below) | `make synth` |
 | whole-block synthesis at 333 MHz | no negative slack | not measured: the flat run and the hierarchical run (`SYNTH_HIERARCHICAL=1`, every module kept) were started, and neither finished technology mapping (the hierarchical run was stopped after 2 h 55 min, at the sixth of the nine per-port issue queues of an earlier design) | the stock flow on `spk_top` |
-| whole-block stitched timing at 333 MHz | no negative slack, and a figure for each named path | met: setup +53.0 ps at the slow corner and +959.1 ps at the fast corner, hold +31.1 ps and +30.8 ps, 2,454,410 cells and 174,859 flops from the 18 unit netlists and the glue. Named paths `wake_select_loop` +1859.4 ps, `freelist_offer_rename` +374.2 ps, `retire_take` +53.0 ps, `select_room` +123.1 ps and `cancel_kill` +2223.7 ps. The run took 9 min 52 s | `make sta` |
+| whole-block stitched timing at 333 MHz | no negative slack, and a figure for each named path | met: setup +25.1 ps at the slow corner and +955.6 ps at the fast corner, hold +31.1 ps and +30.8 ps, 2,493,679 cells and 179,650 flops from the 18 unit netlists and the glue. Named paths `wake_select_loop` +1867.7 ps, `freelist_offer_rename` +413.9 ps, `retire_take` +152.6 ps, `select_room` +272.9 ps, `cancel_kill` +2267.0 ps, `history_compare` +2437.6 ps and `history_mux` +2415.7 ps. The run took 5 min 17 s | `make sta` |
 | whole-block netlist simulation | `b2b_alu` passes, every control output known out of reset from X | Icarus from X: passed, all 11 control outputs of `spk_top` known in every cycle from the 18 unit netlists and the glue, with the cell forms of the earlier netlist simulation scripts, and not repeated with the present ones. Verilator: the whole block from netlists has not been built or run, so `b2b_alu` on it is missed (see Known issues) | `make netsim TEST=none` and `make netsim` |
 
 `rand_stream` counts a micro-op as renamed when it enters RN2, and measures
@@ -468,45 +475,38 @@ machine.
 
 | Run | Cells | Area | Flops | Setup WC | Setup BC | Hold WC | Hold BC | Time | Commit | Worst setup path at WC |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `spk_decode_queue` | 16,289 | 2,424 | 1,682 | +1770.8 | +2102.0 | +71.2 | +47.2 | 0 min 55 s | 9eb69f8 | `dq_count_q[4]$_DFF_PN0_/QN` to `dq_rat_head_rn1[482]` |
-| `spk_rat` | 214,820 | 25,123 | 18,509 | +1046.8 | +1436.7 | +60.6 | +33.1 | 25 min 33 s | 3ee838b | `rob_all_retire_rt[23]` to `rat_fl_take_rn1[5]` |
-| `spk_freelist` | 123,807 | 16,490 | 17,008 | +954.3 | +1392.3 | +78.4 | +36.3 | 35 min 38 s | 2494027 | `rat_fl_req_rn1[3]` to `fl_rat_preg_rn1[43]` |
-| `spk_live` | 177,580 | 21,902 | 14,982 | +930.0 | +1387.5 | +72.4 | +39.7 | 61 min 31 s | 6643f49 | `byp_all_int_wb[75]` to `live_prf_int_keep_wb[0]` |
-| `spk_ready` | 122,806 | 15,175 | 6,032 | +1054.0 | +1441.6 | +60.6 | +48.0 | 24 min 53 s | 2494027 | `rat_all_group_rn2[367]` to `rdy_rat_ready_rn1[14]` |
-| `spk_arb` | 16,128 | 2,205 | 2,195 | +1290.6 | +1552.4 | +61.0 | +37.4 | 3 min 32 s | 2494027 | `rcv_all_restore_rs[19]` to `arb_rat_stall_rn2` |
-| `spk_prf_int` | 240,500 | 27,828 | 19,200 | +560.3 | +1346.2 | +92.3 | +44.6 | 27 min 57 s | 95d0fe0 | `live_prf_keep_wb[0]` to `g_bank[2].u_room.room_prf_count_wb[2]$_DFF_PN0_/D` |
-| `spk_prf_fp` | 211,934 | 24,446 | 17,152 | +563.4 | +1377.8 | +90.2 | +43.4 | 24 min 37 s | 95d0fe0 | `byp_prf_result_wb[158]` to `g_bank[0].u_room.room_prf_count_wb[1]$_DFF_PN0_/D` |
-| `spk_dispatch` | 44,756 | 5,258 | 2,419 | +965.5 | +1402.2 | +31.1 | +36.6 | 2 min 38 s | 9eb69f8 | `iq_dsp_count_ds[7]` to `dsp_iq_write_ds[398]` |
-| `spk_iq_ia` | 228,810 | 27,126 | 12,556 | +570.1 | +1196.8 | +31.1 | +34.1 | 42 min 01 s | 2494027 | `rob_all_head_rt[2]` to `iq_wake_is[18]` |
-| `spk_iq_ib` | 238,855 | 28,083 | 12,580 | +552.8 | +1197.5 | +31.1 | +37.4 | 41 min 07 s | 2494027 | `prf_iq_int_room_wb[30]` to `iq_wake_is[22]` |
-| `spk_iq_ld` | 222,570 | 26,545 | 12,566 | +428.9 | +1140.3 | +31.1 | +30.8 | 41 min 38 s | 2494027 | `rob_all_scan_rt[2]` to `iq_prf_select_is[15]` |
-| `spk_iq_fp` | 238,995 | 28,291 | 12,638 | +582.3 | +1209.9 | +31.1 | +36.7 | 42 min 35 s | 2494027 | `rob_all_scan_rt[4]` to `iq_wake_is[21]` |
-| `spk_iq_st` | 80,670 | 10,379 | 5,986 | +1085.9 | +1453.9 | +31.1 | +36.6 | 17 min 41 s | 6643f49 | `byp_all_cancel_is[0]` to `iq_prf_select_is[13]` |
-| `spk_bypass` | 50,505 | 6,639 | 3,422 | +704.8 | +959.1 | +31.1 | +38.5 | 8 min 40 s | 2494027 | `exe_byp_int_result[426]` to `byp_exe_uop_ex[1024]$_DFFE_PP_/D` |
-| `spk_rob` | 214,810 | 23,889 | 14,605 | +838.8 | +1337.3 | +31.1 | +38.0 | 10 min 47 s | 65975c7 | `rcv_all_precise_rt` to `rob_all_commit_rt[9]` |
-| `spk_recover` | 3,733 | 426 | 141 | +1169.3 | +1492.7 | +31.1 | +38.5 | 0 min 26 s | 65975c7 | `rob_rcv_exc_rt[23]` to `rcv_all_restore_rs[12]` |
-| `spk_perf` | 13,190 | 1,726 | 1,458 | +1708.8 | +2076.8 | +31.1 | +38.5 | 0 min 54 s | 9eb69f8 | `rat_perf_stall_rn2[2]` to `perf_count_q[638]$_DFFE_PN0P_/D` |
+| `spk_decode_queue` | 19,968 | 2,616 | 1,682 | +1766.6 | +2099.3 | +70.2 | +37.4 | 0 min 59 s | 0116365 | `dq_count_q[2]$_DFF_PN0_/QN` to `dq_rat_head_rn1[225]` |
+| `spk_rat` | 214,820 | 25,123 | 18,509 | +1046.8 | +1436.7 | +60.6 | +33.1 | 11 min 35 s | 11149f6 | `rob_all_retire_rt[23]` to `rat_fl_take_rn1[5]` |
+| `spk_freelist` | 123,807 | 16,490 | 17,008 | +954.3 | +1392.3 | +78.4 | +36.3 | 16 min 09 s | 11149f6 | `rat_fl_req_rn1[3]` to `fl_rat_preg_rn1[43]` |
+| `spk_live` | 177,580 | 21,902 | 14,982 | +930.0 | +1387.5 | +72.4 | +39.7 | 30 min 19 s | 11149f6 | `byp_all_int_wb[75]` to `live_prf_int_keep_wb[0]` |
+| `spk_ready` | 122,806 | 15,175 | 6,032 | +1054.0 | +1441.6 | +60.6 | +48.0 | 16 min 15 s | 11149f6 | `rat_all_group_rn2[367]` to `rdy_rat_ready_rn1[14]` |
+| `spk_arb` | 23,672 | 3,286 | 2,663 | +1291.4 | +1550.3 | +76.4 | +35.5 | 2 min 41 s | b91a412 | `dsp_arb_stall_rr` to `arb_rat_stall_rn2` |
+| `spk_prf_int` | 237,376 | 27,577 | 19,072 | +520.0 | +1403.8 | +87.3 | +42.1 | 15 min 43 s | 11149f6 | `byp_prf_result_wb[345]` to `g_bank[2].u_room.room_prf_count_wb[0]$_DFF_PN0_/D` |
+| `spk_prf_fp` | 210,505 | 24,200 | 17,024 | +568.3 | +1418.4 | +87.3 | +41.6 | 14 min 48 s | 11149f6 | `live_prf_keep_wb[1]` to `g_bank[0].u_room.room_prf_count_wb[1]$_DFF_PN0_/D` |
+| `spk_dispatch` | 44,972 | 5,655 | 3,571 | +967.9 | +1394.2 | +31.1 | +36.6 | 2 min 45 s | 0116365 | `iq_dsp_count_ds[1]` to `dsp_iq_write_ds[5009]` |
+| `spk_iq_ia` | 230,641 | 27,438 | 12,593 | +577.6 | +1205.7 | +31.1 | +34.1 | 17 min 31 s | 4c0a9a3 | `rob_all_scan_rt[8]` to `iq_wake_is[21]` |
+| `spk_iq_ib` | 236,786 | 28,158 | 12,607 | +575.1 | +1205.1 | +31.1 | +34.1 | 17 min 18 s | 4c0a9a3 | `rob_all_scan_rt[5]` to `iq_wake_is[22]` |
+| `spk_iq_ld` | 223,663 | 26,782 | 12,600 | +470.3 | +1159.9 | +31.1 | +30.8 | 18 min 34 s | 4c0a9a3 | `rob_all_scan_rt[5]` to `iq_prf_select_is[15]` |
+| `spk_iq_fp` | 235,559 | 28,158 | 12,667 | +592.5 | +1217.6 | +31.1 | +36.3 | 25 min 04 s | 4c0a9a3 | `rob_all_scan_rt[3]` to `iq_wake_is[21]` |
+| `spk_iq_st` | 80,734 | 10,397 | 6,005 | +1055.4 | +1442.3 | +31.1 | +36.9 | 15 min 15 s | 6bd15f4 | `byp_all_cancel_is[1]` to `iq_prf_select_is[12]` |
+| `spk_bypass` | 78,956 | 10,500 | 6,431 | +696.1 | +955.6 | +31.1 | +38.5 | 4 min 02 s | b91a412 | `exe_byp_int_result[336]` to `byp_exe_uop_ex[1122]$_DFFE_PP_/D` |
+| `spk_rob` | 214,810 | 23,889 | 14,605 | +838.8 | +1337.3 | +31.1 | +38.0 | 21 min 00 s | 0116365 | `rcv_all_precise_rt` to `rob_all_commit_rt[9]` |
+| `spk_recover` | 3,733 | 426 | 141 | +1169.3 | +1492.7 | +31.1 | +38.5 | 0 min 23 s | 0116365 | `rob_rcv_exc_rt[23]` to `rcv_all_restore_rs[12]` |
+| `spk_perf` | 13,190 | 1,726 | 1,458 | +1708.8 | +2076.8 | +31.1 | +38.5 | 0 min 55 s | 0116365 | `rat_perf_stall_rn2[2]` to `perf_count_q[638]$_DFFE_PN0P_/D` |
 
-Every run has positive setup and hold slack at both corners. The `rtl/` of
-65975c7, 9eb69f8 and 3ee838b differs from that of this tree only in files
-that their units do not read. The older commits also differ in
-`spk_pkg.sv`, which every unit reads, because the LSQ sizes of
-`CFG_SERVER`, the fetch tag of a resolution, the flush fields of a branch
-without a checkpoint and the `bound` bit of an issued micro-op were added
-after them, and their units have not been synthesized again since. Apart
-from that, 95d0fe0 differs in one comment of `spk_prf_room.sv`, and every
-older commit in files that its unit does not read. The runs of commit
-2494027 and later ran up to six at a
-time on the 8-core machine, beside other builds, and the runs of 6643f49
-beside a CI run. The runs of 65975c7 and 9eb69f8 ran one at a time, beside
-top-level test builds. In `spk_rob` the worst path runs from the
-precise-mode input to the commit list (`rob_all_commit_rt`), in `spk_rat`
-from the ROB room (`rob_rat_free_rn1`) into the RN1
+Every run has positive setup and hold slack at both corners. The runs of
+0116365 have the `rtl/` of this tree. The `rtl/` of 11149f6 and b91a412
+differs from it only in files that their units do not read. That of
+4c0a9a3 and 6bd15f4 also differs in `spk_pkg.sv`, which the issue queues
+read, but only by the history depth field of `cfg_t` and the history types
+added after it, which the queues do not use. The runs ran up to five at a
+time on the 8-core machine, beside top-level test builds. In `spk_rob` the
+worst path runs from the precise-mode input to the commit list
+(`rob_all_commit_rt`), in `spk_rat` from the retire slots into the RN1
 take, and in the register files from the keep bits of `spk_live` or a
 result bus into the bank room count. In the 32-entry queues the worst paths
-run from the ROB head or scan point or from the bank room into the select
-and the tag broadcast. The ROB holds 14,605 flops, against the 16,000 of
-its budget.
+run from the ROB scan point into the select and the tag broadcast. The ROB
+holds 14,605 flops, against the 16,000 of its budget.
 
 ## Known issues
 
