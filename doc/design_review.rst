@@ -18,7 +18,8 @@ requirements and the changed text alone. Finding 41 was found by
 ``nonrep_random`` in top-level tests. Findings 42 to 46 came from a fresh
 review of branches without a checkpoint, the divide-ready input, the LSQ
 sizes and history forwarding, which worked from the requirements and the
-changed text alone.
+changed text alone. Findings 47 and 48 came from a fresh review of the
+changed recovery text.
 
 A finding is closed when the test or run in the last column passes. Where
 that column says "not built yet", no test covers the case so far, and the
@@ -544,3 +545,36 @@ performance target or timing budget, and minor otherwise.
        completion, as violation and exception reports must.
      - ``bound_late`` (the resolution in the result cycle of a bound branch
        or JALR whose region is otherwise complete). Passes
+   * - 47
+     - Ba, bound to ck, resolves as a mispredict in cycle t, and Bb, bound
+       to the older cj, in t+1. Ba restores in t+1 and flushes in t+2, and
+       Bb restores in t+2. Decode, having seen Ba's flush, offers Ba's
+       restart after ck's owner in t+3. If the decode queue takes a
+       ``new_stream`` group from an ``RK_BOUND`` restore cycle on, it takes
+       that stale group, and the micro-ops from cj's owner to ck's owner are
+       skipped. Decode cannot know the bound checkpoint before the flush in
+       any case, because slot counts and closes are not visible at the ports.
+     - critical
+     - The decode queue handles ``RK_BOUND`` like every restore other than
+       ``RK_MISPREDICT``. Groups offered in the restore cycle and the flush
+       cycle are discarded, and the first ``new_stream`` group offered after
+       the flush cycle is taken. Decode restarts from the flush output, so
+       the restart of a bound branch reaches RN1 about 4 cycles after the
+       resolution instead of 2.
+     - ``bound_stale_restart`` (Bb winning, Bb squashed by Ba's restore,
+       and a replay followed by a bound mispredict, each restart offered in
+       the flush cycle of the next restore). ``mispredict_latency_bound``
+       measures the restart and fails against the 2 cycles of the
+       requirement
+   * - 48
+     - The decode section said that every branch takes a checkpoint, and
+       the ``STALL_CKPT`` reason counted the checkpoints that slots 0 to n
+       need. A group [BEQ, LD] with no free slot and no LQ credit then
+       counts as a checkpoint stall, although the branch binds and the load
+       waits for its credit.
+     - minor
+     - A branch takes a checkpoint only while a slot is free and its group
+       has taken fewer than three. Reason 4 holds only when slot n is a
+       taker that must wait and no slot is left for it.
+     - ``perf_counters`` (the group [BEQ, LD] with no free slot and no LQ
+       credit must count as ``STALL_LSQ``)

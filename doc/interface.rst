@@ -151,10 +151,10 @@ Classes and ports:
      - none
      - completes when renamed
 
-Conditional branches (``UC_BRANCH``), ``UC_JALR`` and ``UC_SYS`` take a
-rename checkpoint. When no slot is left for it, a branch or ``UC_JALR`` can
-also go on without one, and is then issued with ``bound`` set (see Branch
-resolution). A ``UC_SYS`` micro-op sits alone in its region and issues only
+A ``UC_SYS`` micro-op always takes a rename checkpoint. A conditional branch
+(``UC_BRANCH``) or ``UC_JALR`` takes one only while a slot is free and its
+group has taken fewer than three. Otherwise it goes on without one and is
+issued with ``bound`` set (see Branch resolution). A ``UC_SYS`` micro-op sits alone in its region and issues only
 when it is the oldest micro-op in the ROB. At its retire, every younger
 micro-op is flushed (kind ``RK_SERIAL``) and decode restarts after it.
 
@@ -966,9 +966,12 @@ holds, in this order:
      - no free register for slot n: ``fl_rat_avail_rn1[n]`` is low
    * - 4
      - ``STALL_CKPT``
-     - the checkpoints that slots 0 to n need exceed the free checkpoint
-       slots, counting the slots that the commit of the same cycle frees
-       (at most three a group)
+     - slot n is a taker that must wait and no checkpoint slot is left for
+       it, counting the slots that the commit of the same cycle frees (at
+       most three a group). A taker that must wait is a ``UC_SYS``, the
+       micro-op ahead of a ``UC_SYS``, the micro-op that fills a region to
+       32 (a forced close, or a branch), or any slot while a close request
+       is pending. A branch that finds no slot binds and does not wait
    * - 5
      - ``STALL_LSQ``
      - slots 0 to n hold more ``UC_LOAD`` micro-ops than

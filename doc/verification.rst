@@ -250,13 +250,15 @@ Top-level tests
        may issue while the input is held low, I3 and F1 must keep
        presenting other micro-ops, and every divide must issue in the end
    * - ``mispredict_latency``
-     - mispredicts with a full decode queue and 200 micro-ops in flight. In
-       rounds 0 to 4 the branch holds its own checkpoint. In rounds 5 to 7
-       one in four of the last 128 fillers is a branch, so the slots run
-       out, and the
-       mispredicting branch is bound. Its first correct-path micro-op is the
-       one after its bound checkpoint, which decode offers from the restore
-       cycle on
+     - five mispredicts of a branch that holds its own checkpoint, each with
+       a full decode queue and 200 micro-ops in flight. The first
+       correct-path micro-op must enter RN1 2 cycles after the resolution
+   * - ``mispredict_latency_bound``
+     - the same for three branches that are bound, because one in four of
+       the last 128 fillers is a branch and the slots run out. The restart
+       is the micro-op after the bound checkpoint, which decode learns from
+       the flush and offers in the cycle after it. The test checks the
+       requirement of 2 cycles and is listed in ``dv/known_failures.txt``
    * - ``reset_mid``, ``reset_first``
      - reset in mid-traffic, and a decode group in the first cycle after it
    * - ``replay_repeat``
@@ -283,7 +285,8 @@ Top-level tests
      - the cases of three checkpoints a group and of precise-mode retire
        below
    * - ``bound_group4``, ``bound_live``, ``bound_committed``,
-       ``bound_precise``, ``bound_tie``, ``bound_late``, ``bound_trap``
+       ``bound_precise``, ``bound_tie``, ``bound_late``, ``bound_trap``,
+       ``bound_stale_restart``
      - the cases of branches without a checkpoint below
    * - ``perf_counters``
      - every event counter against the testbench's own count, under
@@ -293,8 +296,10 @@ Top-level tests
        they count. It begins with accesses whose outcome is worked out by hand
        from the interface guide, and ends with a window of writers of each
        register class behind a held divide, so that rename runs out of
-       registers, and a window of loads and stores with every LQ and SQ
-       credit held back, so that rename runs out of credits
+       registers, a window of loads and stores with every LQ and SQ
+       credit held back, so that rename runs out of credits, and the group
+       [BEQ, LD] offered with no free checkpoint slot and no LQ credit,
+       which must count as ``STALL_LSQ``
    * - ``perf_reset``
      - reset in mid-traffic with counter accesses in flight and presented
        while reset is asserted, then a read or a write of a counter in the
@@ -668,6 +673,23 @@ checks of the reference model and register conservation stay on.
        exception, or an interrupt (in turn) must restore the committed
        slot, and every reader of x5 in the handler must take the writer's
        value.
+   * - a restart offered in the flush cycle of an older restore (finding 47)
+     - ``bound_stale_restart``
+     - Two branches wait on one held divide. Ba reads it directly and
+       resolves in cycle t, and Bb reads it through an ALU micro-op and
+       resolves in t+1. Each is the fourth branch of its group, so each is
+       bound to the third taker's slot. In rounds 0, 2, 4 and 6 Bb is older
+       and bound to the older checkpoint, with Ba on its wrong path, so both
+       restore and the stale restart of Ba is offered in Bb's flush cycle.
+       In rounds 1, 3, 5 and 7 Bb is on Ba's wrong path and is squashed by
+       Ba's restore, and no second flush may follow. In rounds 8 to 13 a
+       load on the bound branch's wrong path is replayed one cycle ahead of
+       the branch's resolution, while an older store is held, and the
+       replay restart is offered in the branch's flush cycle. The cycle of
+       the replay is learned from the resolution of the round before. Decode in this test turns to a
+       new restart only after the cycle in which it saw the flush, which the
+       interface allows. Every correct-path micro-op must commit once and
+       the wrong paths never.
 
 All seven pass at seed 1. Run on the RTL before branches could bind, every
 one of them except ``bound_trap`` failed, on the binding check or on the
@@ -1329,10 +1351,12 @@ a lost rename cycle by the six reasons in their order from
 ``rat_rob_close_rn2``, and its own counts of free checkpoint slots and of
 the open region. The slot count
 follows the slots that RN2 groups and region closes take, the restores and
-``rat_rcv_committed_rt``, and the checkpoints that slots 0 to n need include
-the forced ones: the 32nd micro-op of a region, a micro-op that is followed
-by a ``UC_SYS`` micro-op in the decode-queue head (it closes the region
-before it), and the youngest slot while a close request is pending.
+``rat_rcv_committed_rt``. The free slots are handed to slots 0 to n-1 in
+order, and a branch that finds none binds and leaves the region open.
+Slot n counts as a checkpoint stall only when it is a taker that must wait
+and no slot is left for it: a ``UC_SYS``, a micro-op followed by a
+``UC_SYS`` in the decode-queue head, the 32nd micro-op of a region, or any
+slot while a close request is pending.
 ``perf_counters`` fails when a lost cycle has none of the six reasons. An
 access presented in
 cycle t is applied to the copy before the events of cycle t, and its

@@ -59,6 +59,7 @@ class spk_tb_knobs;
   // Make a hit wait for bank room too, as a load-store unit that checks room at the hit may
   bit load_hit_room = 0;
   bit throwaway = 0;
+  bit late_redirect = 0;
   bit allow_mp = 0;
   bit allow_replay = 0;
   bit allow_exc = 0;

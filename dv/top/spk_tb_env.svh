@@ -33,6 +33,11 @@ class spk_tb_env;
   bit discard;
   longint discard_flush_cycle;
   longint discarded;
+  bit late_redirect_valid;
+  longint unsigned late_restart;
+  longint unsigned late_branch_pos;
+  bit late_branch_valid;
+  longint stale_taken_cycles[$];
 
   // Requests of the previous cycles and the flushes they must cause
   spk_tb_uop mp_prev[$];
@@ -128,6 +133,7 @@ class spk_tb_env;
     pend_valid = 0;
     pend_uops.delete();
     discard = 0;
+    late_redirect_valid = 0;
     mp_prev.delete();
     viol_prev = null;
     mp_winner = null;
@@ -209,7 +215,8 @@ class spk_tb_env;
         end
         if (irq_on) k.irq_gap = 600;
       end
-      "b2b_alu", "late_consumer", "steer_uneven", "mispredict_latency": ;
+      "b2b_alu", "late_consumer", "steer_uneven", "mispredict_latency",
+          "mispredict_latency_bound": ;
       "load_stress":                                                    configure_load_stress();
       "load_miss", "load_to_use": begin
         k.load_miss_pm = 0;
@@ -275,7 +282,7 @@ class spk_tb_env;
       configure_ckpt(test);
       "nonrep_store", "nonrep_random":                                  configure_nonrep(test);
       "bound_group4", "bound_live", "bound_committed", "bound_precise", "bound_tie", "bound_late",
-          "bound_trap":
+          "bound_trap", "bound_stale_restart":
       configure_bound(test);
       "precise_entry": begin
         k.allow_replay  = 1;
@@ -447,10 +454,20 @@ class spk_tb_env;
       pend_cycle = cycle;
       pend_new_stream = stream.offer.new_stream;
       pend_uops = stream.offer_uops;
-      foreach (pend_uops[i]) if (pend_uops[i].pos == watch_pos) watch_accept = cycle;
+      if (!stream.offer_throwaway)
+        foreach (pend_uops[i]) if (pend_uops[i].pos == watch_pos) watch_accept = cycle;
       stream.taken();
     end else begin
       stream.end_cycle();
+    end
+
+    // Turn decode to the restart of this cycle's flush once the stale offer is out
+    if (late_redirect_valid) begin
+      if (pend_valid && pend_cycle == cycle) stale_taken_cycles.push_back(cycle);
+      stream.redirect(late_restart);
+      if (late_branch_valid) stream.correct(late_branch_pos);
+      late_redirect_valid = 0;
+      stream.hold_corrected = 0;
     end
     dec_ready_low_run = dec_ready ? 0 : dec_ready_low_run + 1;
 
@@ -603,6 +620,8 @@ class spk_tb_env;
     spk_tb_uop target;
     spk_tb_uop prev;
     longint unsigned restart;
+    longint unsigned branch_pos;
+    bit branch_known;
     bit allowed;
 
     size = model.kept.size();
@@ -635,7 +654,8 @@ class spk_tb_env;
 
     case (fl.kind)
       RK_MISPREDICT, RK_BOUND:
-      allowed = k.mp_pm > 0 || k.wp_mp_pm > 0 || k.allow_mp || k.test == "mispredict_latency";
+      allowed = k.mp_pm > 0 || k.wp_mp_pm > 0 || k.allow_mp ||
+          k.test == "mispredict_latency" || k.test == "mispredict_latency_bound";
       RK_REPLAY: allowed = k.replay_pm > 0 || k.allow_replay;
       RK_EXCEPTION:
       allowed = k.dec_fault_pm > 0 || k.exec_fault_pm > 0 || k.precise_pct > 0 || k.allow_exc;
@@ -744,7 +764,12 @@ class spk_tb_env;
       default: ;
     endcase
 
-    // Find where decode restarts
+    // Find where decode restarts and which branch it steers
+    branch_known = 0;
+    if (fl.kind == RK_BOUND && model.by_ftag.exists(ftag_key(tag_t'(fl.branch_ftag)))) begin
+      branch_pos = model.by_ftag[ftag_key(tag_t'(fl.branch_ftag))].pos;
+      branch_known = 1;
+    end
     if (fl.kind == RK_TRAP && target != null) restart = target.pos + 1;
     else if (target != null) restart = target.pos;
     else if (size > 0) restart = model.kept[size-1].next_pos;
@@ -771,17 +796,30 @@ class spk_tb_env;
                ));
     exec.drop_squashed();
 
-    if (fl.kind inside {RK_MISPREDICT, RK_BOUND}) begin
+    if (fl.kind == RK_MISPREDICT) begin
       discard = 0;
-    end else begin
-      discard = 1;
-      discard_flush_cycle = cycle;
-      stream.redirect(restart);
-
-      // Offer nothing real in the flush cycle, because the block discards it
-      if (k.throwaway && stream.enabled) stream.offer_throwaway_group();
-      else stream.gap_count = 1;
+      return;
     end
+
+    // Let a decode that registers the flush offer the previous restart in this cycle, and
+    // turn it once that offer is out. The block must discard that stale group.
+    if (k.late_redirect && discard && discard_flush_cycle == cycle - 1 && stream.enabled) begin
+      late_redirect_valid = 1;
+      late_restart = restart;
+      late_branch_valid = branch_known;
+      late_branch_pos = branch_pos;
+      discard_flush_cycle = cycle;
+      stream.hold_corrected = 1;
+      return;
+    end
+    discard = 1;
+    discard_flush_cycle = cycle;
+    stream.redirect(restart);
+    if (branch_known) stream.correct(branch_pos);
+
+    // Offer nothing real in the flush cycle, because the block discards it
+    if (k.throwaway && stream.enabled) stream.offer_throwaway_group();
+    else stream.gap_count = 1;
   endfunction
 
   // Check the restore of a mispredicting branch without a checkpoint. It flushes from the micro-op
@@ -907,21 +945,13 @@ class spk_tb_env;
     mp_winner = win;
     mp_expect_cycle = cycle + 1;
     mp_start = win_start;
+
+    // Leave decode alone for a bound branch, whose restart is known only from the flush
+    if (win.bound) return;
     discard = 0;
-    if (!win.bound) begin
-      stream.redirect(win.pos + 1);
-      return;
-    end
-
-    // Fetch again from the micro-op after the bound checkpoint, with the branch corrected
-    stream.correct(win.pos);
-    stream.redirect(model.kept[restart_index(win_start)].pos);
-  endfunction
-
-  function int restart_index(longint unsigned start);
-    longint unsigned base;
-    base = model.base_kseq();
-    return int'(start - base);
+    late_redirect_valid = 0;
+    stream.hold_corrected = 0;
+    stream.redirect(win.pos + 1);
   endfunction
 
   function void classify(flush_t fl);
@@ -929,7 +959,6 @@ class spk_tb_env;
     if (!pend_valid) return;
     if (pend_cycle != cycle - 1) log.fail("testbench lost a decode group");
     if (fl.valid && fl.kind == RK_MISPREDICT) keep = 1;
-    else if (fl.valid && fl.kind == RK_BOUND && pend_new_stream) keep = 1;
     else if (discard) begin
       keep = pend_cycle > discard_flush_cycle && pend_new_stream;
       if (keep) discard = 0;
@@ -1507,27 +1536,28 @@ class spk_tb_env;
                ));
   endtask
 
-  task test_mispredict_latency();
+  task test_mispredict_latency(bit bound);
     int fill;
-    log.note("mispredict_latency: full decode queue and a full ROB, then a mispredict");
+    if (bound)
+      log.note("mispredict_latency_bound: full decode queue and a full ROB, then a bound mispredict");
+    else log.note("mispredict_latency: full decode queue and a full ROB, then a mispredict");
     if (!$value$plusargs("FILL=%d", fill)) fill = 170;
     stream.script_only = 1;
     stream.simple_wrong_path = 1;
-    for (int r = 0; r < 8 && !aborted; r++) begin
+    for (int r = 0; r < (bound ? 3 : 5) && !aborted; r++) begin
       spk_tb_uop branch;
       longint inflight;
       longint resolve;
       int waited;
       bit released;
-      bit bound;
+      int restart;
       exec.hold_mark[60] = 1;
       exec.hold_mark[61] = 1;
 
       // Block retire with an FP divide, so the branch's integer divide is the only one in flight.
-      // From round 5 on, one in four of the last 128 fillers is a branch, so the slots run out
-      // just before the branch and it binds. Its wrong path then stops at a forced checkpoint
-      // with no slot, so fewer micro-ops are in flight at the release
-      bound = r >= 5;
+      // For a bound branch one in four of the last 128 fillers is a branch, so the slots run out
+      // just before it. Its wrong path then stops at a forced checkpoint with no slot, so fewer
+      // micro-ops are in flight at the release
       stream.script.push_back(item(UC_FDIV, fr(9), fr(9), fr(9), 60));
       for (int n = 0; n < fill; n++) begin
         if (bound && (fill - 1 - n) % 4 == 0 && n >= fill - 128) begin
@@ -1574,8 +1604,10 @@ class spk_tb_env;
           if (bound != branch.bound)
             log.fail($sformatf("round %0d: %s entered RN2 %s", r, branch.name(),
                                branch.bound ? string'("bound") : string'("with a checkpoint")));
-          if (branch.bound)
-            watch_pos = model.kept[restart_index(model.replay_start(branch))].pos;
+          if (branch.bound) begin
+            restart = int'(model.replay_start(branch) - model.base_kseq());
+            watch_pos = model.kept[restart].pos;
+          end
         end
         if (branch != null && branch.resolved && resolve < 0) begin
           resolve  = branch.resolve_cycle;
@@ -1597,12 +1629,12 @@ class spk_tb_env;
                  ));
       end else begin
         $display(
-            "RESULT round %0d: %0d micro-ops in flight, first correct-path micro-op enters RN1 %0d cycles after the resolution of a branch %s (target 2)",
+            "RESULT round %0d: %0d micro-ops in flight, first correct-path micro-op enters RN1 %0d cycles after the resolution of a branch %s (required 2)",
             r, inflight, watch_accept + 1 - resolve,
             bound ? string'("bound for want of a slot") : string'("with its own checkpoint"));
         if (watch_accept + 1 - resolve != 2)
           log.fail($sformatf(
-                   "round %0d: restart took %0d cycles, the interface states 2",
+                   "round %0d: restart took %0d cycles, the requirement is 2",
                    r,
                    watch_accept + 1 - resolve
                    ));
@@ -2123,7 +2155,8 @@ class spk_tb_env;
         "b2b_alu": test_b2b_alu();
         "late_consumer": test_late_consumer();
         "steer_uneven": test_steer_uneven();
-        "mispredict_latency": test_mispredict_latency();
+        "mispredict_latency": test_mispredict_latency(0);
+        "mispredict_latency_bound": test_mispredict_latency(1);
         "reset_mid": test_reset(0);
         "reset_first": test_reset(1);
         "wb_ar_rr": test_wb_ar_rr();
@@ -2176,6 +2209,7 @@ class spk_tb_env;
         "bound_tie": test_bound_tie();
         "bound_late": test_bound_late();
         "bound_trap": test_bound_trap();
+        "bound_stale_restart": test_bound_stale_restart();
         default: ;
       endcase
 

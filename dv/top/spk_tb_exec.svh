@@ -60,6 +60,10 @@ class spk_tb_exec;
   longint nonrep_fall[$];
   int tie_mark;
   bit committed_viol_now;
+
+  // Marked load that a test replays in a chosen cycle
+  int viol_mark;
+  longint viol_cycle;
   longint tie_cycles[$];
   longint precise_asks;
   longint drain_holds;
@@ -94,6 +98,7 @@ class spk_tb_exec;
     div_block_ports = '0;
     irq_next = k.irq_gap > 0 ? longint'(k.irq_gap) : -1;
     tie_mark = -1;
+    viol_cycle = -1;
     void'($value$plusargs("LOAD_HIT_ROOM=%d", k.load_hit_room));
     void'($value$plusargs("LOAD_MISS_PM=%d", k.load_miss_pm));
   endfunction
@@ -527,6 +532,18 @@ class spk_tb_exec;
         end
         if (!hold_store(s, target, precise, cycle))
           complete_store(s, target, precise, cycle, rep, vio);
+        break;
+      end
+
+    // Replay the marked load in the cycle that the test asks for
+    if (viol_cycle == cycle && !vio.valid)
+      foreach (loads_live[j])
+      if (!loads_live[j].squashed && loads_live[j].ran && loads_live[j].mark == viol_mark &&
+          store_before(loads_live[j])) begin
+        violation_now = loads_live[j];
+        violation_precise = 1'b0;
+        vio = '{valid: 1'b1, rob: loads_live[j].rob, precise: 1'b0};
+        violations++;
         break;
       end
 

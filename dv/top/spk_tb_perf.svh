@@ -336,6 +336,7 @@ class spk_tb_perf;
     int loads;
     int stores;
     bit region_open;
+    bit must_wait;
     int retiring;
     restore_t rs;
     rs = vif.probe_restore_rs;
@@ -390,22 +391,27 @@ class spk_tb_perf;
     if (lost_now) begin
       lost_cycles++;
 
-      // Count the checkpoints that slots 0 to n need, forced ones included
+      // Hand the free slots to slots 0 to n-1 in order. A branch with none left binds and leaves
+      // the region open, so only a taker that must wait can hold slot n back.
       need = 0;
+      must_wait = 0;
       len  = open_len;
       for (int s = 0; s <= n; s++) begin
         bit takes;
         bit before_sys;
+        bit fills;
         takes = class_takes_ckpt(vif.probe_head_rn1[s].uclass);
         before_sys = s + 1 < DEC_WIDTH && vif.probe_head_rn1[s+1].valid &&
             vif.probe_head_rn1[s+1].uclass == UC_SYS;
         len++;
-
-        // The micro-op ahead of a UC_SYS closes the open region
-        if (takes || before_sys || len == int'(CFG_SERVER.region_max)) begin
+        fills = len == int'(CFG_SERVER.region_max);
+        if (s == n) begin
+          must_wait = vif.probe_head_rn1[s].uclass == UC_SYS || before_sys || fills ||
+              vif.probe_close_req_rt;
+        end else if ((takes || before_sys || fills) && need < free_slots) begin
           need++;
           len = 0;
-        end else if (s == n && vif.probe_close_req_rt) need++;
+        end
       end
 
       // Count the loads and stores of slots 0 to n against the credits
@@ -423,7 +429,7 @@ class spk_tb_perf;
       if (rn2_valid && vif.probe_stall_rn2) reason = 1;
       else if (int'(vif.probe_rob_free_rn1) + retiring <= n) reason = 2;
       else if (!vif.probe_preg_avail_rn1[n]) reason = 3;
-      else if (need > free_slots) reason = 4;
+      else if (must_wait && need >= free_slots) reason = 4;
       else if (loads > int'(vif.probe_lq_free_rn1) || stores > int'(vif.probe_sq_free_rn1)) reason = 5;
       else if (n == 0 && vif.probe_head_rn1[0].uclass == UC_SYS && region_open) reason = 6;
       else uncounted_lost++;
@@ -434,11 +440,12 @@ class spk_tb_perf;
           detail, s == n ? "[" : "", vif.probe_head_rn1[s].uclass.name(), s == n ? "] " : " "
         };
       detail = $sformatf(
-          "slot %0d left behind in %s, %0d checkpoints needed, %0d free (at most 2), open region %0d, committed slot %0d, youngest slot %0d, close request %0d, ROB free %0d, %0d loads for %0d LQ credits, %0d stores for %0d SQ credits",
+          "slot %0d left behind in %s, %0d slots taken ahead of it, %0d free (at most 3), taker that must wait %0d, open region %0d, committed slot %0d, youngest slot %0d, close request %0d, ROB free %0d, %0d loads for %0d LQ credits, %0d stores for %0d SQ credits",
           n,
           detail,
           need,
           free_slots,
+          must_wait,
           open_len,
           vif.probe_committed_rt,
           youngest_slot,

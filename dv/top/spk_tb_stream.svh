@@ -36,6 +36,7 @@ class spk_tb_stream;
 
   // Branches that the branch unit has resolved, fetched once more on their correct path
   bit corrected[longint unsigned];
+  bit hold_corrected;
 
   // Dataflow models fed with the main path in program order
   spk_tb_ideal ideal[$];
@@ -336,7 +337,7 @@ class spk_tb_stream;
         u.mispredict = it.force_mp || chance_pm(path == 0 ? k.mp_pm : k.wp_mp_pm);
       if (corrected.exists(cursor)) begin
         u.mispredict = 1'b0;
-        corrected.delete(cursor);
+        if (!hold_corrected) corrected.delete(cursor);
       end
       if (u.mispredict) begin
         u.next_pos = (next_path++) << 32;
@@ -371,7 +372,9 @@ class spk_tb_stream;
   function void offer_throwaway_group();
     longint unsigned keep;
     keep = cursor;
+    hold_corrected = 1'b1;
     build(1'b1);
+    hold_corrected = 1'b0;
     cursor = keep;
     offer_throwaway = offer_valid;
   endfunction

@@ -27,6 +27,13 @@
         k.allow_replay = 1;
         k.load_miss_pm = 0;
       end
+      "bound_stale_restart": begin
+        k.allow_mp = 1;
+        k.addr_model = 1;
+        k.allow_replay = 1;
+        k.load_miss_pm = 0;
+        k.late_redirect = 1;
+      end
       "bound_trap": begin
         k.allow_exc = 1;
         k.allow_irq = 1;
@@ -883,5 +890,281 @@
                  "replay to the committed checkpoint after the trap",
                  "exception after the trap",
                  "interrupt after the trap"
+                 });
+  endtask
+
+  //--------------------------------------------------------------------------
+  // bound_stale_restart
+  //--------------------------------------------------------------------------
+
+  // Slot of the checkpoint that a marked taker holds, or -1
+  function int slot_of(spk_tb_uop u);
+    if (u == null || !ckpt_slot.exists(u.ftag)) return -1;
+    return ckpt_slot[u.ftag];
+  endfunction
+
+  // Check that a stale restart group was offered and taken in a flush cycle
+  function bit stale_offered(longint at);
+    foreach (stale_taken_cycles[i]) if (stale_taken_cycles[i] == at) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // Check that no flush came in a cycle
+  function bit no_flush_at(longint at);
+    foreach (flush_cycle_log[i]) if (flush_cycle_log[i] == at) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  // Two requests in consecutive cycles, where decode offers the restart of the first flush in
+  // the flush cycle of the second. Mode 0: Ba (bound to ck) resolves at t, then Bb (bound to the
+  // older cj) at t+1 and wins. Mode 1: the same with cj younger than ck, so Ba's restore squashes
+  // Bb. Mode 2: a replay restores at t and a bound branch older than its restart at t+1. The
+  // replay is presented one cycle ahead of the resolution, as measured from the divide's release
+  // in the round before.
+  task test_bound_stale_restart();
+    int rounds;
+    int offset;
+    rounds = 14;
+    log.note("bound_stale_restart: a restart offered in the flush cycle of an older restore");
+    stream.script_only = 1;
+    stream.simple_wrong_path = 1;
+    offset = 6;
+    for (int r = 0; r < rounds && !aborted; r++) begin
+      spk_tb_item it;
+      spk_tb_item first;
+      spk_tb_item second;
+      spk_tb_uop older;
+      spk_tb_uop younger;
+      spk_tb_uop owner_j;
+      spk_tb_uop owner_k;
+      spk_tb_uop load;
+      spk_tb_uop store;
+      longint unsigned addr;
+      longint release_at;
+      longint t;
+      int mode;
+      int base;
+      mode = r < 8 ? r % 2 : 2;
+      base = 25000 + 100 * r;
+      addr = 64'he000 + 64'(r) * 64;
+
+      // Retire a dozen checkpoints first in mode 2, because the load ordering of an earlier replay
+      // would otherwise hold the load behind the held store
+      stream.enabled = 1;
+      if (mode == 2)
+        for (int n = 0; n < 12; n++) begin
+          it = branch_item(xr(2), 0);
+          it.end_group = n % 3 == 2;
+          stream.script.push_back(it);
+        end
+
+      // Queue the round
+      push_quiet(base + 90);
+      if (mode == 2) begin
+        stream.script.push_back(mem(UC_STORE, xr(10), xr(7), none(), addr + 32, base + 5));
+        exec.hold_mark[base+5] = 1;
+      end
+      it = item(UC_DIV, xr(2), xr(3), xr(8), base + 1);
+      it.end_group = 1;
+      it.gap_after = 4;
+      stream.script.push_back(it);
+      exec.hold_mark[base+1] = 1;
+      case (mode)
+        0: begin
+          // Bb follows cj's owner, and Ba follows ck's owner on Bb's wrong path
+          stream.script.push_back(item(UC_ALU, xr(8), xr(2), xr(9), base + 2));
+          push_takers(base + 10);
+          first = item(UC_BRANCH, xr(9), xr(2), none(), base + 30);
+          first.force_mp = 1;
+          first.end_group = 1;
+          for (int n = 0; n < 3; n++) first.wrong_path.push_back(branch_item(xr(2), base + 13 + n));
+          second = item(UC_BRANCH, xr(8), xr(2), none(), base + 40);
+          second.force_mp = 1;
+          second.end_group = 1;
+          first.wrong_path.push_back(second);
+          stream.script.push_back(first);
+        end
+        1: begin
+          // Ba follows ck's owner, and Bb follows cj's owner on Ba's wrong path
+          push_takers(base + 13);
+          first = item(UC_BRANCH, xr(8), xr(2), none(), base + 40);
+          first.force_mp = 1;
+          first.end_group = 1;
+          first.wrong_path.push_back(item(UC_ALU, xr(8), xr(2), xr(9), base + 2));
+          for (int n = 0; n < 3; n++) first.wrong_path.push_back(branch_item(xr(2), base + 10 + n));
+          second = item(UC_BRANCH, xr(9), xr(2), none(), base + 30);
+          second.force_mp = 1;
+          second.end_group = 1;
+          first.wrong_path.push_back(second);
+          stream.script.push_back(first);
+        end
+        default: begin
+          // The bound branch follows cj's owner, and the load follows ck's owner on its wrong path
+          push_takers(base + 10);
+          first = item(UC_BRANCH, xr(8), xr(2), none(), base + 30);
+          first.force_mp = 1;
+          first.end_group = 1;
+          for (int n = 0; n < 3; n++) first.wrong_path.push_back(branch_item(xr(2), base + 13 + n));
+          it = mem(UC_LOAD, xr(11), none(), xr(9), addr, base + 45);
+          it.end_group = 1;
+          first.wrong_path.push_back(it);
+          stream.script.push_back(first);
+        end
+      endcase
+      stream.script.push_back(item(UC_ALU, xr(2), none(), xr(21), base + 50));
+      it = item(UC_BRANCH, xr(21), xr(2), none(), base + 60);
+      it.end_group = 1;
+      it.gap_after = 10;
+      stream.script.push_back(it);
+
+      // Wait for the youngest branch in RN2, and for the load to run
+      younger = null;
+      for (int waited = 0; waited < 800 && !aborted; waited++) begin
+        bound_tick();
+        younger = live_mark(mode == 2 ? base + 30 : mode == 0 ? base + 40 : base + 30);
+        load = live_mark(base + 45);
+        if (younger != null && younger.rn2_cycle >= 0 && (mode != 2 || load != null && load.ran))
+          break;
+      end
+      older = live_mark(mode == 1 ? base + 40 : base + 30);
+      owner_j = live_mark(base + 12);
+      owner_k = live_mark(base + 15);
+      if (younger == null || younger.rn2_cycle < 0 || mode == 2 && (load == null || !load.ran)) begin
+        log.fail($sformatf("bound_stale_restart round %0d: the round never reached RN2", r));
+        exec.hold_mark.delete(base + 1);
+        exec.hold_mark.delete(base + 5);
+        drain(3000);
+        continue;
+      end
+      if (mode < 2 && (!older.bound || !younger.bound))
+        log.fail($sformatf("bound_stale_restart round %0d: %s and %s are not both bound", r,
+                           older.name(), younger.name()));
+      if (mode == 2 && !older.bound)
+        log.fail($sformatf("bound_stale_restart round %0d: %s is not bound", r, older.name()));
+
+      // Release the divide, and in mode 2 replay the load while the store is still held
+      release_at = cycle + 1;
+      exec.hold_mark.delete(base + 1);
+      if (mode == 2) begin
+        exec.viol_mark = base + 45;
+        exec.viol_cycle = release_at + offset;
+      end
+      bound_run(40);
+      exec.viol_cycle = -1;
+      exec.hold_mark.delete(base + 5);
+      bound_run(6);
+
+      // Judge the two requests
+      case (mode)
+        0: begin
+          spk_tb_uop ba;
+          spk_tb_uop bb;
+          ba = null;
+          bb = null;
+          foreach (marked[i]) begin
+            if (marked[i].mark == base + 40 && marked[i].resolved) ba = marked[i];
+            if (marked[i].mark == base + 30 && marked[i].resolved && bb == null) bb = marked[i];
+          end
+          if (ba == null || bb == null || bb.resolve_cycle != ba.resolve_cycle + 1)
+            log.note($sformatf("bound_stale_restart round %0d: the two branches resolved apart", r));
+          else begin
+            t = ba.resolve_cycle;
+            if (expect_flush($sformatf("round %0d Ba", r), t, RK_BOUND, ba.kseq,
+                             slot_of(owner_k), 0) &&
+                expect_flush($sformatf("round %0d Bb", r), t + 1, RK_BOUND, bb.kseq,
+                             slot_of(owner_j), 0)) begin
+              if (!stale_offered(t + 3))
+                log.fail($sformatf("round %0d: Ba's restart was not offered in cycle %0d", r, t + 3));
+              else bound_count("stale restart of a younger bound branch");
+            end
+          end
+        end
+        1: begin
+          spk_tb_uop ba;
+          spk_tb_uop bb;
+          ba = null;
+          bb = null;
+          foreach (marked[i]) begin
+            if (marked[i].mark == base + 40 && marked[i].resolved && ba == null) ba = marked[i];
+            if (marked[i].mark == base + 30 && marked[i].resolved) bb = marked[i];
+          end
+          if (ba == null || bb == null || bb.resolve_cycle != ba.resolve_cycle + 1)
+            log.note($sformatf("bound_stale_restart round %0d: the two branches resolved apart", r));
+          else begin
+            t = ba.resolve_cycle;
+            if (expect_flush($sformatf("round %0d Ba", r), t, RK_BOUND, ba.kseq,
+                             slot_of(owner_k), 0)) begin
+              if (!no_flush_at(t + 3))
+                log.fail($sformatf("round %0d: squashed Bb caused a flush in cycle %0d", r, t + 3));
+              else bound_count("younger bound branch squashed in the restore cycle");
+            end
+          end
+        end
+        default: begin
+          spk_tb_uop branch;
+          branch = null;
+          foreach (marked[i])
+          if (marked[i].mark == base + 30 && marked[i].resolved && branch == null)
+            branch = marked[i];
+          if (branch == null) log.fail($sformatf("round %0d: the bound branch never resolved", r));
+          else if (last_viol == null || last_viol.mark != base + 45 ||
+                   last_viol_cycle != branch.resolve_cycle - 1) begin
+            log.note($sformatf(
+                     "bound_stale_restart round %0d: replay in cycle %0d, resolution in %0d",
+                     r, last_viol == null ? -1 : last_viol_cycle, branch.resolve_cycle));
+            offset = int'(branch.resolve_cycle - release_at) - 1;
+          end else begin
+            t = last_viol_cycle;
+            if (expect_flush($sformatf("round %0d replay", r), t, RK_REPLAY, load.kseq, -1, 0) &&
+                expect_flush($sformatf("round %0d branch", r), t + 1, RK_BOUND, branch.kseq,
+                             slot_of(owner_j), 0)) begin
+              if (!stale_offered(t + 3))
+                log.fail($sformatf("round %0d: the replay restart was not offered in cycle %0d", r,
+                                   t + 3));
+              else bound_count("stale replay restart after a bound mispredict");
+            end
+          end
+        end
+      endcase
+
+      // Check that the correct path committed once and the wrong paths never
+      bound_settle(base + 60, 3000);
+      case (mode)
+        0: begin
+          need_commits(base + 2, 1, $sformatf("round %0d writer of x9", r));
+          for (int n = 0; n < 3; n++) need_commits(base + 10 + n, 1, $sformatf("round %0d taker", r));
+          need_commits(base + 30, 1, $sformatf("round %0d Bb", r));
+          for (int n = 0; n < 3; n++)
+            need_commits(base + 13 + n, 0, $sformatf("round %0d wrong-path taker", r));
+          need_commits(base + 40, 0, $sformatf("round %0d Ba", r));
+        end
+        1: begin
+          for (int n = 0; n < 3; n++) need_commits(base + 13 + n, 1, $sformatf("round %0d taker", r));
+          need_commits(base + 40, 1, $sformatf("round %0d Ba", r));
+          need_commits(base + 2, 0, $sformatf("round %0d wrong-path writer of x9", r));
+          for (int n = 0; n < 3; n++)
+            need_commits(base + 10 + n, 0, $sformatf("round %0d wrong-path taker", r));
+          need_commits(base + 30, 0, $sformatf("round %0d Bb", r));
+        end
+        default: begin
+          need_commits(base + 5, 1, $sformatf("round %0d store", r));
+          for (int n = 0; n < 3; n++) need_commits(base + 10 + n, 1, $sformatf("round %0d taker", r));
+          need_commits(base + 30, 1, $sformatf("round %0d bound branch", r));
+          for (int n = 0; n < 3; n++)
+            need_commits(base + 13 + n, 0, $sformatf("round %0d wrong-path taker", r));
+          need_commits(base + 45, 0, $sformatf("round %0d wrong-path load", r));
+        end
+      endcase
+      need_commits(base + 50, 1, $sformatf("round %0d writer of x21", r));
+      need_commits(base + 60, 1, $sformatf("round %0d last branch", r));
+      marked.delete();
+    end
+    drain(3000);
+    $display("RESULT bound_stale_restart: %0d stale groups offered in a flush cycle",
+             stale_taken_cycles.size());
+    bound_report("bound_stale_restart", '{
+                 "stale restart of a younger bound branch",
+                 "younger bound branch squashed in the restore cycle",
+                 "stale replay restart after a bound mispredict"
                  });
   endtask
