@@ -563,9 +563,9 @@ performance target or timing budget, and minor otherwise.
        resolution instead of 2.
      - ``bound_stale_restart`` (Bb winning, Bb squashed by Ba's restore,
        and a replay followed by a bound mispredict, each restart offered in
-       the flush cycle of the next restore). ``mispredict_latency_bound``
-       measures the restart and fails against the 2 cycles of the
-       requirement
+       the flush cycle of the next restore) passes at seed 1.
+       ``mispredict_latency_bound`` measures 4 cycles at seed 1 and fails
+       against the 2 cycles of the requirement
    * - 48
      - The decode section said that every branch takes a checkpoint, and
        the ``STALL_CKPT`` reason counted the checkpoints that slots 0 to n

@@ -684,16 +684,18 @@ checks of the reference model and register conservation stay on.
        In rounds 1, 3, 5 and 7 Bb is on Ba's wrong path and is squashed by
        Ba's restore, and no second flush may follow. In rounds 8 to 13 a
        load on the bound branch's wrong path is replayed one cycle ahead of
-       the branch's resolution, while an older store is held, and the
-       replay restart is offered in the branch's flush cycle. The cycle of
-       the replay is learned from the resolution of the round before. Decode in this test turns to a
+       the branch's resolution, in the issue cycle of the ALU micro-op that
+       the branch reads, while an older store is held. The replay restart
+       is offered in the branch's flush cycle. Decode in this test turns to a
        new restart only after the cycle in which it saw the flush, which the
        interface allows. Every correct-path micro-op must commit once and
        the wrong paths never.
 
-All seven pass at seed 1. Run on the RTL before branches could bind, every
+The first seven were run on the RTL before branches could bind, and every
 one of them except ``bound_trap`` failed, on the binding check or on the
-restore.
+restore. All eight pass at seed 1. In ``bound_stale_restart`` at seed 1,
+10 stale groups were offered and taken in a flush cycle, four of Ba and six
+of a replay.
 
 Cosim test
 ----------
@@ -1563,9 +1565,10 @@ Measured figures
    * - cycles from a mispredict to the first correct-path micro-op in RN1,
        with 200 micro-ops in flight
      - 2
-     - ``make test TEST=mispredict_latency SEED=1``
-     - 2, with 238 to 240 in flight for a branch with its own checkpoint and
-       216 for a bound branch
+     - ``make test TEST=mispredict_latency SEED=1``,
+       ``make test TEST=mispredict_latency_bound SEED=1``
+     - 2, with 238 to 240 in flight, for a branch with its own checkpoint.
+       4, with 216 to 238 in flight, for a bound branch, which is not met
    * - dependent single-cycle micro-ops issued in consecutive cycles
      - yes
      - ``make test TEST=b2b_alu SEED=1``

@@ -61,8 +61,9 @@ class spk_tb_exec;
   int tie_mark;
   bit committed_viol_now;
 
-  // Marked load that a test replays in a chosen cycle
+  // Marked load that a test replays in the issue cycle of another marked micro-op
   int viol_mark;
+  int viol_trigger;
   longint viol_cycle;
   longint tie_cycles[$];
   longint precise_asks;
@@ -121,6 +122,7 @@ class spk_tb_exec;
     u.value  = {$urandom, $urandom};
     u.fflags = u.dec.uclass inside {UC_FPU, UC_FDIV, UC_F2I} ? FFLAGS_W'($urandom) : '0;
     u.ptag   = iss.ctl.dst;
+    if (viol_trigger != 0 && u.mark == viol_trigger) viol_cycle = cycle;
     if (cosim != null) cosim.execute(u, iss);
     if (port <= int'(PORT_I3)) begin
       u.bus_fp = 1'b0;

@@ -919,16 +919,14 @@
   // the flush cycle of the second. Mode 0: Ba (bound to ck) resolves at t, then Bb (bound to the
   // older cj) at t+1 and wins. Mode 1: the same with cj younger than ck, so Ba's restore squashes
   // Bb. Mode 2: a replay restores at t and a bound branch older than its restart at t+1. The
-  // replay is presented one cycle ahead of the resolution, as measured from the divide's release
-  // in the round before.
+  // replay is presented in the issue cycle of the ALU micro-op that the branch reads, so one
+  // cycle ahead of the resolution.
   task test_bound_stale_restart();
     int rounds;
-    int offset;
     rounds = 14;
     log.note("bound_stale_restart: a restart offered in the flush cycle of an older restore");
     stream.script_only = 1;
     stream.simple_wrong_path = 1;
-    offset = 6;
     for (int r = 0; r < rounds && !aborted; r++) begin
       spk_tb_item it;
       spk_tb_item first;
@@ -940,7 +938,6 @@
       spk_tb_uop load;
       spk_tb_uop store;
       longint unsigned addr;
-      longint release_at;
       longint t;
       int mode;
       int base;
@@ -1000,8 +997,9 @@
         end
         default: begin
           // The bound branch follows cj's owner, and the load follows ck's owner on its wrong path
+          stream.script.push_back(item(UC_ALU, xr(8), xr(2), xr(9), base + 2));
           push_takers(base + 10);
-          first = item(UC_BRANCH, xr(8), xr(2), none(), base + 30);
+          first = item(UC_BRANCH, xr(9), xr(2), none(), base + 30);
           first.force_mp = 1;
           first.end_group = 1;
           for (int n = 0; n < 3; n++) first.wrong_path.push_back(branch_item(xr(2), base + 13 + n));
@@ -1043,13 +1041,13 @@
         log.fail($sformatf("bound_stale_restart round %0d: %s is not bound", r, older.name()));
 
       // Release the divide, and in mode 2 replay the load while the store is still held
-      release_at = cycle + 1;
       exec.hold_mark.delete(base + 1);
       if (mode == 2) begin
         exec.viol_mark = base + 45;
-        exec.viol_cycle = release_at + offset;
+        exec.viol_trigger = base + 2;
       end
       bound_run(40);
+      exec.viol_trigger = 0;
       exec.viol_cycle = -1;
       exec.hold_mark.delete(base + 5);
       bound_run(6);
@@ -1112,7 +1110,6 @@
             log.note($sformatf(
                      "bound_stale_restart round %0d: replay in cycle %0d, resolution in %0d",
                      r, last_viol == null ? -1 : last_viol_cycle, branch.resolve_cycle));
-            offset = int'(branch.resolve_cycle - release_at) - 1;
           end else begin
             t = last_viol_cycle;
             if (expect_flush($sformatf("round %0d replay", r), t, RK_REPLAY, load.kseq, -1, 0) &&
@@ -1148,6 +1145,7 @@
         end
         default: begin
           need_commits(base + 5, 1, $sformatf("round %0d store", r));
+          need_commits(base + 2, 1, $sformatf("round %0d writer of x9", r));
           for (int n = 0; n < 3; n++) need_commits(base + 10 + n, 1, $sformatf("round %0d taker", r));
           need_commits(base + 30, 1, $sformatf("round %0d bound branch", r));
           for (int n = 0; n < 3; n++)
