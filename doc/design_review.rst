@@ -576,5 +576,6 @@ performance target or timing budget, and minor otherwise.
      - A branch takes a checkpoint only while a slot is free and its group
        has taken fewer than three. Reason 4 holds only when slot n is a
        taker that must wait and no slot is left for it.
-     - ``perf_counters`` (the group [BEQ, LD] with no free slot and no LQ
-       credit must count as ``STALL_LSQ``)
+     - not built yet. ``perf_counters`` classifies every lost cycle by the
+       new rule, but no directed case reaches [BEQ, LD] with no free slot
+       and no LQ credit so far

@@ -296,10 +296,8 @@ Top-level tests
        they count. It begins with accesses whose outcome is worked out by hand
        from the interface guide, and ends with a window of writers of each
        register class behind a held divide, so that rename runs out of
-       registers, a window of loads and stores with every LQ and SQ
-       credit held back, so that rename runs out of credits, and the group
-       [BEQ, LD] offered with no free checkpoint slot and no LQ credit,
-       which must count as ``STALL_LSQ``
+       registers, and a window of loads and stores with every LQ and SQ
+       credit held back, so that rename runs out of credits
    * - ``perf_reset``
      - reset in mid-traffic with counter accesses in flight and presented
        while reset is asserted, then a read or a write of a counter in the

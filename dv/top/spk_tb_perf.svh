@@ -366,6 +366,12 @@ class spk_tb_perf;
     end
     rn2_valid = 0;
     for (int s = 0; s < DEC_WIDTH; s++) if (vif.probe_group_rn2[s].valid) rn2_valid = 1;
+
+    // Count the slot of a close in RN2 before the slots of its group, which are younger
+    if (vif.probe_close_rn2.valid) begin
+      youngest_slot = int'(vif.probe_close_rn2.slot);
+      open_len = 0;
+    end
     if (prev_take && !prev_restore)
       for (int s = 0; s < DEC_WIDTH; s++)
       if (vif.probe_group_rn2[s].valid) begin
@@ -460,11 +466,7 @@ class spk_tb_perf;
     prev_reason = reason;
     prev_detail = detail;
 
-    // A close ends the open region, and a restore returns to the restored slot
-    if (vif.probe_close_rn2.valid) begin
-      youngest_slot = int'(vif.probe_close_rn2.slot);
-      open_len = 0;
-    end
+    // Return to the restored slot
     if (rs.valid) begin
       youngest_slot = rs.retire_map ? int'(vif.probe_committed_rt) : int'(rs.slot);
       open_len = 0;

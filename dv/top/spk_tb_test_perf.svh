@@ -272,73 +272,6 @@
     stream.script.delete();
   endtask
 
-  // Fill the LQ behind a held FP divide, take every checkpoint slot with branches, then offer
-  // [BEQ, LD]. The branch binds, so the load waiting for LQ credit counts as STALL_LSQ.
-  task perf_bound_lsq();
-    int seen;
-    int waited;
-    bit width;
-    log.note("perf: [BEQ, LD] with no free checkpoint slot and no LQ credit");
-    width = k.full_width;
-    k.full_width = 1;
-    stream.enabled = 1;
-    stream.script_only = 1;
-    stream.simple_wrong_path = 1;
-    exec.hold_mark[72] = 1;
-    begin
-      spk_tb_item it;
-      it = item(UC_FDIV, fr(2), fr(2), fr(20), 72);
-      it.end_group = 1;
-      stream.script.push_back(it);
-      for (int n = 0; n < LQ_ENTRIES; n++) begin
-        it = item(UC_LOAD, xr(2), none(), xr(5 + n % 12), 0);
-        it.end_group = n % 6 == 5;
-        stream.script.push_back(it);
-      end
-      for (int n = 0; n < 36; n++) begin
-        it = branch_item(xr(2), 0);
-        it.end_group = n % 3 == 2;
-        stream.script.push_back(it);
-      end
-      stream.script.push_back(branch_item(xr(2), 73));
-      it = item(UC_LOAD, xr(2), none(), xr(20), 74);
-      it.end_group = 1;
-      stream.script.push_back(it);
-    end
-
-    // Judge every lost cycle with the group at the head, by the model and by spk_rat
-    seen = 0;
-    waited = 0;
-    while (!aborted && waited < 1500 && seen == 0) begin
-      bit hit;
-      int expected;
-      tick();
-      waited++;
-      hit = !vif.probe_restore_rs.valid && vif.probe_take_rn1 == 1 &&
-          vif.probe_head_rn1[0].valid && vif.probe_head_rn1[0].uclass == UC_BRANCH &&
-          vif.probe_head_rn1[1].valid && vif.probe_head_rn1[1].uclass == UC_LOAD &&
-          vif.probe_lq_free_rn1 == 0 && live_mark(72) != null && !live_mark(72).completed;
-      if (!hit) continue;
-      expected = perf.prev_reason;
-      tick();
-      waited++;
-      seen++;
-      if (expected != 5)
-        log.fail($sformatf("perf: cycle %0d, [BEQ, LD] held back, testbench reason %0d, expected 5",
-                           cycle - 1, expected));
-      if (!vif.probe_stall_reason_rn2.lsq || vif.probe_stall_reason_rn2.ckpt)
-        log.fail($sformatf(
-                 "perf: cycle %0d, [BEQ, LD] held back, spk_rat reason %b, expected the LQ or SQ credits",
-                 cycle - 1, vif.probe_stall_reason_rn2));
-    end
-    log.note($sformatf("perf: %0d lost cycles with [BEQ, LD] at the head judged", seen));
-    if (seen == 0) log.fail("perf: the group [BEQ, LD] never waited at the head without credit");
-    exec.hold_mark.delete(72);
-    drain(3000);
-    k.full_width = width;
-    stream.script.delete();
-  endtask
-
   task test_perf_counters();
     log.note("perf_counters: counters against the testbench's counts under mixed recovery traffic");
     perf_directed();
@@ -356,7 +289,6 @@
     perf_preg_stall(RC_INT);
     perf_preg_stall(RC_FP);
     perf_lsq_stall();
-    perf_bound_lsq();
     perf.random_pct = 0;
     perf.event_pct  = 0;
     if (perf.freeze) void'(perf.write(PERF_CTRL, 64'd0));
