@@ -53,7 +53,9 @@ is in `rtl/` (file list `rtl/spk.f`) and its bound assertion checkers in
 - Six-wide rename of x and f registers in two stages, with dependences inside
   the group and against the group ahead, x0 never renamed, up to three
   checkpoints per group at any slot, forced region closes, and one-cycle
-  restore of any of the 33 checkpoints or of the retirement map.
+  restore of any of the 33 checkpoints or of the retirement map. A branch
+  that finds no free slot binds to the nearest older checkpoint, so rename
+  never waits for a slot on a branch.
 - Per-bank free vectors with bank-balanced allocation (fewest mapped
   registers first) and one allocation vector per checkpoint interval.
 - Reference masks per register and write filtering of registers that no
@@ -62,13 +64,18 @@ is in `rtl/` (file list `rtl/spk.f`) and its bound assertion checkers in
   its queue write.
 - Bank arbitration right after rename, oldest first, with read sharing and
   prefix advance, and 2-read, 2-write banks with an 8-entry write queue that
-  writes in arrival order and forwards the youngest match.
+  writes in arrival order and forwards the youngest match. Ready sources
+  whose results were written back in the last four cycles are taken from a
+  result history and take no bank port.
 - Five issue queues holding operand values: IA, IB, LD and FP with 32
   entries, two ports and up to four writes a cycle each, and ST with 16
   entries, one port and two writes. Each queue has one-cycle wakeup-select,
   late forward from the result buses and result registers and rank-based
   write-queue room withholding. ALU micro-ops go to the emptier of IA and IB,
-  alternating within a group while both can take a write.
+  alternating within a group while both can take a write. The divide units
+  of I3 and F1 are governed by a divide-ready input, and an FP-to-integer
+  micro-op kept off I3 by a multiply's bus booking is taken within two
+  cycles.
 - Load consumers woken for the hit latency (load to use in three cycles),
   with a load-miss cancel that clears every source the load woke, directly
   or through other micro-ops, and a kill output for those already issued.
@@ -76,7 +83,8 @@ is in `rtl/` (file list `rtl/spk.f`) and its bound assertion checkers in
   fflags accumulation and a two-record commit queue.
 - Recovery from mispredicts, memory-order replays, exceptions with precise
   mode, interrupts and serializing micro-ops, with the oldest restore point
-  winning and mispredicts winning ties.
+  winning and the oldest micro-op winning among requests with the same
+  restore point.
 - Twenty 64-bit event counters (cycles, micro-ops renamed and retired,
   bank conflicts, writes and filtered writes, lost rename cycles by reason,
   each recovery kind, load-miss cancels and precise-mode cycles), which
@@ -512,41 +520,42 @@ holds 14,605 flops, against the 16,000 of its budget.
 
 Each line is a missed target, a failing check or a feature not built yet.
 
-- Throughput on `rand_stream` is 4.556 micro-ops a cycle through rename and
-  retire at seed 11, against 5.4, with 40.3% of sources ready at rename
-  (seeds 1, 2 and 3, for information: 4.612, 4.543 and 4.558, with 39.8%,
-  39.9% and 40.0% ready). The paired queues and three checkpoints a group
-  raise the bound of the ideal machine with all of its limits from 5.371
-  to 5.442 at seed 11 (`make test TEST=rand_stream SEED=11`, through rename):
+- Throughput on `rand_stream` is 5.307 micro-ops a cycle through rename and
+  retire at seed 11, against 5.4, and 36.7% of sources are ready at rename,
+  below the band of 38% to 42% (`make test TEST=rand_stream SEED=11`).
+  Branches that bind to an older checkpoint when no slot is free, divides
+  that follow the divide-ready input, and the LSQ of 64 loads and 48 stores
+  raised it from 4.556. Full-ROB stalls still cost 0.576 rename slots a
+  cycle. The ideal machine with every limit and binding branches bounds the
+  stream at 5.578, and the block spends 2.2 cycles a micro-op more than it
+  from completion to retire. Of the next changes measured in the ideal
+  machine, none raises that bound by the 0.03 that a change must bring to be
+  built: one cycle less from result bus to retire slot gives +0.026, an ST
+  written four a cycle +0.019, regions of 16 +0.016, three region ends a
+  cycle +0.011 and retiring eight a cycle +0.010 (doc/verification.rst,
+  Retire-loop candidates). The rate is left at 5.307.
 
-  | Limits of the ideal machine | Per-port queues, two checkpoints a group | Paired queues, three checkpoints a group |
+  | Limits of the ideal machine | Branch waits for a slot | Branch binds |
   | --- | --- | --- |
-  | none (dataflow bound) | 5.771 | 5.771 |
-  | 33 checkpoint slots | 5.598 | 5.598 |
-  | checkpoints a group | 5.724 | 5.767 |
-  | region retire | 5.690 | 5.690 |
-  | issue queues | 5.595 | 5.647 |
-  | all four | 5.371 | 5.442 |
+  | none (dataflow bound) | 5.752 | 5.752 |
+  | 33 checkpoint slots | 5.583 | 5.752 |
+  | three checkpoints a group | 5.749 | 5.752 |
+  | all four (slots, group, region retire, issue queues) | 5.426 | 5.578 |
 
-  Neither further candidate raises the bound by 0.03, so neither was built:
-  an ST queue of 24 entries gives 5.442 (no change) and a third region end
-  per retire cycle 5.453 (+0.011). The block falls further below the bound than before,
-  because the dividers of I3 and F1 are unpipelined, as the architecture
-  has them, and the ideal machine does not model that. Each divider holds
-  one divide, and the next divide can issue four cycles after the previous
-  result at the earliest. About 0.019 divides a cycle reach each divider,
-  which keeps it about 44% busy, and a divide waits 8.9 cycles on average
-  for its divider (7.1 for an FP divide). A region retires only once every
-  micro-op in it has completed, so the late divides fill the ROB, which
-  costs 0.78 rename slots a cycle. In a copy of the design and of the
-  execution model with the dividers pipelined, the rate is 5.15 at 38.0%
-  ready. The figure of 5.07 before the paired queues was measured with
-  pipelined dividers in the execution model.
-- Bank-conflict stalls take 1.156% of rename cycles in `rand_stream` at
-  seed 11, against under 1%. The stream now has 40.3% of its sources ready
-  at rename, within its band, where it had 37.6% before, and every ready
-  source is read from a bank. Seeds 1, 2 and 3 give 1.180%, 1.088% and
-  1.092%. Nothing was changed for this.
+- A mispredict of a branch without a checkpoint brings its first
+  correct-path micro-op into RN1 4 cycles after the resolution, against the
+  2 cycles required for a mispredict (`mispredict_latency_bound`, listed in
+  `dv/known_failures.txt`). Decode can only learn the bound checkpoint from
+  the flush, and the decode queue must discard groups offered in the restore
+  and flush cycles, because a group taken earlier could be the restart of a
+  request that another restore has just squashed (doc/design_review.rst,
+  finding 47). A branch with its own checkpoint still restarts in 2 cycles
+  (`mispredict_latency`).
+- The counter case of a group [BEQ, LD] with no free slot and no LQ credit
+  (design review, finding 48) has no directed test: the attempt never
+  brought that group to the head of the decode queue. The counter model
+  follows the corrected rule and agrees with the block on every lost cycle
+  of `perf_counters`.
 - The cosim test takes its commit log from QEMU's user-mode emulator, not
   from Spike (`spike --log-commits`) as the requirements ask, because Spike
   is not served as a package here. QEMU reports only the accumulated fflags,
@@ -594,15 +603,13 @@ Each line is a missed target, a failing check or a feature not built yet.
   that crosses units in one cycle (the RN1 freelist offer into rename, the
   wakeup broadcast from one queue into the others) is not timed end to end
   by them.
-- The whole block meets 333 MHz in `make sta` by +53.0 ps at the slow
+- The whole block meets 333 MHz in `make sta` by +25.1 ps at the slow
   corner, before placement and with the flow's synthesis buffering. The
-  worst paths run from the non-repeatable read input (`lsu_spk_nonrep_rt`)
-  through the interrupt decision of `spk_recover`, the restore and the
-  retire chain of `spk_rob` and the RN1 take of `spk_rat` into the
-  allocation vectors of `spk_freelist` (`retire_take`). Two syntheses of
-  `spk_rob` from nearly the same RTL put this path 136 ps apart, so the
-  margin is within the run-to-run spread of the flow. Placement, wires and
-  clock skew are not in the figure.
+  worst paths run from the branch lookup of `spk_recover` through the ROB
+  lookup of `spk_rob` and the restore choice into the occupancy count of
+  the issue queues, because a mispredict of a branch without a checkpoint
+  is ordered by its bound slot. `retire_take` now has +152.6 ps. Placement,
+  wires and clock skew are not in the figure.
 - The whole block has not been simulated in Verilator from its netlists,
   so `b2b_alu` has not run on it. The present scripts build each netlist
   as a Verilator library of its own and have been run on six small unit
