@@ -70,22 +70,39 @@ def build(sources, top, mdir, rtl_dir="rtl", extra_flags=(), flags=None):
         return False, "missing file " + missing[0]
     with open(os.path.join(mdir, "files.f"), "w") as handle:
         handle.write("\n".join(sources) + "\n")
-    command = [VERILATOR] + list(flags or VFLAGS) + list(extra_flags) + [
-        "-f", os.path.join(mdir, "files.f"), "--top-module", top, "--Mdir", mdir, "-o", "sim"]
+    flags = list(flags or VFLAGS)
+    jobs = flags[flags.index("-j") + 1] if "-j" in flags[:-1] else "1"
+
+    # Verilate first and compile in a second step. With --binary the Verilator
+    # process keeps its whole design in memory while the compilers run, which
+    # with several builds at once ran the machine out of memory.
+    if "--binary" in flags:
+        flags[flags.index("--binary")] = "--cc"
+        flags[:0] = ["--exe", "--main"]
+    commands = [
+        [VERILATOR] + flags + list(extra_flags) + [
+            "-f", os.path.join(mdir, "files.f"), "--top-module", top, "--Mdir", mdir, "-o", "sim"],
+        ["make", "-s", "-j", jobs, "-C", mdir, "-f", f"V{top}.mk"],
+    ]
     build_log = os.path.join(mdir, "build.log")
-    # Start the build in its own process group, so that a time-out also stops the
-    # make and compiler processes below the Verilator wrapper
+    deadline = time.time() + BUILD_TIMEOUT
+
+    # Start each step in its own process group, so that a time-out also stops the
+    # compiler processes below it
     with open(build_log, "w") as handle:
-        process = subprocess.Popen(command, stdout=handle, stderr=subprocess.STDOUT,
-                                   start_new_session=True)
-        try:
-            process.wait(timeout=BUILD_TIMEOUT)
-        except subprocess.TimeoutExpired:
-            os.killpg(process.pid, signal.SIGKILL)
-            process.wait()
-            return False, f"build timed out after {BUILD_TIMEOUT} s ({build_log})"
-    if process.returncode != 0:
-        return False, f"build failed ({build_log})"
+        for command in commands:
+            handle.write(" ".join(command) + "\n")
+            handle.flush()
+            process = subprocess.Popen(command, stdout=handle, stderr=subprocess.STDOUT,
+                                       start_new_session=True)
+            try:
+                process.wait(timeout=max(1, deadline - time.time()))
+            except subprocess.TimeoutExpired:
+                os.killpg(process.pid, signal.SIGKILL)
+                process.wait()
+                return False, f"build timed out after {BUILD_TIMEOUT} s ({build_log})"
+            if process.returncode != 0:
+                return False, f"build failed ({build_log})"
     return True, "built"
 
 

@@ -129,7 +129,9 @@ each mutant on its own copy of `rtl/` and in its own folder under
 within the memory left after 15 GB for the other lanes. A compile process
 of the top level takes up to 1.5 GB, and with more compile processes at
 once the machine ran out of memory and every build stalled past its
-time-out. With every lane running, a test or a proof takes several times
+time-out. Each build therefore runs Verilator and the C++ compile as two
+steps, because Verilator with `--binary` keeps the whole design in memory
+(up to 1.4 GB for the top level) while its compilers run. With every lane running, a test or a proof takes several times
 the wall time that it takes alone: a top-level test took 200 to 600 s, and
 `rand_stream`, the `spk_iq` unit test in the mutant lane and six bounded
 proofs ran past their 10-minute limits. CI therefore gives each test run
