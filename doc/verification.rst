@@ -1622,13 +1622,13 @@ nothing, fails the target. The exclusions are of three kinds:
      - Result
    * - design lines covered
      - 90%
-     - 99.9% (2,411 of 2,413)
+     - 99.2% (2,610 of 2,630)
    * - design branches covered
      - 90%
-     - 97.6% (9,328 of 9,553)
+     - 96.8% (11,231 of 11,606)
    * - cover points hit
-     - all 32, or a stated reason
-     - 31, and ``c_serial_over_trap`` is never hit, as its reason states
+     - all 36, or a stated reason
+     - 35, and ``c_serial_over_trap`` is never hit, as its reason states
    * - wall-clock time of ``make coverage``
      - (CI as a whole aims at 30 minutes)
      - not measured in one piece, because the top-level coverage build alone

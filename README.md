@@ -452,14 +452,14 @@ Each figure below names the make target that measured it.
 | bank-conflict stalls | under 1% of rename cycles | 0.502%, with ready sources of results up to 4 cycles old forwarded from the history | `make test TEST=rand_stream SEED=11` |
 | bank-conflict stalls with uniform register choice | for information | 1.470% | `make test TEST=rand_stream SEED=11` |
 | filtered writes | for information | 9.69% of writes with a destination | `make test TEST=rand_stream SEED=11` |
-| bank-conflict stalls, every slot reading one register | none | none in 20,039 cycles | `make test TEST=same_reg SEED=11` |
-| mispredict to first correct-path micro-op in RN1 | 2 cycles with 200 in flight | 2 cycles with 238 to 240 in flight | `make test TEST=mispredict_latency SEED=1` |
-| dependent single-cycle ALU micro-ops | consecutive cycles | 368 of 368 pairs one cycle apart (74 on the producer's port, 42 on the other port of its pair, 252 in the other queue) | `make test TEST=b2b_alu SEED=1` |
+| bank-conflict stalls, every slot reading one register | none | none in 20,051 cycles | `make test TEST=same_reg SEED=11` |
+| mispredict to first correct-path micro-op in RN1 | 2 cycles with 200 in flight | 2 cycles with 238 to 240 in flight for a branch with its own checkpoint. For a branch bound to an older checkpoint for want of a slot, 4 cycles with 216 to 238 in flight, missed (see Known issues) | `make test TEST=mispredict_latency SEED=1`, `make test TEST=mispredict_latency_bound SEED=1` |
+| dependent single-cycle ALU micro-ops | consecutive cycles | 368 of 368 pairs one cycle apart (96 on the producer's port, 35 on the other port of its pair, 237 in the other queue) | `make test TEST=b2b_alu SEED=1` |
 | FP-to-integer micro-op behind multiplies on I3 | wait no longer than the older multiplies plus 2 cycles (design review, finding 40) | 3 cycles behind 2 older multiplies in each of the 4 rounds, against a bound of 4. I3 presented 704 multiplies in 712 cycles (0.989 a cycle), against 704 in 735 (0.958) before the fairness hold | `make test TEST=pair_f2i SEED=1` |
 | load to use of a hitting load | dependent presented 3 cycles after the load | 300 of 300 pairs 3 cycles apart | `make test TEST=load_to_use SEED=1` |
-| cosim replay of `sw/bsearch.S` with random wrong paths | every instruction retired in log order, every operand as the log implies | 5,292 of 5,292 instructions in log order, 6,803 operands, 682 addresses and 86 store values checked against the log, 41,709 operands checked by the reference model, 27,214 wrong-path micro-ops squashed, fflags 01001 as in the log | `make test TEST=cosim PROG=sw/bsearch.S SEED=1` |
+| cosim replay of `sw/bsearch.S` with random wrong paths | every instruction retired in log order, every operand as the log implies | 5,292 of 5,292 instructions in log order, 6,814 operands, 683 addresses and 86 store values checked against the log, 41,334 operands checked by the reference model, 27,159 wrong-path micro-ops squashed, fflags 01001 as in the log | `make test TEST=cosim PROG=sw/bsearch.S SEED=1` |
 | formal proofs at 16 registers and 4 checkpoints | register conservation, filter safety and arbiter order proved | all pass: `fl_conserve` unbounded (k-induction at depth 2), `reg_conserve` and `filter_safe` bounded at 5 steps with full groups, 6 with groups of two and 6 with groups of at most three, `arb_order` bounded at 4 steps, every cover reached within those depths, among them three checkpoints taken in one group and a restore to one of them, and the cover tasks of `fl_conserve` reach three allocation vectors opened in one cycle and a restore to one of them; one property at a time with two tasks at once took 412 s, 439 s and 35 s on a loaded machine, and `fl_conserve` with its cover tasks 198 s in a later run. `room_equiv` proves the bank room count equal to its earlier form for the integer and FP files, in every state and for every input, in 325 s | `make formal PROP=reg_conserve` (and `filter_safe`, `fl_conserve`, `arb_order`, `room_equiv`) |
-| design lines and branches covered | 90% each, every cover point of the test plan hit | 99.2% of lines (2,470 of 2,490) and 96.5% of branches (10,630 of 11,016) after the 36 reasoned exclusions, 31 of 32 cover points hit (three checkpoints in one group among them) and the 32nd unreachable by design | `make coverage` |
+| design lines and branches covered | 90% each, every cover point of the test plan hit | 99.2% of lines (2,610 of 2,630) and 96.8% of branches (11,231 of 11,606) after the 33 reasoned exclusions, 35 of 36 cover points hit (a history hit, a divide withheld by divide-ready and an FP-to-integer micro-op served past a booking among them) and the 36th unreachable by design | `make coverage` |
 | mutants caught | 30, at most 2 waived | 32 rows, 31 killed and 1 waived as equivalent (m40), none survived unwaived. m33, waived before, is now killed by the directed cases of the `spk_iq` unit test that start in the first cycles after reset | `make mutants` |
 | three or more writes into a full write queue at the top level | the queue of one bank reaches 8 entries with three or more writes | 8 separate bursts filled a write queue to 8, 40 cycles of three or more writes to one bank, every result written in order | `make test TEST=wq_full_burst SEED=1` |
 | `spk_prf_bank` layout | routed, no DRC, no negative slack | every net routed, 0 router DRC, setup +592.3 ps and hold +63.9 ps at the slow corner, setup +1176.9 ps and hold +33.1 ps at the fast corner, 23,865 cells after synthesis and 59,793 instances after placement | `make pnr UNIT=spk_prf_bank`, on the bank without the room count, which now sits in `spk_prf_room` |
