@@ -311,6 +311,19 @@ module tb_spk_recover;
     end
   endfunction
 
+  // Aim a request at its bound slot, or at the ROB head when that is the committed slot
+  function automatic void restore_bound(ref cand_t cand, input int slot, input longint head);
+    cand.slot = slot;
+    if (slot == committed_slot) begin
+      cand.key = -1;
+      cand.flush_seq = head;
+      cand.retire_map = m_precise;
+    end else begin
+      cand.key = slot_seq[slot];
+      cand.flush_seq = slot_seq[slot] + 1;
+    end
+  endfunction
+
   // Choose the expected restore from the spec: oldest restore point, then oldest micro-op, then
   // kind. A serializing retire and an interrupt come before every micro-op in flight.
   function automatic cand_t expect_restore();
@@ -392,15 +405,7 @@ module tb_spk_recover;
       end else begin
         cand.kind = RK_REPLAY;
         cand.prio = P_REPLAY;
-        cand.slot = rob_q[index].bound;
-        if (cand.slot == committed_slot) begin
-          cand.key = -1;
-          cand.flush_seq = head;
-          cand.retire_map = m_precise;
-        end else begin
-          cand.key = slot_seq[cand.slot];
-          cand.flush_seq = slot_seq[cand.slot] + 1;
-        end
+        restore_bound(cand, rob_q[index].bound, head);
       end
       offer(best, cand);
     end
@@ -420,17 +425,9 @@ module tb_spk_recover;
           cand.flush_seq = m_resolve[b].seq + 1;
         end else begin
           cand.kind = RK_BOUND;
-          cand.slot = rob_q[index].bound;
           cand.branch_seq = m_resolve[b].seq;
           cand.branch_ftag = m_resolve[b].ftag;
-          if (cand.slot == committed_slot) begin
-            cand.key = -1;
-            cand.flush_seq = head;
-            cand.retire_map = m_precise;
-          end else begin
-            cand.key = slot_seq[cand.slot];
-            cand.flush_seq = slot_seq[cand.slot] + 1;
-          end
+          restore_bound(cand, rob_q[index].bound, head);
         end
         offer(best, cand);
       end
