@@ -274,6 +274,7 @@ module spk_dispatch
       iq_uop_ds[s].ctl.sq = uop_ds[s].sq;
       iq_uop_ds[s].ctl.bound = uop_ds[s].uclass inside {UC_BRANCH, UC_JALR} &&
           !uop_ds[s].ckpt_valid;
+      iq_uop_ds[s].ctl.bound_pt = iq_uop_ds[s].ctl.bound ? uop_ds[s].bound_pt : '0;
       for (int i = 0; i < NUM_SRC; i++) begin
         if (uop_ds[s].src[i].zero || uop_ds[s].src[i].tag.rclass == RC_NONE) begin
           iq_uop_ds[s].opnd[i] = '0;

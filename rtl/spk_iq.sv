@@ -477,6 +477,9 @@ module spk_iq
   always_comb begin
     for (int i = 0; i < ENTRIES; i++) begin
       merged_uop_is[i].ctl = entry_info_q[i];
+
+      // Keep the restore point of a bound branch in the branch queue only
+      if (QUEUE != Q_IA) merged_uop_is[i].ctl.bound_pt = '0;
       for (int s = 0; s < NUM_SRC; s++) begin
         merged_uop_is[i].opnd[s].tag = src_tag_q[i][s];
         merged_uop_is[i].opnd[s].ready = src_ready_q[i][s];

@@ -217,6 +217,18 @@ package spk_pkg;
     logic  ready;
   } ren_src_t;
 
+  // Restore point of a branch bound to an older checkpoint: the position of that
+  // checkpoint (the ROB index of the micro-op that took it, or the committed
+  // checkpoint) and its restart point. Decode restarts after the micro-op with
+  // fetch tag ftag, or at it when at is set (a committed checkpoint written by
+  // reset, a trap, an interrupt or a retirement-map restore).
+  typedef struct packed {
+    logic committed;
+    rob_id_t rob;
+    logic at;
+    logic [FTAG_W-1:0] ftag;
+  } bound_pt_t;
+
   // Renamed micro-op, carried from RN1 to DS with the same slot position in every stage
   typedef struct packed {
     logic valid;
@@ -233,6 +245,7 @@ package spk_pkg;
     logic ckpt_valid;
     logic [CKPT_W-1:0] ckpt;
     logic [CKPT_W-1:0] bound;
+    bound_pt_t bound_pt;
     rob_id_t rob;
     logic [LQ_W-1:0] lq;
     logic [SQ_W-1:0] sq;
@@ -263,6 +276,7 @@ package spk_pkg;
     logic [LQ_W-1:0] lq;
     logic [SQ_W-1:0] sq;
     logic bound;
+    bound_pt_t bound_pt;
   } uop_ctl_t;
 
   // Issue-queue entry and PL-stage micro-op
@@ -305,6 +319,8 @@ package spk_pkg;
     rob_id_t rob;
     logic [FTAG_W-1:0] ftag;
     logic mispredict;
+    logic bound;
+    bound_pt_t bound_pt;
   } resolve_t;
 
   typedef struct packed {
@@ -444,6 +460,7 @@ package spk_pkg;
     logic [CAUSE_W-1:0] cause;
     logic [FTAG_W-1:0] ftag;
     logic at_head;
+    logic replay;
   } rob_exc_t;
 
   // Retire slot and checkpoint commit

@@ -36,6 +36,7 @@ module spk_recover
     // Restore and redirect
     output restore_t rcv_all_restore_rs,
     output logic     rcv_all_precise_rt,
+    output violation_t rcv_rob_mark_rs,
     output flush_t   rcv_fe_flush_rs,
     output trap_t    rcv_fe_trap_rs,
     output logic     rcv_lsu_precise_rt,
@@ -454,5 +455,8 @@ module spk_recover
   end
 
   assign rcv_fe_trap_rs = trap_rs;
+
+  // Mark of a precise-mode violation in the ROB
+  assign rcv_rob_mark_rs = '0;
 
 endmodule

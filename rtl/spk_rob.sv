@@ -45,6 +45,7 @@ module spk_rob
     output logic     [          FTAG_W-1:0]             rob_rcv_head_ftag_rt,
     output logic                                        rob_rcv_empty_rt,
     input  logic                                        rcv_all_precise_rt,
+    input  violation_t                                  rcv_rob_mark_rs,
     input  restore_t                                    rcv_all_restore_rs
 );
 
@@ -680,6 +681,7 @@ module spk_rob
     exc_next.cause = cause_view[scan_place.row][scan_place.bank];
     exc_next.ftag = payload_view[scan_place.row][scan_place.bank].ftag;
     exc_next.at_head = (scan_q == head_q);
+    exc_next.replay = 1'b0;
     exc_next.valid = (scan_avail != '0) && scan_exc[0] && !restore && !serial_hold_q &&
         !serial_ret && (rcv_all_precise_rt ? (scan_q == head_q) : (limit_q == head_q));
   end

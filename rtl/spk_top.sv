@@ -139,6 +139,7 @@ module spk_top
   logic         [NUM_BRANCH_PORTS:0][         CKPT_W-1:0]           rob_rcv_slot_rs;
   rob_id_t      [     MAX_SLOTS-1:0]                                rob_rcv_slot_rob_rs;
   rob_exc_t                                                         rob_rcv_exc_rt;
+  violation_t                                                       rcv_rob_mark_rs;
   logic                                                             rob_rcv_serial_rt;
   logic         [        CKPT_W-1:0]                                rob_rcv_serial_slot_rt;
   rob_id_t                                                          rob_rcv_serial_rob_rt;
@@ -483,6 +484,7 @@ module spk_top
       .rob_rcv_head_ftag_rt   (rob_rcv_head_ftag_rt),
       .rob_rcv_empty_rt       (rob_rcv_empty_rt),
       .rcv_all_precise_rt     (rcv_all_precise_rt),
+      .rcv_rob_mark_rs        (rcv_rob_mark_rs),
       .rcv_all_restore_rs     (rcv_all_restore_rs)
   );
 
@@ -515,6 +517,7 @@ module spk_top
       .dsp_rcv_sq_tail_rs     (dsp_rcv_sq_tail_rs),
       .rcv_all_restore_rs     (rcv_all_restore_rs),
       .rcv_all_precise_rt     (rcv_all_precise_rt),
+      .rcv_rob_mark_rs        (rcv_rob_mark_rs),
       .rcv_fe_flush_rs        (spk_fe_flush_rs),
       .rcv_fe_trap_rs         (spk_fe_trap_rs),
       .rcv_lsu_precise_rt     (spk_lsu_precise_rt),

@@ -576,7 +576,8 @@ class spk_tb_exec;
     if (resolve_now[p] != null) begin
       spk_tb_uop b;
       b = resolve_now[p];
-      res[p] = '{valid: 1'b1, rob: b.rob, ftag: FTAG_W'(b.ftag), mispredict: b.mispredict};
+      res[p] = '{valid: 1'b1, rob: b.rob, ftag: FTAG_W'(b.ftag), mispredict: b.mispredict,
+                bound: 1'b0, bound_pt: '0};
       b.resolved = 1'b1;
       b.resolve_cycle = cycle;
       resolutions++;
