@@ -811,7 +811,7 @@ module tb_spk_recover;
     void'(alloc(K_OTHER));
     fault = alloc(K_OTHER);
     void'(alloc(K_BRANCH));
-    ev_exc = '{valid: 1'b1, rob: id_of(fault), cause: 6'd5, ftag: 40'h12345, at_head: 1'b0};
+    ev_exc = '{valid: 1'b1, rob: id_of(fault), cause: 6'd5, ftag: 40'h12345, at_head: 1'b0, replay: 1'b0};
     step_expect("exception", 1'b1, RK_EXCEPTION, committed_slot);
     step();
     if (!rcv_all_precise_rt || !rcv_lsu_precise_rt) fail("precise mode not entered");
@@ -823,10 +823,10 @@ module tb_spk_recover;
     step();
     ev_retire = 1;
     step(1'b1);
-    ev_exc = '{valid: 1'b1, rob: id_of(fault), cause: 6'd13, ftag: 40'hABCDE, at_head: 1'b0};
+    ev_exc = '{valid: 1'b1, rob: id_of(fault), cause: 6'd13, ftag: 40'hABCDE, at_head: 1'b0, replay: 1'b0};
     step_expect("exception not at head", 1'b0);
     ftag   = 40'hABCDE;
-    ev_exc = '{valid: 1'b1, rob: id_of(fault), cause: 6'd13, ftag: ftag, at_head: 1'b1};
+    ev_exc = '{valid: 1'b1, rob: id_of(fault), cause: 6'd13, ftag: ftag, at_head: 1'b1, replay: 1'b0};
     step_expect("trap", 1'b1, RK_TRAP);
     if (!rcv_all_restore_rs.retire_map) fail("trap must restore the retirement map");
     step();
@@ -839,7 +839,7 @@ module tb_spk_recover;
     fault = alloc(K_OTHER);
     void'(alloc(K_BRANCH));
     void'(alloc(K_OTHER));
-    ev_exc = '{valid: 1'b1, rob: id_of(fault), cause: 6'd2, ftag: 40'h1, at_head: 1'b0};
+    ev_exc = '{valid: 1'b1, rob: id_of(fault), cause: 6'd2, ftag: 40'h1, at_head: 1'b0, replay: 1'b0};
     step_expect("second exception", 1'b1, RK_EXCEPTION);
     void'(alloc(K_OTHER));
     void'(alloc(K_BRANCH));
@@ -961,7 +961,7 @@ module tb_spk_recover;
     empty_rob(4);
     void'(alloc(K_OTHER));
     fault = alloc(K_OTHER);
-    ev_exc = '{valid: 1'b1, rob: id_of(fault), cause: 6'd7, ftag: 40'h777, at_head: 1'b0};
+    ev_exc = '{valid: 1'b1, rob: id_of(fault), cause: 6'd7, ftag: 40'h777, at_head: 1'b0, replay: 1'b0};
     step_expect("exception for precise mode", 1'b1, RK_EXCEPTION);
     step();
     if (!rcv_all_precise_rt) fail("precise mode not entered");
@@ -983,7 +983,7 @@ module tb_spk_recover;
     // Leave precise mode through a trap at the head
     empty_rob(2);
     fault = alloc(K_OTHER);
-    ev_exc = '{valid: 1'b1, rob: id_of(fault), cause: 6'd3, ftag: 40'h3, at_head: 1'b1};
+    ev_exc = '{valid: 1'b1, rob: id_of(fault), cause: 6'd3, ftag: 40'h3, at_head: 1'b1, replay: 1'b0};
     step_expect("trap", 1'b1, RK_TRAP);
     settle(2);
     if (rcv_all_precise_rt) fail("precise mode not left");
@@ -1003,7 +1003,7 @@ module tb_spk_recover;
     fault = alloc(K_OTHER);
     ev_resolve[0] = resolution(bound, 1'b1);
     step();
-    ev_exc = '{valid: 1'b1, rob: id_of(fault), cause: 6'd4, ftag: 40'h44, at_head: 1'b0};
+    ev_exc = '{valid: 1'b1, rob: id_of(fault), cause: 6'd4, ftag: 40'h44, at_head: 1'b0, replay: 1'b0};
     step_expect("older bound branch", 1'b1, RK_BOUND, committed_slot);
     if (rcv_all_precise_rt) fail("precise mode entered for a squashed exception");
     settle(2);
@@ -1015,13 +1015,13 @@ module tb_spk_recover;
     bound = alloc(K_BOUND);
     ev_resolve[1] = resolution(bound, 1'b1);
     step();
-    ev_exc = '{valid: 1'b1, rob: id_of(fault), cause: 6'd4, ftag: 40'h45, at_head: 1'b0};
+    ev_exc = '{valid: 1'b1, rob: id_of(fault), cause: 6'd4, ftag: 40'h45, at_head: 1'b0, replay: 1'b0};
     step_expect("older exception", 1'b1, RK_EXCEPTION, committed_slot);
     step();
     if (!rcv_all_precise_rt) fail("precise mode not entered");
     empty_rob(2);
     fault = alloc(K_OTHER);
-    ev_exc = '{valid: 1'b1, rob: id_of(fault), cause: 6'd3, ftag: 40'h3, at_head: 1'b1};
+    ev_exc = '{valid: 1'b1, rob: id_of(fault), cause: 6'd3, ftag: 40'h3, at_head: 1'b1, replay: 1'b0};
     step_expect("trap after exception", 1'b1, RK_TRAP);
     settle(2);
 
@@ -1032,12 +1032,12 @@ module tb_spk_recover;
     fault = alloc(K_OTHER);
     ev_resolve[0] = resolution(bound, 1'b1);
     step();
-    ev_exc = '{valid: 1'b1, rob: id_of(fault), cause: 6'd4, ftag: 40'h46, at_head: 1'b0};
+    ev_exc = '{valid: 1'b1, rob: id_of(fault), cause: 6'd4, ftag: 40'h46, at_head: 1'b0, replay: 1'b0};
     step_expect("live bound branch", 1'b1, RK_EXCEPTION, committed_slot);
     step();
     empty_rob(2);
     fault = alloc(K_OTHER);
-    ev_exc = '{valid: 1'b1, rob: id_of(fault), cause: 6'd3, ftag: 40'h3, at_head: 1'b1};
+    ev_exc = '{valid: 1'b1, rob: id_of(fault), cause: 6'd3, ftag: 40'h3, at_head: 1'b1, replay: 1'b0};
     step_expect("trap after exception", 1'b1, RK_TRAP);
     settle(2);
 
@@ -1047,7 +1047,7 @@ module tb_spk_recover;
     fault = alloc(K_OTHER);
     ev_violation = '{valid: 1'b1, rob: id_of(load), precise: 1'b0};
     step();
-    ev_exc = '{valid: 1'b1, rob: id_of(fault), cause: 6'd4, ftag: 40'h47, at_head: 1'b0};
+    ev_exc = '{valid: 1'b1, rob: id_of(fault), cause: 6'd4, ftag: 40'h47, at_head: 1'b0, replay: 1'b0};
     step_expect("older committed replay", 1'b1, RK_REPLAY, committed_slot);
     settle(2);
   endtask
@@ -1101,7 +1101,8 @@ module tb_spk_recover;
               rob: id_of(rob_q[index].seq),
               cause: CAUSE_W'($urandom()),
               ftag: {$urandom(), $urandom()},
-              at_head: index == 0
+              at_head: index == 0,
+              replay: 1'b0
           };
         end
         if (rob_q[0].kind == K_SYS && !m_inflight && $urandom_range(0, 99) < 30) begin

@@ -691,6 +691,7 @@ module tb_spk_rob;
       exc_expect_value.cause = model.rob[exc_now].cause;
       exc_expect_value.ftag = model.rob[exc_now].uop.ftag;
       exc_expect_value.at_head = (exc_now == 0);
+      exc_expect_value.replay = 1'b0;
     end
     close_wanted_prev = model.close_wanted(cycle) && !close_now && !restore_now && count == 0;
 
