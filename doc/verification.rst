@@ -2480,7 +2480,10 @@ Mutation testing
 pointer or count signals. Each line's fault is one of: flipped comparison,
 inverted condition, off-by-one constant, dropped enable, swapped ``&`` and
 ``|`` operands, and stuck-at on a control bit. Each row names the test that
-must catch it, the unit's own testbench or a top-level test.
+must catch it, the unit's own testbench or a top-level test. After a change,
+``scripts/draw_mutants.py --since <commit> --count N`` draws the new rows
+from the lines added or changed since that commit only, so the new logic
+gets its own faults.
 
 ``make mutants`` runs the rows of every unit listed in
 ``dv/mutants/units_passing.txt``. It first checks that each named test passes

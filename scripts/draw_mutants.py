@@ -186,9 +186,21 @@ def owner_test(path):
     return "top:redirect_storm" if unit == "spk_recover" else "top:rand_stream"
 
 
+def changed_lines(path, commit):
+    """Line numbers of path that were added or changed since commit."""
+    diff = subprocess.run(["git", "diff", "-U0", commit, "--", path], capture_output=True,
+                          text=True, check=True).stdout
+    lines = set()
+    for match in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", diff, re.MULTILINE):
+        start, length = int(match.group(1)), int(match.group(2) or "1")
+        lines.update(range(start, start + length))
+    return lines
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--count", type=int, default=30, help="rows to add")
+    parser.add_argument("--since", help="draw only from lines changed since this commit")
     parser.add_argument("files", nargs="*", help="RTL files (default: the units in rtl/spk.f)")
     args = parser.parse_args()
 
@@ -212,8 +224,9 @@ def main():
     pool = {"control": [], "other": []}
     faults = {}
     for path in files:
+        recent = changed_lines(path, args.since) if args.since else None
         for number, text, in_ff, control in candidates(path):
-            if (path, text) in taken:
+            if (path, text) in taken or (recent is not None and number not in recent):
                 continue
             digest = int(hashlib.sha256(f"{seed}:{path}:{number}".encode()).hexdigest(), 16)
             for step in range(len(OPERATORS)):
