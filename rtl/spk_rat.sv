@@ -44,10 +44,8 @@ module spk_rat
     // Rename stall reason for the event counters
     output perf_stall_t rat_perf_stall_rn2,
 
-    // Restore (kind and flush_rob are for other units)
-    /* verilator lint_off UNUSEDSIGNAL */
+    // Restore
     input restore_t rcv_all_restore_rs
-    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   localparam int LREGS = CFG.lregs;
@@ -75,6 +73,19 @@ module spk_rat
   // Distance from an older slot to a younger one along the ring
   function automatic slot_t slot_dist(slot_t older, slot_t younger);
     return (younger >= older) ? younger - older : younger + slot_t'(SLOTS) - older;
+  endfunction
+
+  // ROB index one entry older
+  function automatic rob_id_t rob_prev(rob_id_t id);
+    rob_id_t result;
+    if (id.idx == '0) begin
+      result.idx  = ROB_W'(CFG.rob_entries - 1);
+      result.wrap = ~id.wrap;
+    end else begin
+      result.idx  = id.idx - 1'b1;
+      result.wrap = id.wrap;
+    end
+    return result;
   endfunction
 
   function automatic logic [LIDX_W-1:0] lidx(logic [LREG_W-1:0] idx);
@@ -132,6 +143,15 @@ module spk_rat
   slot_t                                                rat_tail_q;
   slot_t                                                rat_free_q;
   region_t                                              rat_region_q;
+
+  // Restart points
+  rob_id_t                                              rat_rob_tail_q;
+  logic         [            FTAG_W-1:0]                rat_last_ftag_q;
+  rob_id_t                                              rat_young_rob_q;
+  logic         [            FTAG_W-1:0]                rat_young_ftag_q;
+  logic                                                 rat_committed_wait_q;
+  logic                                                 rat_committed_at_q;
+  logic         [            FTAG_W-1:0]                rat_committed_ftag_q;
 
   // RN1 decode
   logic         [         DEC_WIDTH-1:0]                head_valid_rn1;
@@ -194,6 +214,24 @@ module spk_rat
   logic         [MAX_CKPT_PER_GROUP-1:0]                ckpt_write_rn2;
   slot_t        [MAX_CKPT_PER_GROUP-1:0]                ckpt_write_slot_rn2;
   maps_t        [MAX_CKPT_PER_GROUP-1:0]                ckpt_write_maps_rn2;
+  rob_id_t      [MAX_CKPT_PER_GROUP-1:0]                ckpt_write_rob_rn2;
+  logic         [MAX_CKPT_PER_GROUP-1:0][   FTAG_W-1:0] ckpt_write_ftag_rn2;
+
+  // RN2 restart points
+  rob_id_t      [         DEC_WIDTH-1:0]                group_rob_rn2;
+  logic         [           COUNT_W-1:0]                group_count_rn2;
+  rob_id_t      [MAX_CKPT_PER_GROUP-1:0]                rob_ckpt_rn2;
+  logic         [MAX_CKPT_PER_GROUP-1:0][   FTAG_W-1:0] ftag_ckpt_rn2;
+  logic         [            FTAG_W-1:0]                ftag_last_rn2;
+  rob_id_t                                              close_rob_rn2;
+  logic                                                 committed_at_rn2;
+  logic         [            FTAG_W-1:0]                committed_ftag_rn2;
+  logic                                                 base_committed_rn2;
+  bound_pt_t    [         DEC_WIDTH-1:0]                bound_pt_rn2;
+  rob_id_t                                              restore_rob_rs;
+  logic         [            FTAG_W-1:0]                restore_ftag_rs;
+  logic                                                 committed_rewrite_rs;
+  logic         [            FTAG_W-1:0]                commit_ftag_rt;
 
   // Retire
   maps_t                                                retire_next_rt;
@@ -560,6 +598,8 @@ module spk_rat
     seen = '0;
     has_ckpt_rn2 = '0;
     slot_ckpt_rn2 = '0;
+    rob_ckpt_rn2 = '0;
+    ftag_ckpt_rn2 = '0;
     for (int s = 0; s < DEC_WIDTH; s++) begin
       group_ckpt_rn2[s] = rat_group_q[s].valid && rat_group_q[s].ckpt_valid;
       for (int k = 0; k < MAX_CKPT_PER_GROUP; k++) begin
@@ -567,6 +607,8 @@ module spk_rat
         if (group_ckpt_rn2[s] && seen == ckpt_count_t'(k)) begin
           has_ckpt_rn2[k]  = 1'b1;
           slot_ckpt_rn2[k] = rat_group_q[s].ckpt;
+          rob_ckpt_rn2[k]  = group_rob_rn2[s];
+          ftag_ckpt_rn2[k] = rat_group_q[s].ftag;
         end
       end
       seen += ckpt_count_t'(group_ckpt_rn2[s]);
@@ -582,21 +624,29 @@ module spk_rat
   assign maps_group_rn2 = maps_apply(rat_spec_q, rat_group_q, '1);
 
   // Port 0 also takes the idle close and the retirement-map copy into the
-  // committed slot, which never meet a group firing in the same cycle
+  // committed slot, which never meet a group firing in the same cycle. The
+  // copy leaves the slot's restart point stale, because the committed restart
+  // point is held apart.
   always_comb begin
     for (int k = 0; k < MAX_CKPT_PER_GROUP; k++) begin
       ckpt_write_rn2[k]      = fire_rn2 && has_ckpt_rn2[k];
       ckpt_write_slot_rn2[k] = slot_ckpt_rn2[k];
       ckpt_write_maps_rn2[k] = maps_ckpt_rn2[k];
+      ckpt_write_rob_rn2[k]  = rob_ckpt_rn2[k];
+      ckpt_write_ftag_rn2[k] = ftag_ckpt_rn2[k];
     end
     if (restore_rs && rcv_all_restore_rs.retire_map) begin
       ckpt_write_rn2[0]      = 1'b1;
       ckpt_write_slot_rn2[0] = committed_next_rt;
       ckpt_write_maps_rn2[0] = retire_next_rt;
+      ckpt_write_rob_rn2[0]  = '0;
+      ckpt_write_ftag_rn2[0] = '0;
     end else if (!restore_rs && rat_close_q.valid) begin
       ckpt_write_rn2[0]      = 1'b1;
       ckpt_write_slot_rn2[0] = rat_close_q.slot;
       ckpt_write_maps_rn2[0] = rat_spec_q;
+      ckpt_write_rob_rn2[0]  = close_rob_rn2;
+      ckpt_write_ftag_rn2[0] = rat_last_ftag_q;
     end
   end
 
@@ -610,9 +660,57 @@ module spk_rat
       .rat_ckpt_write_rn2     (ckpt_write_rn2),
       .rat_ckpt_write_slot_rn2(ckpt_write_slot_rn2),
       .rat_ckpt_write_maps_rn2(ckpt_write_maps_rn2),
+      .rat_ckpt_write_rob_rn2 (ckpt_write_rob_rn2),
+      .rat_ckpt_write_ftag_rn2(ckpt_write_ftag_rn2),
       .rcv_ckpt_slot_rs       (rcv_all_restore_rs.slot),
-      .ckpt_rat_maps_rs       (maps_ckpt_rs)
+      .ckpt_rat_maps_rs       (maps_ckpt_rs),
+      .ckpt_rat_rob_rs        (restore_rob_rs),
+      .ckpt_rat_ftag_rs       (restore_ftag_rs),
+      .rat_ckpt_commit_slot_rt(committed_next_rt),
+      .ckpt_rat_commit_ftag_rt(commit_ftag_rt)
   );
+
+  // RN2 restart points
+
+  // Number the group from the ROB tail as the ROB does
+  always_comb begin
+    group_count_rn2 = '0;
+    ftag_last_rn2   = rat_last_ftag_q;
+    for (int s = 0; s < DEC_WIDTH; s++) begin
+      group_rob_rn2[s] = rob_add(rat_rob_tail_q, s, CFG.rob_entries);
+      group_count_rn2 += COUNT_W'(rat_group_q[s].valid);
+      if (rat_group_q[s].valid) ftag_last_rn2 = rat_group_q[s].ftag;
+    end
+  end
+
+  // The idle close lands on the youngest micro-op in the ROB
+  assign close_rob_rn2 = rob_prev(rat_rob_tail_q);
+
+  // Until the first group after a reset, trap, interrupt or retirement-map
+  // restore fires, the committed checkpoint restarts at that group's first
+  // micro-op, so the group itself reads it from slot 0
+  assign committed_at_rn2   = rat_committed_wait_q || rat_committed_at_q;
+  assign committed_ftag_rn2 = rat_committed_wait_q ? rat_group_q[0].ftag : rat_committed_ftag_q;
+
+  // A slot with no older checkpoint in its group binds where slot 0 does
+  assign base_committed_rn2 = rat_group_q[0].bound == rat_committed_q;
+
+  // Name the bound checkpoint's restart point, the youngest older taker of
+  // the group first
+  always_comb begin
+    bound_pt_t point;
+    if (base_committed_rn2) begin
+      point = '{committed: 1'b1, rob: '0, at: committed_at_rn2, ftag: committed_ftag_rn2};
+    end else begin
+      point = '{committed: 1'b0, rob: rat_young_rob_q, at: 1'b0, ftag: rat_young_ftag_q};
+    end
+    for (int s = 0; s < DEC_WIDTH; s++) begin
+      bound_pt_rn2[s] = rat_group_q[s].valid ? point : '0;
+      if (group_ckpt_rn2[s]) begin
+        point = '{committed: 1'b0, rob: group_rob_rn2[s], at: 1'b0, ftag: rat_group_q[s].ftag};
+      end
+    end
+  end
 
   // Retire and commit
 
@@ -748,6 +846,73 @@ module spk_rat
     end
   end
 
+  // Restart points
+
+  // Follow the ROB tail, which takes the fired group and returns to the
+  // restore point
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rat_rob_tail_q <= '0;
+    end else if (restore_rs) begin
+      rat_rob_tail_q <= rcv_all_restore_rs.flush_rob;
+    end else if (fire_rn2) begin
+      rat_rob_tail_q <= rob_add(rat_rob_tail_q, int'(group_count_rn2), CFG.rob_entries);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rat_last_ftag_q <= '0;
+    end else if (fire_rn2) begin
+      rat_last_ftag_q <= ftag_last_rn2;
+    end
+  end
+
+  // Youngest checkpoint up to the RN2 group
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rat_young_rob_q  <= '0;
+      rat_young_ftag_q <= '0;
+    end else if (restore_rs) begin
+      rat_young_rob_q  <= restore_rob_rs;
+      rat_young_ftag_q <= restore_ftag_rs;
+    end else if (fire_rn2 && has_ckpt_rn2 != '0) begin
+      for (int k = 0; k < MAX_CKPT_PER_GROUP; k++) begin
+        if (has_ckpt_rn2[k]) begin
+          rat_young_rob_q  <= rob_ckpt_rn2[k];
+          rat_young_ftag_q <= ftag_ckpt_rn2[k];
+        end
+      end
+    end else if (rat_close_q.valid) begin
+      rat_young_rob_q  <= close_rob_rn2;
+      rat_young_ftag_q <= rat_last_ftag_q;
+    end
+  end
+
+  // Committed restart point: rewritten with the committed checkpoint, and
+  // learned from the next group after a restart from the trap handler or the
+  // retirement map
+  assign committed_rewrite_rs = restore_rs && (rcv_all_restore_rs.retire_map ||
+      rcv_all_restore_rs.kind inside {RK_TRAP, RK_INTERRUPT});
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rat_committed_wait_q <= 1'b1;
+      rat_committed_at_q   <= 1'b1;
+      rat_committed_ftag_q <= '0;
+    end else if (committed_rewrite_rs) begin
+      rat_committed_wait_q <= 1'b1;
+    end else if (commit_count_rt != '0) begin
+      rat_committed_wait_q <= 1'b0;
+      rat_committed_at_q   <= 1'b0;
+      rat_committed_ftag_q <= commit_ftag_rt;
+    end else if (rat_committed_wait_q && fire_rn2) begin
+      rat_committed_wait_q <= 1'b0;
+      rat_committed_at_q   <= 1'b1;
+      rat_committed_ftag_q <= rat_group_q[0].ftag;
+    end
+  end
+
   // RN2 group
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -761,7 +926,10 @@ module spk_rat
     end
   end
 
-  assign rat_all_group_rn2 = rat_group_q;
+  always_comb begin
+    rat_all_group_rn2 = rat_group_q;
+    for (int s = 0; s < DEC_WIDTH; s++) rat_all_group_rn2[s].bound_pt = bound_pt_rn2[s];
+  end
   assign rat_rob_close_rn2 = rat_close_q;
 
   // Rename stall reason

@@ -17,10 +17,18 @@ module spk_rat_ckpt
     /* verilator lint_off UNUSEDSIGNAL */
     input logic [WRITES-1:0][1:0][LREGS-1:0][PREG_W-1:0] rat_ckpt_write_maps_rn2,
     /* verilator lint_on UNUSEDSIGNAL */
+    input rob_id_t [WRITES-1:0] rat_ckpt_write_rob_rn2,
+    input logic [WRITES-1:0][FTAG_W-1:0] rat_ckpt_write_ftag_rn2,
 
     // Restore read
-    input  logic [CKPT_W-1:0]                        rcv_ckpt_slot_rs,
-    output logic [       1:0][LREGS-1:0][PREG_W-1:0] ckpt_rat_maps_rs
+    input  logic    [CKPT_W-1:0]                        rcv_ckpt_slot_rs,
+    output logic    [       1:0][LREGS-1:0][PREG_W-1:0] ckpt_rat_maps_rs,
+    output rob_id_t                                     ckpt_rat_rob_rs,
+    output logic    [FTAG_W-1:0]                        ckpt_rat_ftag_rs,
+
+    // Commit read
+    input  logic [CKPT_W-1:0] rat_ckpt_commit_slot_rt,
+    output logic [FTAG_W-1:0] ckpt_rat_commit_ftag_rt
 );
 
   localparam int CLASSES = 2;
@@ -28,8 +36,10 @@ module spk_rat_ckpt
 
   typedef logic [ENTRIES-1:0][PREG_W-1:0] maps_t;
 
-  maps_t [WRITES-1:0] write_maps;
-  logic  [PREG_W-1:0] ckpt_read_rs[SLOTS][ENTRIES];
+  maps_t   [WRITES-1:0] write_maps;
+  logic    [PREG_W-1:0] ckpt_read_rs     [SLOTS][ENTRIES];
+  rob_id_t              point_rob        [SLOTS];
+  logic    [FTAG_W-1:0] point_ftag       [SLOTS];
 
   assign write_maps = rat_ckpt_write_maps_rn2;
 
@@ -44,6 +54,31 @@ module spk_rat_ckpt
     end
 
     assign ckpt_read_rs[slot][0] = '0;
+
+    // Keep the restart point of the micro-op that took the slot
+    rob_id_t           point_rob_q;
+    logic [FTAG_W-1:0] point_ftag_q;
+    rob_id_t           point_rob_next;
+    logic [FTAG_W-1:0] point_ftag_next;
+
+    always_comb begin
+      point_rob_next  = '0;
+      point_ftag_next = '0;
+      for (int w = 0; w < WRITES; w++) begin
+        point_rob_next  |= rat_ckpt_write_rob_rn2[w] & {$bits(rob_id_t){slot_write[w]}};
+        point_ftag_next |= rat_ckpt_write_ftag_rn2[w] & {FTAG_W{slot_write[w]}};
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (|slot_write) begin
+        point_rob_q  <= point_rob_next;
+        point_ftag_q <= point_ftag_next;
+      end
+    end
+
+    assign point_rob[slot]  = point_rob_q;
+    assign point_ftag[slot] = point_ftag_q;
 
     for (genvar entry = 1; entry < ENTRIES; entry++) begin : g_entry
       logic [PREG_W-1:0] entry_q;
@@ -88,5 +123,10 @@ module spk_rat_ckpt
     end
     ckpt_rat_maps_rs = read_maps;
   end
+
+  // Read the restart points of the restored and the committed slot
+  assign ckpt_rat_rob_rs = point_rob[rcv_ckpt_slot_rs];
+  assign ckpt_rat_ftag_rs = point_ftag[rcv_ckpt_slot_rs];
+  assign ckpt_rat_commit_ftag_rt = point_ftag[rat_ckpt_commit_slot_rt];
 
 endmodule

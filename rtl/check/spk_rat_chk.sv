@@ -50,6 +50,8 @@ module spk_rat_chk
   logic                 bound_nearest;
   logic                 branch_bind;
   logic                 sys_alone;
+  logic                 point_ok;
+  logic                 branch_live;
 
   // Walk the taken group in slot order to check its allocations and UC_SYS regions
   always_comb begin
@@ -86,6 +88,32 @@ module spk_rat_chk
     end
     rn2_busy = 1'b0;
     for (int s = 0; s < DEC_WIDTH; s++) rn2_busy |= rat_all_group_rn2[s].valid;
+  end
+
+  // Compare each RN2 restart point with the slot it names
+  always_comb begin
+    int taker;
+    taker = -1;
+    point_ok = 1'b1;
+    branch_live = 1'b1;
+    for (int s = 0; s < DEC_WIDTH; s++) begin
+      bound_pt_t point;
+      point = rat_all_group_rn2[s].bound_pt;
+      if (rat_all_group_rn2[s].valid && taker >= 0) begin
+        point_ok &= rat_all_group_rn2[s].bound == rat_all_group_rn2[taker].ckpt &&
+            !point.committed && !point.at && point.ftag == rat_all_group_rn2[taker].ftag;
+      end else if (rat_all_group_rn2[s].valid) begin
+        point_ok &= point.committed == (rat_all_group_rn2[s].bound == rat_committed_q);
+        point_ok &= point.committed || !point.at;
+      end else begin
+        point_ok &= point == '0;
+      end
+      if (rat_all_group_rn2[s].valid && rat_all_group_rn2[s].uclass inside {UC_BRANCH, UC_JALR} &&
+          !rat_all_group_rn2[s].ckpt_valid) begin
+        branch_live &= !point.committed;
+      end
+      if (rn2_ckpt[s]) taker = s;
+    end
   end
 
   // Take is a prefix and never happens in a restore cycle
@@ -177,6 +205,16 @@ module spk_rat_chk
 
   a_sys_alone :
   assert property (@(posedge clk) disable iff (!rst_n) sys_alone);
+
+  // The restart point names the bound slot, the committed one only by the mark
+  a_bound_point :
+  assert property (@(posedge clk) disable iff (!rst_n) point_ok);
+
+  // A branch goes without a checkpoint only when the slots ahead of it in its group
+  // took the room, or when no slot is free, and then the youngest slot is live. It
+  // therefore never binds to the committed checkpoint in RN1.
+  a_bound_branch_live :
+  assert property (@(posedge clk) disable iff (!rst_n) branch_live);
 
 endmodule
 

@@ -43,7 +43,16 @@ module tb_rat_bench
     bit binds;
     int bound;
     int id;
+    rob_id_t rob;
+    logic [FTAG_W-1:0] ftag;
   } rob_ent_t;
+
+  // Why the committed checkpoint waits for the next group to learn its restart point
+  typedef enum int {
+    CP_RESET,
+    CP_TRAP,
+    CP_RETIRE_MAP
+  } cp_cause_e;
 
   typedef int map_t[2][LREGS];
 
@@ -134,6 +143,17 @@ module tb_rat_bench
   int       m_free_fp                    [        $];
   int       m_ftag;
 
+  // Restart points: ROB tail, the point of every slot, the committed point
+  rob_id_t           m_tail;
+  rob_id_t           m_last_rob;
+  logic [FTAG_W-1:0] m_last_ftag;
+  rob_id_t           m_point_rob                  [SLOTS];
+  logic [FTAG_W-1:0] m_point_ftag                 [SLOTS];
+  bit                m_cp_wait;
+  cp_cause_e         m_cp_cause;
+  bit                m_cp_at;
+  logic [FTAG_W-1:0] m_cp_ftag;
+
   // Environment
   bit       first_after_reset;
   int       since_reset;
@@ -184,6 +204,12 @@ module tb_rat_bench
   int       cov_forced_held;
   int       cov_restore_bound_live;
   int       cov_restore_bound_committed;
+  int       cov_pt_branch_older;
+  int       cov_pt_branch_group;
+  int       cov_pt_wait                  [cp_cause_e];
+  int       cov_pt_wait_later;
+  int       cov_pt_retired;
+  int       cov_pt_learned;
 
   // Checkpoint positions of three-taker groups, one pattern per block of six micro-ops
   int       patterns                     [        $];
@@ -219,6 +245,15 @@ module tb_rat_bench
     return (slot == SLOTS - 1) ? 0 : slot + 1;
   endfunction
 
+  // ROB index of the oldest micro-op that a restore keeping this many entries flushes
+  function automatic rob_id_t flush_id(int keep);
+    return (keep < m_rob.size()) ? m_rob[keep].rob : m_tail;
+  endfunction
+
+  function automatic rkind_e pick_kind(rkind_e kinds[$]);
+    return kinds[$urandom_range(kinds.size()-1, 0)];
+  endfunction
+
   task automatic fail(string msg);
     $display("TEST FAILED: rename cycle %0d: %s", cycle, msg);
     $fatal(1, "rename bench mismatch");
@@ -249,6 +284,13 @@ module tb_rat_bench
     gen_pos = 0;
     m_seq = 1;
     m_rn2_seq = 0;
+    m_tail = '0;
+    m_last_rob = '0;
+    m_last_ftag = '0;
+    m_cp_wait = 1;
+    m_cp_cause = CP_RESET;
+    m_cp_at = 1;
+    m_cp_ftag = '0;
     for (int s = 0; s < DEC_WIDTH; s++) m_rn2_exp[s] = '0;
     for (int p = LREGS; p < CFG.int_pregs; p++) m_free_int.push_back(p);
     for (int p = LREGS; p < CFG.fp_pregs; p++) m_free_fp.push_back(p);
@@ -405,6 +447,7 @@ module tb_rat_bench
       rcv_all_restore_rs.valid = 1'b1;
       rcv_all_restore_rs.slot = '0;
       rcv_all_restore_rs.kind = RK_INTERRUPT;
+      rcv_all_restore_rs.flush_rob = flush_id(0);
       return;
     end
     if (aim_valid && !first_after_reset && !close_commit) begin
@@ -424,6 +467,7 @@ module tb_rat_bench
         rcv_all_restore_rs.valid = 1'b1;
         rcv_all_restore_rs.slot = CKPT_W'(aim_slot);
         rcv_all_restore_rs.kind = RK_MISPREDICT;
+        rcv_all_restore_rs.flush_rob = flush_id(r_rob_keep);
         return;
       end
       if (!queued) aim_valid = 0;
@@ -462,6 +506,7 @@ module tb_rat_bench
           rcv_all_restore_rs.valid = 1'b1;
           rcv_all_restore_rs.slot = CKPT_W'(bound);
           rcv_all_restore_rs.kind = RK_BOUND;
+          rcv_all_restore_rs.flush_rob = flush_id(r_rob_keep);
           return;
         end
       end else if (!queued) begin
@@ -497,7 +542,17 @@ module tb_rat_bench
     rcv_all_restore_rs.valid = 1'b1;
     rcv_all_restore_rs.retire_map = r_retire_map;
     rcv_all_restore_rs.slot = CKPT_W'(r_retire_map ? 0 : r_slot);
-    rcv_all_restore_rs.kind = r_retire_map ? RK_EXCEPTION : rkind_e'($urandom_range(4, 0));
+    rcv_all_restore_rs.flush_rob = flush_id(r_rob_keep);
+
+    // Kinds that recovery can send for each restore point
+    if (r_retire_map) begin
+      rcv_all_restore_rs.kind = pick_kind('{RK_TRAP, RK_INTERRUPT, RK_SERIAL, RK_REPLAY, RK_BOUND});
+    end else if (r_slot == committed) begin
+      rcv_all_restore_rs.kind = pick_kind(
+          '{RK_EXCEPTION, RK_INTERRUPT, RK_SERIAL, RK_REPLAY, RK_BOUND});
+    end else begin
+      rcv_all_restore_rs.kind = pick_kind('{RK_MISPREDICT, RK_REPLAY, RK_BOUND});
+    end
   endtask
 
   // Drive every input of the cycle
@@ -664,6 +719,22 @@ module tb_rat_bench
     if (got.bound != exp.bound) begin
       fail($sformatf("%s bound: got %0d, expected %0d", where, got.bound, exp.bound));
     end
+    if (got.bound_pt != exp.bound_pt) begin
+      fail($sformatf(
+           "%s restart point: got committed %0b ROB %0b:%0d at %0b ftag %0d, expected %0b %0b:%0d %0b %0d",
+           where,
+           got.bound_pt.committed,
+           got.bound_pt.rob.wrap,
+           got.bound_pt.rob.idx,
+           got.bound_pt.at,
+           got.bound_pt.ftag,
+           exp.bound_pt.committed,
+           exp.bound_pt.rob.wrap,
+           exp.bound_pt.rob.idx,
+           exp.bound_pt.at,
+           exp.bound_pt.ftag
+           ));
+    end
     if (got.rob != '0 || got.lq != '0 || got.sq != '0)
       fail($sformatf("%s ROB or LSQ field set", where));
   endtask
@@ -692,7 +763,7 @@ module tb_rat_bench
     if (int'(rat_rcv_committed_rt) != m_slots[0]) begin
       fail($sformatf("committed slot %0d, expected %0d", rat_rcv_committed_rt, m_slots[0]));
     end
-    for (int s = 0; s < DEC_WIDTH; s++) check_group(s, rat_all_group_rn2[s], m_rn2_exp[s]);
+    check_points();
     if (rat_rob_close_rn2.valid != m_close_valid ||
         (m_close_valid && int'(rat_rob_close_rn2.slot) != m_close_slot)) begin
       fail($sformatf(
@@ -837,6 +908,7 @@ module tb_rat_bench
       if (ent.ckpt) begin
         if (m_slots.size() < 2 || m_slots[1] != ent.slot) fail("commit out of ring order");
         void'(m_slots.pop_front());
+        commit_point();
       end
     end
     if (r_valid) r_rob_keep -= ret_count;
@@ -845,6 +917,7 @@ module tb_rat_bench
     if (close_commit) begin
       if (m_slots.size() < 2 || m_slots[1] != m_close_slot) fail("close commit out of ring order");
       void'(m_slots.pop_front());
+      commit_point();
     end
     if (m_close_valid && !r_valid) begin
       if (!close_commit) begin
@@ -859,7 +932,18 @@ module tb_rat_bench
 
     // The RN2 group leaves or is flushed
     if (fire) begin
-      foreach (m_rn2[k]) m_rob.push_back(m_rn2[k]);
+      if (m_cp_wait) begin
+        m_cp_wait = 0;
+        m_cp_at = 1;
+        m_cp_ftag = m_rn2[0].ftag;
+      end
+      foreach (m_rn2[k]) begin
+        m_rn2[k].rob = m_tail;
+        m_last_rob = m_tail;
+        m_last_ftag = m_rn2[k].ftag;
+        m_tail = rob_add(m_tail, 1, ROB_CAP);
+        m_rob.push_back(m_rn2[k]);
+      end
       m_rn2.delete();
       for (int s = 0; s < DEC_WIDTH; s++) m_rn2_exp[s] = '0;
     end
@@ -875,6 +959,8 @@ module tb_rat_bench
       m_close_valid = 1;
       m_close_slot  = slot_next(m_slots[$]);
       m_slots.push_back(m_close_slot);
+      m_point_rob[m_close_slot] = m_last_rob;
+      m_point_ftag[m_close_slot] = m_last_ftag;
       m_region = 0;
       if (sys_wait) cov_sys_close++;
       else cov_close_req++;
@@ -885,6 +971,13 @@ module tb_rat_bench
 
   task automatic apply_restore(bit rn2_busy);
     if (rn2_busy && !arb_rat_stall_rn2) cov_restore_fire++;
+    m_tail = rcv_all_restore_rs.flush_rob;
+
+    // The trap handler or the retirement map restarts at the next micro-op decoded
+    if (r_retire_map || rcv_all_restore_rs.kind inside {RK_TRAP, RK_INTERRUPT}) begin
+      m_cp_wait = 1;
+      m_cp_cause = r_retire_map ? CP_RETIRE_MAP : CP_TRAP;
+    end
     if (r_retire_map) begin
       cov_restore_retire_map++;
       m_map = m_ret;
@@ -984,6 +1077,7 @@ module tb_rat_bench
       // Destination
       ent = '{default: 0};
       ent.sys = uop.uclass == UC_SYS;
+      ent.ftag = uop.ftag;
       if (uop.dst.rclass == RC_FP || (uop.dst.rclass == RC_INT && uop.dst.idx != 0)) begin
         int c;
         c = cls_of(uop.dst.rclass);
@@ -1017,6 +1111,8 @@ module tb_rat_bench
         m_slots.push_back(ent.slot);
         m_ckpt[ent.slot] = m_map;
         m_ckpt_from_ret[ent.slot] = 0;
+        m_point_rob[ent.slot] = rob_add(m_tail, s, ROB_CAP);
+        m_point_ftag[ent.slot] = uop.ftag;
         exp.ckpt_valid = 1'b1;
         exp.ckpt = CKPT_W'(ent.slot);
         cov_ckpt_slot[s]++;
@@ -1062,6 +1158,58 @@ module tb_rat_bench
     end
     if (two_writers) cov_two_writers++;
     m_rn2_seq = seq;
+  endtask
+
+  // The committed checkpoint takes the restart point of the slot that retired
+  task automatic commit_point();
+    m_cp_wait = 0;
+    m_cp_at = 0;
+    m_cp_ftag = m_point_ftag[m_slots[0]];
+  endtask
+
+  // Expected restart point of a slot: the micro-op that took it, or for the committed slot
+  // the committed restart point, which the first group after a restart learns from its own
+  // first micro-op
+  function automatic bound_pt_t expected_point(int slot);
+    bound_pt_t point;
+    point = '0;
+    if (slot == m_slots[0]) begin
+      point.committed = 1'b1;
+      point.at = m_cp_wait || m_cp_at;
+      point.ftag = m_cp_wait ? m_rn2_exp[0].ftag : m_cp_ftag;
+    end else begin
+      point.rob  = m_point_rob[slot];
+      point.ftag = m_point_ftag[slot];
+    end
+    return point;
+  endfunction
+
+  // Check the RN2 group with the restart points of its bound slots
+  task automatic check_points();
+    for (int s = 0; s < DEC_WIDTH; s++) begin
+      ren_uop_t exp;
+      bit       in_group;
+      exp = m_rn2_exp[s];
+      in_group = 0;
+      for (int j = 0; j < s; j++) in_group |= m_rn2_exp[j].ckpt_valid && m_rn2_exp[j].ckpt == exp.bound;
+      if (exp.valid) begin
+        exp.bound_pt = expected_point(int'(exp.bound));
+        if (exp.uclass inside {UC_BRANCH, UC_JALR} && !exp.ckpt_valid) begin
+          if (in_group) cov_pt_branch_group++;
+          else if (int'(exp.bound) != m_slots[0]) cov_pt_branch_older++;
+        end
+        if (int'(exp.bound) == m_slots[0] && m_cp_wait) begin
+          if (cov_pt_wait.exists(m_cp_cause)) cov_pt_wait[m_cp_cause]++;
+          else cov_pt_wait[m_cp_cause] = 1;
+          if (s > 0) cov_pt_wait_later++;
+        end
+        if (int'(exp.bound) == m_slots[0] && !m_cp_wait) begin
+          if (m_cp_at) cov_pt_learned++;
+          else cov_pt_retired++;
+        end
+      end
+      check_group(s, rat_all_group_rn2[s], exp);
+    end
   endtask
 
   task automatic remove_free(ref int list[$], input int preg);
@@ -1231,6 +1379,17 @@ module tb_rat_bench
              cov_restore_bound_live);
     $display("  restore of a committed slot bound by a branch:          %0d",
              cov_restore_bound_committed);
+    $display("  branch bound to an older group, with its restart point: %0d", cov_pt_branch_older);
+    $display("  branch bound to its own group, with its restart point:  %0d", cov_pt_branch_group);
+    $display("  committed restart point forwarded after reset:          %0d",
+             cov_pt_wait.exists(CP_RESET) ? cov_pt_wait[CP_RESET] : 0);
+    $display("  committed restart point forwarded after trap or irq:    %0d",
+             cov_pt_wait.exists(CP_TRAP) ? cov_pt_wait[CP_TRAP] : 0);
+    $display("  committed restart point forwarded after map restore:    %0d",
+             cov_pt_wait.exists(CP_RETIRE_MAP) ? cov_pt_wait[CP_RETIRE_MAP] : 0);
+    $display("  forwarded to a later slot of the first group:           %0d", cov_pt_wait_later);
+    $display("  committed restart point learned by an earlier group:    %0d", cov_pt_learned);
+    $display("  committed restart point taken from a retired slot:      %0d", cov_pt_retired);
     $display("  reset in mid-traffic:                                   %0d", cov_reset_mid);
     $display("  group taken in the first cycle after reset:             %0d",
              cov_first_after_reset);
@@ -1265,6 +1424,9 @@ module tb_rat_bench
       missing = {missing, " bound-restore"};
     end
     if (cov_reset_mid == 0 || cov_first_after_reset == 0) missing = {missing, " reset"};
+    if (cov_pt_branch_older == 0 || cov_pt_branch_group == 0) missing = {missing, " branch-point"};
+    if (cov_pt_wait.num() != 3 || cov_pt_wait_later == 0) missing = {missing, " committed-forward"};
+    if (cov_pt_learned == 0 || cov_pt_retired == 0) missing = {missing, " committed-point"};
     if (missing != "") begin
       $display("TEST FAILED: rename scenarios not reached:%s", missing);
       $fatal(1, "rename coverage");
