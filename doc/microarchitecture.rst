@@ -378,6 +378,63 @@ from the speculative column in the cycle it is taken. The slot of an idle
 close joins the named set when the first group bound to it fires, and until
 then the speculative column names its registers.
 
+Restart points
+~~~~~~~~~~~~~~
+
+Every checkpoint has a restart point and a position. Rename writes those of
+the bound checkpoint into ``ren_uop_t.bound_pt``, and for a branch without a
+checkpoint of its own they travel to the branch unit and back in the
+resolution, so decode can restart from the resolution. A slot's restart point
+is fixed when the slot is taken: decode restarts after the micro-op that took
+it (``at`` clear, ``ftag`` of that micro-op), and the slot's position is that
+micro-op's ROB index. The checkpoint store keeps both beside the maps. An
+idle close takes the youngest micro-op in the ROB, which is the last one that
+left RN2.
+
+The committed checkpoint is named by its mark (``committed`` set, ``rob``
+zero). Rename holds its restart point apart from the checkpoint store and
+rewrites it together with the committed checkpoint.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Committed restart point
+   * - a region end retires
+     - the restart point of the slot that became the committed checkpoint
+   * - reset, a restore of kind ``RK_TRAP`` or ``RK_INTERRUPT``, or a
+       restore with ``retire_map`` set
+     - the first micro-op of the next group that fires from RN2 (``at`` set,
+       ``ftag`` of its slot 0)
+   * - any other restore
+     - unchanged, because decode restarts after the committed checkpoint
+
+Until the first group after such an event fires, the committed restart point
+is read from slot 0 of the RN2 group, so a micro-op of that same group that
+is bound to the committed checkpoint receives it.
+
+RN2 forms ``bound_pt`` from registered state, and the RN1 take path is
+unchanged. A micro-op with an older taker in its own group gets that taker's
+point, with the ROB tail plus the taker's slot position as its ROB index.
+Every other micro-op of the group is bound to the slot that slot 0 names in
+``bound``, and gets the committed point when that slot is the committed
+checkpoint, or else the point of the youngest checkpoint taken before the
+group. Rename follows the ROB tail for this: the tail advances by the group
+size when a group fires and is set to ``flush_rob`` by a restore. Rename
+fills ``bound_pt`` for every micro-op, and dispatch keeps it only for a
+conditional branch or ``JALR`` that took no checkpoint.
+
+A branch never leaves RN2 bound to the committed checkpoint. It goes without
+a checkpoint only when the older takers of its group used up the room, and
+it then binds to one of them, or when no slot is free, in which case every
+slot is live and the youngest one is not the committed checkpoint. The rename
+checker asserts this in every mode, and a second checker asserts from
+``rcv_all_precise_rt`` that no branch is bound to the committed checkpoint in
+precise mode. A branch bound to a live slot can still resolve after that slot
+has become the committed checkpoint. Its restart point is still correct,
+because retire copied the slot's point into the committed one, but its
+position names the ROB index of a micro-op that has retired.
+
 Regions
 -------
 
