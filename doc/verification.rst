@@ -695,6 +695,53 @@ restore. All eight pass at seed 1. In ``bound_stale_restart`` at seed 1,
 10 stale groups were offered and taken in a flush cycle, four of Ba and six
 of a replay.
 
+Retire limit
+------------
+
+The ROB retires up to its limit, which it sets after the last region end
+older than the oldest entry that is not done or holds an exception. The
+tests below check the two places where that limit must stop short of done
+regions, and the case in which every entry is done. Each one counts its case
+and fails when a round misses it. The operand, retire and commit checks of
+the reference model stay on, and so do the checks of every flush.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Test
+     - How it is reached and checked
+   * - a completed ``UC_SYS`` whose younger region completed first
+     - ``retire_sys_younger``
+     - A held divide closes its region ahead of a ``UC_SYS`` that writes
+       x17, and the region behind it (two FP adds, the second reading the
+       first, and a branch) completes while the divide is held, so the
+       ``UC_SYS`` cannot issue. Released, the divide's region retires, and
+       the ``UC_SYS`` issues and completes after the younger region. The
+       first copy of the younger region must never retire. Its retired
+       copy must have issued after the serializing restore, a reader of
+       x17 and the FP results follows, and the ``UC_SYS``, each FP add and
+       the branch must each commit exactly once. All 12 rounds must reach
+       the case.
+   * - an interrupt accepted with two done regions at the ROB head
+     - ``retire_irq_two``
+     - Two regions with a store each (a held divide, a store and a branch,
+       then an ALU micro-op, a store and a branch) complete together when
+       the divide returns. Four calibration rounds measure how soon they
+       retire. In the other 32 rounds the interrupt is raised 0 to 7 cycles
+       after the divide is let go. The case is reached when the interrupt
+       restore finds both regions done for at least that many cycles. No
+       micro-op may retire in a restore cycle, every store and branch must
+       commit exactly once, and the stores counted on the commit port must
+       equal the stores of the stream.
+   * - a full ROB of done regions with an empty open region
+     - ``retire_full_rob``
+     - A held divide heads 224 micro-ops in regions of 8 to 11 that end
+       in a branch, with integer and FP writers alternating. Once the ROB is
+       full and every entry but the divide is done, the divide is let go.
+       The whole ROB must retire within 400 cycles. All four rounds must
+       fill the ROB.
+
 Cosim test
 ----------
 
@@ -1272,6 +1319,193 @@ region, it retires an end 0.86 cycles later than the ideal machine once
 every older result has arrived (0.92 to 1.03 at seeds 1, 2 and 3), and 1.71
 cycles later from the region's own last result. You can read the stage times
 by class with ``+RATE_DETAIL``.
+
+Region retire by length
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``+RATE_DETAIL`` splits both region waits by the region's length in
+micro-ops and by what completed last in it: a result bus, a store report,
+or a micro-op that completes at DS, which counts from its RN1 cycle as in
+the ideal machine. Of two completions in the same cycle the younger one
+counts. The block's side uses only the result buses, the store reports, the
+retire slots and the region ends that rename marks on its outputs. The
+ideal machine is the one with all four limits and binding branches. The
+same option prints the share of region ends that retire 3 cycles after the
+last result of their own and every older region (the earliest possible),
+and the share of retire cycles by the micro-ops retired.
+
+The table below was measured at seed 11 on main at commit 21cfb08, whose
+ROB still moves the limit by a scan of eight entries a cycle from the
+oldest incomplete entry. Waits are in cycles on average:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Length
+     - Last completion
+     - Regions, block
+     - Own last result, block
+     - Own last result, ideal
+     - Extra
+     - Every older result, block
+     - Every older result, ideal
+     - Extra
+   * - 1 to 8
+     - all
+     - 20,752
+     - 26.81
+     - 24.92
+     - 1.90
+     - 17.38
+     - 16.50
+     - 0.88
+   * -
+     - store report
+     - 838
+     - 25.12
+     - 23.66
+     - 1.46
+     - 16.77
+     - 16.09
+     - 0.68
+   * - 9 to 16
+     - all
+     - 7,618
+     - 21.06
+     - 19.57
+     - 1.49
+     - 17.12
+     - 16.30
+     - 0.82
+   * -
+     - store report
+     - 332
+     - 21.21
+     - 20.69
+     - 0.52
+     - 16.00
+     - 16.13
+     - -0.12
+   * - 17 to 24
+     - all
+     - 2,559
+     - 18.93
+     - 17.66
+     - 1.27
+     - 16.82
+     - 15.97
+     - 0.84
+   * -
+     - store report
+     - 122
+     - 18.37
+     - 18.85
+     - -0.48
+     - 16.46
+     - 17.11
+     - -0.65
+   * - 25 to 32
+     - all
+     - 1,499
+     - 18.60
+     - 17.43
+     - 1.17
+     - 17.21
+     - 16.35
+     - 0.85
+   * -
+     - store report
+     - 57
+     - 21.68
+     - 20.24
+     - 1.44
+     - 18.91
+     - 17.76
+     - 1.16
+
+A result bus completed last in every other region, and no region ended on a
+micro-op done at DS. A limit that moves eight entries a cycle would hold a
+region of n entries that completes at once about n/8 - 1 cycles, so the
+extra delay would grow by about a cycle from one length bin to the next.
+It does not. Once every older result has arrived, the block retires a
+region end 0.82 to 0.88 cycles later than the ideal machine in every bin,
+and from the region's own last result the extra falls from 1.90 for the
+shortest regions to 1.17 for the longest. Seeds 1, 2 and 3 show the same
+flat profile (0.82 to 1.24 over every older result, in no order of
+length). The waits are long in both machines because a full window drains
+behind its oldest incomplete micro-op at six a cycle, so a region end waits
+mostly for the older backlog to retire. Only 0.5% of the region ends of
+1 to 8 micro-ops, and none of the longer ones, retire at the earliest in
+either machine. The scan window is therefore not, by region length, the
+cause of the block's 2.23 extra cycles from the result bus to the retire
+slot.
+
+The loss shows instead in the width of retire cycles. At seed 11 the block
+retired six micro-ops in 87.1% of the cycles in which it retired any,
+against 95.8% in the ideal machine, and two to five in 12.4% against 3.9%.
+It retired nothing in 3,536 of the 50,000 cycles. Retire cycles are cut
+short of six as a backlog drains, whatever the length of the regions in it.
+
+Measured rate
+~~~~~~~~~~~~~
+
+The table gives the rate that ``make test TEST=rand_stream SEED=<n>``
+reports, with the lost rename slots a cycle by reason. Reasons that lost
+nothing at any seed (no free register, decode queue empty, no LSQ credit,
+other) are left out. The figures were measured on main at commit 21cfb08:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Seed
+     - Rename
+     - Retire
+     - Sources ready
+     - ROB full
+     - Dispatch backpressure
+     - Bank conflict
+     - No checkpoint slot
+     - Ideal machine, all four with binding
+   * - 11
+     - 5.307
+     - 5.307
+     - 36.7%
+     - 0.576
+     - 0.086
+     - 0.030
+     - 0.001
+     - 5.578
+   * - 1
+     - 5.291
+     - 5.291
+     - 36.4%
+     - 0.597
+     - 0.081
+     - 0.031
+     - 0.000
+     - 5.572
+   * - 2
+     - 5.263
+     - 5.263
+     - 36.4%
+     - 0.619
+     - 0.085
+     - 0.032
+     - 0.000
+     - 5.541
+   * - 3
+     - 5.284
+     - 5.284
+     - 36.4%
+     - 0.597
+     - 0.088
+     - 0.031
+     - 0.001
+     - 5.557
+
+No seed meets the target, and at every seed the ready share lies below the
+38% to 42% that the target requires, against 39.5% to 39.9% when the ideal
+machine renames the same stream at 5.4.
 
 Age of ready reads
 ~~~~~~~~~~~~~~~~~~

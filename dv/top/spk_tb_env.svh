@@ -284,6 +284,7 @@ class spk_tb_env;
       "bound_group4", "bound_live", "bound_committed", "bound_precise", "bound_tie", "bound_late",
           "bound_trap", "bound_stale_restart":
       configure_bound(test);
+      "retire_sys_younger", "retire_irq_two", "retire_full_rob":         configure_retire(test);
       "precise_entry": begin
         k.allow_replay  = 1;
         k.allow_exc     = 1;
@@ -2210,6 +2211,9 @@ class spk_tb_env;
         "bound_late": test_bound_late();
         "bound_trap": test_bound_trap();
         "bound_stale_restart": test_bound_stale_restart();
+        "retire_sys_younger": test_retire_sys_younger();
+        "retire_irq_two": test_retire_irq_two();
+        "retire_full_rob": test_retire_full_rob();
         default: ;
       endcase
 
@@ -2244,4 +2248,5 @@ class spk_tb_env;
   `include "spk_tb_test_ckpt.svh"
   `include "spk_tb_test_hist.svh"
   `include "spk_tb_test_bound.svh"
+  `include "spk_tb_test_retire.svh"
 endclass

@@ -22,8 +22,9 @@ class spk_tb_ideal;
   // Limits of the block that can be added to the frame, one bit each. The old and the new
   // checkpoint group and queue organization are separate limits, the next two bits widen
   // the store queue of the paired queues and the region ends of a retire cycle, and the next
-  // one lets a branch bind instead of waiting for a slot. The last five are candidates that
-  // shorten or widen the retire loop or widen the paired queues.
+  // one lets a branch bind instead of waiting for a slot. The next five are candidates that
+  // shorten or widen the retire loop or widen the paired queues. The last one delays every
+  // first select by a cycle, which prices a cycle from RN2 to the port.
   localparam int LIMIT_SLOTS = 1;
   localparam int LIMIT_GROUP_TWO = 2;
   localparam int LIMIT_REGION = 4;
@@ -38,6 +39,7 @@ class spk_tb_ideal;
   localparam int LIMIT_SHORT_REGION = 2048;
   localparam int LIMIT_STORE_FOUR = 4096;
   localparam int LIMIT_WIDE_QUEUES = 8192;
+  localparam int LIMIT_SLOW_SELECT = 16384;
 
   // Old and new rules with every limit
   localparam int LIMIT_BEFORE = LIMIT_SLOTS | LIMIT_GROUP_TWO | LIMIT_REGION | LIMIT_PORT_QUEUES;
@@ -184,6 +186,25 @@ class spk_tb_ideal;
   longint frontier_wait;
   longint frontier;
 
+  // The same waits by region length (1 to 8, 9 to 16, 17 to 24, 25 to 32) and by the kind of
+  // completion that came last in the region
+  localparam int LENGTH_BINS = 4;
+  localparam int LENGTH_BIN_SIZE = 8;
+  localparam int DONE_BUS = 0;
+  localparam int DONE_STORE = 1;
+  localparam int DONE_DS = 2;
+  localparam int DONE_KINDS = 3;
+  longint split_regions[LENGTH_BINS][DONE_KINDS];
+  longint split_region_wait[LENGTH_BINS][DONE_KINDS];
+  longint split_frontier_wait[LENGTH_BINS][DONE_KINDS];
+  longint split_prompt[LENGTH_BINS][DONE_KINDS];
+  int region_kind;
+
+  // Retire cycles after the warmup by the micro-ops they retire (zero not counted)
+  longint retire_width_hist[WIDE_RETIRE+1];
+  longint retire_run_cycle;
+  int retire_run;
+
   // Ready share at rename
   longint src_total;
   longint src_ready;
@@ -238,6 +259,16 @@ class spk_tb_ideal;
     region_wait = 0;
     frontier_wait = 0;
     frontier = -100;
+    region_kind = DONE_DS;
+    foreach (retire_width_hist[w]) retire_width_hist[w] = 0;
+    retire_run_cycle = -1;
+    retire_run = 0;
+    foreach (split_regions[b, k]) begin
+      split_regions[b][k] = 0;
+      split_region_wait[b][k] = 0;
+      split_frontier_wait[b][k] = 0;
+      split_prompt[b][k] = 0;
+    end
     organize_queues();
   endfunction
 
@@ -612,7 +643,7 @@ class spk_tb_ideal;
     longint s;
     int port;
     uc = uop_at[n%HIST].uclass;
-    s  = max2(d + 1, operands_ready(n) - SELECT_TO_EXECUTE);
+    s  = max2(d + 1 + (has(LIMIT_SLOW_SELECT) ? 1 : 0), operands_ready(n) - SELECT_TO_EXECUTE);
     if (!queue_takes(q, uc))
       $fatal(1, "ideal machine (%s): queue %0d has no port for %s", limit_label(), q, uc.name());
     for (port = free_port(q, uc, s); port < 0; port = free_port(q, uc, s)) s++;
@@ -697,19 +728,40 @@ class spk_tb_ideal;
       return;
     end
 
-    // Retire a region once its last micro-op has completed
+    // Retire a region once its last micro-op has completed. The younger micro-op wins a tie
+    // for the last completion.
+    if (c >= region_done) region_kind = done_kind(u.uclass, !executes(slot));
     region_done = max2(region_done, c);
     if (!ckpt_at[slot]) return;
     for (longint m = region_first; m <= n; m++) retire(m, region_done + longint'(retire_delay));
     frontier = max2(frontier, region_done);
     if (region_first >= longint'(warmup)) begin
+      int bin;
       regions++;
       region_uops += n + 1 - region_first;
       region_wait += retire_at[slot] - region_done;
       frontier_wait += retire_at[slot] - frontier;
+      bin = length_bin(n + 1 - region_first);
+      split_regions[bin][region_kind]++;
+      split_region_wait[bin][region_kind] += retire_at[slot] - region_done;
+      split_frontier_wait[bin][region_kind] += retire_at[slot] - frontier;
+      if (retire_at[slot] - frontier <= longint'(EXECUTE_TO_RETIRE))
+        split_prompt[bin][region_kind]++;
     end
     region_first = n + 1;
     region_done  = -100;
+  endfunction
+
+  // Kind of a completion: a result bus, a store report, or done at DS without execution
+  static function int done_kind(uclass_e uc, bit at_dispatch);
+    if (at_dispatch) return DONE_DS;
+    return uc == UC_STORE ? DONE_STORE : DONE_BUS;
+  endfunction
+
+  static function int length_bin(longint length);
+    if (length < 1) return 0;
+    if (length > longint'(LENGTH_BINS * LENGTH_BIN_SIZE)) return LENGTH_BINS - 1;
+    return int'((length - 1) / LENGTH_BIN_SIZE);
   endfunction
 
   function bit executes(int slot);
@@ -741,6 +793,14 @@ class spk_tb_ideal;
         least_retire = t - complete_at[slot];
     end
     if (n == longint'(warmup)) first_retire = t;
+    if (n >= longint'(warmup)) begin
+      if (t != retire_run_cycle) begin
+        if (retire_run > 0) retire_width_hist[retire_run]++;
+        retire_run_cycle = t;
+        retire_run = 0;
+      end
+      retire_run++;
+    end
     last_retire = t;
     retired++;
   endfunction
@@ -787,6 +847,7 @@ class spk_tb_ideal;
       LIMIT_AFTER | LIMIT_BIND | LIMIT_SHORT_REGION: return "bind, regions of 16";
       LIMIT_AFTER | LIMIT_BIND | LIMIT_STORE_FOUR: return "bind, ST four writes";
       LIMIT_AFTER | LIMIT_BIND | LIMIT_WIDE_QUEUES: return "bind, queues of 48";
+      LIMIT_AFTER | LIMIT_BIND | LIMIT_SLOW_SELECT: return "bind, select a cycle later";
       (LIMIT_AFTER | LIMIT_BIND) & ~LIMIT_REGION: return "bind, no region retire";
       (LIMIT_AFTER | LIMIT_BIND) & ~LIMIT_PAIR_QUEUES: return "bind, no issue queues";
       default: return $sformatf("set %0d", limits);

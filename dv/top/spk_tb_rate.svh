@@ -39,6 +39,13 @@ class spk_tb_rate;
   longint region_wait;
   longint frontier_wait;
 
+  // The same by region length and by the kind of completion that came last
+  longint split_regions[spk_tb_ideal::LENGTH_BINS][spk_tb_ideal::DONE_KINDS];
+  longint split_region_wait[spk_tb_ideal::LENGTH_BINS][spk_tb_ideal::DONE_KINDS];
+  longint split_frontier_wait[spk_tb_ideal::LENGTH_BINS][spk_tb_ideal::DONE_KINDS];
+  longint split_prompt[spk_tb_ideal::LENGTH_BINS][spk_tb_ideal::DONE_KINDS];
+  int region_kind;
+
   // Issue delay beyond the pipeline depth and the producers' stated latencies, by the class
   // of the producer that set the earliest issue cycle (NUM_CLASSES for none)
   localparam int NUM_CLASSES = 16;
@@ -74,6 +81,7 @@ class spk_tb_rate;
     loss_e why;
 
     sample_room();
+    note_retire_width();
     take = int'(vif.probe_take_rn1);
     cycles++;
     taken += take;
@@ -147,6 +155,16 @@ class spk_tb_rate;
                100.0 * real'(head_slots[c][2]) / real'(total));
   endfunction
 
+  // Measured cycles by the micro-ops that the retire slots take
+  longint retire_width_hist[RET_WIDTH+1];
+
+  function void note_retire_width();
+    int count;
+    count = 0;
+    for (int k = 0; k < RET_WIDTH; k++) count += int'(vif.probe_retire_rt[k].valid);
+    retire_width_hist[count]++;
+  endfunction
+
   function void before_retire();
     retired_before = model.rtl_retired;
   endfunction
@@ -182,15 +200,24 @@ class spk_tb_rate;
   function void note_region(spk_tb_uop u, longint cycle, bit counted);
     longint done;
     done = u.result_cycle >= 0 ? u.result_cycle : u.rn2_cycle - 1;
+    if (done >= region_last_result)
+      region_kind = spk_tb_ideal::done_kind(u.dec.uclass, u.result_cycle < 0);
     if (done > region_last_result) region_last_result = done;
     if (done > last_result) last_result = done;
     region_size++;
     if (!u.region_end) return;
     if (counted) begin
+      int bin;
       regions++;
       region_uops += region_size;
       region_wait += cycle - region_last_result;
       frontier_wait += cycle - last_result;
+      bin = spk_tb_ideal::length_bin(region_size);
+      split_regions[bin][region_kind]++;
+      split_region_wait[bin][region_kind] += cycle - region_last_result;
+      split_frontier_wait[bin][region_kind] += cycle - last_result;
+      if (cycle - last_result <= longint'(spk_tb_ideal::EXECUTE_TO_RETIRE))
+        split_prompt[bin][region_kind]++;
     end
     region_last_result = -1;
     region_size = 0;
@@ -686,7 +713,7 @@ class spk_tb_rate;
   localparam int BIND_ALL = spk_tb_ideal::LIMIT_AFTER | spk_tb_ideal::LIMIT_BIND;
 
   function void make_bounds(int warmup);
-    int limit_sets[22];
+    int limit_sets[23];
     limit_sets = '{
         spk_tb_ideal::LIMIT_SLOTS,
         spk_tb_ideal::LIMIT_GROUP_TWO,
@@ -708,6 +735,7 @@ class spk_tb_rate;
         BIND_ALL | spk_tb_ideal::LIMIT_SHORT_REGION,
         BIND_ALL | spk_tb_ideal::LIMIT_STORE_FOUR,
         BIND_ALL | spk_tb_ideal::LIMIT_WIDE_QUEUES,
+        BIND_ALL | spk_tb_ideal::LIMIT_SLOW_SELECT,
         BIND_ALL & ~spk_tb_ideal::LIMIT_REGION,
         BIND_ALL & ~spk_tb_ideal::LIMIT_PAIR_QUEUES
     };
@@ -818,6 +846,8 @@ class spk_tb_rate;
     $display("RESULT   all four with binding, %s, %s (for information)",
              candidate("ST written four a cycle", BIND_ALL | spk_tb_ideal::LIMIT_STORE_FOUR, base),
              candidate("IA, IB, LD and FP of 48", BIND_ALL | spk_tb_ideal::LIMIT_WIDE_QUEUES, base));
+    $display("RESULT   all four with binding, %s (the cost of a cycle from RN2 to the port, for information)",
+             candidate("first select a cycle later", BIND_ALL | spk_tb_ideal::LIMIT_SLOW_SELECT, base));
     $display("RESULT   all four with binding, %s, %s (for information)",
              candidate("without region retire", BIND_ALL & ~spk_tb_ideal::LIMIT_REGION, base),
              candidate("without issue queues", BIND_ALL & ~spk_tb_ideal::LIMIT_PAIR_QUEUES, base));
@@ -883,6 +913,82 @@ class spk_tb_rate;
         real'(region_uops) / real'(regions), real'(all.region_uops) / real'(all.regions),
         real'(region_wait) / real'(regions), real'(all.region_wait) / real'(all.regions),
         real'(frontier_wait) / real'(regions), real'(all.frontier_wait) / real'(all.regions));
+    if (!$test$plusargs("RATE_DETAIL")) return;
+    print_region_split(all);
+    print_retire_widths(all);
+  endfunction
+
+  // Share of retire cycles by width, over the cycles that retire at least one micro-op
+  function void print_retire_widths(spk_tb_ideal all);
+    longint block_total;
+    longint ideal_total;
+    string line;
+    block_total = 0;
+    ideal_total = 0;
+    for (int w = 1; w <= RET_WIDTH; w++) begin
+      block_total += retire_width_hist[w];
+      ideal_total += all.retire_width_hist[w];
+    end
+    line = "";
+    for (int w = 1; w <= RET_WIDTH; w++)
+      line = {line, $sformatf(" %0d: %0.1f%% %0.1f%%", w, share(retire_width_hist[w], block_total),
+                              share(all.retire_width_hist[w], ideal_total))};
+    $display("RESULT   retire cycles by micro-ops retired, block then ideal machine, %0d cycles without retire in the block:%s",
+             retire_width_hist[0], line);
+  endfunction
+
+  // Region waits by length and last completion, block against the ideal machine
+  function void print_region_split(spk_tb_ideal all);
+    $display("RESULT   region end retire by length and last completion, block against ideal machine (all four with binding)");
+    $display("RESULT     cycles to the retire of the end from the region's own last result and from the last result of it and every older region; prompt is the share retired %0d cycles after the latter",
+             spk_tb_ideal::EXECUTE_TO_RETIRE);
+    $display("RESULT     %-6s %-6s %8s %8s %8s %8s %7s %8s %8s %7s %7s %7s", "length", "last",
+             "regions", "ideal", "own", "ideal", "extra", "older", "ideal", "extra", "prompt",
+             "ideal");
+    for (int b = 0; b < spk_tb_ideal::LENGTH_BINS; b++)
+    for (int k = -1; k < spk_tb_ideal::DONE_KINDS; k++) begin
+      longint count[2];
+      longint own[2];
+      longint older[2];
+      longint prompt[2];
+      real own_mean[2];
+      real older_mean[2];
+      count = '{0, 0};
+      own = '{0, 0};
+      older = '{0, 0};
+      prompt = '{0, 0};
+      for (int j = 0; j < spk_tb_ideal::DONE_KINDS; j++)
+      if (k < 0 || j == k) begin
+        count[0] += split_regions[b][j];
+        own[0] += split_region_wait[b][j];
+        older[0] += split_frontier_wait[b][j];
+        count[1] += all.split_regions[b][j];
+        own[1] += all.split_region_wait[b][j];
+        older[1] += all.split_frontier_wait[b][j];
+        prompt[0] += split_prompt[b][j];
+        prompt[1] += all.split_prompt[b][j];
+      end
+      if (k >= 0 && count[0] + count[1] == 0) continue;
+      foreach (count[m]) begin
+        own_mean[m] = count[m] > 0 ? real'(own[m]) / real'(count[m]) : 0.0;
+        older_mean[m] = count[m] > 0 ? real'(older[m]) / real'(count[m]) : 0.0;
+      end
+      $display("RESULT     %-6s %-6s %8d %8d %8.2f %8.2f %7.2f %8.2f %8.2f %7.2f %6.1f%% %6.1f%%",
+               k < 0 ? $sformatf("%0d-%0d", b * spk_tb_ideal::LENGTH_BIN_SIZE + 1,
+                                  (b + 1) * spk_tb_ideal::LENGTH_BIN_SIZE) : "",
+               k < 0 ? "all" : done_label(k), count[0], count[1], own_mean[0], own_mean[1],
+               own_mean[0] - own_mean[1], older_mean[0], older_mean[1],
+               older_mean[0] - older_mean[1], share(prompt[0], count[0]),
+               share(prompt[1], count[1]));
+    end
+  endfunction
+
+  function string done_label(int kind);
+    case (kind)
+      spk_tb_ideal::DONE_BUS: return "bus";
+      spk_tb_ideal::DONE_STORE: return "store";
+      default: return "DS";
+    endcase
   endfunction
 
   function void print_room();
