@@ -1200,6 +1200,9 @@ prints the candidates below, each on top of that bound and for information:
      - DS writes up to four micro-ops a cycle to ST
    * - IA, IB, LD and FP of 48
      - the four paired queues hold 48 entries each
+   * - first select a cycle later
+     - a micro-op written in DS is selected two cycles later at the
+       earliest instead of one. It prices a cycle from RN2 to the port
    * - without region retire
      - every micro-op retires on its own, in order, three cycles after its
        result
@@ -1273,6 +1276,8 @@ result bus comes closest (0.026 to 0.029), ahead of two DS writes more to
 ST (0.019 to 0.022). Shorter regions, a third region end and a wider retire
 each add 0.010 to 0.016. Region retire as a whole costs 0.05 and the issue
 queues 0.10, so no single change to either limit can recover more than that.
+A cycle more from RN2 to the port costs 0.027 at seed 11 (5.551), so the
+block's 0.22 cycles over the ideal machine there are worth about 0.006.
 
 The test also prints the average stay of a micro-op that executes in each
 stage, for the block and for the ideal machine with all four limits and
@@ -1506,6 +1511,74 @@ other) are left out. The figures were measured on main at commit 21cfb08:
 No seed meets the target, and at every seed the ready share lies below the
 38% to 42% that the target requires, against 39.5% to 39.9% when the ideal
 machine renames the same stream at 5.4.
+
+The same runs on the whole-ROB limit (the ``rob`` branch at commit fbd1179,
+merged onto main at commit 6bbda53) gave the following:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Seed
+     - Rename
+     - Retire
+     - Sources ready
+     - ROB full
+     - Dispatch backpressure
+     - Bank conflict
+     - No checkpoint slot
+     - Ideal machine, all four with binding
+   * - 11
+     - 5.327
+     - 5.327
+     - 36.5%
+     - 0.556
+     - 0.086
+     - 0.030
+     - 0.000
+     - 5.576
+   * - 1
+     - 5.316
+     - 5.316
+     - 36.2%
+     - 0.574
+     - 0.082
+     - 0.028
+     - 0.000
+     - 5.573
+   * - 2
+     - 5.290
+     - 5.290
+     - 36.1%
+     - 0.596
+     - 0.087
+     - 0.026
+     - 0.000
+     - 5.539
+   * - 3
+     - 5.311
+     - 5.311
+     - 36.1%
+     - 0.573
+     - 0.089
+     - 0.026
+     - 0.000
+     - 5.556
+
+The whole-ROB limit gains 0.020 to 0.027 and leaves every seed short of
+5.4. From the result bus to the retire slot the block is now 1.99 to 2.20
+cycles over the ideal machine (2.23 to 2.42 before). Once every older
+result has arrived it retires a region end 0.50 to 0.61 cycles later than
+the ideal machine at seed 11, again flat in region length, and it still
+retires six micro-ops in only 87.5% of its retire cycles against 95.8%.
+The ROB-full loss falls from 0.576 to 0.556 slots a cycle at seed 11.
+
+Of the remaining candidates, the ideal machine prices a cycle from RN2 to
+the port at 0.027 to 0.029, so the block's 0.26 to 0.32 cycles over the
+ideal machine there are worth about 0.008. ST written four a cycle gains
+0.019 to 0.022. Neither closes the gap of 0.07 to 0.11 to 5.4, and the
+retire cycles of two to five micro-ops (12.3% of retire cycles in the
+block, 3.9% in the ideal machine) remain the largest difference between
+the two.
 
 Age of ready reads
 ~~~~~~~~~~~~~~~~~~
