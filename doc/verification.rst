@@ -1567,7 +1567,7 @@ merged onto main at commit 6bbda53) gave the following:
 The whole-ROB limit gains 0.020 to 0.027 and leaves every seed short of
 5.4. From the result bus to the retire slot the block is now 1.99 to 2.20
 cycles over the ideal machine (2.23 to 2.42 before). Once every older
-result has arrived it retires a region end 0.50 to 0.61 cycles later than
+result has arrived it retires a region end 0.51 to 0.60 cycles later than
 the ideal machine at seed 11, again flat in region length, and it still
 retires six micro-ops in only 87.5% of its retire cycles against 95.8%.
 The ROB-full loss falls from 0.576 to 0.556 slots a cycle at seed 11.
