@@ -695,6 +695,53 @@ restore. All eight pass at seed 1. In ``bound_stale_restart`` at seed 1,
 10 stale groups were offered and taken in a flush cycle, four of Ba and six
 of a replay.
 
+Retire limit
+------------
+
+The ROB retires up to its limit, which it sets after the last region end
+older than the oldest entry that is not done or holds an exception. The
+tests below check the two places where that limit must stop short of done
+regions, and the case in which every entry is done. Each one counts its case
+and fails when a round misses it. The operand, retire and commit checks of
+the reference model stay on, and so do the checks of every flush.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Test
+     - How it is reached and checked
+   * - a completed ``UC_SYS`` whose younger region completed first
+     - ``retire_sys_younger``
+     - A held divide closes its region ahead of a ``UC_SYS`` that writes
+       x17, and the region behind it (two FP adds, the second reading the
+       first, and a branch) completes while the divide is held, so the
+       ``UC_SYS`` cannot issue. Released, the divide's region retires, and
+       the ``UC_SYS`` issues and completes after the younger region. The
+       first copy of the younger region must never retire. Its retired
+       copy must have issued after the serializing restore, a reader of
+       x17 and the FP results follows, and the ``UC_SYS``, each FP add and
+       the branch must each commit exactly once. All 12 rounds must reach
+       the case.
+   * - an interrupt accepted with two done regions at the ROB head
+     - ``retire_irq_two``
+     - Two regions with a store each (a held divide, a store and a branch,
+       then an ALU micro-op, a store and a branch) complete together when
+       the divide returns. Four calibration rounds measure how soon they
+       retire. In the other 32 rounds the interrupt is raised 0 to 7 cycles
+       after the divide is let go. The case is reached when the interrupt
+       restore finds both regions done for at least that many cycles. No
+       micro-op may retire in a restore cycle, every store and branch must
+       commit exactly once, and the stores counted on the commit port must
+       equal the stores of the stream.
+   * - a full ROB of done regions with an empty open region
+     - ``retire_full_rob``
+     - A held divide heads 224 micro-ops in regions of 8 to 11 that end
+       in a branch, with integer and FP writers alternating. Once the ROB is
+       full and every entry but the divide is done, the divide is let go.
+       The whole ROB must retire within 400 cycles. All four rounds must
+       fill the ROB.
+
 Cosim test
 ----------
 
@@ -1153,6 +1200,9 @@ prints the candidates below, each on top of that bound and for information:
      - DS writes up to four micro-ops a cycle to ST
    * - IA, IB, LD and FP of 48
      - the four paired queues hold 48 entries each
+   * - first select a cycle later
+     - a micro-op written in DS is selected two cycles later at the
+       earliest instead of one. It prices a cycle from RN2 to the port
    * - without region retire
      - every micro-op retires on its own, in order, three cycles after its
        result
@@ -1226,6 +1276,8 @@ result bus comes closest (0.026 to 0.029), ahead of two DS writes more to
 ST (0.019 to 0.022). Shorter regions, a third region end and a wider retire
 each add 0.010 to 0.016. Region retire as a whole costs 0.05 and the issue
 queues 0.10, so no single change to either limit can recover more than that.
+A cycle more from RN2 to the port costs 0.027 at seed 11 (5.551), so the
+block's 0.22 cycles over the ideal machine there are worth about 0.006.
 
 The test also prints the average stay of a micro-op that executes in each
 stage, for the block and for the ideal machine with all four limits and
@@ -1272,6 +1324,261 @@ region, it retires an end 0.86 cycles later than the ideal machine once
 every older result has arrived (0.92 to 1.03 at seeds 1, 2 and 3), and 1.71
 cycles later from the region's own last result. You can read the stage times
 by class with ``+RATE_DETAIL``.
+
+Region retire by length
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``+RATE_DETAIL`` splits both region waits by the region's length in
+micro-ops and by what completed last in it: a result bus, a store report,
+or a micro-op that completes at DS, which counts from its RN1 cycle as in
+the ideal machine. Of two completions in the same cycle the younger one
+counts. The block's side uses only the result buses, the store reports, the
+retire slots and the region ends that rename marks on its outputs. The
+ideal machine is the one with all four limits and binding branches. The
+same option prints the share of region ends that retire 3 cycles after the
+last result of their own and every older region (the earliest possible),
+and the share of retire cycles by the micro-ops retired.
+
+The table below was measured at seed 11 on main at commit 21cfb08, whose
+ROB still moves the limit by a scan of eight entries a cycle from the
+oldest incomplete entry. Waits are in cycles on average:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Length
+     - Last completion
+     - Regions, block
+     - Own last result, block
+     - Own last result, ideal
+     - Extra
+     - Every older result, block
+     - Every older result, ideal
+     - Extra
+   * - 1 to 8
+     - all
+     - 20,752
+     - 26.81
+     - 24.92
+     - 1.90
+     - 17.38
+     - 16.50
+     - 0.88
+   * -
+     - store report
+     - 838
+     - 25.12
+     - 23.66
+     - 1.46
+     - 16.77
+     - 16.09
+     - 0.68
+   * - 9 to 16
+     - all
+     - 7,618
+     - 21.06
+     - 19.57
+     - 1.49
+     - 17.12
+     - 16.30
+     - 0.82
+   * -
+     - store report
+     - 332
+     - 21.21
+     - 20.69
+     - 0.52
+     - 16.00
+     - 16.13
+     - -0.12
+   * - 17 to 24
+     - all
+     - 2,559
+     - 18.93
+     - 17.66
+     - 1.27
+     - 16.82
+     - 15.97
+     - 0.84
+   * -
+     - store report
+     - 122
+     - 18.37
+     - 18.85
+     - -0.48
+     - 16.46
+     - 17.11
+     - -0.65
+   * - 25 to 32
+     - all
+     - 1,499
+     - 18.60
+     - 17.43
+     - 1.17
+     - 17.21
+     - 16.35
+     - 0.85
+   * -
+     - store report
+     - 57
+     - 21.68
+     - 20.24
+     - 1.44
+     - 18.91
+     - 17.76
+     - 1.16
+
+A result bus completed last in every other region, and no region ended on a
+micro-op done at DS. A limit that moves eight entries a cycle would hold a
+region of n entries that completes at once about n/8 - 1 cycles, so the
+extra delay would grow by about a cycle from one length bin to the next.
+It does not. Once every older result has arrived, the block retires a
+region end 0.82 to 0.88 cycles later than the ideal machine in every bin,
+and from the region's own last result the extra falls from 1.90 for the
+shortest regions to 1.17 for the longest. Seeds 1, 2 and 3 show the same
+flat profile (0.82 to 1.24 over every older result, in no order of
+length). The waits are long in both machines because a full window drains
+behind its oldest incomplete micro-op at six a cycle, so a region end waits
+mostly for the older backlog to retire. Only 0.5% of the region ends of
+1 to 8 micro-ops, and none of the longer ones, retire at the earliest in
+either machine. The scan window is therefore not, by region length, the
+cause of the block's 2.23 extra cycles from the result bus to the retire
+slot.
+
+The loss shows instead in the width of retire cycles. At seed 11 the block
+retired six micro-ops in 87.1% of the cycles in which it retired any,
+against 95.8% in the ideal machine, and two to five in 12.4% against 3.9%.
+It retired nothing in 3,536 of the 50,000 cycles. Retire cycles are cut
+short of six as a backlog drains, whatever the length of the regions in it.
+
+Measured rate
+~~~~~~~~~~~~~
+
+The table gives the rate that ``make test TEST=rand_stream SEED=<n>``
+reports, with the lost rename slots a cycle by reason. Reasons that lost
+nothing at any seed (no free register, decode queue empty, no LSQ credit,
+other) are left out. The figures were measured on main at commit 21cfb08:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Seed
+     - Rename
+     - Retire
+     - Sources ready
+     - ROB full
+     - Dispatch backpressure
+     - Bank conflict
+     - No checkpoint slot
+     - Ideal machine, all four with binding
+   * - 11
+     - 5.307
+     - 5.307
+     - 36.7%
+     - 0.576
+     - 0.086
+     - 0.030
+     - 0.001
+     - 5.578
+   * - 1
+     - 5.291
+     - 5.291
+     - 36.4%
+     - 0.597
+     - 0.081
+     - 0.031
+     - 0.000
+     - 5.572
+   * - 2
+     - 5.263
+     - 5.263
+     - 36.4%
+     - 0.619
+     - 0.085
+     - 0.032
+     - 0.000
+     - 5.541
+   * - 3
+     - 5.284
+     - 5.284
+     - 36.4%
+     - 0.597
+     - 0.088
+     - 0.031
+     - 0.001
+     - 5.557
+
+No seed meets the target, and at every seed the ready share lies below the
+38% to 42% that the target requires, against 39.5% to 39.9% when the ideal
+machine renames the same stream at 5.4.
+
+The same runs on the whole-ROB limit (the ``rob`` branch at commit fbd1179,
+merged onto main at commit 6bbda53) gave the following:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Seed
+     - Rename
+     - Retire
+     - Sources ready
+     - ROB full
+     - Dispatch backpressure
+     - Bank conflict
+     - No checkpoint slot
+     - Ideal machine, all four with binding
+   * - 11
+     - 5.327
+     - 5.327
+     - 36.5%
+     - 0.556
+     - 0.086
+     - 0.030
+     - 0.000
+     - 5.576
+   * - 1
+     - 5.316
+     - 5.316
+     - 36.2%
+     - 0.574
+     - 0.082
+     - 0.028
+     - 0.000
+     - 5.573
+   * - 2
+     - 5.290
+     - 5.290
+     - 36.1%
+     - 0.596
+     - 0.087
+     - 0.026
+     - 0.000
+     - 5.539
+   * - 3
+     - 5.311
+     - 5.311
+     - 36.1%
+     - 0.573
+     - 0.089
+     - 0.026
+     - 0.000
+     - 5.556
+
+The whole-ROB limit gains 0.020 to 0.027 and leaves every seed short of
+5.4. From the result bus to the retire slot the block is now 1.99 to 2.20
+cycles over the ideal machine (2.23 to 2.42 before). Once every older
+result has arrived it retires a region end 0.51 to 0.60 cycles later than
+the ideal machine at seed 11, again flat in region length, and it still
+retires six micro-ops in only 87.5% of its retire cycles against 95.8%.
+The ROB-full loss falls from 0.576 to 0.556 slots a cycle at seed 11.
+
+Of the remaining candidates, the ideal machine prices a cycle from RN2 to
+the port at 0.027 to 0.029, so the block's 0.26 to 0.32 cycles over the
+ideal machine there are worth about 0.008. ST written four a cycle gains
+0.019 to 0.022. Neither closes the gap of 0.07 to 0.11 to 5.4, and the
+retire cycles of two to five micro-ops (12.3% of retire cycles in the
+block, 3.9% in the ideal machine) remain the largest difference between
+the two.
 
 Age of ready reads
 ~~~~~~~~~~~~~~~~~~
