@@ -52,7 +52,7 @@ module spk_decode_queue
   logic     [  COUNT_W-1:0] dec_count_dq;
   logic     [  COUNT_W-1:0] dq_write_count_dq;
   logic                     rcv_restore_rs;
-  logic                     rcv_mispredict_rs;
+  logic                     rcv_resolution_rs;
   logic                     bru_mispredict_ex;
   ptr_t     [DEC_WIDTH-1:0] dq_write_slot_dq;
   logic     [  ENTRIES-1:0] dq_write_en_dq;
@@ -89,13 +89,18 @@ module spk_decode_queue
   end
 
   // Decide whether the offered group is kept
+  //
+  // Decode follows a resolution from the cycle it is presented, with or without a checkpoint,
+  // so the restart of a winning resolution can be offered in the restore cycle. After any other
+  // restore decode learns the restart from the flush, and what it offers in the restore and
+  // flush cycles belongs to a request that lost.
   assign rcv_restore_rs    = rcv_all_restore_rs.valid;
-  assign rcv_mispredict_rs = rcv_all_restore_rs.kind == RK_MISPREDICT;
+  assign rcv_resolution_rs = rcv_all_restore_rs.kind inside {RK_MISPREDICT, RK_BOUND};
   assign dec_handshake_dq  = dec_dq_valid_dq && dq_ready_q;
 
   always_comb begin
     if (rcv_restore_rs) begin
-      dec_keep_dq = dec_handshake_dq && rcv_mispredict_rs && dec_dq_group_dq.new_stream;
+      dec_keep_dq = dec_handshake_dq && rcv_resolution_rs && dec_dq_group_dq.new_stream;
     end else if (dq_discard_q) begin
       dec_keep_dq = dec_handshake_dq && dec_dq_group_dq.new_stream && !dq_holdoff_q;
     end else begin
@@ -107,7 +112,7 @@ module spk_decode_queue
 
   // Track the discard window after a restore
   always_comb begin
-    dq_holdoff_next = rcv_restore_rs && !rcv_mispredict_rs;
+    dq_holdoff_next = rcv_restore_rs && !rcv_resolution_rs;
     if (rcv_restore_rs || dq_discard_q) begin
       dq_discard_next = !dec_keep_dq;
     end else begin

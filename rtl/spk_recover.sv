@@ -18,7 +18,10 @@ module spk_recover
     input  rob_id_t                                         rob_all_head_rt,
     output rob_id_t      [  NUM_BRANCH_PORTS:0]             rcv_rob_lookup_rs,
     input  logic         [  NUM_BRANCH_PORTS:0][CKPT_W-1:0] rob_rcv_slot_rs,
+    // The resolution carries the bound flag, so the lookup's copy is only checked
+    /* verilator lint_off UNUSEDSIGNAL */
     input  logic         [NUM_BRANCH_PORTS-1:0]             rob_rcv_bound_rs,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  rob_id_t      [       MAX_SLOTS-1:0]             rob_rcv_slot_rob_rs,
     input  rob_exc_t                                        rob_rcv_exc_rt,
     input  logic                                            rob_rcv_serial_rt,
@@ -48,6 +51,7 @@ module spk_recover
     logic serial;
     logic irq;
     logic trap;
+    logic head_replay;
     logic exception;
     logic precise_replay;
     logic replay;
@@ -91,11 +95,16 @@ module spk_recover
   logic committed_kind_rs;
   logic head_restore_rs;
   logic replay_committed_rs;
+  logic mark_request_rs;
   logic branch0_older_rs;
+  logic branch1_first_rs;
   logic [NUM_BRANCH_PORTS-1:0] branch_older_load_rs;
   logic [NUM_BRANCH_PORTS-1:0] branch_older_exc_rs;
   logic load_older_exc_rs;
   logic [NUM_BRANCH_PORTS-1:0] branch_committed_rs;
+  rob_id_t [NUM_BRANCH_PORTS-1:0] branch_point_rs;
+  logic point1_before_rs;
+  logic point_same_rs;
   logic oldest_committed_rs;
   logic oldest_before_exc_rs;
   logic oldest_before_load_rs;
@@ -111,6 +120,7 @@ module spk_recover
   rob_id_t [MAX_SLOTS-1:0] slot_next_rs;
   rob_id_t replay_next_rs;
   rob_id_t [NUM_BRANCH_PORTS-1:0] bound_next_rs;
+  violation_t mark_rs;
   rob_id_t serial_next_rs;
   logic [CKPT_W-1:0] committed_next_rs;
   logic precise_commit_rt;
@@ -187,51 +197,76 @@ module spk_recover
     end
   end
 
+  // Compare the restore points that the resolutions carry
+  //
+  // The point of a branch with its own checkpoint is the branch, and that of a bound branch the
+  // micro-op that took its checkpoint. A point on the committed checkpoint is older than every
+  // other, whatever ROB id it carries.
+  always_comb begin
+    for (int b = 0; b < NUM_BRANCH_PORTS; b++) begin
+      branch_committed_rs[b] = resolve_rs[b].bound && resolve_rs[b].bound_pt.committed;
+      branch_point_rs[b] = resolve_rs[b].bound ? resolve_rs[b].bound_pt.rob : resolve_rs[b].rob;
+    end
+    point1_before_rs = (branch_committed_rs[1] && !branch_committed_rs[0]) ||
+        (!branch_committed_rs[1] && !branch_committed_rs[0] &&
+         rob_older(branch_point_rs[1], branch_point_rs[0]));
+    point_same_rs = (branch_committed_rs[1] && branch_committed_rs[0]) ||
+        (!branch_committed_rs[1] && !branch_committed_rs[0] &&
+         branch_point_rs[1] == branch_point_rs[0]);
+    branch1_first_rs = point1_before_rs || (point_same_rs && !branch0_older_rs);
+  end
+
+  // Find whether the load is bound to the committed checkpoint
+  assign replay_committed_rs = rob_rcv_slot_rs[NUM_BRANCH_PORTS] == rat_rcv_committed_rt;
+
   // Collect the requests
   //
   // The interrupt also waits on the unregistered non-repeatable input, because the load-store
   // unit starts the access in the cycle it raises the input, and an interrupt restored in that
   // cycle would flush the access. This is the one input that reaches the restore choice
   // without a flop.
+  //
+  // In precise mode a violation on a load bound to the committed checkpoint restores nothing.
+  // It marks the load in the ROB instead, and the load is replayed when the ROB offers it at
+  // the head.
   always_comb begin
+    mark_request_rs = violation_rs.valid && !load_flushed_rs && precise_rt.valid &&
+        replay_committed_rs;
+
     request_rs.serial = serial_rs.valid;
     request_rs.irq = irq_pending_rs && (precise_rt.valid || !rob_rcv_region_busy_rt) &&
         !serial_inflight_rt && !nonrep_rt && !lsu_rcv_nonrep_rt && !rob_rcv_empty_rt &&
         !head_flushed_rs;
-    request_rs.trap = rob_rcv_exc_rt.valid && rob_rcv_exc_rt.at_head && precise_rt.valid &&
-        !exc_flushed_rs;
+    request_rs.trap = rob_rcv_exc_rt.valid && rob_rcv_exc_rt.at_head && !rob_rcv_exc_rt.replay &&
+        precise_rt.valid && !exc_flushed_rs;
+    request_rs.head_replay = rob_rcv_exc_rt.valid && rob_rcv_exc_rt.at_head &&
+        rob_rcv_exc_rt.replay && precise_rt.valid && !exc_flushed_rs;
     request_rs.exception = rob_rcv_exc_rt.valid && !precise_rt.valid && !exc_flushed_rs;
     request_rs.precise_replay = violation_rs.valid && violation_rs.precise && !precise_rt.valid &&
         !rob_rcv_region_busy_rt && !load_flushed_rs;
-    request_rs.replay = violation_rs.valid && !load_flushed_rs &&
+    request_rs.replay = violation_rs.valid && !load_flushed_rs && !mark_request_rs &&
         !(violation_rs.precise && !precise_rt.valid && !rob_rcv_region_busy_rt);
     request_rs.branch0 = resolve_rs[0].valid && resolve_rs[0].mispredict && !branch_flushed_rs[0];
     request_rs.branch1 = resolve_rs[1].valid && resolve_rs[1].mispredict && !branch_flushed_rs[1];
   end
 
-  // Find the requests bound to the committed checkpoint
-  always_comb begin
-    for (int b = 0; b < NUM_BRANCH_PORTS; b++) begin
-      branch_committed_rs[b] = rob_rcv_bound_rs[b] && rob_rcv_slot_rs[b] == rat_rcv_committed_rt;
-    end
-    replay_committed_rs = rob_rcv_slot_rs[NUM_BRANCH_PORTS] == rat_rcv_committed_rt;
-  end
-
   // Choose the request whose restore point is oldest
   //
-  // An older micro-op never has a younger restore point, so branches and the plain replay are
-  // ordered by age alone and their ROB lookups stay out of that part of the choice. The exception
-  // and the precise replay restore the committed checkpoint whatever their micro-op is bound to,
-  // so they lose only to an older request that is bound to the committed checkpoint as well.
+  // The two branches are ordered by the restore points they carry, as decode orders them. A
+  // branch and the plain replay are ordered by age, which gives the same order, because an
+  // older micro-op never has a younger restore point, and it keeps the load's ROB lookup out of
+  // that part of the choice. The exception and the precise replay restore the committed
+  // checkpoint whatever their micro-op is bound to, so they lose only to an older request that
+  // is bound to the committed checkpoint as well.
   always_comb begin
     choice_rs = '0;
     choice_rs.replay = request_rs.replay &&
         !(request_rs.branch0 && branch_older_load_rs[0]) &&
         !(request_rs.branch1 && branch_older_load_rs[1]);
     choice_rs.branch0 = request_rs.branch0 && !choice_rs.replay &&
-        (!request_rs.branch1 || branch0_older_rs);
+        (!request_rs.branch1 || !branch1_first_rs);
     choice_rs.branch1 = request_rs.branch1 && !choice_rs.replay &&
-        (!request_rs.branch0 || !branch0_older_rs);
+        (!request_rs.branch0 || branch1_first_rs);
 
     oldest_committed_rs = (choice_rs.replay && replay_committed_rs) ||
         (choice_rs.branch0 && branch_committed_rs[0]) ||
@@ -246,11 +281,13 @@ module spk_recover
         (!request_rs.precise_replay || oldest_before_load_rs);
 
     committed_kind_rs = request_rs.serial || request_rs.irq || request_rs.trap ||
+        request_rs.head_replay ||
         ((request_rs.exception || request_rs.precise_replay) && !oldest_wins_rs);
 
     choice_rs.serial = request_rs.serial;
     choice_rs.irq = request_rs.irq && !request_rs.serial;
     choice_rs.trap = request_rs.trap && !request_rs.serial && !request_rs.irq;
+    choice_rs.head_replay = request_rs.head_replay && !request_rs.serial && !request_rs.irq;
     choice_rs.exception = request_rs.exception && !request_rs.serial && !request_rs.irq &&
         !oldest_wins_rs;
     choice_rs.precise_replay = request_rs.precise_replay && !request_rs.serial &&
@@ -261,16 +298,31 @@ module spk_recover
       choice_rs.branch1 = 1'b0;
     end
 
-    head_restore_rs = choice_rs.irq || choice_rs.trap || choice_rs.exception ||
-        choice_rs.precise_replay;
+    head_restore_rs = choice_rs.irq || choice_rs.trap || choice_rs.head_replay ||
+        choice_rs.exception || choice_rs.precise_replay;
     branch_choice_rs = {choice_rs.branch1, choice_rs.branch0};
-    bound_choice_rs = branch_choice_rs & rob_rcv_bound_rs;
+    bound_choice_rs = branch_choice_rs & {resolve_rs[1].bound, resolve_rs[0].bound};
+  end
+
+  // Mark the load unless a restore of this cycle flushes it
+  //
+  // Every restore that can meet the mark in precise mode either flushes from the head or
+  // restores a checkpoint younger than the load, so the flush id is not needed here.
+  always_comb begin
+    mark_rs = '0;
+    mark_rs.valid = mark_request_rs && !request_rs.serial && !request_rs.irq &&
+        !request_rs.trap && !request_rs.head_replay &&
+        !(request_rs.branch0 && branch_committed_rs[0]) &&
+        !(request_rs.branch1 && branch_committed_rs[1]);
+    mark_rs.rob = violation_rs.rob;
+    mark_rs.precise = violation_rs.precise;
   end
 
   // Compute the flush ids of every candidate in parallel
   always_comb begin
     for (int b = 0; b < NUM_BRANCH_PORTS; b++) begin
       branch_next_rs[b] = rob_add(resolve_rs[b].rob, 1, CFG.rob_entries);
+      bound_next_rs[b]  = rob_add(resolve_rs[b].bound_pt.rob, 1, CFG.rob_entries);
     end
     for (int c = 0; c < MAX_SLOTS; c++) begin
       slot_next_rs[c] = rob_add(rob_rcv_slot_rob_rs[c], 1, CFG.rob_entries);
@@ -278,18 +330,12 @@ module spk_recover
     serial_next_rs = rob_add(serial_rs.rob, 1, CFG.rob_entries);
   end
 
-  // Select the restore points of the load and of the bound branches
+  // Select the restore point of the load
   always_comb begin
     replay_next_rs = '0;
-    bound_next_rs  = '0;
     for (int c = 0; c < MAX_SLOTS; c++) begin
       if (rob_rcv_slot_rs[NUM_BRANCH_PORTS] == CKPT_W'(c)) begin
         replay_next_rs = slot_next_rs[c];
-      end
-      for (int b = 0; b < NUM_BRANCH_PORTS; b++) begin
-        if (rob_rcv_slot_rs[b] == CKPT_W'(c)) begin
-          bound_next_rs[b] = slot_next_rs[c];
-        end
       end
     end
   end
@@ -306,7 +352,7 @@ module spk_recover
     if (choice_rs.irq) restore_rs.kind = RK_INTERRUPT;
     if (choice_rs.trap) restore_rs.kind = RK_TRAP;
     if (choice_rs.exception || choice_rs.precise_replay) restore_rs.kind = RK_EXCEPTION;
-    if (choice_rs.replay) restore_rs.kind = RK_REPLAY;
+    if (choice_rs.replay || choice_rs.head_replay) restore_rs.kind = RK_REPLAY;
 
     // Checkpoint slot
     restore_rs.slot = ({CKPT_W{choice_rs.branch0}} & rob_rcv_slot_rs[0]) |
@@ -317,7 +363,7 @@ module spk_recover
 
     // Retirement map in precise mode
     restore_rs.retire_map = precise_rt.valid &&
-        (choice_rs.serial || choice_rs.irq || choice_rs.trap ||
+        (choice_rs.serial || choice_rs.irq || choice_rs.trap || choice_rs.head_replay ||
          (choice_rs.replay && replay_committed_rs) ||
          (choice_rs.branch0 && branch_committed_rs[0]) ||
          (choice_rs.branch1 && branch_committed_rs[1]));
@@ -325,7 +371,7 @@ module spk_recover
     // Oldest flushed micro-op
     for (int b = 0; b < NUM_BRANCH_PORTS; b++) begin
       if (branch_choice_rs[b]) begin
-        if (!rob_rcv_bound_rs[b]) begin
+        if (!resolve_rs[b].bound) begin
           restore_rs.flush_rob = branch_next_rs[b];
         end else if (branch_committed_rs[b]) begin
           restore_rs.flush_rob = rob_all_head_rt;
@@ -456,7 +502,6 @@ module spk_recover
 
   assign rcv_fe_trap_rs = trap_rs;
 
-  // Mark of a precise-mode violation in the ROB
-  assign rcv_rob_mark_rs = '0;
+  assign rcv_rob_mark_rs = mark_rs;
 
 endmodule

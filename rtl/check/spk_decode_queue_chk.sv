@@ -62,6 +62,22 @@ module spk_decode_queue_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       rcv_all_restore_rs.valid |-> rat_dq_take_rn1 == '0);
 
+  // Keep a group in a restore cycle only after a resolution, and in the next cycle only after
+  // a resolution or with a restore of its own
+  logic resolution_restore;
+  logic other_restore;
+
+  assign resolution_restore = rcv_all_restore_rs.valid &&
+      rcv_all_restore_rs.kind inside {RK_MISPREDICT, RK_BOUND};
+  assign other_restore = rcv_all_restore_rs.valid && !resolution_restore;
+
+  a_keep_resolution :
+  assert property (@(posedge clk) disable iff (!rst_n) other_restore |-> !dec_keep_dq);
+
+  a_discard_flush_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      other_restore ##1 !resolution_restore |-> !dec_keep_dq);
+
   a_head_prefix :
   assert property (@(posedge clk) disable iff (!rst_n) ((head_valid + 1'b1) & head_valid) == '0);
 

@@ -5,17 +5,20 @@
 
 module spk_recover_chk
   import spk_pkg::*;
-#(
-    parameter cfg_t CFG = CFG_SERVER
-) (
+(
     input logic                                        clk,
     input logic                                        rst_n,
     input logic     [                 4:0]             aged_request_rs,
-    input logic     [                 7:0]             choice_rs,
+    input logic     [                 8:0]             choice_rs,
     input resolve_t [NUM_BRANCH_PORTS-1:0]             resolve_rs,
     input rob_id_t                                     violation_rob_rs,
     input rob_id_t                                     exc_rob_rt,
-    input logic     [  NUM_BRANCH_PORTS:0][CKPT_W-1:0] rob_rcv_slot_rs,
+    input logic                                        exc_valid_rt,
+    input logic                                        exc_replay_rt,
+    // The precise bit of the mark is a don't-care
+    /* verilator lint_off UNUSEDSIGNAL */
+    input violation_t                                  rcv_rob_mark_rs,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic     [NUM_BRANCH_PORTS-1:0]             rob_rcv_bound_rs,
     input rob_id_t                                     flush_branch_rob_rs,
     input logic     [          FTAG_W-1:0]             flush_branch_ftag_rs,
@@ -32,9 +35,8 @@ module spk_recover_chk
     input logic                                        head_flushed_rs
 );
 
-  localparam int unsigned SLOTS = CFG.ckpt_slots;
-
   // Request bits, in the order of the packed request struct
+  localparam int R_HEAD_REPLAY = 5;
   localparam int R_EXCEPTION = 4;
   localparam int R_PRECISE_REPLAY = 3;
   localparam int R_REPLAY = 2;
@@ -42,67 +44,99 @@ module spk_recover_chk
   localparam int R_BRANCH1 = 0;
   localparam int NUM_AGED = 5;
 
-  typedef logic [CKPT_W-1:0] dist_t;
+  // Restore point of a resolution, with the committed checkpoint before every ROB id
+  typedef struct packed {
+    logic committed;
+    rob_id_t rob;
+  } point_t;
 
-  function automatic dist_t slot_dist(logic [CKPT_W-1:0] slot, logic [CKPT_W-1:0] committed);
-    return (slot >= committed) ? slot - committed : dist_t'(slot + CKPT_W'(SLOTS) - committed);
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic point_t point_of(resolve_t resolve);
+    point_t point;
+    point.committed = resolve.bound && resolve.bound_pt.committed;
+    point.rob = point.committed ? '0 : resolve.bound ? resolve.bound_pt.rob : resolve.rob;
+    return point;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic logic point_before(point_t a, point_t b);
+    if (a.committed || b.committed) return a.committed && !b.committed;
+    return rob_older(a.rob, b.rob);
   endfunction
 
-  dist_t [NUM_AGED-1:0] point_dist;
-  rob_id_t [NUM_AGED-1:0] point_rob;
-  logic [NUM_AGED-1:0] point_valid;
-  logic point_win;
-  dist_t win_dist;
-  rob_id_t win_rob;
-  logic point_order_ok;
+  rob_id_t [NUM_AGED-1:0] request_rob;
+  logic lost_survives;
+  point_t [NUM_BRANCH_PORTS-1:0] point;
+  logic branch_order_ok;
 
-  // Restate the choice among aged requests by slot distance from the committed checkpoint
+  // Find a losing request whose micro-op the winning flush leaves in place
   always_comb begin
-    point_valid = aged_request_rs;
-    for (int b = 0; b < NUM_BRANCH_PORTS; b++) begin
-      point_dist[R_BRANCH0-b] = slot_dist(rob_rcv_slot_rs[b], rat_rcv_committed_rt);
-      point_rob[R_BRANCH0-b]  = resolve_rs[b].rob;
-    end
-    point_dist[R_REPLAY] = slot_dist(rob_rcv_slot_rs[NUM_BRANCH_PORTS], rat_rcv_committed_rt);
-    point_rob[R_REPLAY] = violation_rob_rs;
-    point_dist[R_PRECISE_REPLAY] = '0;
-    point_rob[R_PRECISE_REPLAY] = violation_rob_rs;
-    point_dist[R_EXCEPTION] = '0;
-    point_rob[R_EXCEPTION] = exc_rob_rt;
-
-    // Take the older of an exception and a precise replay, which restore alike
-    if (point_valid[R_EXCEPTION] && point_valid[R_PRECISE_REPLAY]) begin
-      if (rob_older(violation_rob_rs, exc_rob_rt)) begin
-        point_rob[R_EXCEPTION] = violation_rob_rs;
-      end
-      point_rob[R_PRECISE_REPLAY] = point_rob[R_EXCEPTION];
-    end
-
-    point_win = 1'b0;
-    win_dist  = '0;
-    win_rob   = '0;
+    request_rob[R_EXCEPTION] = exc_rob_rt;
+    request_rob[R_PRECISE_REPLAY] = violation_rob_rs;
+    request_rob[R_REPLAY] = violation_rob_rs;
+    request_rob[R_BRANCH0] = resolve_rs[0].rob;
+    request_rob[R_BRANCH1] = resolve_rs[1].rob;
+    lost_survives = 1'b0;
     for (int i = 0; i < NUM_AGED; i++) begin
-      if (choice_rs[i]) begin
-        point_win = 1'b1;
-        win_dist  = point_dist[i];
-        win_rob   = point_rob[i];
-      end
-    end
-
-    point_order_ok = 1'b1;
-    for (int i = 0; i < NUM_AGED; i++) begin
-      if (point_valid[i] && point_dist[i] < win_dist) begin
-        point_order_ok = 1'b0;
-      end
-      if (point_valid[i] && point_dist[i] == win_dist && rob_older(point_rob[i], win_rob)) begin
-        point_order_ok = 1'b0;
+      if (aged_request_rs[i] && !choice_rs[i] &&
+          rob_older(request_rob[i], rcv_all_restore_rs.flush_rob)) begin
+        lost_survives = 1'b1;
       end
     end
   end
 
-  // Keep the oldest restore point, then the oldest micro-op
-  a_restore_point_order :
-  assert property (@(posedge clk) disable iff (!rst_n) point_win |-> point_order_ok);
+  // Order two branches by restore point, then by age
+  always_comb begin
+    for (int b = 0; b < NUM_BRANCH_PORTS; b++) point[b] = point_of(resolve_rs[b]);
+    branch_order_ok = 1'b1;
+    if (aged_request_rs[R_BRANCH0] && aged_request_rs[R_BRANCH1]) begin
+      if (choice_rs[R_BRANCH0]) begin
+        branch_order_ok = !point_before(point[1], point[0]) &&
+            !(point[1] == point[0] && rob_older(resolve_rs[1].rob, resolve_rs[0].rob));
+      end
+      if (choice_rs[R_BRANCH1]) begin
+        branch_order_ok = !point_before(point[0], point[1]) &&
+            !(point[1] == point[0] && rob_older(resolve_rs[0].rob, resolve_rs[1].rob));
+      end
+    end
+  end
+
+  // Squash the micro-op of every request that loses
+  a_loser_flushed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   rcv_all_restore_rs.valid |-> !lost_survives)
+  else $error("losing request left in place: requests %b choice %b flush %0d/%0d",
+              aged_request_rs, choice_rs, rcv_all_restore_rs.flush_rob.wrap,
+              rcv_all_restore_rs.flush_rob.idx);
+
+  a_branch_point_order :
+  assert property (@(posedge clk) disable iff (!rst_n) branch_order_ok);
+
+  // Take the bound flag from the resolution, and match it with the ROB lookup
+  a_bound_lookup :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (!aged_request_rs[R_BRANCH0] || rob_rcv_bound_rs[0] == resolve_rs[0].bound) &&
+                   (!aged_request_rs[R_BRANCH1] || rob_rcv_bound_rs[1] == resolve_rs[1].bound));
+
+  // Mark only in precise mode, never a load that a restore of the same cycle flushes
+  a_mark_precise :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   rcv_rob_mark_rs.valid |-> rcv_all_precise_rt && !aged_request_rs[R_REPLAY]);
+
+  a_mark_survives :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   rcv_rob_mark_rs.valid && rcv_all_restore_rs.valid |->
+                   rob_older(rcv_rob_mark_rs.rob, rcv_all_restore_rs.flush_rob));
+
+  // Offer a replay at the head only in precise mode, and restore the retirement map for it
+  a_head_replay_precise :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   exc_valid_rt && exc_replay_rt |-> rcv_all_precise_rt);
+
+  a_head_replay_restore :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   choice_rs[R_HEAD_REPLAY] |-> rcv_all_restore_rs.kind == RK_REPLAY &&
+                   rcv_all_restore_rs.retire_map && rcv_all_restore_rs.flush_rob == exc_rob_rt);
 
   // Name the branch only in a flush of a branch without a checkpoint
   a_flush_branch_fields :
@@ -114,8 +148,8 @@ module spk_recover_chk
   assert property (@(posedge clk) disable iff (!rst_n)
                    rcv_all_restore_rs.valid &&
                    (choice_rs[R_BRANCH0] || choice_rs[R_BRANCH1]) |->
-                   rcv_all_restore_rs.kind == ((choice_rs[R_BRANCH0] ? rob_rcv_bound_rs[0] :
-                   rob_rcv_bound_rs[1]) ? RK_BOUND : RK_MISPREDICT));
+                   rcv_all_restore_rs.kind == ((choice_rs[R_BRANCH0] ? resolve_rs[0].bound :
+                   resolve_rs[1].bound) ? RK_BOUND : RK_MISPREDICT));
 
   // Restart every restore of the retirement map at the ROB head
   a_retire_map_head :
@@ -200,9 +234,7 @@ module spk_recover_chk
 
 endmodule
 
-bind spk_recover spk_recover_chk #(
-    .CFG(CFG)
-) u_recover_chk (
+bind spk_recover spk_recover_chk u_recover_chk (
     .clk                   (clk),
     .rst_n                 (rst_n),
     .aged_request_rs       (request_rs[4:0]),
@@ -210,7 +242,9 @@ bind spk_recover spk_recover_chk #(
     .resolve_rs            (resolve_rs),
     .violation_rob_rs      (violation_rs.rob),
     .exc_rob_rt            (rob_rcv_exc_rt.rob),
-    .rob_rcv_slot_rs       (rob_rcv_slot_rs),
+    .exc_valid_rt          (rob_rcv_exc_rt.valid),
+    .exc_replay_rt         (rob_rcv_exc_rt.replay),
+    .rcv_rob_mark_rs       (rcv_rob_mark_rs),
     .rob_rcv_bound_rs      (rob_rcv_bound_rs),
     .flush_branch_rob_rs   (rcv_fe_flush_rs.branch_rob),
     .flush_branch_ftag_rs  (rcv_fe_flush_rs.branch_ftag),

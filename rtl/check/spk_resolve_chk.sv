@@ -14,7 +14,8 @@ module spk_resolve_chk
     input result_t  [   NUM_INT_BUSES-1:0] byp_all_int_wb,
     input rob_id_t                         rob_head_q,
     input rob_id_t                         rob_tail_q,
-    input logic     [ CFG.rob_entries-1:0] rob_done_view
+    input logic     [ CFG.rob_entries-1:0] rob_done_view,
+    input logic                            rcv_all_precise_rt
 );
 
   localparam int unsigned ENTRIES = CFG.rob_entries;
@@ -56,6 +57,17 @@ module spk_resolve_chk
   a_resolve_by_result :
   assert property (@(posedge clk) disable iff (!rst_n) resolve_late == '0);
 
+  // Bind no branch to the committed checkpoint in precise mode
+  //
+  // Rename ensures this, because precise mode begins with a restore that frees every slot and
+  // the first branch renamed after it takes one.
+  for (genvar b = 0; b < NUM_BRANCH_PORTS; b++) begin : g_precise_bound
+    a_precise_unbound :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     bru_spk_resolve_ex[b].valid && bru_spk_resolve_ex[b].bound &&
+                     rcv_all_precise_rt |-> !bru_spk_resolve_ex[b].bound_pt.committed);
+  end
+
 endmodule
 
 bind spk_top spk_resolve_chk #(
@@ -67,6 +79,7 @@ bind spk_top spk_resolve_chk #(
     .byp_all_int_wb    (byp_all_int_wb),
     .rob_head_q        (u_rob.head_q),
     .rob_tail_q        (u_rob.tail_q),
-    .rob_done_view     (u_rob.done_view)
+    .rob_done_view     (u_rob.done_view),
+    .rcv_all_precise_rt(rcv_all_precise_rt)
 );
 // verilator lint_on SYNCASYNCNET

@@ -15,15 +15,6 @@ module tb_spk_recover;
   localparam int K_SYS = 3;
   localparam int K_BOUND = 4;
 
-  // Request priorities among equal restore points
-  localparam int P_SERIAL = 0;
-  localparam int P_IRQ = 1;
-  localparam int P_TRAP = 2;
-  localparam int P_EXCEPTION = 3;
-  localparam int P_PRECISE_REPLAY = 4;
-  localparam int P_MISPREDICT = 5;
-  localparam int P_REPLAY = 6;
-
   typedef struct {
     longint seq;
     int kind;
@@ -31,6 +22,9 @@ module tb_spk_recover;
     int bound;
     logic [FTAG_W-1:0] ftag;
     int pinned;
+    bit committed;
+    longint owner_seq;
+    bit marked;
   } entry_t;
 
   typedef struct {
@@ -40,8 +34,9 @@ module tb_spk_recover;
     int slot;
     longint flush_seq;
     longint key;
+    bit point_committed;
+    longint point;
     longint age;
-    int prio;
     longint branch_seq;
     logic [FTAG_W-1:0] branch_ftag;
     bit enter_precise;
@@ -49,6 +44,7 @@ module tb_spk_recover;
     bit interrupt;
     logic [CAUSE_W-1:0] cause;
     logic [FTAG_W-1:0] ftag;
+    bit head_replay;
   } cand_t;
 
   logic clk = 1'b0;
@@ -80,6 +76,7 @@ module tb_spk_recover;
   flush_t rcv_fe_flush_rs;
   trap_t rcv_fe_trap_rs;
   logic rcv_lsu_precise_rt;
+  violation_t rcv_rob_mark_rs;
 
   spk_recover #(
       .CFG(CFG)
@@ -109,6 +106,7 @@ module tb_spk_recover;
       .dsp_rcv_sq_tail_rs     (dsp_rcv_sq_tail_rs),
       .rcv_all_restore_rs     (rcv_all_restore_rs),
       .rcv_all_precise_rt     (rcv_all_precise_rt),
+      .rcv_rob_mark_rs        (rcv_rob_mark_rs),
       .rcv_iq_order_rt        (rcv_iq_order_rt),
       .rcv_fe_flush_rs        (rcv_fe_flush_rs),
       .rcv_fe_trap_rs         (rcv_fe_trap_rs),
@@ -130,6 +128,10 @@ module tb_spk_recover;
   int count_order_end;
   int restore_count;
   int kind_count[7];
+  int count_mark;
+  int count_head_replay;
+  bit m_mark;
+  longint m_mark_seq;
 
   // Events presented in the current cycle
   resolve_t [NUM_BRANCH_PORTS-1:0] ev_resolve;
@@ -208,6 +210,9 @@ module tb_spk_recover;
     entry.slot = -1;
     entry.ftag = {$urandom(), $urandom()};
     entry.pinned = 0;
+    entry.committed = last_slot == committed_slot;
+    entry.owner_seq = slot_seq[last_slot];
+    entry.marked = 0;
     if (kind inside {K_BRANCH, K_SYS}) begin
       entry.slot = next_slot;
       slot_seq[next_slot] = tail_seq;
@@ -233,6 +238,14 @@ module tb_spk_recover;
     res.rob = id_of(seq);
     res.ftag = rob_q[find_seq(seq)].ftag;
     res.mispredict = mispredict;
+    res.bound = rob_q[find_seq(seq)].slot < 0;
+    res.bound_pt = '0;
+    if (res.bound) begin
+      res.bound_pt.committed = rob_q[find_seq(seq)].committed;
+      res.bound_pt.rob = id_of(rob_q[find_seq(seq)].owner_seq);
+      res.bound_pt.at = rob_q[find_seq(seq)].committed;
+      res.bound_pt.ftag = {$urandom(), $urandom()};
+    end
     resolved_ftag[seq] = res.ftag;
     return res;
   endfunction
@@ -302,13 +315,15 @@ module tb_spk_recover;
     return m_prev_valid && seq >= m_prev_flush;
   endfunction
 
-  function automatic void offer(ref cand_t best, input cand_t cand);
-    if (!cand.valid) return;
-    if (!best.valid || cand.key < best.key ||
-        (cand.key == best.key && cand.age < best.age) ||
-        (cand.key == best.key && cand.age == best.age && cand.prio < best.prio)) begin
-      best = cand;
-    end
+  // Restore point of a branch before that of another, the committed checkpoint first
+  function automatic bit point_before(cand_t a, cand_t b);
+    if (a.point_committed || b.point_committed) return a.point_committed && !b.point_committed;
+    return a.point < b.point;
+  endfunction
+
+  function automatic bit point_same(cand_t a, cand_t b);
+    if (a.point_committed || b.point_committed) return a.point_committed && b.point_committed;
+    return a.point == b.point;
   endfunction
 
   // Aim a request at its bound slot, or at the ROB head when that is the committed slot
@@ -316,6 +331,7 @@ module tb_spk_recover;
     cand.slot = slot;
     if (slot == committed_slot) begin
       cand.key = -1;
+      cand.point_committed = 1;
       cand.flush_seq = head;
       cand.retire_map = m_precise;
     end else begin
@@ -324,14 +340,26 @@ module tb_spk_recover;
     end
   endfunction
 
-  // Choose the expected restore from the spec: oldest restore point, then oldest micro-op, then
-  // kind. A serializing retire and an interrupt come before every micro-op in flight.
+  // Choose the expected restore from the pair order of the interface guide. A serializing
+  // retire, an interrupt and a request at the head of the ROB come first. Two branches are
+  // ordered by the restore points they carry and then by age, a branch and a replay by age,
+  // and an exception or precise replay loses only to an older request on the committed
+  // checkpoint. A violation in precise mode on the committed checkpoint restores nothing and
+  // marks its load.
   function automatic cand_t expect_restore();
     cand_t  best;
     cand_t  cand;
+    cand_t  exc;
+    cand_t  replay;
+    cand_t  branch;
+    cand_t  aged;
     longint head;
     best = '{kind: RK_MISPREDICT, default: 0};
+    exc = best;
+    replay = best;
+    branch = best;
     head = head_seq();
+    m_mark = 0;
 
     if (m_serial) begin
       cand = '{kind: RK_MISPREDICT, default: 0};
@@ -341,9 +369,7 @@ module tb_spk_recover;
       cand.slot = m_serial_slot;
       cand.flush_seq = m_serial_seq + 1;
       cand.key = -1;
-      cand.age = -3;
-      cand.prio = P_SERIAL;
-      offer(best, cand);
+      return cand;
     end
 
     if (m_irq && (m_precise || !ev_busy) && !m_inflight && rob_q.size() > 0 && !flushed(head)) begin
@@ -354,12 +380,10 @@ module tb_spk_recover;
       cand.slot = committed_slot;
       cand.flush_seq = head;
       cand.key = -1;
-      cand.age = -2;
-      cand.prio = P_IRQ;
       cand.trap = 1;
       cand.interrupt = 1;
       cand.ftag = rob_q[0].ftag;
-      offer(best, cand);
+      return cand;
     end
 
     if (ev_exc.valid) begin
@@ -372,19 +396,22 @@ module tb_spk_recover;
         cand.flush_seq = head;
         cand.key = -1;
         cand.age = rob_q[index].seq;
-        if (!m_precise) begin
-          cand.kind = RK_EXCEPTION;
-          cand.prio = P_EXCEPTION;
-          cand.enter_precise = 1;
-          offer(best, cand);
-        end else if (ev_exc.at_head) begin
+        if (m_precise && ev_exc.at_head && ev_exc.replay) begin
+          cand.kind = RK_REPLAY;
+          cand.retire_map = 1;
+          cand.head_replay = 1;
+          return cand;
+        end else if (m_precise && ev_exc.at_head) begin
           cand.kind = RK_TRAP;
-          cand.prio = P_TRAP;
           cand.retire_map = 1;
           cand.trap = 1;
           cand.cause = ev_exc.cause;
           cand.ftag = ev_exc.ftag;
-          offer(best, cand);
+          return cand;
+        end else if (!m_precise) begin
+          cand.kind = RK_EXCEPTION;
+          cand.enter_precise = 1;
+          exc = cand;
         end
       end
     end
@@ -395,19 +422,23 @@ module tb_spk_recover;
       cand = '{kind: RK_MISPREDICT, default: 0};
       cand.valid = 1;
       cand.age = m_violation.seq;
-      if (m_violation.flag && !m_precise && !ev_busy) begin
+      if (m_precise && rob_q[index].bound == committed_slot) begin
+        m_mark = 1;
+        m_mark_seq = m_violation.seq;
+      end else if (m_violation.flag && !m_precise && !ev_busy) begin
         cand.kind = RK_EXCEPTION;
-        cand.prio = P_PRECISE_REPLAY;
         cand.slot = committed_slot;
         cand.flush_seq = head;
         cand.key = -1;
         cand.enter_precise = 1;
+        // Of an exception and a precise replay the exception is taken, aimed at the older
+        if (!exc.valid) exc = cand;
+        else if (cand.age < exc.age) exc.age = cand.age;
       end else begin
         cand.kind = RK_REPLAY;
-        cand.prio = P_REPLAY;
         restore_bound(cand, rob_q[index].bound, head);
+        replay = cand;
       end
-      offer(best, cand);
     end
 
     for (int b = 0; b < NUM_BRANCH_PORTS; b++) begin
@@ -416,22 +447,45 @@ module tb_spk_recover;
         index = find_seq(m_resolve[b].seq);
         cand = '{kind: RK_MISPREDICT, default: 0};
         cand.valid = 1;
-        cand.prio = P_MISPREDICT;
         cand.age = m_resolve[b].seq;
         if (rob_q[index].slot >= 0) begin
           cand.kind = RK_MISPREDICT;
           cand.slot = rob_q[index].slot;
           cand.key = m_resolve[b].seq;
+          cand.point = m_resolve[b].seq;
           cand.flush_seq = m_resolve[b].seq + 1;
         end else begin
           cand.kind = RK_BOUND;
           cand.branch_seq = m_resolve[b].seq;
           cand.branch_ftag = m_resolve[b].ftag;
-          restore_bound(cand, rob_q[index].bound, head);
+          cand.slot = rob_q[index].bound;
+          cand.point_committed = rob_q[index].committed;
+          cand.point = rob_q[index].owner_seq;
+          if (cand.point_committed) begin
+            cand.key = -1;
+            cand.flush_seq = head;
+            cand.retire_map = m_precise;
+          end else begin
+            cand.key = cand.point;
+            cand.flush_seq = cand.point + 1;
+          end
         end
-        offer(best, cand);
+        if (replay.valid && cand.age < replay.age) replay.valid = 0;
+        if (!branch.valid || point_before(cand, branch) ||
+            (point_same(cand, branch) && cand.age < branch.age)) begin
+          branch = cand;
+        end
       end
     end
+
+    aged = replay.valid ? replay : branch;
+    if (exc.valid && !(aged.valid && aged.point_committed && aged.age < exc.age)) begin
+      best = exc;
+    end else begin
+      best = aged;
+    end
+
+    if (m_mark && best.valid && m_mark_seq >= best.flush_seq) m_mark = 0;
     return best;
   endfunction
 
@@ -502,6 +556,12 @@ module tb_spk_recover;
       end
     end
 
+    if (rcv_rob_mark_rs.valid !== m_mark ||
+        (m_mark && rcv_rob_mark_rs.rob !== id_of(m_mark_seq))) begin
+      fail($sformatf("mark valid %0b rob %0d, expected %0b rob %0d", rcv_rob_mark_rs.valid,
+                     rcv_rob_mark_rs.rob.idx, m_mark, id_of(m_mark_seq).idx));
+    end
+
     if (rcv_all_precise_rt !== m_precise || rcv_lsu_precise_rt !== m_precise) begin
       fail($sformatf("precise %0b, expected %0b", rcv_all_precise_rt, m_precise));
     end
@@ -515,7 +575,7 @@ module tb_spk_recover;
     int commits;
     commits = 0;
     for (int n = 0; n < count && rob_q.size() > 0; n++) begin
-      if (rob_q[0].pinned > cycle_count) break;
+      if (rob_q[0].pinned > cycle_count || rob_q[0].marked) break;
       if (rob_q[0].kind == K_SYS) begin
         if (!allow_serial || n > 0) break;
         rob_rcv_serial_rt = 1'b1;
@@ -554,7 +614,7 @@ module tb_spk_recover;
           order_hit = 1;
         end
       end
-      if (win.valid && win.kind == RK_REPLAY) begin
+      if (win.valid && win.kind == RK_REPLAY && !win.head_replay) begin
         m_order = 1;
         m_order_slot = (win.slot + 1) % SLOTS;
         count_order++;
@@ -597,7 +657,7 @@ module tb_spk_recover;
       m_serial_seq  = retired_serial_seq;
     end
 
-    // Cut the ROB model at the flush point
+    // Cut the ROB model at the flush point, then mark a load that the restore left in place
     if (win.valid) begin
       while (rob_q.size() > 0 && rob_q[$].seq >= win.flush_seq) void'(rob_q.pop_back());
       tail_seq = win.flush_seq;
@@ -609,9 +669,14 @@ module tb_spk_recover;
       next_slot = (last_slot + 1) % SLOTS;
       restore_count++;
       kind_count[int'(win.kind)]++;
+      if (win.head_replay) count_head_replay++;
       since_restore = 0;
     end else begin
       since_restore++;
+    end
+    if (m_mark) begin
+      rob_q[find_seq(m_mark_seq)].marked = 1;
+      count_mark++;
     end
   endtask
 
@@ -909,6 +974,240 @@ module tb_spk_recover;
     settle(2);
   endtask
 
+  // Check the restore of the last step against values worked out by hand
+  task automatic expect_restore_is(string name, rkind_e kind, int slot, longint flush_seq,
+                                   bit retire_map = 0);
+    if (!rcv_all_restore_rs.valid || rcv_all_restore_rs.kind != kind ||
+        rcv_all_restore_rs.retire_map != retire_map ||
+        (!retire_map && rcv_all_restore_rs.slot != CKPT_W'(slot)) ||
+        rcv_all_restore_rs.flush_rob != id_of(flush_seq)) begin
+      fail($sformatf("%s: restore valid %0b kind %s slot %0d flush %0d, expected %s slot %0d flush %0d",
+                     name, rcv_all_restore_rs.valid, rcv_all_restore_rs.kind.name(),
+                     rcv_all_restore_rs.slot, rcv_all_restore_rs.flush_rob.idx, kind.name(), slot,
+                     id_of(flush_seq).idx));
+    end
+  endtask
+
+  // Directed: two resolutions in one cycle, ordered by restore point and then by age
+  task automatic test_rule_pairs();
+    longint own;
+    longint mid;
+    longint bound;
+    longint older;
+    longint younger;
+    int own_slot;
+    int mid_slot;
+    $display("directed: restore-point order of two resolutions in one cycle");
+    for (int order = 0; order < 2; order++) begin
+      // Own branch older than a bound branch on a younger checkpoint
+      empty_rob(3);
+      own = alloc(K_BRANCH);
+      own_slot = last_slot;
+      mid = alloc(K_BRANCH);
+      bound = alloc(K_BOUND);
+      ev_resolve[order] = resolution(own, 1'b1);
+      ev_resolve[1-order] = resolution(bound, 1'b1);
+      step();
+      step();
+      expect_restore_is($sformatf("older own branch, port %0d", order), RK_MISPREDICT, own_slot,
+                        own + 1);
+      settle(2);
+
+      // Bound branch older than an own branch
+      empty_rob(3);
+      mid = alloc(K_BRANCH);
+      mid_slot = last_slot;
+      bound = alloc(K_BOUND);
+      own = alloc(K_BRANCH);
+      ev_resolve[order] = resolution(own, 1'b1);
+      ev_resolve[1-order] = resolution(bound, 1'b1);
+      step();
+      step();
+      expect_restore_is($sformatf("older bound branch, port %0d", order), RK_BOUND, mid_slot,
+                        mid + 1);
+      expect_flush_branch($sformatf("older bound branch, port %0d", order), bound,
+                          ev_ftag_of(bound));
+      settle(2);
+
+      // Two bound branches on one checkpoint: the older wins
+      empty_rob(3);
+      mid = alloc(K_BRANCH);
+      mid_slot = last_slot;
+      older = alloc(K_BOUND);
+      void'(alloc(K_OTHER));
+      younger = alloc(K_BOUND);
+      ev_resolve[order] = resolution(younger, 1'b1);
+      ev_resolve[1-order] = resolution(older, 1'b1);
+      step();
+      step();
+      expect_restore_is($sformatf("same point, port %0d", order), RK_BOUND, mid_slot, mid + 1);
+      expect_flush_branch($sformatf("same point, port %0d", order), older, ev_ftag_of(older));
+      settle(2);
+
+      // Committed checkpoint against a live one: the committed point wins
+      empty_rob(3);
+      older = alloc(K_BOUND);
+      mid = alloc(K_BRANCH);
+      younger = alloc(K_BOUND);
+      ev_resolve[order] = resolution(younger, 1'b1);
+      ev_resolve[1-order] = resolution(older, 1'b1);
+      step();
+      step();
+      expect_restore_is($sformatf("committed point, port %0d", order), RK_BOUND, committed_slot,
+                        older);
+      expect_flush_branch($sformatf("committed point, port %0d", order), older,
+                          ev_ftag_of(older));
+      settle(2);
+
+      // The owner of an older branch's checkpoint has retired since its rename, and a younger
+      // branch was bound to the same checkpoint as the committed one. The carried points decide,
+      // so the younger branch wins.
+      empty_rob(3);
+      mid = alloc(K_BRANCH);
+      mid_slot = last_slot;
+      older = alloc(K_BOUND);
+      ev_retire = 1;
+      step(1'b1);
+      if (committed_slot != mid_slot) fail("checkpoint owner did not retire");
+      younger = alloc(K_BOUND);
+      ev_resolve[order] = resolution(younger, 1'b1);
+      ev_resolve[1-order] = resolution(older, 1'b1);
+      step();
+      step();
+      expect_restore_is($sformatf("committed mark over retired owner, port %0d", order), RK_BOUND,
+                        mid_slot, older);
+      expect_flush_branch($sformatf("committed mark over retired owner, port %0d", order),
+                          younger, ev_ftag_of(younger));
+      settle(2);
+    end
+  endtask
+
+  // Directed: a resolution in the cycle after a restore counts only if that restore left it
+  task automatic test_next_cycle();
+    longint first;
+    longint second;
+    longint owner;
+    longint inner;
+    int owner_slot;
+    $display("directed: resolutions in the cycle after a followed one");
+
+    // Ba is older but on the checkpoint that Bb restores, so Bb's restore squashes it
+    empty_rob(3);
+    owner = alloc(K_BRANCH);
+    owner_slot = last_slot;
+    first = alloc(K_BOUND);
+    void'(alloc(K_OTHER));
+    second = alloc(K_BOUND);
+    ev_resolve[0] = resolution(second, 1'b1);
+    step();
+    ev_resolve[1] = resolution(first, 1'b1);
+    step();
+    expect_restore_is("younger bound branch first", RK_BOUND, owner_slot, owner + 1);
+    step();
+    if (rcv_all_restore_rs.valid) fail("restore for a branch that the previous restore squashed");
+    if (rcv_fe_flush_rs.branch_rob != id_of(second)) fail("flush does not name the first branch");
+    settle(2);
+
+    // Ba is older than the owner of Bb's checkpoint, so it restores in the next cycle
+    empty_rob(3);
+    owner = alloc(K_BRANCH);
+    owner_slot = last_slot;
+    first = alloc(K_BOUND);
+    inner = alloc(K_BRANCH);
+    second = alloc(K_BOUND);
+    ev_resolve[1] = resolution(second, 1'b1);
+    step();
+    ev_resolve[0] = resolution(first, 1'b1);
+    step();
+    expect_restore_is("younger bound branch first", RK_BOUND, owner_slot + 1, inner + 1);
+    step();
+    expect_restore_is("older bound branch next", RK_BOUND, owner_slot, owner + 1);
+    expect_flush_branch("older bound branch next", first, ev_ftag_of(first));
+    settle(2);
+
+    // An own branch older than the oldest micro-op a bound restore squashes
+    empty_rob(3);
+    owner = alloc(K_BRANCH);
+    owner_slot = last_slot;
+    inner = alloc(K_BRANCH);
+    second = alloc(K_BOUND);
+    ev_resolve[0] = resolution(second, 1'b1);
+    step();
+    ev_resolve[0] = resolution(owner, 1'b1);
+    ev_resolve[1] = resolution(inner, 1'b1);
+    step();
+    expect_restore_is("bound branch first", RK_BOUND, owner_slot + 1, inner + 1);
+    step();
+    expect_restore_is("own branch next", RK_MISPREDICT, owner_slot, owner + 1);
+    settle(2);
+  endtask
+
+  // Directed: in precise mode a violation on the committed checkpoint marks the load, which is
+  // replayed from the retirement map once it reaches the head
+  task automatic test_precise_mark();
+    longint fault;
+    longint load;
+    longint branch;
+    longint late;
+    int branch_slot;
+    $display("directed: precise-mode violation marks the load");
+    empty_rob(4);
+    fault = alloc(K_OTHER);
+    ev_exc = '{valid: 1'b1, rob: id_of(fault), cause: 6'd7, ftag: 40'h5, at_head: 1'b0, replay: 1'b0};
+    step_expect("exception for precise mode", 1'b1, RK_EXCEPTION);
+    step();
+    if (!rcv_all_precise_rt) fail("precise mode not entered");
+
+    void'(alloc(K_OTHER));
+    load = alloc(K_LOAD);
+    void'(alloc(K_OTHER));
+    branch = alloc(K_BRANCH);
+    branch_slot = last_slot;
+    late = alloc(K_LOAD);
+    ev_violation = '{valid: 1'b1, rob: id_of(load), precise: 1'b0};
+    step();
+    step();
+    if (rcv_all_restore_rs.valid) fail("precise-mode violation on the committed checkpoint restored");
+    if (!rcv_rob_mark_rs.valid || rcv_rob_mark_rs.rob != id_of(load)) fail("load not marked");
+
+    // A violation on a live checkpoint still replays at once, behind the marked load
+    ev_violation = '{valid: 1'b1, rob: id_of(late), precise: 1'b1};
+    step();
+    step();
+    expect_restore_is("live replay in precise mode", RK_REPLAY, branch_slot, branch + 1);
+    if (rcv_rob_mark_rs.valid) fail("mark with a live replay");
+    settle(2);
+
+    // The marked load cannot retire, and its offer at the head restores the retirement map
+    ev_retire = 3;
+    step(1'b1);
+    if (rob_q[0].seq != load) fail("marked load is not at the head");
+    ev_exc = '{valid: 1'b1, rob: id_of(load), cause: '0, ftag: rob_q[0].ftag, at_head: 1'b1,
+               replay: 1'b1};
+    step();
+    expect_restore_is("head replay", RK_REPLAY, committed_slot, load, 1'b1);
+    step();
+    if (!rcv_fe_flush_rs.valid || rcv_fe_flush_rs.kind != RK_REPLAY ||
+        rcv_fe_flush_rs.rob != id_of(load)) begin
+      fail("head replay flush does not name the load");
+    end
+    if (rcv_fe_trap_rs.valid) fail("trap after a head replay");
+    if (!rcv_all_precise_rt) fail("precise mode left by a head replay");
+
+    // An interrupt in the cycle of the violation flushes the load, so nothing is marked
+    void'(alloc(K_OTHER));
+    load = alloc(K_LOAD);
+    ev_violation = '{valid: 1'b1, rob: id_of(load), precise: 1'b0};
+    ev_irq = 1'b1;
+    step();
+    ev_irq = 1'b0;
+    step();
+    expect_restore_is("interrupt over mark", RK_INTERRUPT, committed_slot, load - 1, 1'b1);
+    if (rcv_rob_mark_rs.valid) fail("mark beside an interrupt");
+    settle(3);
+    if (rcv_all_precise_rt) fail("precise mode not left by the interrupt");
+  endtask
+
   // Directed: a bound branch and a replay bound to the same checkpoint, in both age orders
   task automatic test_bound_replay();
     longint bound;
@@ -1076,7 +1375,9 @@ module tb_spk_recover;
         for (int b = 0; b < NUM_BRANCH_PORTS; b++) begin
           int index;
           index = $urandom_range(0, rob_q.size() - 1);
-          if (rob_q[index].kind inside {K_BRANCH, K_BOUND} && $urandom_range(0, 99) < 25) begin
+          // A branch presents one resolution, so the ports never name the same one
+          if (rob_q[index].kind inside {K_BRANCH, K_BOUND} && $urandom_range(0, 99) < 25 &&
+              !(b == 1 && ev_resolve[0].valid && ev_resolve[0].rob == id_of(rob_q[index].seq))) begin
             ev_resolve[b] = resolution(rob_q[index].seq, 1'($urandom_range(0, 99) < 40));
             rob_q[index].pinned = cycle_count + 3;
           end
@@ -1102,7 +1403,19 @@ module tb_spk_recover;
               cause: CAUSE_W'($urandom()),
               ftag: {$urandom(), $urandom()},
               at_head: index == 0,
-              replay: 1'b0
+              replay: rob_q[index].marked
+          };
+        end
+
+        // Offer a marked load at the head, as the ROB does in precise mode
+        if (rob_q[0].marked && $urandom_range(0, 99) < 50) begin
+          ev_exc = '{
+              valid: 1'b1,
+              rob: id_of(rob_q[0].seq),
+              cause: '0,
+              ftag: rob_q[0].ftag,
+              at_head: 1'b1,
+              replay: 1'b1
           };
         end
         if (rob_q[0].kind == K_SYS && !m_inflight && $urandom_range(0, 99) < 30) begin
@@ -1156,6 +1469,9 @@ module tb_spk_recover;
     test_bound_replay();
     test_bound_committed();
     test_bound_exception();
+    test_rule_pairs();
+    test_next_cycle();
+    test_precise_mark();
     $display("directed tests done at cycle %0d, %0d errors", cycle_count, error_count);
 
     random_traffic(RANDOM_CYCLES);
@@ -1171,6 +1487,9 @@ module tb_spk_recover;
     $display("load order mode: %0d replays set it, %0d region commits ended it", count_order,
              count_order_end);
     if (count_order == 0 || count_order_end == 0) fail("load order mode never set or never ended");
+    $display("precise mode: %0d loads marked, %0d replayed at the head", count_mark,
+             count_head_replay);
+    if (count_mark == 0 || count_head_replay == 0) fail("no load marked or replayed at the head");
     if (error_count != 0) begin
       $display("TEST FAILED: %0d mismatches", error_count);
       $fatal(1, "tb_spk_recover failed");
