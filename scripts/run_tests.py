@@ -13,7 +13,8 @@ import sys
 import time
 
 # Units that the architecture gives a testbench of their own
-EXPECTED_UNITS = ["spk_rat", "spk_freelist", "spk_arb", "spk_prf_bank", "spk_iq", "spk_rob"]
+EXPECTED_UNITS = ["spk_rat", "spk_freelist", "spk_arb", "spk_prf_bank", "spk_iq", "spk_rob",
+                  "spk_decode_queue"]
 
 BUILD_TIMEOUT = int(os.environ.get("BUILD_TIMEOUT", "1800"))
 TEST_TIMEOUT = int(os.environ.get("TEST_TIMEOUT", "600"))
