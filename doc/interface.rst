@@ -257,32 +257,41 @@ Recovery and the decode queue
 -----------------------------
 
 A restore happens in the cycle after the winning request was presented (the
-*restore cycle*). In the restore cycle the decode queue drops what it holds.
+*restore cycle*), and the flush output is valid in the cycle after that (the
+*flush cycle*). In the restore cycle the decode queue drops what it holds.
 
-* When a mispredict wins the restore (kind ``RK_MISPREDICT``), decode must
-  offer the branch's correct successor from the restore cycle on, as the
-  first group of a new stream (``new_stream`` set). The group offered in the
-  restore cycle is taken, and its first micro-op enters rename (RN1) two
-  cycles after the resolution was presented.
-* After a mispredict, every group offered without ``new_stream`` is
-  discarded until the first group with ``new_stream`` set, which is taken in
-  any cycle from the restore cycle on.
-* When the mispredict of a branch without a checkpoint wins (kind
-  ``RK_BOUND``), the restart is the micro-op after the branch's bound
-  checkpoint (``flush.rob``). Decode offers it as the first group of a new
-  stream once it sees the flush, which names the branch, and the restore is
-  handled as any other restore below. The correct-path micro-ops from the
-  restart up to the branch are fetched again, and at the branch decode
-  follows the target that the branch unit resolved. Decode cannot know the
-  bound checkpoint before the flush, so a group offered in the restore cycle
-  or the flush cycle is discarded. ``bound`` on the issue port tells decode
-  that the branch's target is not the restart.
-* After any other restore, decode learns of it from the flush output (valid
-  in the cycle after the restore cycle). The block discards every offered
-  group until one with ``new_stream`` set is offered in a cycle after the
-  flush output was valid. Groups with ``new_stream`` set that are offered in
-  the restore cycle or in the flush cycle are discarded too, because they
-  belong to the stream of a request that lost.
+Decode follows branch resolutions itself, by the rule in Recovery requests
+in one cycle, and offers the restart of the resolution it follows from the
+next cycle on, as the first group of a new stream (``new_stream`` set). The
+restart of a branch with its own checkpoint is the branch's correct
+successor. The restart of a branch without one (``bound`` set) is given by
+``bound_pt.ftag`` of its resolution: the micro-op after that fetch tag, or
+the micro-op with that fetch tag when ``bound_pt.at`` is set. From there
+decode fetches the correct path again, and at the branch (``ftag`` of the
+resolution) it follows the target that the branch unit resolved. The decode
+queue treats both kinds alike:
+
+* When a resolution wins the restore (kind ``RK_MISPREDICT`` or
+  ``RK_BOUND``), the group offered in the restore cycle is taken if it has
+  ``new_stream`` set, and its first micro-op enters rename (RN1) two cycles
+  after the resolution was presented. Until a group with ``new_stream`` set
+  is taken, every group without it is discarded.
+* After any other restore (a replay, an exception, an interrupt, a trap or a
+  serializing retire), the groups offered in the restore cycle and in the
+  flush cycle are discarded, because they belong to a resolution that lost.
+  Decode restarts at ``flush.rob`` and offers it from the cycle after the
+  flush cycle. Every group is discarded until one with ``new_stream`` set is
+  offered from that cycle on.
+* The flush of a resolution (kind ``RK_MISPREDICT`` or ``RK_BOUND``) is never
+  a restart. It names the oldest squashed micro-op for the execution units,
+  and for ``RK_BOUND`` also the branch.
+
+A flush of another kind is not a restart either when decode follows, in the
+flush cycle or in the cycle before it, a resolution whose branch is older
+than ``flush.rob``. That resolution restores after the flush's own restore,
+so its restart stands. A resolution that decode followed and whose branch is
+at or younger than ``flush.rob`` is void: its restart is discarded, and it no
+longer limits the resolutions of the next cycle.
 
 While groups are discarded, ``spk_dec_ready_dq`` is high, so decode sees them
 taken. Outside a recovery, ``new_stream`` is ignored.
@@ -532,7 +541,8 @@ Branch resolution
      - resolutions from I0 and I1
 
 A resolution names the branch's ROB id and fetch tag (``ftag``, as
-presented on the issue port) and whether it mispredicted. Every
+presented on the issue port) and whether it mispredicted. It also returns
+``bound`` and ``bound_pt`` as the issue port presented them. Every
 ``UC_BRANCH`` and ``UC_JALR`` presents exactly one resolution, in the same
 cycle as its result or earlier. A branch without a checkpoint shares its
 region with its own wrong path, and that region can retire in the cycle
@@ -541,13 +551,36 @@ has already retired. The block asserts this rule.
 
 A mispredicting resolution is decided in the next cycle. If the branch took
 a checkpoint at rename, its checkpoint is restored and every younger
-micro-op is flushed (kind ``RK_MISPREDICT``). If it took none (``bound`` set
-on the issue port), its bound checkpoint is restored and every micro-op after
-that checkpoint is flushed, the branch included (kind ``RK_BOUND``). The bound
-checkpoint is the nearest older live checkpoint, or the committed checkpoint.
-In precise mode a branch bound to the committed checkpoint restores the
-retirement map instead, and the flush starts at the ROB head, as for a replay
-bound to the committed checkpoint.
+micro-op is flushed (kind ``RK_MISPREDICT``). If it took none (``bound`` set),
+its bound checkpoint is restored and every micro-op after that checkpoint is
+flushed, the branch included (kind ``RK_BOUND``). The bound checkpoint is the
+nearest older live checkpoint, or the committed checkpoint. Rename records
+it in ``bound_pt`` (``bound_pt_t``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Meaning
+   * - ``committed``
+     - the bound checkpoint was the committed checkpoint at rename
+   * - ``rob``
+     - ROB id of the micro-op that took the bound checkpoint (when
+       ``committed`` is clear)
+   * - ``at``
+     - decode restarts at the micro-op with fetch tag ``ftag``, not after it
+       (a committed checkpoint written by reset, a trap, an interrupt or a
+       retirement-map restore)
+   * - ``ftag``
+     - fetch tag of the restart point
+
+For a bound branch the flush starts at the micro-op after ``bound_pt.rob``,
+or at the ROB head when ``committed`` is set. The *restore point* of a
+resolution, which orders the resolutions of one cycle, is the branch itself
+for a branch with its own checkpoint, and ``bound_pt`` for a bound branch. A restore point with ``committed`` set is older than
+every other. No branch is bound to the committed checkpoint in precise mode,
+because precise mode begins with a restore that frees every slot and the
+first branch renamed after it takes one. The block asserts this.
 
 Memory-order violation
 ----------------------
@@ -577,6 +610,17 @@ when the load comes back. A load that must wait for an older store of its own
 region to drain must ask this way, because the store can only drain after it
 retires, and outside precise mode its region cannot retire before the load
 completes. ``spk_lsu_precise_rt`` shows whether precise mode is on.
+
+In precise mode a violation on a load bound to the committed checkpoint
+restores nothing at once. The block marks the load's ROB entry as it would
+mark an exception, the load cannot retire, and the micro-ops older than the
+load go on retiring one by one. When the load reaches the ROB head, the
+retirement map is restored and every micro-op from the load on is flushed
+(kind ``RK_REPLAY``, ``flush.rob`` names the load), so decode restarts at the
+load. Precise mode stays on. Such a restore does not put loads in order,
+because the store that found the violation is older than the load and has
+retired. A violation on a load bound to a live checkpoint is replayed at once
+in precise mode too.
 
 A plain replay (flush kind ``RK_REPLAY``) also puts loads in order, because
 the replayed load and the store that found the violation run again with the
@@ -698,17 +742,21 @@ flushed micro-ops are dropped by the block.
    * - ``RK_MISPREDICT``
      - mispredict of a branch with its own checkpoint
      - the micro-op after the branch
-     - the branch's correct successor
+     - none, decode restarted from the resolution at the branch's correct
+       successor
    * - ``RK_BOUND``
      - mispredict of a branch without a checkpoint
      - the micro-op after the bound checkpoint, or the ROB head when the
        branch is bound to the committed checkpoint
-     - ``flush.rob``, with the branch (``branch_rob``, ``branch_ftag``)
-       steered to its resolved target
+     - none, decode restarted from the resolution at ``bound_pt``, with the
+       branch (``branch_rob``, ``branch_ftag``) steered to its resolved
+       target
    * - ``RK_REPLAY``
-     - memory-order violation
+     - memory-order violation, or in precise mode a marked load at the ROB
+       head
      - the micro-op after the load's bound checkpoint, or the ROB head when
-       the load is bound to the committed checkpoint
+       the load is bound to the committed checkpoint (the load itself for a
+       marked load)
      - ``flush.rob``
    * - ``RK_EXCEPTION``
      - exception, or a violation with ``precise`` set
@@ -748,11 +796,12 @@ access until the commit port names the load, it holds ``lsu_spk_nonrep_rt``
 high, and the block takes no interrupt. A restore that flushes every
 micro-op (a trap, an interrupt, or a restore of the committed checkpoint)
 leaves no region part-way through retire, and after a trap in precise mode
-the committed checkpoint equals the retirement map. While the input is high, the load-store unit
-must also hold back the completion report of any younger store that finds a
-violation on a load bound to the committed checkpoint, and report the
-violation with it once the input is low, because that replay restores the
-retirement map and would flush the access.
+the committed checkpoint equals the retirement map. Once the access has
+started at the head, no request of a younger micro-op can flush it: a
+younger violation on a load bound to the committed checkpoint only marks
+that load (see Memory-order violation), and every other request restores a
+checkpoint younger than the head. The load-store unit can therefore report
+every violation as soon as it finds it.
 
 Event counters
 --------------
@@ -1049,19 +1098,45 @@ Requests that meet
 Recovery requests in one cycle
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The block restores once a cycle. A serializing retire wins over every other
-request, and an interrupt over every request except that one, because both
-act ahead of the oldest micro-op in flight. The other requests are ordered by
-their restore point, and the oldest restore point wins. The committed
-checkpoint and the retirement map are older than every live checkpoint. Of
-requests with the same restore point, the one for the oldest micro-op wins.
-An exception and a precise replay restore the committed checkpoint whatever
-their micro-op is bound to.
+The block restores once a cycle. The restore of cycle t+1 chooses among the
+requests presented in cycle t, after dropping every request whose micro-op
+the restore of cycle t squashes (at or younger than its ``flush.rob``). A
+losing request is squashed by the winning flush, so it is dropped and is not
+presented again.
 
-The winning flush always squashes the micro-ops of the losing requests, so a
-losing request is dropped and is not presented again. The table gives the
-outcome for every pair. A branch with a checkpoint is one that took a
-checkpoint at rename, and a replay is a violation handled as a plain replay.
+Mispredicting resolutions follow one rule, which decode applies as well (see
+Recovery and the decode queue):
+
+1. Among the resolutions of one cycle, the one with the oldest restore point
+   (see Branch resolution) wins. Of two with the same restore point, the
+   older branch wins.
+2. A resolution presented in the cycle after a followed one is followed only
+   if its branch is older than the oldest micro-op that the followed one
+   squashes. That micro-op is the one after the branch, after
+   ``bound_pt.rob``, or every micro-op when ``bound_pt.committed`` is set.
+
+An older branch never has a younger restore point, so rule 1 picks the older
+branch with one exception. When the micro-op that took a bound branch's
+checkpoint retires after the branch was renamed, a younger branch bound to
+the same checkpoint carries ``bound_pt.committed``, and it wins over the
+older one. Both restore the same checkpoint and flush from the ROB head.
+
+A serializing retire wins over every other request, and an interrupt over
+every request except that one, because both act ahead of the oldest micro-op
+in flight. A request of the micro-op at the ROB head in precise mode (a trap,
+or the replay of a marked load) comes next. The remaining requests are
+ordered by restore point. The committed checkpoint is older than every live
+checkpoint, and an exception and a precise replay restore it whatever their
+micro-op is bound to. A violation that marks its load is not a restore
+request. The load is marked unless a serializing retire, an interrupt, a
+request at the head or a branch bound to the committed checkpoint is
+presented for the same restore, because each of these flushes the load.
+
+The table gives the outcome for every pair. A branch with a checkpoint is one
+that took a checkpoint at rename, a replay is a violation handled as a plain
+replay, a head replay is the replay of a marked load at the ROB head, and a
+branch bound to the committed checkpoint is one with ``bound_pt.committed``
+set.
 
 .. list-table::
    :header-rows: 1
@@ -1073,11 +1148,13 @@ checkpoint at rename, and a replay is a violation handled as a plain replay.
      - the serializing retire wins
    * - interrupt and any request except a serializing retire
      - the interrupt wins
-   * - trap and a replay or a branch of either kind
-     - the trap wins, because its micro-op is at the ROB head
-   * - trap and an exception or a precise replay
-     - cannot meet, because a trap is taken only in precise mode and the
-       other two only outside it
+   * - trap or head replay and a replay or a branch of either kind
+     - the trap or head replay wins, because its micro-op is at the ROB head
+   * - trap and head replay
+     - cannot meet, because the ROB offers one micro-op at its head
+   * - trap or head replay and an exception or a precise replay
+     - cannot meet, because the first two are taken only in precise mode and
+       the other two only outside it
    * - exception and precise replay
      - the exception is taken. Both restore the committed checkpoint, flush
        from the ROB head and start precise mode, so the outcome is the same
@@ -1105,7 +1182,9 @@ checkpoint at rename, and a replay is a violation handled as a plain replay.
    * - two branches with a checkpoint
      - the older branch wins
    * - branch with a checkpoint and branch without one
-     - the older branch wins, on either resolution input. A checkpoint's own
-       branch therefore wins over a younger branch bound to that checkpoint
+     - the older restore point wins, on either resolution input. A
+       checkpoint's own branch has the same restore point as a younger
+       branch bound to that checkpoint and wins as the older branch
    * - two branches without a checkpoint
-     - the older branch wins
+     - the older restore point wins, and of two on the same checkpoint the
+       older branch

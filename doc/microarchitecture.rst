@@ -423,60 +423,83 @@ otherwise run the region and its stores again.
 Request choice
 ~~~~~~~~~~~~~~
 
-Resolutions and violations are registered at the boundary. In the restore
-cycle their ROB ids look up the ROB, which returns for each branch the slot
-it took at rename, or its bound slot and ``rob_rcv_bound_rs`` if it took
-none, and for the load its bound slot. The lookup reads the flag that rename
-wrote at allocation, not the region mark. A close can put a mark on a branch
-without a checkpoint, and the branch must still restore its bound slot,
-because decode restarts after that slot for it.
+Resolutions and violations are registered at the boundary. A resolution
+carries its branch's ``bound`` flag and restore point (``bound_pt``), as rename
+wrote them, so the choice among branches, the kind and the flush id of a
+branch come from these flops. In the restore cycle the ROB ids also look up
+the ROB, which returns for each branch the slot it took at rename or its
+bound slot, and for the load its bound slot. The lookup reads the flag that
+rename wrote at allocation, not the region mark, because a close can put a
+mark on a branch without a checkpoint. The branch lookups feed only the
+restored slot. ``spk_recover_chk`` checks that the lookup's own-checkpoint
+flag (``rob_rcv_bound_rs``) agrees with the carried ``bound``.
 
-The order of the interface guide is built in two steps, so that most of the
-choice does not wait for the lookup:
+The order of the interface guide is built in two steps:
 
-1. The two branches and the plain replay are compared by age alone. Every
-   micro-op restores its own checkpoint or the nearest older one, so an
-   older micro-op never has a younger restore point, and the oldest
-   micro-op also has the oldest restore point. This comparison uses only the
-   registered ids.
+1. The two branches are compared by the restore points they carry (the
+   committed mark, then the ROB id of the checkpoint's owner, then the
+   branch's age), as decode compares them. The plain replay is compared with
+   the branches by age alone. Every micro-op restores its own checkpoint or
+   the nearest older one, so an older micro-op never has a younger restore
+   point, and this needs only the registered ids.
 2. An exception or a precise replay restores the committed checkpoint. It
    loses only to the winner of step 1 when that winner is bound to the
-   committed checkpoint (its slot equals ``rat_rcv_committed_rt``) and is
-   older than the faulting micro-op or the load. This is the one place where
-   the lookup reaches the choice, through a 6-bit compare.
+   committed checkpoint (for the load, its slot equals
+   ``rat_rcv_committed_rt``, and for a branch, ``bound_pt.committed`` is set)
+   and is older than the faulting micro-op or the load. The load's slot
+   compare is the one place where a lookup reaches the choice.
 
-A serializing retire, an interrupt and a trap win over both groups. For a
-bound branch bound to the committed checkpoint this means that an interrupt
-wins, because it is taken ahead of the oldest micro-op, and a trap wins,
-because its micro-op is the ROB head. An exception or precise replay against
-such a branch is decided by age, as any two requests on one restore point.
+A serializing retire, an interrupt and a request at the ROB head in precise
+mode (a trap, or the replay of a marked load) win over both groups.
 
 ``rcv_all_restore_rs.valid`` is the OR of the requests, which always equals
 the OR of the one-hot choice, so the valid bit with its large fan-out stays
-off the lookup path. The path from the lookup runs through the slot compare
-and the choice into the slot and flush-id muxes. The flush id of a bound
-branch comes from the same table of checkpoint owners (``rob_rcv_slot_rob_rs``)
-as that of a replay. ``spk_recover_chk`` checks the choice against the
-restore points directly, by the distance of each slot from the committed
-slot.
+off most of the lookup path. Only the plain replay request waits on the
+load's slot compare, because in precise mode a load bound to the committed
+checkpoint marks instead of restoring. The only lookup that reaches the flush
+id, and through it the occupancy counts of the queues, is the load's, through
+the slot compare and the flush-id mux. The branch lookups reach neither the
+choice, the kind nor the flush id.
+
+``spk_recover_chk`` checks that every losing request's micro-op is at or
+younger than the winning flush id, and that of two branches the winner has
+the older carried restore point, or the same one and the older branch.
 
 A chosen branch without a checkpoint gives kind ``RK_BOUND``, and its ROB id
 and fetch tag are registered with the flush. Units that take the saved LSQ
 tails of a live slot treat ``RK_BOUND`` as they treat ``RK_MISPREDICT``, and
-the ``MISPREDICT`` counter counts both kinds. The decode queue treats
-``RK_BOUND`` as a replay and discards ``new_stream`` groups in the restore
-and flush cycles, because decode cannot know the bound checkpoint before the
-flush. A group kept earlier could belong to the restart of a request that a
-restore in the same cycle has just squashed.
+the ``MISPREDICT`` counter counts both kinds. The decode queue keeps a
+``new_stream`` group offered in the restore cycle after both kinds, because
+decode restarts from the resolution. After any other kind it discards the
+groups of the restore and flush cycles, which belong to the restart of a
+resolution that lost.
+
+Precise-mode mark
+~~~~~~~~~~~~~~~~~
+
+In precise mode a violation on a load bound to the committed checkpoint is
+not a restore request. ``spk_recover`` drives ``rcv_rob_mark_rs`` with the
+load's ROB id in the restore stage, and ``spk_rob`` treats the entry as one
+holding an exception, so the load does not retire. When the ROB offers the
+entry at its head, ``rob_rcv_exc_rt`` has ``replay`` set, and recovery
+restores the retirement map with kind ``RK_REPLAY`` and the load as the
+oldest flushed micro-op. This restore does not start the load ordering of a
+plain replay, because the store that found the violation has retired.
+
+The mark is dropped when a serializing retire, an interrupt, a request at the
+head or a branch bound to the committed checkpoint is presented for the same
+restore cycle, because each of them flushes the load. Every other restore
+that can meet the mark in precise mode restores a checkpoint younger than the
+load, so the mark does not wait on the flush id.
 
 Retirement-map restore
 ~~~~~~~~~~~~~~~~~~~~~~
 
 Outside precise mode a request restores a checkpoint slot, as described in
-Checkpoints. In precise mode a serializing retire, an interrupt, a trap, and
-a replay or bound branch bound to the committed checkpoint restore the
-retirement map instead. That restore differs from a slot restore in three
-ways:
+Checkpoints. In precise mode a serializing retire, an interrupt, a trap and
+the replay of a marked load restore the retirement map instead, and so would
+a bound branch on the committed checkpoint, which rename never issues in
+precise mode. That restore differs from a slot restore in three ways:
 
 - The speculative map and the speculative live column take the retirement
   map.
