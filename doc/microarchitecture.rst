@@ -432,7 +432,9 @@ bound slot, and for the load its bound slot. The lookup reads the flag that
 rename wrote at allocation, not the region mark, because a close can put a
 mark on a branch without a checkpoint. The branch lookups feed only the
 restored slot. ``spk_recover_chk`` checks that the lookup's own-checkpoint
-flag (``rob_rcv_bound_rs``) agrees with the carried ``bound``.
+flag (``rob_rcv_bound_rs``) agrees with the carried ``bound``, and that the
+owner of the looked-up slot (``rob_rcv_slot_rob_rs``) is ``bound_pt.rob``, or
+that the slot is the committed one when ``bound_pt.committed`` is set.
 
 The order of the interface guide is built in two steps:
 

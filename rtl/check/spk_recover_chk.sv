@@ -20,6 +20,8 @@ module spk_recover_chk
     input violation_t                                  rcv_rob_mark_rs,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic     [NUM_BRANCH_PORTS-1:0]             rob_rcv_bound_rs,
+    input logic     [  NUM_BRANCH_PORTS:0][CKPT_W-1:0] rob_rcv_slot_rs,
+    input rob_id_t  [       MAX_SLOTS-1:0]             rob_rcv_slot_rob_rs,
     input rob_id_t                                     flush_branch_rob_rs,
     input logic     [          FTAG_W-1:0]             flush_branch_ftag_rs,
     input restore_t                                    rcv_all_restore_rs,
@@ -117,6 +119,28 @@ module spk_recover_chk
   assert property (@(posedge clk) disable iff (!rst_n)
                    (!aged_request_rs[R_BRANCH0] || rob_rcv_bound_rs[0] == resolve_rs[0].bound) &&
                    (!aged_request_rs[R_BRANCH1] || rob_rcv_bound_rs[1] == resolve_rs[1].bound));
+
+  // Match the carried restore point with the bound slot that the ROB returns
+  //
+  // A slot that was committed at rename stays committed while its branch is in flight. A live
+  // slot can have become the committed one since, and is then not compared.
+  logic [NUM_BRANCH_PORTS-1:0] point_match;
+
+  always_comb begin
+    for (int b = 0; b < NUM_BRANCH_PORTS; b++) begin
+      point_match[b] = 1'b1;
+      if (resolve_rs[b].bound && resolve_rs[b].bound_pt.committed) begin
+        point_match[b] = rob_rcv_slot_rs[b] == rat_rcv_committed_rt;
+      end else if (resolve_rs[b].bound && rob_rcv_slot_rs[b] != rat_rcv_committed_rt) begin
+        point_match[b] = rob_rcv_slot_rob_rs[rob_rcv_slot_rs[b]] == resolve_rs[b].bound_pt.rob;
+      end
+    end
+  end
+
+  a_bound_point :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (!aged_request_rs[R_BRANCH0] || point_match[0]) &&
+                   (!aged_request_rs[R_BRANCH1] || point_match[1]));
 
   // Mark only in precise mode, never a load that a restore of the same cycle flushes
   a_mark_precise :
@@ -246,6 +270,8 @@ bind spk_recover spk_recover_chk u_recover_chk (
     .exc_replay_rt         (rob_rcv_exc_rt.replay),
     .rcv_rob_mark_rs       (rcv_rob_mark_rs),
     .rob_rcv_bound_rs      (rob_rcv_bound_rs),
+    .rob_rcv_slot_rs       (rob_rcv_slot_rs),
+    .rob_rcv_slot_rob_rs   (rob_rcv_slot_rob_rs),
     .flush_branch_rob_rs   (rcv_fe_flush_rs.branch_rob),
     .flush_branch_ftag_rs  (rcv_fe_flush_rs.branch_ftag),
     .rcv_all_restore_rs    (rcv_all_restore_rs),
