@@ -55,8 +55,6 @@ module spk_rob
   localparam int unsigned BANK_SEL_W = 3;
   localparam int unsigned ROWS = ENTRIES / BANKS;
   localparam int unsigned ROW_SEL_W = (ROWS > 1) ? $clog2(ROWS) : 1;
-  localparam int unsigned SCAN_WIDTH = BANKS;
-  localparam int unsigned SCAN_CNT_W = 4;
   localparam int unsigned DIST_W = ROB_W + 1;
   localparam int unsigned NUM_RESULTS = NUM_INT_BUSES + NUM_FP_BUSES;
 
@@ -137,7 +135,8 @@ module spk_rob
   rob_id_t head_q;
   rob_id_t tail_q;
   rob_id_t scan_q;
-  rob_id_t limit_q;
+  dist_t scan_dist_q;
+  dist_t limit_dist_q;
   dist_t free_q;
   logic serial_hold_q;
   logic busy_q;
@@ -156,13 +155,14 @@ module spk_rob
   logic [ROWS-1:0][BANKS-1:0] mark_valid_view;
   logic [ROWS-1:0][BANKS-1:0] done_view;
   logic [ROWS-1:0][BANKS-1:0] exc_view;
+  logic [ROWS-1:0][BANKS-1:0] replay_view;
+  logic [ROWS-1:0][BANKS-1:0] serial_view;
 
   // Occupancy and restore point
   dist_t occupancy;
-  dist_t head_scan_dist;
-  dist_t head_limit_dist;
   dist_t flush_dist;
   logic empty;
+  logic full;
   logic restore;
 
   place_t head_place;
@@ -174,10 +174,9 @@ module spk_rob
     tail_place = place_of(tail_q.idx);
     scan_place = place_of(scan_q.idx);
     occupancy = id_dist(head_q, tail_q);
-    head_scan_dist = id_dist(head_q, scan_q);
-    head_limit_dist = id_dist(head_q, limit_q);
     flush_dist = id_dist(head_q, rcv_all_restore_rs.flush_rob);
     empty = (head_q == tail_q);
+    full = (free_q == '0);
     restore = rcv_all_restore_rs.valid;
   end
 
@@ -258,6 +257,7 @@ module spk_rob
   result_t [NUM_RESULTS-1:0] result_wb;
   logic [NUM_RESULTS-1:0] result_hit_wb;
   logic [NUM_REPORTS-1:0] report_hit_rt;
+  logic violation_hit_rs;
 
   // Register the reports at the boundary
   always_ff @(posedge clk or negedge rst_n) begin
@@ -277,6 +277,8 @@ module spk_rob
     for (int j = 0; j < NUM_REPORTS; j++) begin
       report_hit_rt[j] = report_q[j].valid && (id_dist(head_q, report_q[j].rob) < occupancy);
     end
+    violation_hit_rs = rcv_rob_mark_rs.valid &&
+        (id_dist(head_q, rcv_rob_mark_rs.rob) < occupancy);
   end
 
   // Entries
@@ -289,6 +291,7 @@ module spk_rob
       mark_t mark_q;
       logic done_q;
       logic exc_q;
+      logic replay_q;
       logic [CAUSE_W-1:0] cause_q;
       logic [FFLAGS_W-1:0] fflags_q;
 
@@ -298,6 +301,7 @@ module spk_rob
       mark_t mark_next;
       logic done_set;
       logic exc_set;
+      logic violation_set;
       logic [CAUSE_W-1:0] cause_set;
       logic [FFLAGS_W-1:0] fflags_set;
       logic done_en;
@@ -328,13 +332,15 @@ module spk_rob
             end
           end
         end
+        // A precise-mode violation marks the load like an exception, and a real fault wins
+        violation_set = violation_hit_rs && (rcv_rob_mark_rs.rob.idx == INDEX);
         mark_en = alloc_we || close_we;
         mark_next = alloc_we ? alloc_mark_rn2[bank] : mark_t'{
             valid: 1'b1,
             slot: rat_rob_close_rn2.slot
         };
         done_en = alloc_we || done_set;
-        exc_en = alloc_we || (exc_set && !exc_q);
+        exc_en = alloc_we || ((exc_set || violation_set) && !exc_q);
         fflags_en = alloc_we || done_set;
       end
 
@@ -370,7 +376,8 @@ module spk_rob
           mark_q.slot <= mark_next.slot;
         end
         if (exc_en) begin
-          cause_q <= alloc_we ? alloc_cause_rn2[bank] : cause_set;
+          cause_q  <= alloc_we ? alloc_cause_rn2[bank] : cause_set;
+          replay_q <= !alloc_we && !exc_set;
         end
         if (fflags_en) begin
           fflags_q <= alloc_we ? '0 : (fflags_q | fflags_set);
@@ -384,57 +391,129 @@ module spk_rob
       assign fflags_view[row][bank] = fflags_q;
       assign done_view[row][bank] = done_q;
       assign exc_view[row][bank] = exc_q;
+      assign replay_view[row][bank] = replay_q;
+      assign serial_view[row][bank] = (payload_q.kind == KIND_SERIAL);
     end
   end
 
-  // The scan pointer runs ahead of the head over completed entries without an
-  // exception, and the limit sits just after the last region end it passed.
-  row_t [BANKS-1:0] scan_row;
-  logic [SCAN_WIDTH-1:0] scan_done;
-  logic [SCAN_WIDTH-1:0] scan_exc;
-  logic [SCAN_WIDTH-1:0] scan_mark;
-  dist_t scan_avail;
-  logic [SCAN_CNT_W-1:0] scan_count;
-  logic [SCAN_CNT_W-1:0] scan_end;
-  logic scan_end_found;
-  logic scan_run;
-  rob_id_t scan_adv;
-  dist_t head_scan_adv_dist;
+  // Retire limit search
+  //
+  // Every cycle the whole ROB is searched from the head for the first entry that stops
+  // retire: one not done or with an exception, the tail, or the entry after a done
+  // serializing micro-op. The limit goes just after the last region end before it. The
+  // circular order is split at the head into the upper part (index at or above the head)
+  // and the lower part, which follows it. Every step below is a log-depth prefix or an
+  // OR tree, so the search runs from the entry flops to the pointer flops in one cycle.
+  typedef logic [ENTRIES-1:0] vector_t;
 
-  // Read one window entry per bank
-  always_comb begin
-    for (int b = 0; b < BANKS; b++) begin
-      scan_row[b] = (bank_t'(b) < scan_place.bank) ? row_step(scan_place.row) : scan_place.row;
+  function automatic vector_t run_up(vector_t bits);
+    for (int step = 1; step < ENTRIES; step = step * 2) bits = bits | (bits << step);
+    return bits;
+  endfunction
+
+  function automatic vector_t run_down(vector_t bits);
+    for (int step = 1; step < ENTRIES; step = step * 2) bits = bits | (bits >> step);
+    return bits;
+  endfunction
+
+  function automatic logic [ROB_W-1:0] one_hot_index(vector_t bits);
+    logic [ROB_W-1:0] index;
+    index = '0;
+    for (int i = 0; i < ENTRIES; i++) begin
+      if (bits[i]) index = index | ROB_W'(i);
     end
-    for (int k = 0; k < SCAN_WIDTH; k++) begin
-      bank_t bank;
-      bank = scan_place.bank + bank_t'(k);
-      scan_done[k] = done_view[scan_row[bank]][bank];
-      scan_exc[k] = exc_view[scan_row[bank]][bank];
-      scan_mark[k] = mark_valid_view[scan_row[bank]][bank];
+    return index;
+  endfunction
+
+  vector_t entry_ok;
+  vector_t entry_end;
+  vector_t entry_serial;
+  vector_t upper;
+  vector_t head_hit;
+  vector_t stop;
+  vector_t stop_upper_run;
+  vector_t stop_run;
+  vector_t pass;
+  vector_t first_hit;
+  vector_t end_hit;
+  vector_t later_upper;
+  vector_t later_lower;
+  vector_t last_end;
+  logic stop_in_upper;
+  logic end_in_lower;
+  logic first_found;
+  logic first_at_tail;
+  logic end_found;
+  logic [ROB_W-1:0] first_index;
+  logic [ROB_W-1:0] last_end_index;
+  rob_id_t search_first;
+  dist_t search_first_dist;
+  dist_t search_limit_dist;
+
+  // Gather the entry state and split the ring at the head
+  always_comb begin
+    entry_ok = vector_t'(done_view & ~exc_view);
+    entry_end = vector_t'(mark_valid_view);
+    entry_serial = vector_t'(serial_view);
+    for (int i = 0; i < ENTRIES; i++) begin
+      int unsigned previous;
+      previous = (i == 0) ? ENTRIES - 1 : i - 1;
+      upper[i] = (ROB_W'(i) >= head_q.idx);
+      head_hit[i] = (ROB_W'(i) == head_q.idx);
+      stop[i] = !entry_ok[i] || (!full && (ROB_W'(i) == tail_q.idx)) ||
+          (!head_hit[i] && entry_ok[previous] && entry_serial[previous]);
     end
   end
 
-  // Count the passable prefix and the last region end in it
+  // Mark the entries ahead of the first stop, and find that stop
   always_comb begin
-    scan_avail = id_dist(scan_q, tail_q);
-    scan_run = 1'b1;
-    scan_count = '0;
-    scan_end = '0;
-    scan_end_found = 1'b0;
-    for (int k = 0; k < SCAN_WIDTH; k++) begin
-      if (scan_run && (dist_t'(k) < scan_avail) && scan_done[k] && !scan_exc[k]) begin
-        scan_count = SCAN_CNT_W'(k + 1);
-        if (scan_mark[k]) begin
-          scan_end_found = 1'b1;
-          scan_end = SCAN_CNT_W'(k + 1);
-        end
-      end else begin
-        scan_run = 1'b0;
-      end
+    stop_upper_run = run_up(stop & upper);
+    stop_run = run_up(stop);
+    stop_in_upper = stop_upper_run[ENTRIES-1];
+    for (int i = 0; i < ENTRIES; i++) begin
+      pass[i] = upper[i] ? !stop_upper_run[i] : (!stop_in_upper && !stop_run[i]);
     end
-    scan_adv = rob_add(scan_q, int'(scan_count), ENTRIES);
-    head_scan_adv_dist = head_scan_dist + dist_t'(scan_count);
+    for (int i = 0; i < ENTRIES; i++) begin
+      int unsigned previous;
+      previous = (i == 0) ? ENTRIES - 1 : i - 1;
+      first_hit[i] = !pass[i] && (head_hit[i] || pass[previous]);
+    end
+    first_found = |first_hit;
+    first_at_tail = |(first_hit & (vector_t'(1) << tail_q.idx));
+    first_index = one_hot_index(first_hit);
+  end
+
+  // Keep the youngest region end ahead of the stop
+  always_comb begin
+    end_hit = pass & entry_end;
+    end_in_lower = |(end_hit & ~upper);
+    later_upper = run_down(end_hit & upper) >> 1;
+    later_lower = run_down(end_hit & ~upper) >> 1;
+    for (int i = 0; i < ENTRIES; i++) begin
+      last_end[i] = end_hit[i] && (upper[i] ? !(later_upper[i] || end_in_lower) :
+          !later_lower[i]);
+    end
+    end_found = |end_hit;
+    last_end_index = one_hot_index(last_end);
+  end
+
+  // Turn the two positions into distances from the head
+  always_comb begin
+    if (first_found) begin
+      search_first.idx = first_index;
+      search_first.wrap = stop_in_upper ? head_q.wrap : !head_q.wrap;
+      search_first_dist = {1'b0, first_index} - {1'b0, head_q.idx} +
+          (stop_in_upper ? dist_t'(0) : dist_t'(ENTRIES));
+    end else begin
+      search_first = tail_q;
+      search_first_dist = dist_t'(ENTRIES);
+    end
+    if (end_found) begin
+      search_limit_dist = {1'b0, last_end_index} - {1'b0, head_q.idx} + 1'b1 +
+          (end_in_lower ? dist_t'(ENTRIES) : dist_t'(0));
+    end else begin
+      search_limit_dist = '0;
+    end
   end
 
   // Retire
@@ -483,8 +562,8 @@ module spk_rob
   // either way, but the restore no longer runs down the six-entry chain into retire.
   always_comb begin
     // A close in this cycle marks the youngest entry, which must not retire unmarked.
-    close_hold = rat_rob_close_rn2.valid && !empty && (scan_q == tail_q);
-    ret_bound = rcv_all_precise_rt ? (head_scan_dist - dist_t'(close_hold)) : head_limit_dist;
+    close_hold = rat_rob_close_rn2.valid && !empty && (scan_dist_q == occupancy);
+    ret_bound = rcv_all_precise_rt ? (scan_dist_q - dist_t'(close_hold)) : limit_dist_q;
     ret_go = !serial_hold_q && (commit_count_q != 2'd2);
     ret_stop = !ret_go;
     ret_ends = '0;
@@ -596,77 +675,81 @@ module spk_rob
   assign rob_lsu_commit_valid_rt = (commit_count_q != 2'd0);
   assign rob_iq_drained_rt = (commit_count_q == 2'd0);
 
-  // Keep a copy of the scan point for the issue queues, stepped like the head copy
-  rob_id_t scan_out_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      scan_out_q <= '0;
-    end else if (restore && (flush_dist < head_scan_adv_dist)) begin
-      scan_out_q <= rcv_all_restore_rs.flush_rob;
-    end else begin
-      scan_out_q <= rob_add(scan_out_q, int'(scan_count), ENTRIES);
-    end
-  end
-
-  assign rob_all_scan_rt = scan_out_q;
   assign rob_lsu_commit_rt = commit_q[0];
 
   // Pointer update
 
   rob_id_t tail_next;
   rob_id_t scan_next;
-  rob_id_t limit_next;
-  dist_t limit_next_dist;
+  dist_t scan_dist_next;
+  dist_t limit_dist_next;
   dist_t free_next;
   logic [COUNT_W-1:0] alloc_count;
+  logic close_whole;
 
   always_comb begin
     alloc_count = fire_rn2 ? group_count_rn2 : '0;
-
-    // Move the limit past region ends, the head and a close behind the scan
-    if (scan_end_found) begin
-      limit_next = rob_add(scan_q, int'(scan_end), ENTRIES);
-      limit_next_dist = head_scan_dist + dist_t'(scan_end);
-    end else if (dist_t'(ret_count) > head_limit_dist) begin
-      limit_next = head_next;
-      limit_next_dist = dist_t'(ret_count);
-    end else begin
-      limit_next = limit_q;
-      limit_next_dist = head_limit_dist;
-    end
-    if (close_apply_rn2 && (head_scan_adv_dist == occupancy)) begin
-      limit_next = tail_q;
-    end
-
     tail_next = rob_add(tail_q, int'(alloc_count), ENTRIES);
-    scan_next = scan_adv;
     free_next = free_q - dist_t'(alloc_count) + dist_t'(ret_count);
+
+    // Step the search results to the new head
+    //
+    // Precise mode can retire past the last region end found, and the limit then stays at
+    // the head, because no region end is left ahead of the stop.
+    scan_next = search_first;
+    scan_dist_next = (search_first_dist > dist_t'(ret_count)) ?
+        search_first_dist - dist_t'(ret_count) : '0;
+    limit_dist_next = (search_limit_dist > dist_t'(ret_count)) ?
+        search_limit_dist - dist_t'(ret_count) : '0;
+
+    // Let a close of a completed open region retire in the next cycle
+    close_whole = close_apply_rn2 && (full ? !first_found : first_at_tail);
+    if (close_whole) begin
+      limit_dist_next = occupancy - dist_t'(ret_count);
+    end
 
     // Cut everything back to the restore point (nothing retires in a restore cycle)
     if (restore) begin
       tail_next = rcv_all_restore_rs.flush_rob;
       free_next = dist_t'(ENTRIES) - flush_dist;
-      if (flush_dist < head_scan_adv_dist) scan_next = rcv_all_restore_rs.flush_rob;
-      if (flush_dist < limit_next_dist) limit_next = rcv_all_restore_rs.flush_rob;
+      if (flush_dist < search_first_dist) begin
+        scan_next = rcv_all_restore_rs.flush_rob;
+        scan_dist_next = flush_dist;
+      end
+      if (flush_dist < search_limit_dist) limit_dist_next = flush_dist;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      head_q  <= '0;
-      tail_q  <= '0;
-      scan_q  <= '0;
-      limit_q <= '0;
-      free_q  <= dist_t'(ENTRIES);
+      head_q <= '0;
+      tail_q <= '0;
+      scan_q <= '0;
+      scan_dist_q <= '0;
+      limit_dist_q <= '0;
+      free_q <= dist_t'(ENTRIES);
     end else begin
-      head_q  <= head_next;
-      tail_q  <= tail_next;
-      scan_q  <= scan_next;
-      limit_q <= limit_next;
-      free_q  <= free_next;
+      head_q <= head_next;
+      tail_q <= tail_next;
+      scan_q <= scan_next;
+      scan_dist_q <= scan_dist_next;
+      limit_dist_q <= limit_dist_next;
+      free_q <= free_next;
     end
   end
+
+  // Keep a copy of the scan point for the issue queues
+  rob_id_t scan_out_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scan_out_q <= '0;
+    end else begin
+      scan_out_q <= scan_next;
+    end
+  end
+
+  assign rob_all_scan_rt = scan_out_q;
 
   // Recovery state
 
@@ -680,17 +763,19 @@ module spk_rob
     exc_next.rob = scan_q;
     exc_next.cause = cause_view[scan_place.row][scan_place.bank];
     exc_next.ftag = payload_view[scan_place.row][scan_place.bank].ftag;
-    exc_next.at_head = (scan_q == head_q);
-    exc_next.replay = 1'b0;
-    exc_next.valid = (scan_avail != '0) && scan_exc[0] && !restore && !serial_hold_q &&
-        !serial_ret && (rcv_all_precise_rt ? (scan_q == head_q) : (limit_q == head_q));
+    exc_next.at_head = (scan_dist_q == '0);
+    exc_next.replay = replay_view[scan_place.row][scan_place.bank];
+    exc_next.valid = (scan_dist_q < occupancy) && exc_view[scan_place.row][scan_place.bank] &&
+        !restore && !serial_hold_q && !serial_ret &&
+        (rcv_all_precise_rt ? (scan_dist_q == '0) : (limit_dist_q == '0));
   end
 
   // Ask for a close while the whole ROB is one completed open region. A cycle that retires
   // raises no request, so the youngest entry is still there when the close arrives. Precise
   // mode retires without regions, so it never asks: a close could land after its entry left.
   always_comb begin
-    close_req_next = !empty && (scan_q == tail_q) && (limit_q == head_q) && !serial_hold_q &&
+    close_req_next = !empty && (scan_dist_q == occupancy) && (limit_dist_q == '0) &&
+        !serial_hold_q &&
         !close_apply_rn2 && !restore && !ret_any && !rcv_all_precise_rt;
   end
 
@@ -796,7 +881,7 @@ module spk_rob
   logic unused_fields;
   always_comb begin
     unused_fields = ^{rcv_all_restore_rs.kind, rcv_all_restore_rs.retire_map,
-        rcv_all_restore_rs.slot};
+        rcv_all_restore_rs.slot, rcv_rob_mark_rs.precise};
     for (int s = 0; s < DEC_WIDTH; s++) begin
       unused_fields = unused_fields ^ (^{rat_all_group_rn2[s].func, rat_all_group_rn2[s].imm,
           rat_all_group_rn2[s].src, rat_all_group_rn2[s].rob, rat_all_group_rn2[s].lq,

@@ -12,12 +12,14 @@ module spk_rob_chk
     input rob_id_t                       rob_all_scan_rt,
     input rob_id_t                       tail_q,
     input rob_id_t                       scan_q,
-    input rob_id_t                       limit_q,
+    input logic    [            ROB_W:0] scan_dist_q,
+    input logic    [            ROB_W:0] limit_dist_q,
     input logic    [            ROB_W:0] free_q,
     input logic                          empty_rt,
     input logic    [CFG.rob_entries-1:0] done_view,
     input logic    [CFG.rob_entries-1:0] exc_view,
     input logic    [CFG.rob_entries-1:0] mark_valid_view,
+    input logic    [CFG.rob_entries-1:0] serial_view,
     input logic                          fire_rn2,
     input logic    [        COUNT_W-1:0] group_count_rn2,
     input logic                          close_valid_rn2,
@@ -53,19 +55,35 @@ module spk_rob_chk
   logic [RET_WIDTH-1:0] retire_ok;
   logic region_ok;
   logic retire_prefix;
+  int retire_count;
+  logic limit_on_end;
+  logic limit_past_serial;
   logic [ROB_W-1:0] youngest;
 
   // Check every retiring entry, and that the last one closes or leads into a finished region
   always_comb begin
     occupancy = id_dist(head_q, tail_q);
     scan_dist = id_dist(head_q, scan_q);
-    limit_dist = id_dist(head_q, limit_q);
+    limit_dist = limit_dist_q;
     retire_any = rob_all_retire_rt[0].valid;
     youngest = rob_add(tail_q, ENTRIES - 1, ENTRIES).idx;
     region_ok = 1'b1;
     retire_prefix = 1'b1;
+    retire_count = 0;
     for (int k = 1; k < RET_WIDTH; k++) begin
       if (rob_all_retire_rt[k].valid && !rob_all_retire_rt[k-1].valid) retire_prefix = 1'b0;
+    end
+    for (int k = 0; k < RET_WIDTH; k++) retire_count += int'(rob_all_retire_rt[k].valid);
+
+    // The limit sits just after a region end, and no completed serializing micro-op is
+    // left behind it
+    limit_on_end = (limit_dist == '0) ||
+        mark_valid_view[rob_add(head_q, int'(limit_dist) - 1, ENTRIES).idx];
+    limit_past_serial = 1'b0;
+    for (int d = 0; d + 1 < int'(limit_dist); d++) begin
+      logic [ROB_W-1:0] index;
+      index = rob_add(head_q, d, ENTRIES).idx;
+      if (serial_view[index] && done_view[index]) limit_past_serial = 1'b1;
     end
     for (int k = 0; k < RET_WIDTH; k++) begin
       logic [ROB_W-1:0] index;
@@ -103,8 +121,12 @@ module spk_rob_chk
   assert property (@(posedge clk) disable iff (!rst_n) int'(tail_q.idx) < ENTRIES);
   a_scan_range :
   assert property (@(posedge clk) disable iff (!rst_n) int'(scan_q.idx) < ENTRIES);
-  a_limit_range :
-  assert property (@(posedge clk) disable iff (!rst_n) int'(limit_q.idx) < ENTRIES);
+  a_scan_dist :
+  assert property (@(posedge clk) disable iff (!rst_n) scan_dist_q == id_dist(head_q, scan_q));
+  a_limit_end :
+  assert property (@(posedge clk) disable iff (!rst_n) limit_on_end);
+  a_limit_serial :
+  assert property (@(posedge clk) disable iff (!rst_n) !limit_past_serial);
   a_pointer_order :
   assert property (@(posedge clk) disable iff (!rst_n)
       limit_dist <= scan_dist && scan_dist <= occupancy);
@@ -121,6 +143,8 @@ module spk_rob_chk
       fire_rn2 |-> dist_t'(group_count_rn2) <= free_q);
 
   // Retire
+  a_retire_tail :
+  assert property (@(posedge clk) disable iff (!rst_n) retire_count <= int'(occupancy));
   a_retire_prefix :
   assert property (@(posedge clk) disable iff (!rst_n) retire_prefix);
   a_retire_completed :
@@ -173,12 +197,14 @@ bind spk_rob spk_rob_chk #(
     .rob_all_scan_rt        (rob_all_scan_rt),
     .tail_q                 (tail_q),
     .scan_q                 (scan_q),
-    .limit_q                (limit_q),
+    .scan_dist_q            (scan_dist_q),
+    .limit_dist_q           (limit_dist_q),
     .free_q                 (free_q),
     .empty_rt               (rob_rcv_empty_rt),
     .done_view              (done_view),
     .exc_view               (exc_view),
     .mark_valid_view        (mark_valid_view),
+    .serial_view            (serial_view),
     .fire_rn2               (fire_rn2),
     .group_count_rn2        (group_count_rn2),
     .close_valid_rn2        (rat_rob_close_rn2.valid),

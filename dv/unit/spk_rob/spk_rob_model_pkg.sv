@@ -13,6 +13,7 @@ package spk_rob_model_pkg;
     int done_visible;
     int exc_visible;
     logic [CAUSE_W-1:0] cause;
+    bit replay;
     logic [FFLAGS_W-1:0] fflags;
     bit by_report;
     bit plan_exc;

@@ -44,6 +44,7 @@ module tb_spk_rob;
   logic [FTAG_W-1:0] rob_rcv_head_ftag_rt;
   logic rob_rcv_empty_rt;
   logic rcv_all_precise_rt;
+  violation_t rcv_rob_mark_rs;
   restore_t rcv_all_restore_rs;
 
   spk_rob #(
@@ -80,6 +81,7 @@ module tb_spk_rob;
       .rob_rcv_head_ftag_rt   (rob_rcv_head_ftag_rt),
       .rob_rcv_empty_rt       (rob_rcv_empty_rt),
       .rcv_all_precise_rt     (rcv_all_precise_rt),
+      .rcv_rob_mark_rs        (rcv_rob_mark_rs),
       .rcv_all_restore_rs     (rcv_all_restore_rs)
   );
 
@@ -134,7 +136,14 @@ module tb_spk_rob;
   int retire_stuck;
   commit_t commit_expect[$];
 
-  // Directed checks
+  // Directed stimulus and checks
+  bit manual_recovery;
+  restore_t manual_restore;
+  violation_t manual_mark;
+  bit lookup_youngest;
+  int mark_pct;
+  int count_marks;
+  int count_replay_offers;
   rob_id_t directed_exc_id;
   bit directed_exc_armed;
   bit directed_exc_seen;
@@ -293,6 +302,7 @@ module tb_spk_rob;
     entry.uop = uop;
     entry.own_ckpt = uop.ckpt_valid;
     entry.cause = uop.exc_cause;
+    entry.replay = 1'b0;
     entry.fflags = '0;
     entry.by_report = (uop.uclass == UC_STORE);
     entry.plan_exc = 1'b0;
@@ -419,6 +429,7 @@ module tb_spk_rob;
   function automatic void note_completions();
     result_t [NUM_RESULTS-1:0] results;
     results = {byp_all_fp_wb, byp_all_int_wb};
+
     for (int i = 0; i < NUM_RESULTS; i++) begin
       int pos;
       if (!results[i].valid) continue;
@@ -447,6 +458,11 @@ module tb_spk_rob;
     int marks [$];
     rcv_all_restore_rs   = '0;
     restore_from_pending = 1'b0;
+    if (manual_recovery) begin
+      rcv_all_restore_rs = manual_restore;
+      manual_restore = '0;
+      return;
+    end
     if (restore_pending && cycle >= restore_due) begin
       rcv_all_restore_rs.valid = 1'b1;
       rcv_all_restore_rs.kind = RK_EXCEPTION;
@@ -648,6 +664,7 @@ module tb_spk_rob;
     if (rob_rcv_exc_rt.valid) begin
       count_exc_reports++;
       if (rob_rcv_exc_rt.at_head) count_exc_at_head++;
+      if (rob_rcv_exc_rt.replay) count_replay_offers++;
       if (exc_expect_prev < 0)
         fail($sformatf("unexpected exception report for %0h", rob_rcv_exc_rt.rob));
       else if (rob_rcv_exc_rt != exc_expect_value)
@@ -691,21 +708,31 @@ module tb_spk_rob;
       exc_expect_value.cause = model.rob[exc_now].cause;
       exc_expect_value.ftag = model.rob[exc_now].uop.ftag;
       exc_expect_value.at_head = (exc_now == 0);
-      exc_expect_value.replay = 1'b0;
+      exc_expect_value.replay = model.rob[exc_now].replay;
     end
     close_wanted_prev = model.close_wanted(cycle) && !close_now && !restore_now && count == 0;
 
     // Act on the exception and serial reports as recovery would
-    if (rob_rcv_exc_rt.valid && !restore_pending && !restore_now) begin
+    if (rob_rcv_exc_rt.valid && !restore_pending && !restore_now && !manual_recovery) begin
       restore_pending = 1'b1;
       restore_due = cycle + int'($urandom_range(2, 1));
       precise_after = !(rcv_all_precise_rt && rob_rcv_exc_rt.at_head);
     end
-    if (serial_seen) begin
-      count_serial++;
+    if (serial_seen) count_serial++;
+    if (serial_seen && !manual_recovery) begin
       restore_pending = 1'b1;
       restore_due = cycle + int'($urandom_range(3, 1));
       precise_after = precise_level;
+    end
+
+    // Apply a violation mark to the entries of this cycle, ahead of any registered report
+    if (rcv_rob_mark_rs.valid) begin
+      int pos;
+      pos = model.find(rcv_rob_mark_rs.rob);
+      if (pos >= 0 && model.rob[pos].exc_visible == NEVER) begin
+        model.rob[pos].exc_visible = cycle + 1;
+        model.rob[pos].replay = 1'b1;
+      end
     end
 
     // Move the model to the end of the cycle
@@ -772,8 +799,25 @@ module tb_spk_rob;
     for (int k = 0; k <= NUM_BRANCH_PORTS; k++) begin
       int pick;
       pick = (model.size() != 0) ? int'($urandom_range(model.size() - 1, 0)) : 0;
+      if (lookup_youngest && model.size() != 0) pick = model.size() - 1;
       rcv_rob_lookup_rs[k] = (model.size() != 0) ? model.rob[pick].id : rob_id_t'($urandom);
     end
+
+    // Violation marks, on loads in precise mode and now and then on a flushed entry
+    rcv_rob_mark_rs = manual_mark;
+    manual_mark = '0;
+    if (!rcv_rob_mark_rs.valid && model.size() != 0 && rand_pct() < mark_pct) begin
+      int pick;
+      pick = int'($urandom_range(model.size() - 1, 0));
+      // Mark only a load behind an incomplete older entry, as the violating store is
+      if (precise_level && model.rob[pick].uop.uclass == UC_LOAD &&
+          pick > model.first_not_ok(cycle)) begin
+        rcv_rob_mark_rs = '{valid: 1'b1, rob: model.rob[pick].id, precise: 1'b1};
+      end else if (model.size() < ENTRIES && rand_pct() < 50) begin
+        rcv_rob_mark_rs = '{valid: 1'b1, rob: model.tail_id, precise: 1'b1};
+      end
+    end
+    if (rcv_rob_mark_rs.valid) count_marks++;
 
     drive_completions();
 
@@ -856,6 +900,11 @@ module tb_spk_rob;
     rcv_rob_lookup_rs = '0;
     rcv_all_precise_rt = 1'b0;
     rcv_all_restore_rs = '0;
+    rcv_rob_mark_rs = '0;
+    manual_recovery = 1'b0;
+    manual_restore = '0;
+    manual_mark = '0;
+    lookup_youngest = 1'b0;
     repeat (3) @(posedge clk);
     #1;
 
@@ -967,6 +1016,9 @@ module tb_spk_rob;
     // In precise mode the first retire leaves a record waiting, and the port opens with the close
     ready_pct = precise ? 0 : 100;
     ready_on_close = precise;
+
+    // Look up the youngest entry every cycle, so the cycle after the close finds it marked
+    lookup_youngest = 1'b1;
     run_cycles(1, "close");
     for (int pos = 0; pos < model.size(); pos++) begin
       model.rob[pos].earliest   = cycle + ((pos == 0) ? 1 : 4);
@@ -977,6 +1029,7 @@ module tb_spk_rob;
     ready_pct = 100;
     ready_on_close = 1'b0;
     run_cycles(10, "close");
+    lookup_youngest = 1'b0;
     // Precise mode retires without regions, so it must not ask for a close
     if (!precise && count_closes == start_closes) fail("completed open region was never closed");
     if (precise && count_closes != start_closes) fail("close requested in precise mode");
@@ -1009,6 +1062,341 @@ module tb_spk_rob;
     stream_mode = 1'b0;
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Directed retire-limit cases
+  // ---------------------------------------------------------------------------
+
+  // Build one micro-op of a directed sequence, in program order
+  function automatic ren_uop_t directed_uop(uclass_e uclass, bit mark);
+    ren_uop_t uop;
+    uop = '0;
+    uop.valid = 1'b1;
+    uop.uclass = uclass;
+    uop.dst.rclass = RC_INT;
+    uop.dst.idx = PREG_W'($urandom);
+    uop.dst_lreg = LREG_W'($urandom);
+    uop.prev = PREG_W'($urandom);
+    ftag_count = ftag_count + 1'b1;
+    uop.ftag = ftag_count;
+    uop.bound = CKPT_W'(current_bound());
+    if (mark) begin
+      uop.ckpt_valid = 1'b1;
+      uop.ckpt = CKPT_W'(take_slot());
+      open_length = 0;
+    end else begin
+      open_length++;
+    end
+    last_marked = mark;
+    return uop;
+  endfunction
+
+  // Append regions of the given length, each ending at a branch
+  function automatic void add_regions(ref ren_uop_t uops[$], input int regions, input int length);
+    for (int r = 0; r < regions; r++) begin
+      for (int n = 0; n < length - 1; n++) uops.push_back(directed_uop(UC_ALU, 1'b0));
+      uops.push_back(directed_uop(UC_BRANCH, 1'b1));
+    end
+  endfunction
+
+  // Drain the ROB and stop every random source
+  task automatic directed_start(string name);
+    drain(name);
+    $display("[%0t] directed: %s", $time, name);
+    complete_pct = 100;
+    ready_pct = 100;
+    stall_pct = 0;
+    restore_permille = 0;
+    exc_pct = 0;
+    sys_pct = 0;
+    mark_pct = 0;
+    alloc_enable = 1'b0;
+    precise_level = 1'b0;
+    precise_timer = 0;
+  endtask
+
+  task automatic directed_end(string name);
+    manual_recovery = 1'b0;
+    drain(name);
+    set_random_knobs();
+  endtask
+
+  // Allocate a sequence six a cycle, and hold back every entry until it is released
+  task automatic directed_fill(ren_uop_t uops[$], string name);
+    int start;
+    start = model.size();
+    while (uops.size() != 0) begin
+      rn2_group = '0;
+      for (int s = 0; s < DEC_WIDTH && uops.size() != 0; s++) rn2_group[s] = uops.pop_front();
+      rn2_valid = 1'b1;
+      run_cycles(1, name);
+      for (int pos = start; pos < model.size(); pos++) begin
+        model.rob[pos].earliest   = NEVER;
+        model.rob[pos].plan_exc   = 1'b0;
+        model.rob[pos].never_done = 1'b0;
+      end
+    end
+  endtask
+
+  // Let every held entry but one complete, and return the id of the one kept
+  task automatic release_all_but(int keep_pos, output rob_id_t kept, input string name);
+    kept = (keep_pos >= 0) ? model.rob[keep_pos].id : '0;
+    for (int pos = 0; pos < model.size(); pos++) begin
+      if (pos != keep_pos) model.rob[pos].earliest = cycle + 1;
+    end
+    for (int guard = 0; guard < 40; guard++) begin
+      bit waiting;
+      waiting = 1'b0;
+      for (int pos = 0; pos < model.size(); pos++) begin
+        if ((keep_pos < 0 || pos != model.find(kept)) && !model.rob[pos].done_sent)
+          waiting = 1'b1;
+      end
+      if (!waiting) break;
+      run_cycles(1, name);
+    end
+  endtask
+
+  // Release one entry and return the cycle in which its result is on a bus
+  task automatic release_one(rob_id_t id, output int result_cycle, input string name);
+    int pos;
+    pos = model.find(id);
+    model.rob[pos].earliest = cycle + 1;
+    for (int guard = 0; guard < 20 && !model.rob[pos].done_sent; guard++) begin
+      run_cycles(1, name);
+      pos = model.find(id);
+    end
+    if (!model.rob[pos].done_sent) fail("released entry never completed");
+    result_cycle = cycle;
+  endtask
+
+  // Expect total entries to retire six a cycle, from no later than the third cycle after
+  // the last result
+  task automatic expect_retire_run(int result_cycle, int total, string name);
+    int left;
+    int first_cycle;
+    left = total;
+    first_cycle = -1;
+    for (int guard = 0; guard < total + 20 && left > 0; guard++) begin
+      int previous;
+      int got;
+      previous = count_retired;
+      run_cycles(1, name);
+      got = count_retired - previous;
+      if (got == 0 && first_cycle < 0) continue;
+      if (first_cycle < 0) first_cycle = cycle;
+      if (got != ((left < RET_WIDTH) ? left : RET_WIDTH))
+        fail($sformatf("%s: %0d retired in cycle %0d with %0d left", name, got, cycle, left));
+      left -= got;
+    end
+    if (left != 0) fail($sformatf("%s: %0d entries never retired", name, left));
+    if (first_cycle < 0 || first_cycle > result_cycle + 3)
+      fail($sformatf("%s: first retire in cycle %0d, last result in cycle %0d", name,
+                     first_cycle, result_cycle));
+    $display("[%0t] %s: %0d retired from cycle w+%0d", $time, name, total,
+             first_cycle - result_cycle);
+  endtask
+
+  // Run until retire stops, and return how many retired
+  task automatic run_until_idle(output int retired, input string name);
+    int start;
+    int idle;
+    start = count_retired;
+    idle = 0;
+    for (int guard = 0; guard < 200 && idle < 4; guard++) begin
+      int previous;
+      previous = count_retired;
+      run_cycles(1, name);
+      idle = (count_retired == previous) ? idle + 1 : 0;
+    end
+    retired = count_retired - start;
+  endtask
+
+  // A 32-entry region whose oldest entry completes last
+  task automatic directed_long_region();
+    ren_uop_t uops[$];
+    rob_id_t held;
+    int result_cycle;
+    directed_start("32-entry region");
+    add_regions(uops, 1, 32);
+    directed_fill(uops, "long region");
+    release_all_but(0, held, "long region");
+    release_one(held, result_cycle, "long region");
+    expect_retire_run(result_cycle, 32, "long region");
+    directed_end("long region");
+  endtask
+
+  // A late completion, or an exception, inside a run of 96 completed entries
+  task automatic directed_late_entry(bit fault);
+    ren_uop_t uops[$];
+    rob_id_t held;
+    int result_cycle;
+    int retired;
+    int start_retired;
+    int start_reports;
+    directed_start(fault ? "exception inside a completed run" : "late entry inside a completed run");
+    add_regions(uops, 12, 8);
+    directed_fill(uops, "late entry");
+    start_retired = count_retired;
+    release_all_but(50, held, "late entry");
+    run_until_idle(retired, "late entry");
+    retired = count_retired - start_retired;
+    if (retired != 48) fail($sformatf("late entry: %0d retired ahead of it, expected 48", retired));
+    if (!fault) begin
+      release_one(held, result_cycle, "late entry");
+      expect_retire_run(result_cycle, 48, "late entry");
+    end else begin
+      int pos;
+      pos = model.find(held);
+      model.rob[pos].plan_exc = 1'b1;
+      model.rob[pos].plan_cause = 6'd7;
+      model.rob[pos].exc_with_complete = 1'b1;
+      model.rob[pos].earliest = cycle + 1;
+      directed_exc_id = held;
+      directed_exc_armed = 1'b1;
+      directed_exc_seen = 1'b0;
+      start_reports = count_exc_reports;
+      run_until_idle(retired, "late entry");
+      if (retired != 0) fail("late entry: retire passed the exception");
+      if (!directed_exc_seen) fail("late entry: exception never offered");
+    end
+    directed_end("late entry");
+  endtask
+
+  // A full ROB of completed regions across the index wrap, released by its oldest entry
+  task automatic directed_full_rob();
+    ren_uop_t uops[$];
+    rob_id_t held;
+    int result_cycle;
+    directed_start("full ROB of completed regions");
+    if (model.head_id.idx == '0) begin
+      int retired;
+      add_regions(uops, 1, 5);
+      directed_fill(uops, "full ROB");
+      release_all_but(-1, held, "full ROB");
+      run_until_idle(retired, "full ROB");
+      uops.delete();
+    end
+    add_regions(uops, ENTRIES / 8, 8);
+    directed_fill(uops, "full ROB");
+    $display("[%0t] full ROB: head %0d, occupancy %0d, free %0d", $time, model.head_id.idx,
+             model.size(), rob_rat_free_rn1);
+    if (model.size() != ENTRIES) fail("full ROB: the ROB did not fill");
+    release_all_but(0, held, "full ROB");
+    release_one(held, result_cycle, "full ROB");
+    expect_retire_run(result_cycle, ENTRIES, "full ROB");
+    directed_end("full ROB");
+  endtask
+
+  // A serializing micro-op completing after the region behind it, then its restore in the
+  // cycle in which the limit reaches that region
+  task automatic directed_serial();
+    ren_uop_t uops[$];
+    rob_id_t held;
+    rob_id_t serial_id;
+    int result_cycle;
+    int start_serial;
+    directed_start("serializing micro-op behind a completed younger region");
+    manual_recovery = 1'b1;
+    add_regions(uops, 1, 6);
+    uops.push_back(directed_uop(UC_SYS, 1'b1));
+    add_regions(uops, 1, 6);
+    directed_fill(uops, "serial");
+    release_all_but(6, held, "serial");
+    serial_id = held;
+    start_serial = count_serial;
+    release_one(held, result_cycle, "serial");
+    for (int guard = 0; guard < 10 && count_serial == start_serial; guard++) run_cycles(1, "serial");
+    if (count_serial == start_serial) fail("serial: serializing micro-op never retired");
+    if (cycle > result_cycle + 3) fail("serial: serializing micro-op retired late");
+    if (model.size() != 6) fail($sformatf("serial: %0d entries left, expected 6", model.size()));
+    manual_restore = '{valid: 1'b1, kind: RK_SERIAL, flush_rob: model.head_id, default: '0};
+    run_cycles(4, "serial");
+    if (model.size() != 0) fail("serial: restore left entries");
+    directed_end("serial");
+  endtask
+
+  // A restore to the head in the cycle in which the limit first covers two completed regions
+  task automatic directed_restore_on_move(rkind_e kind, bit precise, bit retire_map);
+    ren_uop_t uops[$];
+    rob_id_t held;
+    int result_cycle;
+    int start_retired;
+    directed_start($sformatf("%s restore while the limit moves", kind.name()));
+    manual_recovery = 1'b1;
+    precise_level = precise;
+    precise_timer = precise ? 500 : 0;
+    add_regions(uops, 2, 5);
+    directed_fill(uops, "restore");
+    release_all_but(0, held, "restore");
+    release_one(held, result_cycle, "restore");
+    start_retired = count_retired;
+    manual_restore = '{valid: 1'b1, kind: kind, flush_rob: model.head_id, retire_map: retire_map,
+                       default: '0};
+    run_cycles(1, "restore");
+    precise_level = 1'b0;
+    precise_timer = 0;
+    run_cycles(4, "restore");
+    if (count_retired != start_retired) fail("restore: a flushed entry retired");
+    directed_end("restore");
+  endtask
+
+  // A precise-mode violation mark on a load behind an older incomplete entry, and a mark on
+  // a flushed entry
+  task automatic directed_mark();
+    ren_uop_t uops[$];
+    rob_id_t held;
+    rob_id_t load_id;
+    rob_id_t flushed_id;
+    int result_cycle;
+    int start_offers;
+    int start_reports;
+    directed_start("violation mark on a load in precise mode");
+    precise_level = 1'b1;
+    precise_timer = 400;
+    uops.push_back(directed_uop(UC_ALU, 1'b0));
+    uops.push_back(directed_uop(UC_LOAD, 1'b0));
+    for (int n = 0; n < 3; n++) uops.push_back(directed_uop(UC_ALU, 1'b0));
+    uops.push_back(directed_uop(UC_BRANCH, 1'b1));
+    directed_fill(uops, "mark");
+    load_id = model.rob[1].id;
+    release_all_but(0, held, "mark");
+    manual_mark = '{valid: 1'b1, rob: load_id, precise: 1'b1};
+    run_cycles(1, "mark");
+    directed_exc_id = load_id;
+    directed_exc_armed = 1'b1;
+    directed_exc_seen = 1'b0;
+    start_offers = count_replay_offers;
+    release_one(held, result_cycle, "mark");
+    run_cycles(8, "mark");
+    if (!directed_exc_seen || count_replay_offers == start_offers)
+      fail("mark: marked load never offered with replay set");
+    precise_level = 1'b0;
+    precise_timer = 0;
+    drain("mark");
+
+    // Mark an entry in the cycle after a restore flushed it, then reuse its index
+    $display("[%0t] directed: violation mark on a flushed entry", $time);
+    uops.delete();
+    add_regions(uops, 2, 6);
+    directed_fill(uops, "flushed mark");
+    flushed_id = model.rob[8].id;
+    manual_recovery = 1'b1;
+    manual_restore = '{valid: 1'b1, kind: RK_MISPREDICT, flush_rob: model.rob[6].id,
+                       default: '0};
+    run_cycles(1, "flushed mark");
+    manual_mark = '{valid: 1'b1, rob: flushed_id, precise: 1'b1};
+    run_cycles(1, "flushed mark");
+    manual_recovery = 1'b0;
+    uops.delete();
+    add_regions(uops, 1, 6);
+    directed_fill(uops, "flushed mark");
+    if (model.rob[8].id != flushed_id) fail("flushed mark: index not reused");
+    start_reports = count_exc_reports;
+    release_all_but(-1, held, "flushed mark");
+    drain("flushed mark");
+    if (count_exc_reports != start_reports) fail("flushed mark: a flushed mark was offered");
+    set_random_knobs();
+  endtask
+
   task automatic set_random_knobs();
     complete_pct = 12;
     ready_pct = 85;
@@ -1017,6 +1405,7 @@ module tb_spk_rob;
     exc_pct = 3;
     sys_pct = 2;
     branch_pct = 10;
+    mark_pct = 3;
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1062,6 +1451,14 @@ module tb_spk_rob;
     directed_exception_order();
     directed_close(1'b0);
     directed_close(1'b1);
+    directed_long_region();
+    directed_late_entry(1'b0);
+    directed_late_entry(1'b1);
+    directed_full_rob();
+    directed_serial();
+    directed_restore_on_move(RK_INTERRUPT, 1'b0, 1'b0);
+    directed_restore_on_move(RK_TRAP, 1'b1, 1'b1);
+    directed_mark();
     stream_rate();
     drain("end");
 
@@ -1078,6 +1475,9 @@ module tb_spk_rob;
     if (count_closes == 0) fail("no region closed on request");
     $display("[%0t] branch lookups of entries marked by a close: %0d", $time, count_closed_lookups);
     if (count_closed_lookups == 0) fail("no branch lookup of an entry marked by a close");
+    $display("[%0t] violation marks %0d, replay offers %0d", $time, count_marks,
+             count_replay_offers);
+    if (count_replay_offers == 0) fail("no exception offer with replay set");
     if (count_port_stalls == 0) fail("commit backpressure never held a retire");
     if (count_precise_retired == 0) fail("nothing retired in precise mode");
     if (count_full == 0) fail("ROB never filled");
