@@ -578,6 +578,13 @@ region to drain must ask this way, because the store can only drain after it
 retires, and outside precise mode its region cannot retire before the load
 completes. ``spk_lsu_precise_rt`` shows whether precise mode is on.
 
+In precise mode a violation on a load bound to the committed checkpoint marks
+the load's ROB entry (``rcv_rob_mark_rs``) as an exception report would. When
+the load is the oldest entry that is not complete and everything older has
+retired, the ROB offers it to recovery with ``rob_exc_t.replay`` set, and the
+retirement map is restored with the restart at the load. A mark for a load
+that is no longer in the ROB is ignored.
+
 A plain replay (flush kind ``RK_REPLAY``) also puts loads in order, because
 the replayed load and the store that found the violation run again with the
 same timing, and the load could otherwise run ahead of the store for ever.

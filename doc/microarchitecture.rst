@@ -386,18 +386,60 @@ micro-op. Rename closes the open region when it reaches 32 micro-ops, before
 a ``UC_SYS`` micro-op, and on the youngest micro-op when retire waits on the
 open region. A region retires, up to six micro-ops a cycle across at most two
 region ends, only when every micro-op in it has completed without an
-exception. A scan pointer walks ahead of the head over completed,
-exception-free entries (up to eight a cycle) and marks the last region end it
-has passed. Retire runs up to that mark, or up to the scan pointer in precise
-mode. In precise mode a retire group also ends at the first region end,
-because the commit of that region can end precise mode, and micro-ops of the
-next region retired in the same cycle would be left part-way retired under a
-committed checkpoint that still names the registers they freed. A retire
-group also ends after a serializing micro-op, whose restore to its own
-checkpoint is applied in the next cycle. The exception report to recovery names the oldest exception of the head
-region once every older micro-op of the region has completed, and in precise
-mode only when the faulting micro-op is at the head. Micro-ops without execution (``UC_NOP`` and those with a
+exception. Micro-ops without execution (``UC_NOP`` and those with a
 decode-time exception) are marked complete when the ROB allocates them.
+
+Every entry keeps its done and exception bits in flops. Each cycle the ROB
+searches the whole ring from the head for the first entry that stops retire:
+an entry that is not done or holds an exception, the tail, or the entry after
+a completed serializing micro-op. The scan pointer is set at that entry, and
+the retire limit just after the last region end ahead of it. Both are
+registered as distances from the head (0 to 224), so a full ROB of completed
+regions retires. Retire runs up to the limit, or up to the scan pointer in
+precise mode.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Last completion
+     - Found
+     - Retire from
+   * - result bus in cycle w
+     - w+1
+     - w+2
+   * - completion report in cycle w
+     - w+2
+     - w+3
+
+A region is found whole whatever its length, because the search does not walk
+the ROB. It starts at the entry flops and ends at the pointer flops. Its steps
+are prefix ORs and OR trees of logarithmic depth over the 224 entries, split
+at the head, followed by one subtraction for each distance. The retire of the
+same cycle is subtracted from both distances as they are registered. A close
+of a completed open region moves the limit to the tail at once, so the closed
+region retires in the next cycle.
+
+A completed serializing micro-op stops the search, so a younger region that
+completed first never retires in its cycle, and a retire group ends after it.
+Its restore to its own checkpoint is applied in a later cycle, and nothing
+retires until then. In precise mode a retire group also ends at the first
+region end, because the commit of that region can end precise mode, and
+micro-ops of the next region retired in the same cycle would be left
+part-way retired under a committed checkpoint that still names the registers
+they freed.
+
+In a restore cycle the limit and the scan pointer found from the old state are
+cut back to the restore point. A region flushed by an interrupt, a trap, a
+serializing restore or a retirement-map restore therefore never retires in
+the next cycle, and retire never passes the tail (both are asserted).
+
+The exception report to recovery names the entry at the scan pointer when it
+holds an exception and no region end lies ahead of it, and in precise mode
+only when it is at the head. In precise mode recovery can mark a load with
+``rcv_rob_mark_rs``, which sets the entry's exception bit at the end of that
+cycle as a report would. The report for a marked entry has ``replay`` set
+instead of a cause. A mark for an entry outside the ROB is ignored, and an
+exception reported for the entry before the mark arrived wins.
 
 Whether ``spk_recover`` restores in a cycle gates retire in that cycle, so it
 takes nothing from the ROB head id, which fans out to every retire read in the

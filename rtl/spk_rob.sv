@@ -456,8 +456,8 @@ module spk_rob
     entry_end = vector_t'(mark_valid_view);
     entry_serial = vector_t'(serial_view);
     for (int i = 0; i < ENTRIES; i++) begin
-      int unsigned previous;
-      previous = (i == 0) ? ENTRIES - 1 : i - 1;
+      logic [ROB_W-1:0] previous;
+      previous = (i == 0) ? ROB_W'(ENTRIES - 1) : ROB_W'(i - 1);
       upper[i] = (ROB_W'(i) >= head_q.idx);
       head_hit[i] = (ROB_W'(i) == head_q.idx);
       stop[i] = !entry_ok[i] || (!full && (ROB_W'(i) == tail_q.idx)) ||
@@ -474,8 +474,8 @@ module spk_rob
       pass[i] = upper[i] ? !stop_upper_run[i] : (!stop_in_upper && !stop_run[i]);
     end
     for (int i = 0; i < ENTRIES; i++) begin
-      int unsigned previous;
-      previous = (i == 0) ? ENTRIES - 1 : i - 1;
+      logic [ROB_W-1:0] previous;
+      previous = (i == 0) ? ROB_W'(ENTRIES - 1) : ROB_W'(i - 1);
       first_hit[i] = !pass[i] && (head_hit[i] || pass[previous]);
     end
     first_found = |first_hit;

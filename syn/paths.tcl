@@ -15,6 +15,9 @@ set named_paths {
     -through u_rob/rob_all_retire_rt*
     -through u_rat/rat_fl_take_rn1*
   } *
+  retire_limit_search {
+    -from u_rob/*done_q*/CLK
+  } u_rob/limit_dist_q*/D
   select_room {
     -through g_iq*/iq_prf_select_is*
   } u_prf_*/*/D
