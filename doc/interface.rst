@@ -612,15 +612,17 @@ retires, and outside precise mode its region cannot retire before the load
 completes. ``spk_lsu_precise_rt`` shows whether precise mode is on.
 
 In precise mode a violation on a load bound to the committed checkpoint
-restores nothing at once. The block marks the load's ROB entry as it would
-mark an exception, the load cannot retire, and the micro-ops older than the
-load go on retiring one by one. When the load reaches the ROB head, the
-retirement map is restored and every micro-op from the load on is flushed
-(kind ``RK_REPLAY``, ``flush.rob`` names the load), so decode restarts at the
-load. Precise mode stays on. Such a restore does not put loads in order,
-because the store that found the violation is older than the load and has
-retired. A violation on a load bound to a live checkpoint is replayed at once
-in precise mode too.
+restores nothing at once. The block marks the load's ROB entry
+(``rcv_rob_mark_rs``) as it would mark an exception, the load cannot retire,
+and the micro-ops older than the load go on retiring one by one. When the
+load is at the ROB head and everything older has retired, the ROB offers it
+to recovery with ``rob_exc_t.replay`` set; the retirement map is restored and
+every micro-op from the load on is flushed (kind ``RK_REPLAY``, ``flush.rob``
+names the load), so decode restarts at the load. Precise mode stays on. Such
+a restore does not put loads in order, because the store that found the
+violation is older than the load and has retired. A mark for a load that is
+no longer in the ROB is ignored. A violation on a load bound to a live
+checkpoint is replayed at once in precise mode too.
 
 A plain replay (flush kind ``RK_REPLAY``) also puts loads in order, because
 the replayed load and the store that found the violation run again with the
