@@ -695,6 +695,106 @@ restore. All eight pass at seed 1. In ``bound_stale_restart`` at seed 1,
 10 stale groups were offered and taken in a flush cycle, four of Ba and six
 of a replay.
 
+Restarts from the resolution
+----------------------------
+
+Decode restarts from the resolution ports for every mispredict, bound or
+not. The testbench decode model sees only the two resolution inputs and the
+flush output, and follows this rule:
+
+* Of the mispredicting resolutions presented in cycle t, the one with the
+  oldest restore point wins. The restore point of a branch with its own
+  checkpoint is the branch, and that of a bound branch is ``bound_pt``
+  (``rob``, or the committed checkpoint, which is older than every live
+  one). Of one restore point, the older branch wins.
+* A resolution presented in t+1 is followed only if its branch is not
+  younger than the restore point of the one followed in t, and none is
+  followed for a branch that the flush of the current cycle squashes.
+* Decode offers the restart as a new stream from the cycle after the
+  resolution. For a branch with its own checkpoint this is the micro-op
+  after the branch. For a bound branch it is the micro-op after the one
+  named by ``bound_pt.ftag``, or that micro-op itself when ``bound_pt.at``
+  is set, and the branch is fetched once more on its resolved path.
+* An ``RK_MISPREDICT`` or ``RK_BOUND`` flush is no restart. After any other
+  flush, decode restarts from ``flush.rob`` as before.
+
+Each followed resolution is compared with the reference model, which picks
+the winner from its own account of regions and checkpoints. The two must
+name the same branch, and for a bound branch the restart must be the first
+micro-op that the model expects the restore to flush. The branch unit model
+returns ``bound`` and ``bound_pt`` exactly as the issue port carried them.
+
+In precise mode a violation on a load bound to the committed checkpoint
+causes no flush two cycles later. The reference model marks the load, and
+the restore must come as an ``RK_REPLAY`` flush from the ROB head once the
+load is the oldest micro-op. A marked load must never retire. The
+load-store model reports every violation at once, also while
+``lsu_spk_nonrep_rt`` is high, and fails when a device read starts a second
+time. Only ``nonrep_store`` and ``nonrep_random`` still hold such a store
+back until the input is low, which the interface allows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Test
+     - How it is reached and checked
+   * - a younger bound branch resolves in t and an older one bound to the
+       same checkpoint in t+1
+     - ``restart_next_cycle``, even rounds
+     - The third taker of a group is followed by a writer of x10 from the
+       held divide, Ba, which reads x10, and Bb on Ba's wrong path, which
+       reads x8. Both are bound to the third taker's slot. The restore of
+       Bb must flush from the writer, and no flush may follow for Ba, which
+       that restore squashes. Every correct-path micro-op must commit once,
+       so a restart followed twice shows as a second commit.
+   * - the same with the older branch bound to an older checkpoint
+     - ``restart_next_cycle``, odd rounds
+     - Ba ends its group, and its wrong path holds three takers and Bb, so
+       Bb is bound to a younger slot. Both restores must happen, Bb's in
+       t+1 and Ba's in t+2, and decode must follow both.
+   * - a bound mispredict and an older load's violation in one cycle, the
+       replay's checkpoint older
+     - ``restart_replay``, rounds 0, 3, 6 and 9
+     - A held store is let go in the cycle in which Bb, bound to the third
+       taker of the next group, mispredicts, and it finds a violation on a
+       load bound to the group before. The restore must be ``RK_REPLAY``
+       from the load, and the takers between the load and Bb must commit
+       once, although decode had turned to Bb's restart.
+   * - the same with the branch's checkpoint older
+     - ``restart_replay``, rounds 1, 4, 7 and 10
+     - The load is on Bb's wrong path behind a taker. The restore must be
+       ``RK_BOUND`` from Bb, and the load must never commit.
+   * - the same with one checkpoint for both
+     - ``restart_replay``, rounds 2, 5, 8 and 11
+     - The load and Bb are bound to one slot and the load is older. The
+       restore must be ``RK_REPLAY`` from the load.
+   * - an older bound branch and a younger branch with its own checkpoint
+       resolve in one cycle
+     - ``restart_own_bound``, rounds 0, 1, 4, 5 and so on
+     - The older branch is the fourth of its group and ends it, and the
+       younger starts the next group on its wrong path. The restore must be
+       ``RK_BOUND`` from the older branch, with the older resolution on
+       input 0 and then on input 1.
+   * - an older branch with its own checkpoint and a younger bound branch
+       resolve in one cycle
+     - ``restart_own_bound``, rounds 2, 3, 6, 7 and so on
+     - The younger branch is bound to a slot taken on the older one's wrong
+       path. The restore must be ``RK_MISPREDICT`` from the micro-op after
+       the older branch.
+   * - a violation on a load bound to the committed checkpoint before and
+       during a device read at the ROB head in precise mode
+     - ``nonrep_late_viol``
+     - A device read waits in precise mode behind a held divide, with a
+       held store and a load of the store's address behind it. In even
+       rounds the store is let go before the read starts, in odd rounds
+       while it is in progress. The load must be restored at the head, the
+       read must be performed once and retire, and the store and the load
+       must commit once.
+
+Each test prints how many resolutions decode followed and left by the rule,
+counts its cases, and fails when a case was never reached.
+
 Cosim test
 ----------
 

@@ -735,12 +735,15 @@ class spk_tb_cosim_stream extends spk_tb_stream;
   endfunction
 
   // Mark the queue entries that a micro-op in flight, a squashed one that a port may still
-  // present, or an offered group still names. The open entry stays in use
+  // present, or an offered group still names. The open entry stays in use, and so does the entry
+  // of the last committed micro-op, because a branch bound to the committed checkpoint restarts
+  // decode after it
   function void snapshot(spk_tb_model model, spk_tb_uop pending[$]);
     foreach (live[i]) begin
       live[i]  = 1'b0;
       fresh[i] = 1'b0;
     end
+    if (model.last_popped != null) live[int'(ftag_key(model.last_popped.ftag)>>FOFS_W)] = 1'b1;
     foreach (model.kept[i]) live[int'(ftag_key(model.kept[i].ftag)>>FOFS_W)] = 1'b1;
     foreach (model.graveyard[i]) live[int'(model.graveyard[i]>>FOFS_W)] = 1'b1;
     foreach (pending[i]) live[int'(ftag_key(pending[i].ftag)>>FOFS_W)] = 1'b1;

@@ -39,6 +39,24 @@ class spk_tb_env;
   bit late_branch_valid;
   longint stale_taken_cycles[$];
 
+  // Decode restart from the resolution ports: offered micro-ops by fetch tag, and the restore
+  // point of the resolution followed last
+  spk_tb_uop fetched[tag_t];
+  bit follow_valid;
+  longint follow_cycle;
+  bit follow_committed;
+  rob_id_t follow_point;
+  spk_tb_uop ref_mp_win;
+  longint unsigned ref_mp_start;
+  longint follow_count;
+  longint follow_dropped;
+  longint bound_follow_count;
+
+  // Loads marked by a violation in precise mode, restored once they reach the ROB head
+  spk_tb_uop viol_marked[$];
+  longint viol_marked_count;
+  longint viol_marked_restored;
+
   // Requests of the previous cycles and the flushes they must cause
   spk_tb_uop mp_prev[$];
   longint mp_prev_cycle;
@@ -134,6 +152,9 @@ class spk_tb_env;
     pend_uops.delete();
     discard = 0;
     late_redirect_valid = 0;
+    follow_valid = 0;
+    fetched.delete();
+    viol_marked.delete();
     mp_prev.delete();
     viol_prev = null;
     mp_winner = null;
@@ -284,6 +305,8 @@ class spk_tb_env;
       "bound_group4", "bound_live", "bound_committed", "bound_precise", "bound_tie", "bound_late",
           "bound_trap", "bound_stale_restart":
       configure_bound(test);
+      "restart_next_cycle", "restart_replay", "restart_own_bound", "nonrep_late_viol":
+      configure_restart(test);
       "precise_entry": begin
         k.allow_replay  = 1;
         k.allow_exc     = 1;
@@ -350,6 +373,12 @@ class spk_tb_env;
     // Follow retire, checkpoints and region closes at the probe points
     if (rate != null) rate.before_retire();
     model.note_retire(vif.probe_retire_rt, vif.probe_precise_rt);
+    foreach (viol_marked[i])
+    if (viol_marked[i].rtl_retired) begin
+      log.fail($sformatf("%s retired after a violation marked it", viol_marked[i].name()));
+      viol_marked.delete(i);
+      break;
+    end
     if (rate != null) rate.after_retire(cycle, measure);
     note_rename();
     if (rate != null && measure) rate.sample(cycle);
@@ -375,8 +404,10 @@ class spk_tb_env;
     // Follow the winning mispredict of the previous cycle from its restore cycle
     switch_decode();
 
-    // Keep or discard the group taken in the previous cycle
+    // Keep or discard the group taken in the previous cycle, then restart decode from the
+    // resolutions of the previous cycle
     classify(fl);
+    follow_resolution(fl);
 
     // Match traps with their flushes
     if (tr.valid && tr.interrupt) irq_trap_cycles.push_back(cycle);
@@ -454,6 +485,7 @@ class spk_tb_env;
       pend_cycle = cycle;
       pend_new_stream = stream.offer.new_stream;
       pend_uops = stream.offer_uops;
+      foreach (pend_uops[i]) fetched[ftag_key(pend_uops[i].ftag)] = pend_uops[i];
       if (!stream.offer_throwaway)
         foreach (pend_uops[i]) if (pend_uops[i].pos == watch_pos) watch_accept = cycle;
       stream.taken();
@@ -700,7 +732,14 @@ class spk_tb_env;
       end
       RK_BOUND: check_bound_flush(fl, cut);
       RK_REPLAY: begin
-        if (viol_live == null || viol_expect_cycle != cycle)
+        int marked_at;
+        marked_at = -1;
+        foreach (viol_marked[i]) if (viol_marked[i] == target) marked_at = i;
+        if (marked_at >= 0 && cut == model.rtl_retired &&
+            (viol_live == null || viol_expect_cycle != cycle)) begin
+          viol_marked.delete(marked_at);
+          viol_marked_restored++;
+        end else if (viol_live == null || viol_expect_cycle != cycle)
           log.fail($sformatf(
                    {
                      "replay flush at rob %0d.%0d without a live violation report two ",
@@ -785,6 +824,7 @@ class spk_tb_env;
 
     // Squash and check the LSQ tails. A flush of everything unretired starts a new region
     while (model.kept.size() > cut) model.squash_youngest(cycle);
+    viol_marked = viol_marked.find(x) with (!x.squashed);
     if (cut == model.rtl_retired) model.partway = 0;
     if (int'(fl.lq_tail) != model.next_lq || int'(fl.sq_tail) != model.next_sq)
       log.fail($sformatf(
@@ -796,7 +836,7 @@ class spk_tb_env;
                ));
     exec.drop_squashed();
 
-    if (fl.kind == RK_MISPREDICT) begin
+    if (fl.kind inside {RK_MISPREDICT, RK_BOUND}) begin
       discard = 0;
       return;
     end
@@ -912,6 +952,16 @@ class spk_tb_env;
       viol_start = model.replay_start(viol_prev);
       viol_live_precise = viol_prev_precise;
       viol_at_once = viol_prev_precise && !vif.probe_precise_rt && !model.partway;
+
+      // Mark a load bound to the committed checkpoint in precise mode. Its restore waits until it
+      // reaches the ROB head
+      if (vif.probe_precise_rt &&
+          viol_start == model.base_kseq() + longint'(model.rtl_retired)) begin
+        viol_marked.push_back(viol_prev);
+        viol_marked_count++;
+        viol_live = null;
+        if (trace) log.note($sformatf("violation marks %s in precise mode", viol_prev.name()));
+      end
       if (trace)
         log.note($sformatf(
                  "violation for %s (precise %0d): precise mode %0d, region part-way %0d, %0d retired ahead, restore expected from %0d",
@@ -926,6 +976,7 @@ class spk_tb_env;
     // Take the oldest restore point, and of one restore point the oldest branch
     win = null;
     win_start = 0;
+    ref_mp_win = null;
     if (mp_prev_cycle == cycle - 1)
       foreach (mp_prev[i])
       if (!mp_prev[i].squashed) begin
@@ -938,6 +989,8 @@ class spk_tb_env;
         end
       end
     if (win == null) return;
+    ref_mp_win = win;
+    ref_mp_start = win_start;
     if (viol_live != null && viol_expect_cycle == cycle + 1 &&
         (viol_at_once || viol_start < win_start ||
          viol_start == win_start && viol_live.kseq < win.kseq))
@@ -945,20 +998,118 @@ class spk_tb_env;
     mp_winner = win;
     mp_expect_cycle = cycle + 1;
     mp_start = win_start;
+  endfunction
 
-    // Leave decode alone for a bound branch, whose restart is known only from the flush
-    if (win.bound) return;
+  // Check whether restore point a is older than b. The committed checkpoint is older than every
+  // live one
+  function bit point_older(bit a_committed, rob_id_t a, bit b_committed, rob_id_t b);
+    if (a_committed || b_committed) return a_committed && !b_committed;
+    return rob_older(a, b);
+  endfunction
+
+  // Restart decode from the mispredicting resolutions presented in the previous cycle, seeing
+  // only the ports. The oldest restore point wins, and of one restore point the older branch. A
+  // resolution in the cycle after a followed one counts only if its branch is not younger than
+  // that one's restore point, and none counts for a branch that this cycle's flush squashes
+  function void follow_resolution(flush_t fl);
+    resolve_t res[NUM_BRANCH_PORTS];
+    int pick;
+    bit pick_committed;
+    rob_id_t pick_point;
+    spk_tb_uop branch;
+    spk_tb_uop point;
+    longint unsigned restart;
+    int expect_index;
+
+    pick = -1;
+    pick_committed = 0;
+    pick_point = '0;
+    for (int p = 0; p < NUM_BRANCH_PORTS; p++) begin
+      bit committed;
+      rob_id_t at;
+      res[p] = vif.bru_spk_resolve_ex[p];
+      if (!res[p].valid || !res[p].mispredict) continue;
+      if (fl.valid && !rob_older(res[p].rob, fl.rob)) begin
+        follow_dropped++;
+        continue;
+      end
+      if (follow_valid && follow_cycle == cycle - 2 &&
+          (follow_committed || rob_older(follow_point, res[p].rob))) begin
+        follow_dropped++;
+        continue;
+      end
+      committed = res[p].bound && res[p].bound_pt.committed;
+      at = res[p].bound ? res[p].bound_pt.rob : res[p].rob;
+      if (pick < 0 || point_older(committed, at, pick_committed, pick_point) ||
+          committed == pick_committed && (committed || at == pick_point) &&
+          rob_older(res[p].rob, res[pick].rob)) begin
+        pick = p;
+        pick_committed = committed;
+        pick_point = at;
+      end
+    end
+    if (pick < 0) return;
+
+    // Find the branch and the restart among the offered micro-ops
+    branch = fetched.exists(tag_t'(res[pick].ftag)) ? fetched[tag_t'(res[pick].ftag)] : null;
+    if (branch == null) begin
+      log.fail($sformatf("resolution names ftag %0d, which decode never offered", res[pick].ftag));
+      return;
+    end
+    if (res[pick].bound) begin
+      point = fetched.exists(tag_t'(res[pick].bound_pt.ftag)) ?
+          fetched[tag_t'(res[pick].bound_pt.ftag)] : null;
+      if (point == null) begin
+        log.fail($sformatf("resolution of %s names restart ftag %0d, which decode never offered",
+                           branch.name(), res[pick].bound_pt.ftag));
+        return;
+      end
+      restart = res[pick].bound_pt.at ? point.pos : point.next_pos;
+    end else restart = branch.pos + 1;
+
+    // Check the choice and the restart point against the reference model
+    expect_index = -1;
+    if (ref_mp_start >= model.base_kseq() &&
+        ref_mp_start < model.base_kseq() + longint'(model.kept.size()))
+      expect_index = int'(ref_mp_start - model.base_kseq());
+    if (ref_mp_win != branch)
+      log.fail($sformatf("decode follows the resolution of %s, the reference model picks %s",
+                         branch.name(), ref_mp_win == null ? string'("none") : ref_mp_win.name()));
+    else if (res[pick].bound != branch.bound)
+      log.fail($sformatf("resolution of %s has bound %0d", branch.name(), res[pick].bound));
+    else if (branch.bound && expect_index >= 0 && model.kept[expect_index].pos != restart)
+      log.fail($sformatf(
+               "resolution of %s restarts decode %s ftag %0d, the bound checkpoint is before %s",
+               branch.name(),
+               res[pick].bound_pt.at ? string'("at") : string'("after"),
+               res[pick].bound_pt.ftag,
+               model.kept[expect_index].name()
+               ));
+    if (trace)
+      log.note($sformatf("decode follows the resolution of %s%s", branch.name(),
+                         res[pick].bound ? string'(" from its bound checkpoint") : string'("")));
+
+    // Offer the restart from the restore cycle, with a bound branch steered to its target
+    follow_valid = 1;
+    follow_cycle = cycle - 1;
+    follow_committed = pick_committed;
+    follow_point = pick_point;
+    follow_count++;
     discard = 0;
     late_redirect_valid = 0;
     stream.hold_corrected = 0;
-    stream.redirect(win.pos + 1);
+    stream.redirect(restart);
+    if (res[pick].bound) begin
+      stream.correct(branch.pos);
+      bound_follow_count++;
+    end
   endfunction
 
   function void classify(flush_t fl);
     bit keep;
     if (!pend_valid) return;
     if (pend_cycle != cycle - 1) log.fail("testbench lost a decode group");
-    if (fl.valid && fl.kind == RK_MISPREDICT) keep = 1;
+    if (fl.valid && fl.kind inside {RK_MISPREDICT, RK_BOUND}) keep = 1;
     else if (discard) begin
       keep = pend_cycle > discard_flush_cycle && pend_new_stream;
       if (keep) discard = 0;
@@ -2210,6 +2361,10 @@ class spk_tb_env;
         "bound_late": test_bound_late();
         "bound_trap": test_bound_trap();
         "bound_stale_restart": test_bound_stale_restart();
+        "restart_next_cycle": test_restart_next_cycle();
+        "restart_replay": test_restart_replay();
+        "restart_own_bound": test_restart_own_bound();
+        "nonrep_late_viol": test_nonrep_late_viol();
         default: ;
       endcase
 
@@ -2244,4 +2399,5 @@ class spk_tb_env;
   `include "spk_tb_test_ckpt.svh"
   `include "spk_tb_test_hist.svh"
   `include "spk_tb_test_bound.svh"
+  `include "spk_tb_test_restart.svh"
 endclass

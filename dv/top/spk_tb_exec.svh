@@ -22,6 +22,7 @@ class spk_tb_exec;
   spk_tb_uop bus_fp_now[NUM_FP_BUSES];
   spk_tb_uop loads_live[$];
   spk_tb_uop resolve_now[NUM_BRANCH_PORTS];
+  uop_ctl_t resolve_ctl[NUM_BRANCH_PORTS];
   bit hold_mark[int];
 
   // Input of the older of two resolutions in one cycle: 0 for the issue port, 1 for input 0,
@@ -102,6 +103,7 @@ class spk_tb_exec;
     viol_cycle = -1;
     void'($value$plusargs("LOAD_HIT_ROOM=%d", k.load_hit_room));
     void'($value$plusargs("LOAD_MISS_PM=%d", k.load_miss_pm));
+    device_hold = k.test inside {"nonrep_store", "nonrep_random"};
   endfunction
 
   function int rand_range(int lo, int hi);
@@ -137,7 +139,10 @@ class spk_tb_exec;
 
     if (u.dec.uclass inside {UC_BRANCH, UC_JALR}) begin
       if (port >= NUM_BRANCH_PORTS) log.fail($sformatf("%s issued on port %0d", u.name(), port));
-      else resolve_now[port] = u;
+      else begin
+        resolve_now[port] = u;
+        resolve_ctl[port] = iss.ctl;
+      end
     end
 
     lat = int'(class_latency(CFG_SERVER, u.dec.uclass));
@@ -568,16 +573,20 @@ class spk_tb_exec;
     if (resolve_order != 0 && resolve_now[0] != null && resolve_now[1] != null &&
         (resolve_now[0].kseq < resolve_now[1].kseq) != (resolve_order == 1)) begin
       spk_tb_uop swap;
+      uop_ctl_t swap_ctl;
       swap = resolve_now[0];
       resolve_now[0] = resolve_now[1];
       resolve_now[1] = swap;
+      swap_ctl = resolve_ctl[0];
+      resolve_ctl[0] = resolve_ctl[1];
+      resolve_ctl[1] = swap_ctl;
     end
     for (int p = 0; p < NUM_BRANCH_PORTS; p++)
     if (resolve_now[p] != null) begin
       spk_tb_uop b;
       b = resolve_now[p];
       res[p] = '{valid: 1'b1, rob: b.rob, ftag: FTAG_W'(b.ftag), mispredict: b.mispredict,
-                bound: 1'b0, bound_pt: '0};
+                bound: resolve_ctl[p].bound, bound_pt: resolve_ctl[p].bound_pt};
       b.resolved = 1'b1;
       b.resolve_cycle = cycle;
       resolutions++;

@@ -1,6 +1,8 @@
 // Device reads and the stores held back during them
 
-  // Stores held back while lsu_spk_nonrep_rt is high, with the loads they must replay
+  // Stores held back while lsu_spk_nonrep_rt is high, with the loads they must replay. The block
+  // no longer needs the hold, so only the two tests that measure it turn it on
+  bit device_hold;
   spk_tb_uop nonrep_store_q[$];
   spk_tb_uop nonrep_target_q[$];
   bit nonrep_precise_q[$];
@@ -11,6 +13,7 @@
   spk_tb_uop nonrep_replayed[$];
   longint nonrep_replay_cycle[$];
   longint nonrep_holds;
+  longint nonrep_reported;
   longint nonrep_dropped;
   longint device_flushed;
 
@@ -57,6 +60,8 @@
       spk_tb_uop u;
       u = held_q[i];
       if (u.squashed || !u.device || model.index_of(u) != 0) continue;
+      if (device_pos_access.exists(u.pos))
+        log.fail($sformatf("device read %s started a second time", u.name()));
       u.ran = 1'b1;
       device_uop = u;
       device_end = cycle + longint'(k.device_cycles);
@@ -99,10 +104,15 @@
     else violations_at[target.mark] = 1;
   endfunction
 
-  // Hold back a store whose violation would restore the committed checkpoint while the input is
-  // high, because in precise mode that restore takes the retirement map and flushes the access
+  // Hold back a store whose violation names a load bound to the committed checkpoint while the
+  // input is high, where the test asks for it. Otherwise count the report, which the block must
+  // defer until the load reaches the ROB head
   function bit hold_store(spk_tb_uop s, spk_tb_uop target, bit precise, longint cycle);
     if (!nonrep || target == null || !bound_to_committed(target)) return 1'b0;
+    if (!device_hold) begin
+      nonrep_reported++;
+      return 1'b0;
+    end
     nonrep_store_q.push_back(s);
     nonrep_target_q.push_back(target);
     nonrep_precise_q.push_back(precise);
