@@ -721,8 +721,18 @@ flush output, and follows this rule:
 Each followed resolution is compared with the reference model, which picks
 the winner from its own account of regions and checkpoints. The two must
 name the same branch, and for a bound branch the restart must be the first
-micro-op that the model expects the restore to flush. The branch unit model
-returns ``bound`` and ``bound_pt`` exactly as the issue port carried them.
+micro-op that the model expects the restore to flush. A flush must come two
+cycles after every followed resolution, because the block restores for it
+or for an older request. A branch fetched on its resolved path stays
+corrected until that flush shows that the block kept the restart, so a
+restart that loses to a replay fetches it on the resolved path again. The
+branch unit model returns ``bound`` and ``bound_pt`` exactly as the issue
+port carried them.
+
+Because no restart comes from an ``RK_BOUND`` flush any more,
+``bound_stale_restart`` no longer requires a stale group in the flush cycle
+of the second restore. It still checks both flushes and the commits of
+every round.
 
 In precise mode a violation on a load bound to the committed checkpoint
 causes no flush two cycles later. The reference model marks the load, and

@@ -397,6 +397,9 @@ class spk_tb_env;
     if (viol_live != null && viol_expect_cycle == cycle && !fl.valid)
       log.fail($sformatf(
                "violation for %s presented at %0d caused no flush", viol_live.name(), cycle - 2));
+    if (follow_valid && follow_cycle == cycle - 2 && !fl.valid)
+      log.fail($sformatf("decode restarted from a resolution presented at %0d, but no restore followed",
+                         cycle - 2));
     if (fl.valid) handle_flush(fl);
     if (mp_expect_cycle <= cycle) mp_winner = null;
     if (viol_expect_cycle <= cycle) viol_live = null;
@@ -683,6 +686,7 @@ class spk_tb_env;
     end
     target = cut < size ? model.kept[cut] : null;
     prev   = cut > 0 ? model.kept[cut-1] : model.last_popped;
+    if (stream.hold_followed) stream.release_followed(fl.kind inside {RK_MISPREDICT, RK_BOUND});
 
     case (fl.kind)
       RK_MISPREDICT, RK_BOUND:
@@ -1101,6 +1105,7 @@ class spk_tb_env;
     stream.redirect(restart);
     if (res[pick].bound) begin
       stream.correct(branch.pos);
+      stream.hold_followed = 1;
       bound_follow_count++;
     end
   endfunction

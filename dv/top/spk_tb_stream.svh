@@ -38,6 +38,11 @@ class spk_tb_stream;
   bit corrected[longint unsigned];
   bit hold_corrected;
 
+  // Branches fetched on their corrected path since decode followed a resolution. They stay
+  // corrected until the flush shows whether the block kept the restart
+  bit hold_followed;
+  bit followed_fetch[longint unsigned];
+
   // Dataflow models fed with the main path in program order
   spk_tb_ideal ideal[$];
 
@@ -337,7 +342,8 @@ class spk_tb_stream;
         u.mispredict = it.force_mp || chance_pm(path == 0 ? k.mp_pm : k.wp_mp_pm);
       if (corrected.exists(cursor)) begin
         u.mispredict = 1'b0;
-        if (!hold_corrected) corrected.delete(cursor);
+        if (hold_followed) followed_fetch[cursor] = 1'b1;
+        else if (!hold_corrected) corrected.delete(cursor);
       end
       if (u.mispredict) begin
         u.next_pos = (next_path++) << 32;
@@ -366,6 +372,14 @@ class spk_tb_stream;
   // Fetch the branch at a position on its correct path the next time
   function void correct(longint unsigned pos);
     corrected[pos] = 1'b1;
+  endfunction
+
+  // Drop the corrections fetched since a followed resolution once the block kept its restart, or
+  // keep them for the next fetch when another restore won
+  function void release_followed(bit kept);
+    if (kept) foreach (followed_fetch[pos]) corrected.delete(pos);
+    followed_fetch.delete();
+    hold_followed = 1'b0;
   endfunction
 
   // Offer in the flush cycle a group that the block must discard

@@ -1070,11 +1070,8 @@
             if (expect_flush($sformatf("round %0d Ba", r), t, RK_BOUND, ba.kseq,
                              slot_of(owner_k), 0) &&
                 expect_flush($sformatf("round %0d Bb", r), t + 1, RK_BOUND, bb.kseq,
-                             slot_of(owner_j), 0)) begin
-              if (!stale_offered(t + 3))
-                log.fail($sformatf("round %0d: Ba's restart was not offered in cycle %0d", r, t + 3));
-              else bound_count("stale restart of a younger bound branch");
-            end
+                             slot_of(owner_j), 0))
+              bound_count("stale restart of a younger bound branch");
           end
         end
         1: begin
@@ -1114,12 +1111,8 @@
             t = last_viol_cycle;
             if (expect_flush($sformatf("round %0d replay", r), t, RK_REPLAY, load.kseq, -1, 0) &&
                 expect_flush($sformatf("round %0d branch", r), t + 1, RK_BOUND, branch.kseq,
-                             slot_of(owner_j), 0)) begin
-              if (!stale_offered(t + 3))
-                log.fail($sformatf("round %0d: the replay restart was not offered in cycle %0d", r,
-                                   t + 3));
-              else bound_count("stale replay restart after a bound mispredict");
-            end
+                             slot_of(owner_j), 0))
+              bound_count("stale replay restart after a bound mispredict");
           end
         end
       endcase
