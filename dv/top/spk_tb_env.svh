@@ -1011,6 +1011,15 @@ class spk_tb_env;
     return rob_older(a, b);
   endfunction
 
+  // Find an offered micro-op by fetch tag. Tags in flight and that of the last committed micro-op
+  // are unique, so those come first, and the tag counter may have wrapped past an older offer
+  function spk_tb_uop fetched_uop(tag_t key);
+    if (model.by_ftag.exists(key)) return model.by_ftag[key];
+    if (model.last_popped != null && ftag_key(model.last_popped.ftag) == key)
+      return model.last_popped;
+    return fetched.exists(key) ? fetched[key] : null;
+  endfunction
+
   // Restart decode from the mispredicting resolutions presented in the previous cycle, seeing
   // only the ports. The oldest restore point wins, and of one restore point the older branch. A
   // resolution in the cycle after a followed one counts only if its branch is not younger than
@@ -1055,14 +1064,13 @@ class spk_tb_env;
     if (pick < 0) return;
 
     // Find the branch and the restart among the offered micro-ops
-    branch = fetched.exists(tag_t'(res[pick].ftag)) ? fetched[tag_t'(res[pick].ftag)] : null;
+    branch = fetched_uop(tag_t'(res[pick].ftag));
     if (branch == null) begin
       log.fail($sformatf("resolution names ftag %0d, which decode never offered", res[pick].ftag));
       return;
     end
     if (res[pick].bound) begin
-      point = fetched.exists(tag_t'(res[pick].bound_pt.ftag)) ?
-          fetched[tag_t'(res[pick].bound_pt.ftag)] : null;
+      point = fetched_uop(tag_t'(res[pick].bound_pt.ftag));
       if (point == null) begin
         log.fail($sformatf("resolution of %s names restart ftag %0d, which decode never offered",
                            branch.name(), res[pick].bound_pt.ftag));
