@@ -1050,6 +1050,10 @@
       exec.viol_trigger = 0;
       exec.viol_cycle = -1;
       exec.hold_mark.delete(base + 5);
+      for (int waited = 0; waited < 200 && !aborted; waited++) begin
+        if (first_resolved(mode == 2 ? base + 30 : base + 40) != null) break;
+        bound_tick();
+      end
       bound_run(6);
 
       // Judge the two requests
