@@ -73,7 +73,7 @@ sta:
 	@bash scripts/sta.sh
 
 # Simulate the unit netlists inside spk_top on the top-level tests of TEST, then check
-# each netlist, or the whole-block netlist, out of reset from X in Icarus (outside CI)
+# each netlist, and the whole block when UNIT is empty, out of reset from X in Icarus (outside CI)
 netsim:
 	@TEST="$(or $(TEST),b2b_alu)" SEED=$(SEED) UNIT="$(UNIT)" bash scripts/netsim.sh
 

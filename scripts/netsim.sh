@@ -8,30 +8,32 @@ out=$root/build/netsim
 read -r -a tests <<<"${TEST:-b2b_alu}"
 seed=${SEED:-11}
 limit=${NETSIM_LIMIT:-2700}
+memory=${NETSIM_MEMORY:-12}
 jobs=${BUILD_JOBS:-2}
-memory=${NETSIM_MEMORY:-15}
 : "${FLOW_HOME:?set FLOW_HOME to the OpenROAD-flow-scripts flow folder}"
-models=("$FLOW_HOME"/platforms/asap7/verilog/stdcell/*RVT*.v)
+cells=$FLOW_HOME/platforms/asap7/verilog/stdcell
+models=("$cells"/*RVT*.v "$cells/empty.v")
+compiler=${NETSIM_CXX:-$(compgen -c clang++ | sort -V | tail -1)}
 
-# Runs of each unit: module, parameter condition, run and instance in spk_top
-table="spk_decode_queue 1 spk_decode_queue u_decode_queue
-spk_rat 1 spk_rat u_rat
-spk_freelist 1 spk_freelist u_freelist
-spk_live 1 spk_live u_live
-spk_ready 1 spk_ready u_ready
-spk_arb 1 spk_arb u_arb
-spk_prf FILE_CLASS==RC_INT spk_prf_int u_prf_int
-spk_prf FILE_CLASS==RC_FP spk_prf_fp u_prf_fp
-spk_dispatch 1 spk_dispatch u_dispatch
-spk_iq QUEUE==Q_IA spk_iq_ia g_iq[0].u_iq
-spk_iq QUEUE==Q_IB spk_iq_ib g_iq[1].u_iq
-spk_iq QUEUE==Q_LD spk_iq_ld g_iq[2].u_iq
-spk_iq QUEUE==Q_FP spk_iq_fp g_iq[3].u_iq
-spk_iq QUEUE==Q_ST spk_iq_st g_iq[4].u_iq
-spk_bypass 1 spk_bypass u_bypass
-spk_rob 1 spk_rob u_rob
-spk_recover 1 spk_recover u_recover
-spk_perf 1 spk_perf u_perf"
+# Runs: run, module, parameter condition, instance in spk_top, RTL files below the module
+table="spk_decode_queue spk_decode_queue 1 u_decode_queue
+spk_rat spk_rat 1 u_rat spk_rat_ckpt
+spk_freelist spk_freelist 1 u_freelist spk_freelist_file spk_live_ring spk_ckpt_pick
+spk_live spk_live 1 u_live spk_live_file spk_live_ring spk_ckpt_pick
+spk_ready spk_ready 1 u_ready spk_ready_table spk_ready_snoop
+spk_arb spk_arb 1 u_arb
+spk_prf_int spk_prf FILE_CLASS==RC_INT u_prf_int spk_prf_bank spk_prf_room spk_ram_2r2w
+spk_prf_fp spk_prf FILE_CLASS==RC_FP u_prf_fp spk_prf_bank spk_prf_room spk_ram_2r2w
+spk_dispatch spk_dispatch 1 u_dispatch
+spk_iq_ia spk_iq QUEUE==Q_IA g_iq[0].u_iq
+spk_iq_ib spk_iq QUEUE==Q_IB g_iq[1].u_iq
+spk_iq_ld spk_iq QUEUE==Q_LD g_iq[2].u_iq
+spk_iq_fp spk_iq QUEUE==Q_FP g_iq[3].u_iq
+spk_iq_st spk_iq QUEUE==Q_ST g_iq[4].u_iq
+spk_bypass spk_bypass 1 u_bypass
+spk_rob spk_rob 1 u_rob
+spk_recover spk_recover 1 u_recover
+spk_perf spk_perf 1 u_perf"
 
 # Outputs checked from X where the others carry payload from flops without reset
 # A payload output is checked on the valid bit of each element. prf_dsp_value_rr and
@@ -61,11 +63,10 @@ block_controls="spk_dec_ready_dq spk_exe_valid_ex spk_exe_int_room_wb spk_exe_fp
 
 # Run one step under the time limit, and report its time and peak memory
 timed() {
-  local name=$1 log=$2 begin=$SECONDS status
+  local name=$1 log=$2 begin=$SECONDS status peak
   shift 2
   timeout --kill-after=30 "$limit" /usr/bin/time -v -o "$log.time" "$@" >"$log" 2>&1
   status=$?
-  local peak
   peak=$(awk '/Maximum resident/ { printf "%.0f", $NF / 1024 }' "$log.time" 2>/dev/null)
   if [ $status -eq 124 ] || [ $status -eq 137 ]; then
     echo "netsim: $name stopped at the limit of $limit s"
@@ -75,82 +76,81 @@ timed() {
   return $status
 }
 
-# Find the runs of the named units, or of all 18
-units=${UNIT:-$(cut -d" " -f1 <<<"$table" | uniq)}
+# Pick the named runs, a unit name standing for all of its runs, or all 18
 whole=0
 [ -z "${UNIT:-}" ] && whole=1
 runs=()
-for unit in $units; do
-  found=$(awk -v unit="$unit" '$1 == unit { print $3 }' <<<"$table")
-  [ -n "$found" ] || { echo "netsim: $unit is not a unit of spk_top"; exit 2; }
+for name in ${UNIT:-$(cut -d" " -f1 <<<"$table")}; do
+  found=$(awk -v name="$name" '$1 == name || $2 == name { print $1 }' <<<"$table")
+  [ -n "$found" ] || { echo "netsim: $name is not a unit of spk_top"; exit 2; }
   runs+=($found)
 done
 echo "netsim: runs from their netlists: ${runs[*]}"
 
-# Check the netlists and their commits
-mkdir -p "$out"
-failed=0
+# Require each netlist, synthesized from the RTL of this tree
 for run in "${runs[@]}"; do
-  if [ ! -s "$work/netlists/$run.v" ]; then
-    echo "netsim: FAILED, no netlist of $run in $work/netlists, run make synth UNIT=$run"
+  read -r _ module _ _ below <<<"$(awk -v run="$run" '$1 == run' <<<"$table")"
+  commit=$(cat "$work/netlists/$run.commit" 2>/dev/null)
+  if [ ! -s "$work/netlists/$run.v" ] || [ -z "$commit" ]; then
+    echo "netsim: FAILED, no netlist or commit of $run in $work/netlists"
     exit 1
   fi
-  commit=$(cut -c1-12 "$work/netlists/$run.commit" 2>/dev/null)
-  echo "netsim: netlist of $run from commit ${commit:-unknown}"
-  if ! git diff --quiet "$commit" -- rtl 2>/dev/null; then
-    echo "netsim: WARNING, rtl/ of the work tree differs from commit ${commit:-unknown} of $run"
+  files=(rtl/spk_pkg.sv)
+  for file in $module $below; do
+    files+=("rtl/$file.sv")
+  done
+  if ! git diff --quiet "$commit" -- "${files[@]}"; then
+    echo "netsim: FAILED, ${files[*]} differ from commit ${commit:0:12} of the $run netlist"
+    exit 1
   fi
+  echo "netsim: netlist of $run from commit ${commit:0:12}, same RTL"
 done
 liberty=$(make -C "$FLOW_HOME" --no-print-directory DESIGN_CONFIG="$root/syn/config.mk" \
   print-WC_LIB_FILES | sed -n "s/^WC_LIB_FILES: //p")
 [ -n "$liberty" ] || { echo "netsim: FAILED, no Liberty files from the flow"; exit 1; }
+mkdir -p "$out"
 
 # Map the glue of spk_top with every unit as a black box, as make sta does
-netlists=()
-for run in "${runs[@]}"; do
-  netlists+=("$work/netlists/$run.v")
-done
 if [ $whole -eq 1 ]; then
   mkdir -p "$out/glue"
   for run in "${runs[@]}"; do
     awk '/^module /, /\);$/ { print; next } /^  (input|output) / { print } /^endmodule/ { print; exit }' \
       "$work/netlists/$run.v"
   done >"$out/glue/unit_ports.v"
-  if ! timed "glue mapping" "$out/glue/glue.log" env GLUE_OUT="$out/glue/spk_top.v" \
-    GLUE_MAP="$(awk '{ print $4, $3 }' <<<"$table")" \
+  timed "glue mapping" "$out/glue/glue.log" env GLUE_OUT="$out/glue/spk_top.v" \
+    GLUE_MAP="$(awk '{ print $4, $1 }' <<<"$table")" \
     GLUE_STUBS="$out/glue/unit_ports.v" GLUE_LIBS="$liberty" \
-    GLUE_DFF_LIB="$(tr " " "\n" <<<"$liberty" | grep _SEQ_)" yosys -c syn/glue.tcl; then
-    echo "netsim: FAILED, see $out/glue/glue.log"
-    exit 1
-  fi
-  netlists+=("$out/glue/spk_top.v")
+    GLUE_DFF_LIB="$(tr " " "\n" <<<"$liberty" | grep _SEQ_)" yosys -c syn/glue.tcl ||
+    { echo "netsim: FAILED, see $out/glue/glue.log"; exit 1; }
 fi
 
-# Write the combinational cells as assignments and UDPs, and check both forms
-rm -rf "$out/cells"
-mkdir -p "$out/cells"
-python3 scripts/netsim_cells.py "$out/cells" "${netlists[@]}" --models "${models[@]}" \
-  --liberty $liberty || exit 1
-
-# Build each netlist as a Verilator library, kept while its netlist is unchanged
+# Flatten a netlist to Yosys gates from the Liberty cell functions and build it as a library
+# The library is compiled with clang where it is found, because gcc took 544 s and 4.5 GB on
+# the spk_bypass library against 81 s and 0.6 GB for clang at -O0.
 build_library() {
-  local run=$1 key dir
-  key=$(cat "$out/cells/verilator/$run.v" "$out/cells/verilator/cells.v" | sha1sum | cut -c1-16)
-  dir=$out/lib/$run-$key
-  if [ -f "$dir/built" ]; then
+  local run=$1 key dir=$out/lib/$1 script=""
+  key=$(sha1sum <"$work/netlists/$run.v" | cut -c1-16)
+  if [ "$(cat "$dir/built" 2>/dev/null)" = "$key" ]; then
     echo "netsim: library of $run built earlier"
     return 0
   fi
-  rm -rf "$out/lib/$run"-*
+  rm -rf "$dir"
   mkdir -p "$dir"
-  sed "s/^module $run(/module ${run}_gates(/" "$out/cells/verilator/$run.v" >"$dir/${run}_gates.v"
-  timed "library build of $run" "$dir/build.log" $VERILATOR --cc --build -j 1 \
-    --lib-create "${run}_gates" --top-module "${run}_gates" --Mdir "$dir" \
-    -Wno-fatal -Wno-lint -Wno-style -Wno-UNOPTFLAT -CFLAGS -O0 \
-    "$out/cells/verilator/cells.v" "$dir/${run}_gates.v" && touch "$dir/built"
+  for file in $liberty; do
+    script+="read_liberty -ignore_miss_func $file; "
+  done
+  script+="read_verilog $work/netlists/$run.v; hierarchy -top $run; flatten; opt_clean; "
+  script+="rename $run ${run}_gates; write_verilog -noattr $dir/${run}_gates.v"
+  timed "gates of $run" "$dir/gates.log" yosys -q -p "$script" &&
+    timed "library build of $run" "$dir/build.log" $VERILATOR --cc --build -j 1 \
+      --lib-create "${run}_gates" --top-module "${run}_gates" --Mdir "$dir" \
+      -Wno-fatal -Wno-lint -Wno-style -Wno-UNOPTFLAT -CFLAGS -O0 -MAKEFLAGS "CXX=${compiler:-c++}" \
+      "$dir/${run}_gates.v" &&
+    echo "$key" >"$dir/built"
 }
 
-# Wrap each named unit in its RTL interface and link the libraries into the top level
+# Build the top-level testbench with the libraries behind the RTL interface of each unit
+failed=0
 results=()
 if [ "${tests[0]}" != none ]; then
   for run in "${runs[@]}"; do
@@ -165,16 +165,16 @@ if [ "${tests[0]}" != none ]; then
   mkdir -p "$top"
   sources=()
   for run in "${runs[@]}"; do
-    library=$(ls -d "$out/lib/$run"-*/built 2>/dev/null | xargs -r dirname)
-    [ -n "$library" ] || { echo "netsim: FAILED, library of $run not built, see $out/lib"; exit 1; }
-    sources+=("$library/${run}_gates.sv" "$library/lib${run}_gates.a")
+    [ -f "$out/lib/$run/built" ] || { echo "netsim: FAILED, library of $run not built"; exit 1; }
+    sources+=("$out/lib/$run/${run}_gates.sv" "$out/lib/$run/lib${run}_gates.a")
   done
-  for unit in $units; do
-    wrap=()
-    while read -r module condition run instance; do
-      [ "$module" = "$unit" ] && wrap+=(--case "${condition//==/ == }" "$run" --instance "$instance")
+  for module in $(awk -v runs=" ${runs[*]} " 'index(runs, " " $1 " ") { print $2 }' <<<"$table" | uniq); do
+    cases=()
+    while read -r run name condition instance _; do
+      [[ $name = "$module" && " ${runs[*]} " = *" $run "* ]] &&
+        cases+=(--case "${condition//==/ == }" "$run" --instance "$instance")
     done <<<"$table"
-    python3 scripts/netsim_wrap.py "rtl/$unit.sv" "$unit" "$top" "${wrap[@]}" || exit 1
+    python3 scripts/netsim_wrap.py "rtl/$module.sv" "$module" "$top" "${cases[@]}" || exit 1
   done
   grep -v "^#" rtl/spk.f | while read -r file; do
     [ -f "$top/$(basename "$file" .sv)_wrap.sv" ] || echo "$file"
@@ -210,20 +210,20 @@ if [ "${tests[0]}" != none ]; then
   done
 fi
 
-# Check from X in Icarus that the outputs leave reset known
-# Each step runs under a virtual memory cap, so one that runs away fails by itself instead
-# of drawing the OOM killer onto the other jobs of the machine.
+# Check from X in Icarus with the platform cell models that the outputs leave reset known
+# Each step runs under a cap on its virtual memory, so one that runs away fails by itself
+# instead of drawing the OOM killer onto the other jobs of the machine.
 reset_check() {
   local name=$1 checks=$2 dir=$out/reset/$1 arguments=()
+  shift 2
   rm -rf "$dir"
   mkdir -p "$dir"
   for check in $checks; do
     arguments+=(--check "$check")
   done
-  python3 scripts/netsim_reset.py "$out/cells/icarus/$name.v" "$name" "$dir/tb.v" "${arguments[@]}" &&
+  python3 scripts/netsim_reset.py "$1" "$name" "$dir/tb.v" "${arguments[@]}" &&
     timed "icarus compile of $name" "$dir/compile.log" bash -c "ulimit -v $((memory << 20)); exec \"\$@\"" \
-      icarus iverilog -o "$dir/sim.vvp" -s tb_reset_x "$dir/tb.v" "$out/cells/icarus/cells.v" \
-      "${@:3}" &&
+      icarus iverilog -o "$dir/sim.vvp" -s tb_reset_x "$dir/tb.v" "$@" "${models[@]}" &&
     timed "icarus run of $name" "$dir/run.log" bash -c "ulimit -v $((memory << 20)); exec \"\$@\"" \
       icarus vvp -n "$dir/sim.vvp"
   grep "^reset_x" "$dir/run.log" 2>/dev/null | head -20 | sed "s/^/netsim:   /"
@@ -237,12 +237,11 @@ reset_check() {
 }
 
 if [ $whole -eq 1 ]; then
-  reset_check spk_top "$block_controls" "$out/cells/icarus/spk_top.v" $(printf "$out/cells/icarus/%s.v " "${runs[@]}")
-else
-  for run in "${runs[@]}"; do
-    reset_check "$run" "${controls[$run]:-}" "$out/cells/icarus/$run.v"
-  done
+  reset_check spk_top "$block_controls" "$out/glue/spk_top.v" $(printf "$work/netlists/%s.v " "${runs[@]}")
 fi
+for run in "${runs[@]}"; do
+  reset_check "$run" "${controls[$run]:-}" "$work/netlists/$run.v"
+done
 
 printf "netsim: %s\n" "${results[@]}"
 [ $failed -eq 0 ] || { echo "netsim: FAILED"; exit 1; }

@@ -17,27 +17,25 @@ def main():
     args = parser.parse_args()
 
     # Read the port widths of the top module
-    ports = {}
     with open(args.netlist) as handle:
-        text = handle.read()
-    module = re.search(r"^module\s+" + args.top + r"\s*\(.*?^endmodule", text, re.M | re.S)
-    for kind, high, low, name in re.findall(r"^\s*(input|output)\s+(?:\[(\d+):(\d+)\]\s+)?(\w+)\s*;",
-                                            module.group(0) if module else "", re.M):
-        ports[name] = (kind, int(high) - int(low) + 1 if high else 1)
+        module = re.search(r"^module\s+" + args.top + r"\s*\(.*?^endmodule", handle.read(), re.M | re.S)
+    ports = {name: (kind, int(high) - int(low) + 1 if high else 1)
+             for kind, high, low, name in re.findall(r"^\s*(input|output)\s+(?:\[(\d+):(\d+)\]\s+)?(\w+)\s*;",
+                                                     module.group(0) if module else "", re.M)}
     if "clk" not in ports or "rst_n" not in ports:
         print(f"netsim_reset: {args.top} has no clk or rst_n port in {args.netlist}")
         return 1
 
-    # Check every output when none is named
+    # Select the checked bits, every output when none is named
     terms = []
     for check in args.check or [name for name, (kind, _) in ports.items() if kind == "output"]:
         name, _, part = check.partition(":")
-        if ports.get(name, ("",))[0] != "output":
-            print(f"netsim_reset: {name} is not an output of {args.top}")
-            return 1
-        width = ports[name][1]
+        kind, width = ports.get(name, ("", 0))
         elements = re.fullmatch(r"msb/(\d+)", part)
         top = re.fullmatch(r"top=(\d+)", part)
+        if kind != "output":
+            print(f"netsim_reset: {name} is not an output of {args.top}")
+            return 1
         if part == "":
             terms.append((check, name))
         elif elements and width % int(elements.group(1)) == 0:
@@ -49,15 +47,15 @@ def main():
             print(f"netsim_reset: cannot read the check {check}")
             return 1
 
+    # Hold the inputs at zero and reset low for four cycles, then check the outputs for 16
     lines = ["`timescale 1ns/10ps", "module tb_reset_x;", "  reg clk = 1'b0;", "  reg rst_n = 1'b0;"]
     for name, (kind, width) in ports.items():
+        vector = f"[{width - 1}:0] " if width > 1 else ""
         if name not in ("clk", "rst_n"):
-            vector = f"[{width - 1}:0] " if width > 1 else ""
             lines.append(f"  reg {vector}{name} = 0;" if kind == "input" else f"  wire {vector}{name};")
-    lines += ["  integer cycle;", "  integer errors = 0;", "",
-              f"  {args.top} u_dut ({', '.join(f'.{name}({name})' for name in ports)});", "",
-              "  always #5 clk = ~clk;", "",
-              "  // Hold reset for four cycles, then check the outputs for 16",
+    lines += ["  integer cycle, errors = 0;",
+              f"  {args.top} u_dut ({', '.join(f'.{name}({name})' for name in ports)});",
+              "  always #5 clk = ~clk;",
               "  initial begin",
               "    repeat (4) @(posedge clk);",
               "    #1 rst_n = 1'b1;",

@@ -276,88 +276,78 @@ no path through it is timed. A partial timing always fails the target.
 
 ### Netlist simulation
 
-`make netsim UNIT=<unit>` takes the named units from their netlists of
-`make synth`, puts them inside the RTL of `spk_top` and runs the top-level
-tests of `TEST` on them. It then checks each netlist in Icarus, starting
-from X, for outputs that stay unknown after reset. With `UNIT` empty,
-every one of the 18 runs comes from its netlist and the Icarus check runs
-on the whole block.
+`make netsim` runs two checks on the unit netlists of `make synth`. First,
+the named units are taken from their netlists inside the RTL of `spk_top`,
+and the top-level tests of `TEST` run on them in Verilator from the
+top-level testbench. Then each netlist is started from X in Icarus, held in
+reset and checked for outputs that stay unknown. With `UNIT` empty, all 18
+runs come from their netlists, and the Icarus check also runs on the whole
+block, which is the 18 netlists with a netlist of the glue of `spk_top`.
 
 ```
-make netsim UNIT="spk_recover spk_arb" TEST="b2b_alu mispredict_latency" SYNTH_WORK=<folder of make synth>
+make netsim UNIT="spk_bypass spk_dispatch" TEST="b2b_alu mispredict_latency" SYNTH_WORK=<folder of make synth>
 ```
 
-`scripts/netsim.sh` runs the flow and calls these scripts:
+`UNIT` takes run names (`spk_iq_ld`) or unit names (`spk_iq` for its five
+runs). These files make up the flow:
 
-| Script | What it does |
+| File | What it does |
 | --- | --- |
-| `scripts/netsim_cells.py` | rewrites every netlist into a Verilator form and an Icarus form of its cells, and checks both forms before anything is simulated |
-| `scripts/netsim_wrap.py` | puts each netlist behind the RTL interface of its unit |
-| `scripts/netsim_reset.py` | writes the Icarus testbench that starts from X |
+| `scripts/netsim.sh` | checks each netlist against its RTL, converts and builds the netlists, runs the tests and the Icarus check, and reports each step with its time and peak memory |
+| `scripts/netsim_wrap.py` | writes a module with the RTL header of a unit that instantiates the netlist of the run that its parameters select |
+| `scripts/netsim_reset.py` | writes the Icarus testbench that starts a netlist from X |
 | `syn/glue.tcl` | maps the glue logic of `spk_top` to cells for the whole-block check, as `make sta` does |
 
-#### Cell forms
-
-`scripts/netsim_cells.py` reads the function part of the platform's cell
-models (`verilog/stdcell`, the RVT files) and writes two forms of every
-netlist into `build/netsim/cells`:
-
-- For Verilator, each output of a combinational cell becomes one
-  continuous assignment, composed from the gates of its model. The flops
-  are the modules that Yosys builds from their Liberty functions.
-- For Icarus, each output of a cell of more than one gate becomes a UDP.
-  Its table lists the result of the model's gates for every input of 0, 1
-  and x, and every row it leaves out gives x. A cell of one gate becomes
-  an assignment, and each flop keeps the function part of its model.
-
-Each assignment is proved equal to the Liberty function of its cell with a
-Yosys miter and SAT proof. The Icarus form of each cell used is compared
-with its model in Icarus on every combination of 0, 1, x and z at its
-inputs, and the flops on 20,000 further random steps, so X spreads in the
-Icarus check exactly as far as in the models. A buffer form passes z where
-the model gives x, and the two count as equal because every reader takes z
-as x. Any difference fails the target.
-
-Neither form reproduces the zero-width glitches between the gates inside
-a cell. These matter only on a clock or asynchronous pin, so a netlist in
-which a cell of more than one gate drives a `CLK`, `RESETN` or `SETN` pin
-is refused. The flops of the Icarus form must stay UDPs,
-because a flop written as an `always` block takes the `else` branch on an
-unknown reset and loads D, where the model gives x.
+Each netlist must come from the RTL of your tree. The commit in
+`<run>.commit` must have the same unit files and `rtl/spk_pkg.sv` as your
+work tree, otherwise the target fails before anything is built.
 
 #### Top-level tests in Verilator
 
-Each netlist in its Verilator form is built as a library of its own
-(`--lib-create`), in `build/netsim/lib/<run>-<hash>`, and is kept until
-the netlist changes. `BUILD_JOBS` libraries are built at once, each with
-one compile job. Their C++ is compiled at `-O0`, because a test runs in
-seconds and the build takes minutes. `scripts/netsim_wrap.py` then writes
-a module with the RTL header of each named unit that instantiates the
-library of the run that its parameters select, so the build of the
-top-level testbench only links the libraries. Every named netlist is in
-place at once, and each one prints a line when the test starts, which the
-script requires.
+Verilator builds a netlist of platform cell instances slowly, so each
+netlist is first flattened into Yosys's own gates and flops. Yosys reads
+the Liberty files of the flow for the function of each cell (`read_liberty`
+without `-lib`), flattens the netlist and writes it out. Each flattened
+netlist is then built as a Verilator library of its own (`--lib-create`) in
+`build/netsim/lib/<run>` and kept until the netlist changes. `BUILD_JOBS`
+libraries are built at once. Their C++ is compiled at `-O0` with clang
+when a `clang++` is on the path (set `NETSIM_CXX` to choose another
+compiler), because gcc took six times as long and eight times the memory
+on the same library.
 
-The testbench reads nets inside `spk_rat` and the issue queues, which the
-netlists do not have. For these two units the wrapper also runs the RTL on
-the same inputs, with its outputs left open, and the probes read the RTL.
-The checkers are left out, because they bind to nets inside the units.
+`scripts/netsim_wrap.py` writes a wrapper with the RTL header of each named
+unit, so the top-level build only links the libraries. The testbench reads
+nets inside `spk_rat` and the issue queues, which a netlist does not have.
+For these two units the wrapper also runs the RTL on the same inputs, with
+its outputs left open, and the probes read the RTL. Each wrapper prints a
+line when the test starts, and every named netlist must report itself in
+each test. The checkers are left out, because they bind to nets inside the
+units.
+
+The Verilator run is two-state, with every flop and net started from a
+random value, so it shows that the netlists compute what the RTL computes
+on the tests run. It says nothing about X.
 
 #### Icarus check from X
 
-The testbench starts from X with no random initialization, holds every
-input at zero and reset low for four cycles, and then requires the checked
-outputs to be known in each of 16 cycles. A unit netlist is checked on
-every output, except in the runs below, whose payload comes from flops
-without reset and stays unknown until its valid bit is first set. These
-runs are checked on their control outputs whole (counts, ready, stall,
-room, select, wakeup, cancel and kill) and on the valid bit of each
-payload element, as listed in the `controls` table of `scripts/netsim.sh`.
+Icarus reads the netlists with the platform's own cell models
+(`verilog/stdcell`, the RVT files and `empty.v`). Every flop of a model is a
+UDP, which gives X on an unknown clock, reset or set rather than loading D.
+The testbench starts every flop and net at X, holds every input at zero
+and `rst_n` low for four cycles, and then requires the checked outputs to
+be known in each of 16 cycles.
+
+A unit netlist is checked on every output, except in the runs below, whose
+payload comes from flops without reset and stays unknown until its valid
+bit is first set. These runs are checked on their control outputs whole
+(counts, ready, stall, room, select, wakeup, cancel and kill) and on the
+valid bit of each payload element, as listed in the `controls` table of
+`scripts/netsim.sh`.
 
 | Run | Payload output | Bits checked of it |
 | --- | --- | --- |
 | `spk_rob` | `rob_all_retire_rt`, `rob_all_commit_rt`, `rob_rcv_exc_rt` | `valid` of each of the 6 retire slots, the 2 region ends and the exception |
-| `spk_rob` | `rob_lsu_commit_rt`, `rob_rcv_slot_rs`, `rob_rcv_head_ftag_rt` | none |
+| `spk_rob` | `rob_lsu_commit_rt`, `rob_rcv_slot_rs`, `rob_rcv_bound_rs`, `rob_rcv_head_ftag_rt` | none |
 | `spk_iq_ia`, `spk_iq_ib`, `spk_iq_ld`, `spk_iq_fp` | `iq_byp_uop_pl` | `valid` of both picks (bits 665 and 332) |
 | `spk_iq_st` | `iq_byp_uop_pl` | `valid` (bit 332) |
 | `spk_arb` | `arb_prf_route_rr`, `arb_dsp_group_rr` | `valid` of each of the 18 routes and the 6 micro-ops |
@@ -365,33 +355,70 @@ payload element, as listed in the `controls` table of `scripts/netsim.sh`.
 | `spk_bypass` | `byp_exe_uop_ex` | none, its valid bits are `byp_exe_valid_ex` |
 | `spk_prf_int`, `spk_prf_fp` | `prf_dsp_value_rr` | none, the valid bits are those of `arb_prf_route_rr` |
 
-The whole block is checked with its glue, mapped as `make sta` maps it,
-on its control outputs: the ready, valid, room, commit, precise, kill and
-counter response outputs and the valid bits of the flush and trap.
+The whole block is checked with its glue on its control outputs: the
+ready, valid, room, commit, precise, kill and counter response outputs and
+the valid bits of the flush and trap.
 
-Each Icarus compile and run may use `NETSIM_MEMORY` GB of virtual memory.
-A step that needs more fails with a message instead of drawing the
-kernel's OOM killer onto the other jobs of the machine.
+The check shows that reset alone brings the control state of each netlist
+to known values, with no help from an initial value. It does not show that
+the outputs stay known under traffic, and a payload bit that is not
+checked may stay X. The models run at zero delay without SDF, so neither
+timing nor glitches are shown. Where a cell model gives a known output for
+an X input whose value cannot change the result, so does the check.
 
 #### Settings and failures
 
 | Variable | Default | Meaning |
 | --- | --- | --- |
-| `UNIT` | every unit | units to take from their netlists |
+| `UNIT` | every run | runs, or units, to take from their netlists |
 | `TEST` | `b2b_alu` | top-level tests to run, separated by spaces, or `none` for the Icarus check alone |
 | `SEED` | 11 | seed of each test |
 | `SYNTH_WORK` | `build/syn` | folder of `make synth` that holds `netlists/<run>.v` and `<run>.commit` |
 | `NETSIM_LIMIT` | 2700 | seconds that each build and each run may take before it is stopped |
-| `NETSIM_MEMORY` | 15 | GB of virtual memory for each Icarus compile and run |
+| `NETSIM_CXX` | the newest `clang++` on the path, else `c++` | compiler of the netlist libraries |
 | `BUILD_JOBS` | 2 | libraries built at once, and compile jobs of the top-level build |
 
-A missing netlist, a cell form that differs from its model or its Liberty
-function, a failed build, a failed test, a netlist that does not report
-itself in use, an unknown output after reset or a step stopped at the
-limit fails the target. A netlist synthesized from a commit whose `rtl/`
-differs from your work tree is reported with a warning.
+A missing netlist, a netlist whose RTL differs from your tree, a failed
+conversion or build, a failed test, a netlist that does not report itself
+in use, an unknown output after reset or a step stopped at the limit fails
+the target.
 
 #### Results
+
+These runs used netlists of `make synth` from commit 21cfb08, whose RTL of
+each unit is the same as that of this tree. The machine was shared with
+other builds at a load average of 12 to 32 on 8 cores, so the times are
+wall times. Memory is the peak resident size reported by `/usr/bin/time`.
+
+`make netsim UNIT="spk_bypass spk_dispatch" TEST="b2b_alu mispredict_latency"`
+passed. The `spk_bypass` library had been built before with gcc.
+
+| Run | Cell instances | Yosys gates | Library build | Icarus compile | Icarus run | Outputs known from X |
+| --- | --- | --- | --- | --- | --- | --- |
+| `spk_bypass` | 79,801 | 27 s, 1,118 MB | 645 s, 4,501 MB with gcc | 9 s, 839 MB | 6 s, 296 MB | 5 of 5 control outputs |
+| `spk_dispatch` | 46,390 | 33 s, 654 MB | 113 s, 1,115 MB | 6 s, 496 MB | 3 s, 174 MB | 9 of 9 |
+
+| Step | Time | Peak memory | Outcome |
+| --- | --- | --- | --- |
+| top-level build with both libraries | 1,317 s | 1,800 MB | built |
+| `b2b_alu`, seed 11 | 1 s | 23 MB | passed |
+| `mispredict_latency`, seed 11 | 1 s | 24 MB | passed |
+
+Of the 645 s of the `spk_bypass` library, Verilator took 92 s and gcc the
+rest. The same C++ took 81 s and 573 MB with clang.
+
+The Icarus compile takes about 10 kB per cell instance with the platform
+models, so the whole block of about 2.5 million cells would need about
+26 GB.
+
+The check from X was shown to fail on a faulty copy of the `spk_bypass`
+netlist, made outside the sources of the repository. In the copy, the flop
+of bit 7 of `byp_exe_valid_ex` loads a constant 1. With its `RESETN` on
+`rst_n`, the check passed. With its `RESETN` tied to X, the bit stayed
+unknown in all 16 cycles and the check failed, where a flop that loads D
+on an unknown reset would have given 1.
+
+## Results
 
 These runs used six netlists synthesized from commit 65922f9, whose `rtl/`
 is the same as that of this tree. The machine was shared with other jobs
