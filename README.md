@@ -293,7 +293,7 @@ runs). These files make up the flow:
 
 | File | What it does |
 | --- | --- |
-| `scripts/netsim.sh` | checks each netlist against its RTL, converts and builds the netlists, runs the tests and the Icarus check, and reports each step with its time and peak memory |
+| `scripts/netsim.sh` | checks that each netlist comes from the RTL of your tree, converts and builds the netlists, runs the tests and the Icarus check, and reports each step with its time and peak memory |
 | `scripts/netsim_wrap.py` | writes a module with the RTL header of a unit that instantiates the netlist of the run that its parameters select |
 | `scripts/netsim_reset.py` | writes the Icarus testbench that starts a netlist from X |
 | `syn/glue.tcl` | maps the glue logic of `spk_top` to cells for the whole-block check, as `make sta` does |
@@ -325,8 +325,8 @@ each test. The checkers are left out, because they bind to nets inside the
 units.
 
 The Verilator run is two-state, with every flop and net started from a
-random value, so it shows that the netlists compute what the RTL computes
-on the tests run. It says nothing about X.
+random value. It shows that the tests pass with the netlists in place of
+the RTL, and says nothing about X.
 
 #### Icarus check from X
 
