@@ -19,7 +19,10 @@ requirements and the changed text alone. Finding 41 was found by
 review of branches without a checkpoint, the divide-ready input, the LSQ
 sizes and history forwarding, which worked from the requirements and the
 changed text alone. Findings 47 and 48 came from a fresh review of the
-changed recovery text.
+changed recovery text. Findings 49 to 53 came from a fresh review of the
+whole-ROB retire limit, the restart of branches without a checkpoint and
+non-repeatable accesses, which worked from the requirements and the changed
+text alone.
 
 A finding is closed when the test or run in the last column passes. Where
 that column says "not built yet", no test covers the case so far, and the
@@ -555,17 +558,24 @@ performance target or timing budget, and minor otherwise.
        skipped. Decode cannot know the bound checkpoint before the flush in
        any case, because slot counts and closes are not visible at the ports.
      - critical
-     - The decode queue handles ``RK_BOUND`` like every restore other than
-       ``RK_MISPREDICT``. Groups offered in the restore cycle and the flush
-       cycle are discarded, and the first ``new_stream`` group offered after
-       the flush cycle is taken. Decode restarts from the flush output, so
-       the restart of a bound branch reaches RN1 about 4 cycles after the
-       resolution instead of 2.
+     - Decode restarts from the resolution ports for a bound branch as for
+       any other, by the rule of the interface guide (Recovery requests in
+       one cycle). In one cycle the resolution with the oldest carried
+       restore point wins, and a resolution of the next cycle is followed
+       only if its branch is older than the oldest micro-op that the
+       followed one squashes. The restart of a bound branch is given by
+       ``bound_pt`` of its resolution. An ``RK_BOUND`` or ``RK_MISPREDICT``
+       flush is no restart. The decode queue keeps the ``new_stream`` group
+       offered in the restore cycle only when a resolution wins, and after
+       any other restore it discards the groups of the restore and flush
+       cycles and takes the restart from ``flush.rob``.
      - ``bound_stale_restart`` (Bb winning, Bb squashed by Ba's restore,
-       and a replay followed by a bound mispredict, each restart offered in
-       the flush cycle of the next restore) passes at seed 1.
-       ``mispredict_latency_bound`` measures 4 cycles at seed 1 and fails
-       against the 2 cycles of the requirement
+       and a replay followed by a bound mispredict) passes at seeds 1, 2
+       and 3, with every case reached and no stale group offered in a flush
+       cycle. ``mispredict_latency_bound`` passes at seeds 1, 2 and 3. In
+       every round the first correct-path micro-op entered RN1 2 cycles
+       after the resolution of the bound branch, with 216 to 238 micro-ops
+       in flight, which meets the 2 cycles of the requirement
    * - 48
      - The decode section said that every branch takes a checkpoint, and
        the ``STALL_CKPT`` reason counted the checkpoints that slots 0 to n
@@ -579,3 +589,121 @@ performance target or timing budget, and minor otherwise.
      - not built yet. ``perf_counters`` classifies every lost cycle by the
        new rule, but no directed case reaches [BEQ, LD] with no free slot
        and no LQ credit so far
+   * - 49
+     - A serializing micro-op S (``csrrwi frm``) completes after the region
+       behind it, which holds an FP add rounded with the old ``frm`` and
+       ends at a branch with its own checkpoint. A limit that passes both
+       lets retire take S and the younger region in one cycle, so the add
+       retires with the old rounding mode and the restore of S finds its
+       slot already freed.
+     - critical
+     - A completed serializing micro-op stops the limit search, and the
+       limit is set just after it. Nothing younger retires until its
+       restore has been applied (``a_limit_serial`` and
+       ``a_retire_serial_hold`` of ``spk_rob_chk``).
+     - ``retire_sys_younger`` (12 rounds, each with the younger region done
+       before S. Its first copy must never retire, and the copy that
+       retires must have issued after the serializing restore) and the
+       serializing case of the ``spk_rob`` unit test.
+       ``retire_sys_younger`` passes at seeds 1, 2 and 3, with the case
+       reached in all 12 rounds at each seed. The unit test passes at seeds
+       1, 3 and 11 and fails at seed 2 (see finding 53), after its
+       serializing case had run without error
+   * - 50
+     - The limit is found from the flops of the cycle before a restore, so
+       after an interrupt accepted with two completed regions at the head,
+       the next cycle retires a flushed region and commits its stores. A
+       full ROB of completed regions gives a limit equal to the head, which
+       reads as nothing to retire. The open region is empty, so no close
+       comes and the core hangs.
+     - critical
+     - In a restore cycle the limit and the scan pointer are cut back to the
+       restore point. Both are held as distances from the head (0 to 224),
+       and retire never passes the tail (``a_retire_tail``,
+       ``a_retire_restore`` and ``a_pointer_order`` of ``spk_rob_chk``).
+     - ``retire_irq_two`` (interrupts raised 0 to 7 cycles after two regions
+       with a store each complete, no retire in a restore cycle, every store
+       committed once), ``retire_full_rob`` (224 entries behind a held
+       divide must retire within 400 cycles of its release), and the
+       ``spk_rob`` unit test (an interrupt and a retirement-map restore in
+       the cycle the limit first covers two completed regions, a
+       serializing restore as the limit reaches the region behind it, a
+       full ROB across the index wrap). ``retire_irq_two`` and
+       ``retire_full_rob`` pass at seeds 1, 2 and 3. At each seed 4 of the
+       12 interrupt restores of ``retire_irq_two`` found both regions done
+       and due to retire, and all four rounds of ``retire_full_rob`` filled
+       the ROB. The unit test passes at seeds 1, 3 and 11 and fails at
+       seed 2 (see finding 53), after these cases had run without error
+   * - 51
+     - Decode follows the resolution of bound branch Bb in cycle t and
+       restarts after checkpoint c. The older Ba, also bound to c, resolves
+       in t+1 although Bb's restore squashes it, and decode follows it too,
+       so the stream after c is offered twice. A restart from the flush of
+       the bound mispredict would offer it a second time as well.
+     - critical
+     - A resolution carries the restore point of its bound checkpoint
+       (``bound_pt``, with its position and restart fetch tag). Decode and
+       ``spk_recover`` apply one rule. In one cycle the oldest restore point
+       wins, and of one restore point the older branch. A resolution in the
+       next cycle is followed only if its branch is older than the oldest
+       micro-op that the followed one squashes. The flush of a resolution
+       is no restart.
+     - ``restart_next_cycle`` (Ba and Bb bound to one checkpoint in even
+       rounds, so Ba is left and no second flush may come, and Ba bound to
+       an older checkpoint in odd rounds, so both are followed),
+       ``restart_own_bound`` (a bound branch against one with its own
+       checkpoint in one cycle, on both inputs), and ``redirect_storm`` with
+       its branch-dense windows, in which the testbench decode model checks
+       every followed resolution against the reference model.
+       ``restart_next_cycle`` and ``restart_own_bound`` pass at seeds 1, 2
+       and 3, and ``restart_next_cycle`` reached both cases in 6 rounds each
+       at every seed. ``redirect_storm`` fails at seeds 1, 2 and 3, with 2,
+       3 and 2 errors in its branch-dense windows, and with 2 at seed 7 of
+       the suite. In each, the decode model
+       finds the restart of a bound resolution elsewhere than at the first
+       micro-op that the reference model expects the restore to flush. The
+       carried ``bound_pt.ftag`` names, in its 11 bits, the micro-op just
+       before that one every time, so the fault appears to lie in the
+       lookup of the tag in the testbench decode model. It is still open
+   * - 52
+     - The resolution of bound branch Bb and a violation on an older load
+       arrive in one cycle. The replay wins, but the decode queue takes the
+       group offered in the restore cycle, which is Bb's restart, so the
+       micro-ops from the replay's checkpoint to Bb's are skipped.
+     - critical
+     - The decode queue keeps the restore-cycle group only when a
+       resolution wins (kind ``RK_MISPREDICT`` or ``RK_BOUND``). After any
+       other restore it discards the groups of the restore and flush
+       cycles, and decode restarts from ``flush.rob``.
+     - ``restart_replay`` (four rounds each with the replay's checkpoint
+       older, with the branch's checkpoint older, and with one checkpoint
+       for both and the load older, every micro-op between the two
+       checkpoints committed once) and the ``spk_decode_queue`` unit test
+       (groups offered around a restore of every kind). Both pass at seeds
+       1, 2 and 3
+   * - 53
+     - In precise mode a device read N starts at the ROB head. A younger
+       store then finds a violation on a load bound to the committed
+       checkpoint, and its replay restores the retirement map and restarts
+       at the head, so N is read twice. A rule on reports made before the
+       start does not prevent it.
+     - critical
+     - In precise mode such a violation restores nothing at once.
+       ``spk_recover`` marks the load's ROB entry as an exception would, the
+       load cannot retire, and when it reaches the head the retirement map
+       is restored from the load (kind ``RK_REPLAY``). Rename binds no
+       branch to the committed checkpoint in precise mode, which
+       ``a_precise_unbound`` of ``spk_resolve_chk`` and
+       ``a_precise_branch_bound`` of ``spk_rat_precise_chk`` assert.
+     - ``nonrep_late_viol`` (the violation reported before the read starts
+       in even rounds and during the read in odd rounds, with the device
+       model counting every read) and the mark cases of the ``spk_rob``
+       unit test (a mark on a load behind an older incomplete entry, and a
+       mark on an entry flushed the cycle before). ``nonrep_late_viol``
+       passes at seeds 1, 2 and 3. At each seed all 8 violations were
+       marked and restored at the head, 4 of them reported during a read,
+       and every read was performed once. The unit test passes at seeds 1,
+       3 and 11 and fails at seed 2. There, right after the case of a mark
+       on a flushed entry, its own checkpoint-slot bookkeeping reports 11
+       errors ("testbench slot queue out of order") from cycle 28342 on.
+       The cause is not yet known

@@ -672,8 +672,10 @@ Each line is a missed target, a failing check or a feature not built yet.
   while RN2 holds a checkpoint and AR a bank conflict. The restore cycles
   that still show both are counted for information only, and at seed 1
   there are none, because RN2 and AR are emptied in the restore cycle.
-- A non-repeatable device read is protected from an interrupt from the
-  cycle it starts, but a replay to the committed checkpoint reported in the
-  cycle before the start would still flush it (doc/design_review.rst,
-  finding 41). The tests avoid that case only because their load-store
-  model keeps younger stores waiting until the read starts.
+- While a non-repeatable device read is in progress, `nonrep_random` never
+  reports a violation on a load bound to the committed checkpoint. Its
+  load-store model, like that of `nonrep_store`, holds the store that finds
+  it until `lsu_spk_nonrep_rt` is low, which the interface allows. That case
+  is covered by `nonrep_late_viol` alone, which reports such violations
+  before and during the read. The block marks the load and restores it at
+  the ROB head, and every read is performed once (seeds 1, 2 and 3).
