@@ -1021,6 +1021,22 @@ class spk_tb_env;
     return fetched.exists(key) ? fetched[key] : null;
   endfunction
 
+  // Find the restart point of a bound branch, the nearest micro-op at or before the branch
+  // whose fetch tag has the given key. Fetch tags wrap, so a key can stand for more than one
+  // micro-op between the oldest one in flight and the youngest one offered.
+  function spk_tb_uop bound_point_uop(spk_tb_uop branch, tag_t key);
+    longint index;
+    index = longint'(branch.kseq) - longint'(model.base_kseq());
+    if (!branch.squashed && index >= 0 && index < longint'(model.kept.size()) &&
+        model.kept[index] == branch) begin
+      for (longint i = index; i >= 0; i--)
+        if (ftag_key(model.kept[i].ftag) == key) return model.kept[i];
+      foreach (model.retire_log[k])
+        if (ftag_key(model.retire_log[k].ftag) == key) return model.retire_log[k];
+    end
+    return fetched_uop(key);
+  endfunction
+
   // Restart decode from the mispredicting resolutions presented in the previous cycle, seeing
   // only the ports. The oldest restore point wins, and of one restore point the older branch. A
   // resolution in the cycle after a followed one counts only if its branch is not younger than
@@ -1071,7 +1087,7 @@ class spk_tb_env;
       return;
     end
     if (res[pick].bound) begin
-      point = fetched_uop(tag_t'(res[pick].bound_pt.ftag));
+      point = bound_point_uop(branch, tag_t'(res[pick].bound_pt.ftag));
       if (point == null) begin
         log.fail($sformatf("resolution of %s names restart ftag %0d, which decode never offered",
                            branch.name(), res[pick].bound_pt.ftag));
