@@ -257,8 +257,8 @@ Top-level tests
      - the same for three branches that are bound, because one in four of
        the last 128 fillers is a branch and the slots run out. The restart
        is the micro-op after the bound checkpoint, which decode learns from
-       the flush and offers in the cycle after it. The test checks the
-       requirement of 2 cycles and is listed in ``dv/known_failures.txt``
+       ``bound_pt`` of the resolution and offers in the next cycle. The test
+       checks the requirement of 2 cycles
    * - ``reset_mid``, ``reset_first``
      - reset in mid-traffic, and a decode group in the first cycle after it
    * - ``replay_repeat``
@@ -2092,76 +2092,8 @@ for them, not by the way the storm schedules its events.
 Measured figures
 ----------------
 
-.. list-table::
-   :header-rows: 1
-
-   * - Figure
-     - Target
-     - Measured by
-     - Result
-   * - micro-ops per cycle through rename and retire, 50,000 cycles
-     - at least 5.4, with 38% to 42% of sources ready at rename
-     - ``make test TEST=rand_stream SEED=11``
-     - 5.169 with 37.9% ready, missed
-   * - bound of the stream with the checkpoint, region and issue queue
-       limits (ideal machine)
-     - for information
-     - ``make test TEST=rand_stream SEED=11``
-     - 5.426
-   * - micro-ops per cycle with one unpipelined divider on I3 and on F1
-     - for information
-     - ``make test TEST=rand_stream SEED=11``
-     - 4.697 accepted and 4.694 retired over 10,000 cycles
-   * - the same bound with branches that bind when no slot is free
-     - for information
-     - ``make test TEST=rand_stream SEED=11``
-     - 5.594 (5.439 with branches that wait, in the same run)
-   * - gain in that bound from one cycle less between result bus and retire
-     - at least 0.03 for the change to be built
-     - ``make test TEST=rand_stream SEED=11``
-     - 0.026 (5.604 against 5.578), not met
-   * - rename cycles with a bank-conflict stall
-     - under 1%, and 0 when every slot reads one register
-     - ``make test TEST=rand_stream SEED=11``, ``make test TEST=same_reg
-       SEED=11``
-     - 0.634%, met, and 0 in 20,056 cycles
-   * - share of filtered writes
-     - printed for information
-     - ``make test TEST=rand_stream SEED=11``
-     - 9.35%
-   * - cycles from a mispredict to the first correct-path micro-op in RN1,
-       with 200 micro-ops in flight
-     - 2
-     - ``make test TEST=mispredict_latency SEED=1``,
-       ``make test TEST=mispredict_latency_bound SEED=1``
-     - 2, with 238 to 240 in flight, for a branch with its own checkpoint.
-       4, with 216 to 238 in flight, for a bound branch, which is not met
-   * - dependent single-cycle micro-ops issued in consecutive cycles
-     - yes
-     - ``make test TEST=b2b_alu SEED=1``
-     - 368 of 368 pairs
-   * - load to use of a hitting load
-     - dependent presented 3 cycles after the load
-     - ``make test TEST=load_to_use SEED=1``
-     - 300 of 300 pairs
-   * - mutants killed
-     - 30 drawn, at most two waived survivors
-     - ``make mutants``
-     - 32 rows, 31 killed and 1 waived as equivalent (m40), none survived
-       unwaived. m33, waived before, is killed by the directed cases of the
-       ``spk_iq`` unit test that start in the first cycles after reset
-   * - worst setup slack of the whole block at 333 MHz, slow corner
-     - 0 ps or more
-     - ``make synth`` (outside CI)
-     - not measured for the whole block. The eight runs that finished
-       synthesis alone have positive slack at both corners, and the other
-       10 runs have no figure (see the README)
-   * - routed unit: unrouted nets, router DRC, setup and hold slack at both
-       corners
-     - none, none, 0 ps or more
-     - ``make pnr UNIT=spk_prf_bank`` (outside CI)
-     - none, none, +611 ps setup and +35 ps hold at worst, on the bank
-       before its room count was changed
+The figures that these tests and targets measure are kept in one place, the
+Results table of the README, with the make target that measured each.
 
 Static checks
 -------------

@@ -475,18 +475,18 @@ Each figure below names the make target that measured it.
 
 | Figure | Target | Result | Measured by |
 | --- | --- | --- | --- |
-| micro-ops per cycle through rename | at least 5.4, with 38% to 42% of sources ready at rename | 5.307, missed | `make test TEST=rand_stream SEED=11` |
-| micro-ops per cycle through retire | at least 5.4, with 38% to 42% of sources ready at rename | 5.307, missed | `make test TEST=rand_stream SEED=11` |
-| micro-ops per cycle with one unpipelined divider on I3 and on F1 | for information | 4.808 over 10,000 cycles | `make test TEST=rand_stream SEED=11` |
-| sources ready at rename | 38% to 42% | 36.7%, missed | `make test TEST=rand_stream SEED=11` |
-| dataflow bound of the stream (ideal machine) | at least 5.4 | 5.752 | `make test TEST=rand_stream SEED=11` |
-| bound of the stream with the checkpoint, region and issue queue limits (ideal machine) | for information | 5.578 with branches that bind when no slot is free, 5.426 with branches that wait | `make test TEST=rand_stream SEED=11` |
+| micro-ops per cycle through rename | at least 5.4, with 38% to 42% of sources ready at rename | 5.327, missed | `make test TEST=rand_stream SEED=11` |
+| micro-ops per cycle through retire | at least 5.4, with 38% to 42% of sources ready at rename | 5.327, missed | `make test TEST=rand_stream SEED=11` |
+| micro-ops per cycle with one unpipelined divider on I3 and on F1 | for information | 4.828 over 10,000 cycles | `make test TEST=rand_stream SEED=11` |
+| sources ready at rename | 38% to 42% | 36.5%, missed | `make test TEST=rand_stream SEED=11` |
+| dataflow bound of the stream (ideal machine) | at least 5.4 | 5.750 | `make test TEST=rand_stream SEED=11` |
+| bound of the stream with the checkpoint, region and issue queue limits (ideal machine) | for information | 5.576 with branches that bind when no slot is free, 5.424 with branches that wait | `make test TEST=rand_stream SEED=11` |
 | sources ready at rename with the stream renamed at 5.4 (calibration) | 40% | 39.9% | `make test TEST=rand_stream SEED=11` |
-| bank-conflict stalls | under 1% of rename cycles | 0.502%, with ready sources of results up to 4 cycles old forwarded from the history | `make test TEST=rand_stream SEED=11` |
-| bank-conflict stalls with uniform register choice | for information | 1.470% | `make test TEST=rand_stream SEED=11` |
-| filtered writes | for information | 9.69% of writes with a destination | `make test TEST=rand_stream SEED=11` |
+| bank-conflict stalls | under 1% of rename cycles | 0.506%, with ready sources of results up to 4 cycles old forwarded from the history | `make test TEST=rand_stream SEED=11` |
+| bank-conflict stalls with uniform register choice | for information | 1.640% | `make test TEST=rand_stream SEED=11` |
+| filtered writes | for information | 9.68% of writes with a destination | `make test TEST=rand_stream SEED=11` |
 | bank-conflict stalls, every slot reading one register | none | none in 20,051 cycles | `make test TEST=same_reg SEED=11` |
-| mispredict to first correct-path micro-op in RN1 | 2 cycles with 200 in flight | 2 cycles with 238 to 240 in flight for a branch with its own checkpoint. For a branch bound to an older checkpoint for want of a slot, 4 cycles with 216 to 238 in flight, missed (see Known issues) | `make test TEST=mispredict_latency SEED=1`, `make test TEST=mispredict_latency_bound SEED=1` |
+| mispredict to first correct-path micro-op in RN1 | 2 cycles with 200 in flight | 2 cycles with 238 to 240 in flight for a branch with its own checkpoint, and 2 cycles with 216 to 238 in flight for a branch bound to an older checkpoint for want of a slot | `make test TEST=mispredict_latency SEED=1`, `make test TEST=mispredict_latency_bound SEED=1` |
 | dependent single-cycle ALU micro-ops | consecutive cycles | 368 of 368 pairs one cycle apart (96 on the producer's port, 35 on the other port of its pair, 237 in the other queue) | `make test TEST=b2b_alu SEED=1` |
 | FP-to-integer micro-op behind multiplies on I3 | wait no longer than the older multiplies plus 2 cycles (design review, finding 40) | 3 cycles behind 2 older multiplies in each of the 4 rounds, against a bound of 4. I3 presented 704 multiplies in 712 cycles (0.989 a cycle), against 704 in 735 (0.958) before the fairness hold | `make test TEST=pair_f2i SEED=1` |
 | load to use of a hitting load | dependent presented 3 cycles after the load | 300 of 300 pairs 3 cycles apart | `make test TEST=load_to_use SEED=1` |
@@ -577,15 +577,6 @@ Each line is a missed target, a failing check or a feature not built yet.
   | three checkpoints a group | 5.749 | 5.752 |
   | all four (slots, group, region retire, issue queues) | 5.426 | 5.578 |
 
-- A mispredict of a branch without a checkpoint brings its first
-  correct-path micro-op into RN1 4 cycles after the resolution, against the
-  2 cycles required for a mispredict (`mispredict_latency_bound`, listed in
-  `dv/known_failures.txt`). Decode can only learn the bound checkpoint from
-  the flush, and the decode queue must discard groups offered in the restore
-  and flush cycles, because a group taken earlier could be the restart of a
-  request that another restore has just squashed (doc/design_review.rst,
-  finding 47). A branch with its own checkpoint still restarts in 2 cycles
-  (`mispredict_latency`).
 - The counter case of a group [BEQ, LD] with no free slot and no LQ credit
   (design review, finding 48) has no directed test: the attempt never
   brought that group to the head of the decode queue. The counter model
