@@ -613,6 +613,7 @@ module tb_spk_rob;
           fail($sformatf("retire slot %0d mapping differs for id %0h", k, entry.id));
         if (!model.ok_at(k, cycle))
           fail($sformatf("retired id %0h before it completed cleanly", entry.id));
+        if (entry.replay) fail($sformatf("marked load %0h retired", entry.id));
         if (entry.uop.ckpt_valid) begin
           if (ends < MAX_REGION_ENDS && (!rob_all_commit_rt.valid[ends] ||
                                             rob_all_commit_rt.slot[ends] != entry.uop.ckpt))
@@ -1123,6 +1124,8 @@ module tb_spk_rob;
   // Allocate a sequence six a cycle, and hold back every entry until it is released
   task automatic directed_fill(ren_uop_t uops[$], string name);
     int start;
+    // Random groups would take checkpoint slots that the directed groups then overwrite
+    if (alloc_enable) fail($sformatf("%s: directed fill with random allocation on", name));
     start = model.size();
     while (uops.size() != 0) begin
       rn2_group = '0;
@@ -1371,10 +1374,9 @@ module tb_spk_rob;
       fail("mark: marked load never offered with replay set");
     precise_level = 1'b0;
     precise_timer = 0;
-    drain("mark");
 
     // Mark an entry in the cycle after a restore flushed it, then reuse its index
-    $display("[%0t] directed: violation mark on a flushed entry", $time);
+    directed_start("violation mark on a flushed entry");
     uops.delete();
     add_regions(uops, 2, 6);
     directed_fill(uops, "flushed mark");
@@ -1395,6 +1397,49 @@ module tb_spk_rob;
     drain("flushed mark");
     if (count_exc_reports != start_reports) fail("flushed mark: a flushed mark was offered");
     set_random_knobs();
+  endtask
+
+  // A mark on a completed load in the cycle after the older store's completion report, the
+  // latest cycle the violation input allows
+  task automatic directed_mark_late();
+    ren_uop_t uops[$];
+    rob_id_t store_id;
+    rob_id_t load_id;
+    int report_cycle;
+    int start_offers;
+    int start_retired;
+    directed_start("violation mark in the cycle after the store completes");
+    precise_level = 1'b1;
+    precise_timer = 400;
+    uops.push_back(directed_uop(UC_ALU, 1'b0));
+    uops.push_back(directed_uop(UC_STORE, 1'b0));
+    uops.push_back(directed_uop(UC_LOAD, 1'b0));
+    for (int n = 0; n < 2; n++) uops.push_back(directed_uop(UC_ALU, 1'b0));
+    uops.push_back(directed_uop(UC_BRANCH, 1'b1));
+    directed_fill(uops, "late mark");
+    load_id = model.rob[2].id;
+
+    // Complete everything but the store, and let the oldest entry retire
+    release_all_but(1, store_id, "late mark");
+    run_cycles(4, "late mark");
+    if (model.size() != 5 || model.rob[0].id != store_id)
+      fail("late mark: the store is not at the head");
+
+    // Release the store, then mark the load one cycle after its report
+    start_retired = count_retired;
+    start_offers = count_replay_offers;
+    release_one(store_id, report_cycle, "late mark");
+    manual_mark = '{valid: 1'b1, rob: load_id, precise: 1'b1};
+    directed_exc_id = load_id;
+    directed_exc_armed = 1'b1;
+    directed_exc_seen = 1'b0;
+    run_cycles(12, "late mark");
+    if (count_retired != start_retired + 1)
+      fail($sformatf("late mark: %0d retired, expected the store alone",
+                     count_retired - start_retired));
+    if (!directed_exc_seen || count_replay_offers == start_offers)
+      fail("late mark: marked load never offered with replay set");
+    directed_end("late mark");
   endtask
 
   task automatic set_random_knobs();
@@ -1459,6 +1504,7 @@ module tb_spk_rob;
     directed_restore_on_move(RK_INTERRUPT, 1'b0, 1'b0);
     directed_restore_on_move(RK_TRAP, 1'b1, 1'b1);
     directed_mark();
+    directed_mark_late();
     stream_rate();
     drain("end");
 
