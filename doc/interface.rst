@@ -614,7 +614,10 @@ completes. ``spk_lsu_precise_rt`` shows whether precise mode is on.
 In precise mode a violation on a load bound to the committed checkpoint
 restores nothing at once. The block marks the load's ROB entry
 (``rcv_rob_mark_rs``) as it would mark an exception, the load cannot retire,
-and the micro-ops older than the load go on retiring one by one. When the
+and the micro-ops older than the load go on retiring one by one. The mark
+reaches the ROB before the load can reach a retire slot only because the
+violation comes no later than the completion report of the older store, so
+a later report can let the marked load retire. When the
 load is at the ROB head and everything older has retired, the ROB offers it
 to recovery with ``rob_exc_t.replay`` set; the retirement map is restored and
 every micro-op from the load on is flushed (kind ``RK_REPLAY``, ``flush.rob``
