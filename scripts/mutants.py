@@ -52,8 +52,12 @@ def pool_size():
 
 def build_flags(workers):
     """Share the cores among the builds of the pool through Verilator's -j."""
-    threads = max(1, (os.cpu_count() or 1) // workers)
     flags = list(run_tests.VFLAGS)
+
+    # Keep the -j that BUILD_JOBS already set
+    if os.environ.get("BUILD_JOBS"):
+        return flags
+    threads = max(1, (os.cpu_count() or 1) // workers)
     for index, flag in enumerate(flags[:-1]):
         if flag == "-j" and re.fullmatch(r"\d+", flags[index + 1]):
             flags[index + 1] = str(threads)
