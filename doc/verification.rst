@@ -2915,7 +2915,11 @@ ends with ``N killed, N survived, N not run``.
 A row whose text no longer stands at its line is pointed at the line where
 that text now stands, if it stands at exactly one place with the same
 meaning. Otherwise the row leaves the table, its id is not used again, and it
-is listed below.
+is listed below. ``make mutants`` follows a moved line by itself only while
+its text is unique in the file. A row whose text also stands elsewhere with
+another meaning (m07, whose default of ``commit_list`` is repeated in the
+restore-cycle clear) runs only at its recorded line, so you must re-point it
+by hand when that line moves.
 
 .. list-table:: Departed mutant rows
    :header-rows: 1
@@ -2940,6 +2944,10 @@ is listed below.
      - ``rtl/spk_freelist_file.sv``
      - line gone: the pick of a group's checkpoints moved into
        ``rtl/spk_ckpt_pick.sv``
+   * - m23
+     - ``rtl/spk_decode_queue.sv``
+     - line gone: a bound resolution now keeps the restore-cycle group as a
+       mispredict does, and the line reads ``rcv_resolution_rs``
    * - m30
      - ``rtl/spk_iq.sv``
      - line gone: the captured bit of a new entry is taken from its write
