@@ -2916,10 +2916,9 @@ A row whose text no longer stands at its line is pointed at the line where
 that text now stands, if it stands at exactly one place with the same
 meaning. Otherwise the row leaves the table, its id is not used again, and it
 is listed below. ``make mutants`` follows a moved line by itself only while
-its text is unique in the file. A row whose text also stands elsewhere with
-another meaning (m07, whose default of ``commit_list`` is repeated in the
-restore-cycle clear) runs only at its recorded line, so you must re-point it
-by hand when that line moves.
+its text is unique in the file. A row whose text also stands elsewhere (m06,
+m07 and m44) runs only at its recorded line, so you must re-point it by hand
+when that line moves.
 
 .. list-table:: Departed mutant rows
    :header-rows: 1
