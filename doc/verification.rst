@@ -92,7 +92,8 @@ at the top level.
      - reference masks, the write filter, a checkpoint copied in the cycle of
        the write
    * - ``spk_dispatch``
-     - steering by queue rank, prefix advance, LSQ indices and credits
+     - steering by queue rank, prefix advance, LSQ indices and credits, the
+       restore point kept only for a branch or ``JALR`` without a checkpoint
    * - ``spk_recover``
      - request priority, precise mode entry and exit, interrupt acceptance,
        branches without a checkpoint: against the own-checkpoint branch of

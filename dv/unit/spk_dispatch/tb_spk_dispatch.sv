@@ -165,6 +165,7 @@ module tb_spk_dispatch;
     entry.ctl.lq = ds_uop[s].lq;
     entry.ctl.sq = ds_uop[s].sq;
     entry.ctl.bound = ds_uop[s].uclass inside {UC_BRANCH, UC_JALR} && !ds_uop[s].ckpt_valid;
+    entry.ctl.bound_pt = entry.ctl.bound ? ds_uop[s].bound_pt : '0;
     for (int i = 0; i < NUM_SRC; i++) begin
       ren_src_t src;
       src = ds_uop[s].src[i];
@@ -265,6 +266,15 @@ module tb_spk_dispatch;
       uop.rob = '{wrap: 1'($urandom()), idx: ROB_W'($urandom_range(0, 223))};
       uop.lq = LQ_W'($urandom_range(0, 47));
       uop.sq = SQ_W'($urandom_range(0, 31));
+
+      // Bind half the branches, and give every micro-op a restore point as rename does
+      uop.ckpt_valid = uop.uclass inside {UC_BRANCH, UC_JALR} && $urandom_range(0, 1);
+      uop.bound_pt = '{
+          committed: 1'($urandom()),
+          rob: '{wrap: 1'($urandom()), idx: ROB_W'($urandom_range(0, 223))},
+          at: 1'($urandom()),
+          ftag: {$urandom(), $urandom()}
+      };
       arb_dsp_group_rr[s] = uop;
       for (int i = 0; i < NUM_SRC; i++) begin
         logic [XLEN-1:0] value;
