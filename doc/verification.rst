@@ -2903,6 +2903,26 @@ must catch it, the unit's own testbench or a top-level test. After a change,
 from the lines added or changed since that commit only, so the new logic
 gets its own faults.
 
+Rows m42 to m53 cover the logic changed since commit ``f7c64a2``: the
+whole-ROB retire limit, the restart and bound points of rename, the order of
+recovery requests, the decode queue rule, and divide ready and bound points
+in the issue queues and dispatch. One draw of 12 over every unit gave the
+decode queue no row, the issue queues one, and ``spk_perf`` a row that only a
+top-level test can catch. The rows were therefore drawn unit by unit, two
+each, by giving the script each unit's files in this order:
+
+.. code-block:: sh
+
+   python3 scripts/draw_mutants.py --since f7c64a2 --count 2 rtl/spk_rob.sv
+   python3 scripts/draw_mutants.py --since f7c64a2 --count 2 rtl/spk_rat.sv rtl/spk_rat_ckpt.sv
+   python3 scripts/draw_mutants.py --since f7c64a2 --count 2 rtl/spk_recover.sv
+   python3 scripts/draw_mutants.py --since f7c64a2 --count 2 rtl/spk_decode_queue.sv
+   python3 scripts/draw_mutants.py --since f7c64a2 --count 2 rtl/spk_iq.sv
+   python3 scripts/draw_mutants.py --since f7c64a2 --count 2 rtl/spk_dispatch.sv
+
+Each draw seeds ``shuf`` with the number of rows already in the table, so you
+get the same rows only by repeating the draws in this order.
+
 ``make mutants`` runs the rows of every unit listed in
 ``dv/mutants/units_passing.txt``. It first checks that each named test passes
 on the unmodified RTL, then applies each mutant to a copy of ``rtl/`` in

@@ -159,7 +159,7 @@ one after the other. These are the changes to how it checks them:
 - A mutant is built and run while the unmutated test of its row is still
   being checked, and its result counts only when that test passes
   unmutated, as before. Mutant builds use `-j` of the cores divided by the
-  pool size instead of `-j 4`.
+  pool size instead of `-j 4`, unless `BUILD_JOBS` sets it.
 
 One top-level test runs with `make test TEST=rand_stream SEED=11`, and one
 unit testbench with `make unit UNIT=spk_rat SEED=11`.
