@@ -2148,9 +2148,10 @@ Measured figures
    * - mutants killed
      - 30 drawn, at most two waived survivors
      - ``make mutants``
-     - 32 rows, 31 killed and 1 waived as equivalent (m40), none survived
-       unwaived. m33, waived before, is killed by the directed cases of the
-       ``spk_iq`` unit test that start in the first cycles after reset
+     - 43 rows. The 12 drawn from the logic changed since ``f7c64a2`` are
+       killed, and m01, m02, m04 and m05 again on the current RTL. The
+       other 27 rows were killed, or waived as equivalent (m40), in the
+       last complete run, which predates those changes
    * - worst setup slack of the whole block at 333 MHz, slow corner
      - 0 ps or more
      - ``make synth`` (outside CI)
@@ -2922,6 +2923,18 @@ each, by giving the script each unit's files in this order:
 
 Each draw seeds ``shuf`` with the number of rows already in the table, so you
 get the same rows only by repeating the draws in this order.
+
+The table holds 43 rows. Each of m42 to m53 was built and run against its
+unit test, two builds at a time, in 531 s, and 11 were killed. m53 survived
+because the dispatch unit test presented no restore point, and it is killed
+since that test gives every micro-op one and expects it kept only on a branch
+or ``JALR`` without a checkpoint. A full ``make mutants`` (53 builds, two at a
+time with ``-j 2``, C++ at ``-O0``) could not finish on this 8-core machine
+while synthesis, layout and top-level tests of other work held the load
+between 15 and 25. It was stopped after 51 minutes and 14 builds, with the
+ten unmutated tests passing and m01, m02, m04 and m05 killed. The other 27
+older rows were last run in full before the RTL changes since ``f7c64a2``,
+so they still need a complete run.
 
 ``make mutants`` runs the rows of every unit listed in
 ``dv/mutants/units_passing.txt``. It first checks that each named test passes
