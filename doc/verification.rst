@@ -92,7 +92,8 @@ at the top level.
      - reference masks, the write filter, a checkpoint copied in the cycle of
        the write
    * - ``spk_dispatch``
-     - steering by queue rank, prefix advance, LSQ indices and credits
+     - steering by queue rank, prefix advance, LSQ indices and credits, the
+       restore point kept only for a branch or ``JALR`` without a checkpoint
    * - ``spk_recover``
      - request priority, precise mode entry and exit, interrupt acceptance,
        branches without a checkpoint: against the own-checkpoint branch of
@@ -2834,6 +2835,38 @@ must catch it, the unit's own testbench or a top-level test. After a change,
 from the lines added or changed since that commit only, so the new logic
 gets its own faults.
 
+Rows m42 to m53 cover the logic changed since commit ``f7c64a2``: the
+whole-ROB retire limit, the restart and bound points of rename, the order of
+recovery requests, the decode queue rule, and divide ready and bound points
+in the issue queues and dispatch. One draw of 12 over every unit gave the
+decode queue no row, the issue queues one, and ``spk_perf`` a row that only a
+top-level test can catch. The rows were therefore drawn unit by unit, two
+each, by giving the script each unit's files in this order:
+
+.. code-block:: sh
+
+   python3 scripts/draw_mutants.py --since f7c64a2 --count 2 rtl/spk_rob.sv
+   python3 scripts/draw_mutants.py --since f7c64a2 --count 2 rtl/spk_rat.sv rtl/spk_rat_ckpt.sv
+   python3 scripts/draw_mutants.py --since f7c64a2 --count 2 rtl/spk_recover.sv
+   python3 scripts/draw_mutants.py --since f7c64a2 --count 2 rtl/spk_decode_queue.sv
+   python3 scripts/draw_mutants.py --since f7c64a2 --count 2 rtl/spk_iq.sv
+   python3 scripts/draw_mutants.py --since f7c64a2 --count 2 rtl/spk_dispatch.sv
+
+Each draw seeds ``shuf`` with the number of rows already in the table, so you
+get the same rows only by repeating the draws in this order.
+
+The table holds 43 rows. Each of m42 to m53 was built and run against its
+unit test, two builds at a time, in 531 s, and 11 were killed. m53 survived
+because the dispatch unit test presented no restore point, and it is killed
+since that test gives every micro-op one and expects it kept only on a branch
+or ``JALR`` without a checkpoint. A full ``make mutants`` (53 builds, two at a
+time with ``-j 2``, C++ at ``-O0``) could not finish on this 8-core machine
+while synthesis, layout and top-level tests of other work held the load
+between 15 and 25. It was stopped after 51 minutes and 14 builds, with the
+ten unmutated tests passing and m01, m02, m04 and m05 killed. The other 27
+older rows were last run in full before the RTL changes since ``f7c64a2``,
+so they still need a complete run.
+
 ``make mutants`` runs the rows of every unit listed in
 ``dv/mutants/units_passing.txt``. It first checks that each named test passes
 on the unmodified RTL, then applies each mutant to a copy of ``rtl/`` in
@@ -2847,7 +2880,10 @@ ends with ``N killed, N survived, N not run``.
 A row whose text no longer stands at its line is pointed at the line where
 that text now stands, if it stands at exactly one place with the same
 meaning. Otherwise the row leaves the table, its id is not used again, and it
-is listed below.
+is listed below. ``make mutants`` follows a moved line by itself only while
+its text is unique in the file. A row whose text also stands elsewhere (m06,
+m07 and m44) runs only at its recorded line, so you must re-point it by hand
+when that line moves.
 
 .. list-table:: Departed mutant rows
    :header-rows: 1
@@ -2872,6 +2908,10 @@ is listed below.
      - ``rtl/spk_freelist_file.sv``
      - line gone: the pick of a group's checkpoints moved into
        ``rtl/spk_ckpt_pick.sv``
+   * - m23
+     - ``rtl/spk_decode_queue.sv``
+     - line gone: a bound resolution now keeps the restore-cycle group as a
+       mispredict does, and the line reads ``rcv_resolution_rs``
    * - m30
      - ``rtl/spk_iq.sv``
      - line gone: the captured bit of a new entry is taken from its write
