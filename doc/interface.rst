@@ -609,7 +609,9 @@ the report is handled as a plain replay, and the load-store unit asks again
 when the load comes back. A load that must wait for an older store of its own
 region to drain must ask this way, because the store can only drain after it
 retires, and outside precise mode its region cannot retire before the load
-completes. ``spk_lsu_precise_rt`` shows whether precise mode is on.
+completes. ``spk_lsu_precise_rt`` shows whether precise mode is on. Precise
+mode ends when the first checkpoint taken after it began is committed, or
+with a trap or an interrupt restore. A serializing restore leaves it on.
 
 In precise mode a violation on a load bound to the committed checkpoint
 restores nothing at once. The block marks the load's ROB entry
