@@ -42,6 +42,7 @@ class spk_tb_env;
   // Decode restart from the resolution ports: offered micro-ops by fetch tag, and the restore
   // point of the resolution followed last
   spk_tb_uop fetched[tag_t];
+  spk_tb_uop fetched_full[longint unsigned];
   bit follow_valid;
   longint follow_cycle;
   bit follow_committed;
@@ -490,6 +491,12 @@ class spk_tb_env;
       pend_new_stream = stream.offer.new_stream;
       pend_uops = stream.offer_uops;
       foreach (pend_uops[i]) fetched[ftag_key(pend_uops[i].ftag)] = pend_uops[i];
+      foreach (pend_uops[i]) fetched_full[pend_uops[i].ftag] = pend_uops[i];
+      while (fetched_full.size() > 4 << FTAG_W) begin
+        longint unsigned oldest;
+        void'(fetched_full.first(oldest));
+        fetched_full.delete(oldest);
+      end
       if (!stream.offer_throwaway)
         foreach (pend_uops[i]) if (pend_uops[i].pos == watch_pos) watch_accept = cycle;
       stream.taken();
@@ -1021,19 +1028,13 @@ class spk_tb_env;
     return fetched.exists(key) ? fetched[key] : null;
   endfunction
 
-  // Find the restart point of a bound branch, the nearest micro-op at or before the branch
+  // Find the restart point of a bound branch, the latest micro-op fetched up to the branch
   // whose fetch tag has the given key. Fetch tags wrap, so a key can stand for more than one
   // micro-op between the oldest one in flight and the youngest one offered.
   function spk_tb_uop bound_point_uop(spk_tb_uop branch, tag_t key);
-    longint index;
-    index = longint'(branch.kseq) - longint'(model.base_kseq());
-    if (!branch.squashed && index >= 0 && index < longint'(model.kept.size()) &&
-        model.kept[index] == branch) begin
-      for (longint i = index; i >= 0; i--)
-        if (ftag_key(model.kept[i].ftag) == key) return model.kept[i];
-      foreach (model.retire_log[k])
-        if (ftag_key(model.retire_log[k].ftag) == key) return model.retire_log[k];
-    end
+    longint unsigned full;
+    full = branch.ftag - ((branch.ftag - longint'(key)) & ((longint'(1) << FTAG_W) - 1));
+    if (fetched_full.exists(full)) return fetched_full[full];
     return fetched_uop(key);
   endfunction
 
@@ -1108,11 +1109,12 @@ class spk_tb_env;
       log.fail($sformatf("resolution of %s has bound %0d", branch.name(), res[pick].bound));
     else if (branch.bound && expect_index >= 0 && model.kept[expect_index].pos != restart)
       log.fail($sformatf(
-               "resolution of %s restarts decode %s ftag %0d, the bound checkpoint is before %s",
+               "resolution of %s restarts decode %s ftag %0d (%s, position %0d), the bound checkpoint is before %s (position %0d)",
                branch.name(),
                res[pick].bound_pt.at ? string'("at") : string'("after"),
                res[pick].bound_pt.ftag,
-               model.kept[expect_index].name()
+               point.name(), point.pos,
+               model.kept[expect_index].name(), model.kept[expect_index].pos
                ));
     if (trace)
       log.note($sformatf("decode follows the resolution of %s%s", branch.name(),
