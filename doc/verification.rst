@@ -320,10 +320,12 @@ Top-level tests
      - a store younger than a device read finds a violation on a load bound
        to the committed checkpoint while the read is in progress, in each of
        eight rounds. Odd rounds also raise an interrupt when the read starts.
-       The prologue retires before the first round, because a precise request
-       that meets a region part-way through retire is a plain replay, whose
-       load ordering would hold the load behind the read. See Device reads
-       below
+       The violation marks the load, which must be restored from the ROB head
+       in every round without an interrupt, and every micro-op of a round
+       must commit exactly once. The prologue retires before the first round,
+       because a precise request that meets a region part-way through retire
+       is a plain replay, whose load ordering would hold the load behind the
+       read. See Device reads below
    * - ``nonrep_random``
      - the traffic of ``redirect_storm`` over 20,000 cycles, run on in steps
        of 5,000 cycles (at most four) until 20 stores were held back during a
@@ -389,18 +391,33 @@ counts:
 * Every device read, counted by stream position, is performed exactly once,
   and the load retires without being flushed after its read started.
 * No interrupt is taken while the input is high (checked in every test).
-* Every held store is reported, and every violation reported after a hold
-  flushes its load two cycles later, by a replay or by an older request of
-  the same cycle. A load that a restore squashes in the cycle of the report
-  counts apart, because the block ignores a request for a squashed micro-op.
+* Every held store is reported. A load that a restore squashes in the cycle
+  of the report counts apart, because the block ignores a request for a
+  squashed micro-op.
+* When the model has the load bound to the committed checkpoint in precise
+  mode at the report, the load must never retire. It must leave the ROB by an
+  ``RK_REPLAY`` flush that names it while it is the oldest micro-op, or by an
+  interrupt, a trap, a serializing flush or the replay of an older marked
+  load, each of which flushes from the ROB head.
+* Every other violation reported after a hold flushes its load two cycles
+  later, by a replay or by an older request of the same cycle.
 * Stores are held back at least once per round in ``nonrep_store`` and at
-  least 20 times in ``nonrep_random``.
+  least 20 times in ``nonrep_random``. At least one held violation is
+  replayed, and in ``nonrep_store`` at least four loads are restored from the
+  ROB head, one for each round without an interrupt.
+
+The reference model follows precise mode from the flushes and the retire
+slots. An ``RK_EXCEPTION`` flush starts it. The retire of a region end, an
+``RK_TRAP`` flush and an ``RK_INTERRUPT`` flush end it, because the handler
+runs outside precise mode. Note that the model turns precise mode on when
+the flush output appears, one cycle after ``spk_lsu_precise_rt`` rises.
 
 To show that the checks can fail, the hold was taken out of a scratch copy
-of the model (``hold_store`` returning at once). With seed 1, ``nonrep_store``
-then fails in rounds 1 to 7 (before the prologue was retired first) and ``nonrep_random`` on several device reads,
-each performed twice, because the violation restores the retirement map and
-flushes the read.
+of the model (``hold_store`` returning at once) while the block still
+restored the retirement map for such a violation at once. With seed 1,
+``nonrep_store`` then failed in rounds 1 to 7 (before the prologue was retired
+first) and ``nonrep_random`` on several device reads, each performed twice,
+because the violation flushed the read.
 
 Corner cases
 ------------
@@ -543,10 +560,13 @@ the reference model stay on.
      - ``precise_retired_replay``
      - A device read enters precise mode. The read and a writer retire, then
        a held store is let go and finds a violation on a younger load of the
-       same region. The restore must take the retirement map and flush from
-       the ROB head. The read, the writer, the store, the load and its
-       reader must each commit exactly once, and the read must be performed
-       once.
+       same region, which marks the load. The first restore after the report
+       must wait until the load is the oldest micro-op and must then restore
+       the retirement map with kind ``RK_REPLAY``, naming the load as the
+       oldest flushed micro-op. The load must not retire before it. The
+       read, the writer, the store, the load and its reader must each commit
+       exactly once, the read must be performed once, and every one of the
+       ten rounds must reach the case.
    * - an interrupt accepted in a cycle in which a complete region is ready
        to retire
      - ``irq_region_retire``

@@ -87,6 +87,8 @@ class spk_tb_env;
   longint flush_cycle_log[$];
   rkind_e flush_kind_log[$];
   longint unsigned flush_kseq_log[$];
+  spk_tb_uop flush_first_log[$];
+  bit flush_head_log[$];
   longint interrupt_cycles[$];
   longint irq_trap_cycles[$];
   longint nonrep_blocked_irq;
@@ -666,6 +668,8 @@ class spk_tb_env;
     flush_cycle_log.push_back(cycle);
     flush_kind_log.push_back(fl.kind);
     flush_kseq_log.push_back(model.base_kseq() + longint'(cut));
+    flush_first_log.push_back(cut < size ? model.kept[cut] : null);
+    flush_head_log.push_back(cut == model.rtl_retired);
     if (trace)
       log.note($sformatf(
                "flush %s at rob %0d.%0d, %0d of %0d flushed, %0d retired ahead",
@@ -831,6 +835,12 @@ class spk_tb_env;
     while (model.kept.size() > cut) model.squash_youngest(cycle);
     viol_marked = viol_marked.find(x) with (!x.squashed);
     if (cut == model.rtl_retired) model.partway = 0;
+
+    // Follow precise mode in the model. A trap or an interrupt goes to the handler, which runs
+    // outside precise mode
+    if (fl.kind == RK_EXCEPTION) model.precise_mode = 1'b1;
+    else if (fl.kind inside {RK_TRAP, RK_INTERRUPT}) model.precise_mode = 1'b0;
+
     if (int'(fl.lq_tail) != model.next_lq || int'(fl.sq_tail) != model.next_sq)
       log.fail($sformatf(
                "flush LQ and SQ tails %0d and %0d, expected %0d and %0d",

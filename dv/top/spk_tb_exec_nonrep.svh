@@ -12,6 +12,7 @@
   int device_pos_access[longint unsigned];
   spk_tb_uop nonrep_replayed[$];
   longint nonrep_replay_cycle[$];
+  bit nonrep_marks[$];
   longint nonrep_holds;
   longint nonrep_reported;
   longint nonrep_dropped;
@@ -139,6 +140,7 @@
     end else begin
       nonrep_replayed.push_back(target);
       nonrep_replay_cycle.push_back(cycle);
+      nonrep_marks.push_back(model.precise_mode && bound_to_committed(target));
     end
     complete_store(s, target, precise, cycle, rep, vio);
     return 1'b1;

@@ -26,6 +26,10 @@ class spk_tb_model;
   bit partway;
   bit trace;
 
+  // Precise mode as the flushes and retires imply it. An exception restore starts it, and the
+  // retire of the first region end after that restore ends it
+  bit precise_mode;
+
   // Figures
   longint src_total;
   longint src_ready;
@@ -105,6 +109,7 @@ class spk_tb_model;
         log.note($sformatf("retire %s, region end %0d, precise %0d", u.name(), u.region_end, precise
                  ));
       partway = !u.region_end && !precise;
+      if (u.region_end) precise_mode = 1'b0;
     end
   endfunction
 

@@ -845,7 +845,9 @@
 
   // A device read enters precise mode. The read and a writer retire one by one, then a store
   // finds a violation on a younger load of the same region, bound to the committed checkpoint.
-  // The restore takes the retirement map and must restart at the ROB head
+  // The violation marks the load, and once the load is the oldest micro-op the retirement map
+  // is restored from it. The restore must rewrite the committed checkpoint, because the writer
+  // retired after that checkpoint
   task test_precise_retired_replay();
     int rounds;
     int reached;
@@ -861,6 +863,7 @@
       bit pending;
       spk_tb_uop load;
       int retired_ahead;
+      longint report;
       addr = 64'h8000 + 64'(r) * 64;
 
       // Commit a checkpoint, then the device read, a writer, the store and the load
@@ -888,47 +891,52 @@
       pending = 0;
       load = null;
       retired_ahead = 0;
+      report = -1;
       for (int waited = 0; waited < 3000 && !aborted && !mark_retired(12700 + r); waited++) begin
-        int cut_before;
-        cut_before = model.rtl_retired;
         tick();
 
-        // The retirement map restores at the ROB head, never at the committed checkpoint
+        // Check the first restore after the report. It must wait for the load to reach the ROB
+        // head and then restore the retirement map from the load
         if (pending && vif.probe_restore_rs.valid) begin
           pending = 0;
           if (vif.probe_restore_rs.kind != RK_REPLAY)
             log.fail($sformatf("round %0d: violation on %s in precise mode restored as %s", r,
                                load.name(), vif.probe_restore_rs.kind.name()));
-          else begin
-            if (!vif.probe_restore_rs.retire_map)
-              log.fail($sformatf(
-                       "round %0d: replay of %s in precise mode restored slot %0d, not the retirement map",
-                       r,
-                       load.name(),
-                       vif.probe_restore_rs.slot
-                       ));
-            if (model.cut_of(vif.probe_restore_rs.flush_rob) != model.rtl_retired)
-              log.fail($sformatf(
-                       "round %0d: replay in precise mode flushes from rob %0d.%0d, the ROB head is %0d micro-ops on",
-                       r,
-                       vif.probe_restore_rs.flush_rob.wrap,
-                       vif.probe_restore_rs.flush_rob.idx,
-                       model.rtl_retired
-                       ));
-            if (retired_ahead > 0) reached++;
-            log.note($sformatf(
-                     "round %0d: replay of %s in precise mode with %0d micro-ops retired since the committed checkpoint",
+          else if (!vif.probe_restore_rs.retire_map)
+            log.fail($sformatf(
+                     "round %0d: replay of %s in precise mode restored slot %0d, not the retirement map",
                      r,
                      load.name(),
-                     retired_ahead
+                     vif.probe_restore_rs.slot
+                     ));
+          else if (vif.probe_restore_rs.flush_rob != load.rob || load.squashed ||
+                   model.index_of(load) != model.rtl_retired)
+            log.fail($sformatf(
+                     "round %0d: replay in precise mode flushes from rob %0d.%0d, expected %s at the ROB head (%0d micro-ops ahead of it unretired)",
+                     r,
+                     vif.probe_restore_rs.flush_rob.wrap,
+                     vif.probe_restore_rs.flush_rob.idx,
+                     load.name(),
+                     model.index_of(load) - model.rtl_retired
+                     ));
+          else begin
+            if (retired_ahead > 0) reached++;
+            log.note($sformatf(
+                     "round %0d: violation on %s at %0d, %0d micro-ops retired since the committed checkpoint, retirement map restored at the ROB head at %0d",
+                     r,
+                     load.name(),
+                     report,
+                     retired_ahead,
+                     cycle
                      ));
           end
         end
-        else if (pending) pending = 0;
+        if (pending && has_retired(load))
+          log.fail($sformatf("round %0d: %s retired after the violation marked it", r, load.name()));
 
         // Note the violation, and the micro-ops of the region retired ahead of it
         if (exec.violation_now != null && exec.violation_now.mark == 12500 + r &&
-            !exec.violation_precise && vif.probe_precise_rt) begin
+            !exec.violation_precise && model.precise_mode) begin
           spk_tb_uop writer;
           load = exec.violation_now;
           writer = live_mark(12300 + r);
@@ -936,6 +944,7 @@
             log.fail($sformatf("round %0d: %s is not bound to the committed checkpoint", r,
                                load.name()));
           retired_ahead = has_retired(writer) && !writer.region_end ? 1 : 0;
+          report = cycle;
           pending = 1;
         end
 
@@ -945,7 +954,7 @@
           spk_tb_uop w;
           l = live_mark(12500 + r);
           w = live_mark(12300 + r);
-          if (l != null && l.ran && has_retired(w) && vif.probe_precise_rt) begin
+          if (l != null && l.ran && has_retired(w) && model.precise_mode) begin
             exec.hold_mark.delete(12400 + r);
             released = 1;
           end
@@ -955,6 +964,9 @@
         log.fail($sformatf("round %0d: the writer never retired in precise mode behind a run load", r));
         exec.hold_mark.delete(12400 + r);
       end
+      if (report < 0) log.fail($sformatf("round %0d: no violation on the load in precise mode", r));
+      else if (pending)
+        log.fail($sformatf("round %0d: the violation at %0d was never restored", r, report));
       if (!mark_retired(12700 + r)) log.fail($sformatf("round %0d did not retire", r));
       need_once(12200 + r, $sformatf("round %0d device read", r));
       need_once(12300 + r, $sformatf("round %0d writer", r));
@@ -969,9 +981,15 @@
                  ));
     end
     drain(3000);
-    $display("RESULT precise_retired_replay: %0d of %0d replays came after a retire in precise mode",
-             reached, rounds);
-    need(longint'(reached), "precise-mode replay to the committed checkpoint after a retire");
+    $display(
+        "RESULT precise_retired_replay: %0d of %0d marked loads restored the retirement map at the ROB head after a retire in precise mode",
+        reached, rounds);
+    if (reached != rounds)
+      log.fail($sformatf(
+               "%0d of %0d rounds restored a marked load at the ROB head after a retire in precise mode",
+               reached,
+               rounds
+               ));
   endtask
 
   //--------------------------------------------------------------------------

@@ -42,16 +42,28 @@
     return null;
   endfunction
 
+  // Find the flush presented in a cycle
+  function int flush_in(longint at);
+    foreach (flush_cycle_log[j]) if (flush_cycle_log[j] == at) return j;
+    return -1;
+  endfunction
+
   // Check every device read and every store held back during one. Each read is performed
-  // exactly once and retires, and each held violation is reported once the input is low and
-  // flushes its load two cycles later
-  function void check_device_reads(int min_holds);
+  // exactly once and retires. Each held violation is reported once the input is low. It flushes
+  // its load two cycles later, or, where the model puts the load on the committed checkpoint in
+  // precise mode, from the ROB head once the load is the oldest micro-op. Returns the number of
+  // loads restored at the head
+  function int check_device_reads(int min_holds);
     int retired;
     int replays;
+    int head_replays;
+    int head_others;
     int by_kind[8];
     int squashed_before;
     retired = 0;
     replays = 0;
+    head_replays = 0;
+    head_others = 0;
     squashed_before = 0;
     foreach (by_kind[i]) by_kind[i] = 0;
     foreach (exec.device_pos_access[pos])
@@ -82,14 +94,46 @@
       int hit;
       load = exec.nonrep_replayed[i];
       at = exec.nonrep_replay_cycle[i];
-      hit = -1;
-      foreach (flush_cycle_log[j]) if (flush_cycle_log[j] == at + 2) hit = j;
+
       // A restore in the cycle of the report can squash the load first, and the report is then
       // ignored
       if (load.squashed && load.squash_cycle == at + 1) begin
         squashed_before++;
         continue;
       end
+
+      // Expect a marked load to leave by a restore at the ROB head. Only the replay of the load
+      // itself or a request that flushes everything from the head can remove it
+      if (exec.nonrep_marks[i]) begin
+        hit = load.squashed ? flush_in(load.squash_cycle) : -1;
+        if (load.retired || load.rtl_retired)
+          log.fail($sformatf("%s retired after a held-back violation at %0d marked it", load.name(),
+                             at));
+        else if (hit < 0)
+          log.fail($sformatf("%s, marked by a held-back violation at %0d, was never restored",
+                             load.name(), at));
+        else if (flush_kind_log[hit] == RK_REPLAY && flush_first_log[hit] == load &&
+                 flush_head_log[hit])
+          head_replays++;
+        else if (flush_head_log[hit] &&
+                 flush_kind_log[hit] inside {RK_REPLAY, RK_INTERRUPT, RK_TRAP, RK_SERIAL})
+          head_others++;
+        else
+          log.fail($sformatf(
+                   {"%s, marked by a held-back violation at %0d, flushed at %0d by %s %s, expected ",
+                    "an RK_REPLAY flush naming it at the ROB head"},
+                   load.name(),
+                   at,
+                   load.squash_cycle,
+                   flush_kind_log[hit].name(),
+                   flush_head_log[hit] ? "from the head" : "behind the head"
+                   ));
+        continue;
+      end
+
+      // Expect a load bound to a live checkpoint, or any load outside precise mode, to be
+      // flushed two cycles after the report
+      hit = flush_in(at + 2);
       if (hit < 0 || !load.squashed || load.squash_cycle != at + 2)
         log.fail($sformatf(
                  "held-back violation on %s reported at %0d did not flush the load two cycles later",
@@ -108,6 +152,9 @@
         "RESULT stores held back %0d, violations reported after the hold and replayed %0d (load flushed before the report %0d, in its restore cycle %0d), flushes replay %0d, interrupt %0d, trap %0d, exception %0d",
         exec.nonrep_holds, replays, exec.nonrep_dropped, squashed_before, by_kind[RK_REPLAY],
         by_kind[RK_INTERRUPT], by_kind[RK_TRAP], by_kind[RK_EXCEPTION]);
+    $display(
+        "RESULT marked loads restored at the ROB head %0d, flushed at the head by an older request %0d",
+        head_replays, head_others);
     if (exec.device_started.size() == 0) log.fail("coverage: no device read started");
     if (exec.nonrep_holds < min_holds)
       log.fail($sformatf(
@@ -115,7 +162,9 @@
                exec.nonrep_holds,
                min_holds
                ));
-    if (replays == 0) log.fail("coverage: no held-back violation was reported and replayed");
+    if (replays + head_replays == 0)
+      log.fail("coverage: no held-back violation was reported and replayed");
+    return head_replays;
   endfunction
 
   // A store younger than a device read finds a violation on a load bound to the committed
@@ -124,6 +173,8 @@
   task test_nonrep_store();
     int rounds;
     int reached;
+    int head_replays;
+    int round_marks[7] = '{2400, 2500, 2000, 2100, 2200, 2600, 2300};
     rounds  = 8;
     reached = 0;
     log.note({"nonrep_store: a store finds a violation during a device read, on a load bound to ",
@@ -154,14 +205,14 @@
       rises = exec.nonrep_rise.size();
       k.irq_on_access = r % 2 != 0;
       exec.hold_mark[2100+r] = 1;
-      stream.script.push_back(item(UC_BRANCH, xr(2), xr(2), none(), 0));
-      stream.script.push_back(item(UC_ALU, xr(2), none(), xr(12), 0));
+      stream.script.push_back(item(UC_BRANCH, xr(2), xr(2), none(), 2400 + r));
+      stream.script.push_back(item(UC_ALU, xr(2), none(), xr(12), 2500 + r));
       it = item(UC_LOAD, xr(11), none(), xr(15), 2000 + r);
       it.device = 1;
       stream.script.push_back(it);
       stream.script.push_back(mem(UC_STORE, xr(10), xr(7), none(), addr, 2100 + r));
       stream.script.push_back(mem(UC_LOAD, xr(11), none(), xr(8), addr, 2200 + r));
-      stream.script.push_back(item(UC_ALU, xr(8), xr(15), xr(16), 0));
+      stream.script.push_back(item(UC_ALU, xr(8), xr(15), xr(16), 2600 + r));
       it = item(UC_BRANCH, xr(2), xr(16), none(), 2300 + r);
       it.end_group = 1;
       it.gap_after = 20;
@@ -221,12 +272,14 @@
     wait_retired(2390, 3000);
     drain(3000);
 
-    // Check each round's read and the interrupts around it
+    // Check each round's read, its commits and the interrupts around it
     for (int r = 0; r < rounds; r++) begin
       int count;
       count = exec.device_access.exists(2000 + r) ? exec.device_access[2000+r] : 0;
       if (count != 1)
         log.fail($sformatf("round %0d: device read performed %0d times, expected once", r, count));
+      foreach (round_marks[m])
+      need_once(round_marks[m] + r, $sformatf("round %0d micro-op", r));
     end
     foreach (exec.nonrep_rise[i]) begin
       longint fall;
@@ -250,7 +303,13 @@
                interrupt_cycles.size(),
                rounds / 2
                ));
-    check_device_reads(rounds);
+    head_replays = check_device_reads(rounds);
+    if (head_replays < rounds / 2)
+      log.fail($sformatf(
+               "%0d marked loads restored at the ROB head, expected one in each of the %0d rounds without an interrupt",
+               head_replays,
+               rounds / 2
+               ));
   endtask
 
   // Random traffic with device reads, and stores that report violations on loads bound to the
@@ -273,7 +332,7 @@
     end
     drain(8000);
     print_recovery();
-    check_device_reads(NONREP_MIN_HOLDS);
+    void'(check_device_reads(NONREP_MIN_HOLDS));
   endtask
 
   // Precise-mode entry and exit as the interface guide states them. Even rounds ask for precise
