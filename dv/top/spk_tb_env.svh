@@ -1104,7 +1104,7 @@ class spk_tb_env;
                            branch.name(), res[pick].bound_pt.ftag));
         return;
       end
-      restart = res[pick].bound_pt.at ? point.pos : point.pos + 1;
+      restart = res[pick].bound_pt.at ? point.pos : point.next_pos;
     end else restart = branch.pos + 1;
 
     // Check the choice and the restart point against the reference model
