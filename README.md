@@ -555,27 +555,30 @@ holds 14,605 flops, against the 16,000 of its budget.
 
 Each line is a missed target, a failing check or a feature not built yet.
 
-- Throughput on `rand_stream` is 5.307 micro-ops a cycle through rename and
-  retire at seed 11, against 5.4, and 36.7% of sources are ready at rename,
+- Throughput on `rand_stream` is 5.327 micro-ops a cycle through rename and
+  retire at seed 11, against 5.4, and 36.5% of sources are ready at rename,
   below the band of 38% to 42% (`make test TEST=rand_stream SEED=11`).
-  Branches that bind to an older checkpoint when no slot is free, divides
-  that follow the divide-ready input, and the LSQ of 64 loads and 48 stores
-  raised it from 4.556. Full-ROB stalls still cost 0.576 rename slots a
-  cycle. The ideal machine with every limit and binding branches bounds the
-  stream at 5.578, and the block spends 2.2 cycles a micro-op more than it
-  from completion to retire. Of the next changes measured in the ideal
-  machine, none raises that bound by the 0.03 that a change must bring to be
-  built: one cycle less from result bus to retire slot gives +0.026, an ST
-  written four a cycle +0.019, regions of 16 +0.016, three region ends a
-  cycle +0.011 and retiring eight a cycle +0.010 (doc/verification.rst,
-  Retire-loop candidates). The rate is left at 5.307.
+  Seeds 1, 2 and 3 give 5.316, 5.290 and 5.311. Binding branches, divides
+  that follow the divide-ready input, the LSQ of 64 loads and 48 stores and
+  the retire limit found over the whole ROB raised it from 4.556. The ideal
+  machine with every limit and binding branches bounds the stream at 5.576.
+  The block still spends 2.0 to 2.2 cycles a micro-op more than it from the
+  result bus to the retire slot, and retires six micro-ops in only 87.5% of
+  its retire cycles, against 95.8% in the ideal machine, because retire
+  cycles fall short of six as a backlog drains. Of the next changes measured
+  in the ideal machine, none closes the remaining 0.07 to 0.11: the block's
+  extra time from RN2 to the port is worth about 0.008, an ST written four a
+  cycle 0.019 to 0.022, one cycle less from result bus to retire slot 0.026
+  and three region ends a cycle 0.011 (doc/verification.rst, Measured rate
+  and Retire-loop candidates). The rate is left at 5.327 after these two
+  attempts.
 
   | Limits of the ideal machine | Branch waits for a slot | Branch binds |
   | --- | --- | --- |
-  | none (dataflow bound) | 5.752 | 5.752 |
-  | 33 checkpoint slots | 5.583 | 5.752 |
-  | three checkpoints a group | 5.749 | 5.752 |
-  | all four (slots, group, region retire, issue queues) | 5.426 | 5.578 |
+  | none (dataflow bound) | 5.750 | 5.750 |
+  | 33 checkpoint slots | 5.581 | 5.750 |
+  | three checkpoints a group | 5.746 | 5.750 |
+  | all four (slots, group, region retire, issue queues) | 5.424 | 5.576 |
 
 - The counter case of a group [BEQ, LD] with no free slot and no LQ credit
   (design review, finding 48) has no directed test: the attempt never
