@@ -607,8 +607,7 @@ performance target or timing budget, and minor otherwise.
        serializing case of the ``spk_rob`` unit test.
        ``retire_sys_younger`` passes at seeds 1, 2 and 3, with the case
        reached in all 12 rounds at each seed. The unit test passes at seeds
-       1, 3 and 11 and fails at seed 2 (see finding 53), after its
-       serializing case had run without error
+       1, 2, 3, 11, 12 and 13
    * - 50
      - The limit is found from the flops of the cycle before a restore, so
        after an interrupt accepted with two completed regions at the head,
@@ -632,8 +631,7 @@ performance target or timing budget, and minor otherwise.
        ``retire_full_rob`` pass at seeds 1, 2 and 3. At each seed 4 of the
        12 interrupt restores of ``retire_irq_two`` found both regions done
        and due to retire, and all four rounds of ``retire_full_rob`` filled
-       the ROB. The unit test passes at seeds 1, 3 and 11 and fails at
-       seed 2 (see finding 53), after these cases had run without error
+       the ROB. The unit test passes at seeds 1, 2, 3, 11, 12 and 13
    * - 51
      - Decode follows the resolution of bound branch Bb in cycle t and
        restarts after checkpoint c. The older Ba, also bound to c, resolves
@@ -702,8 +700,6 @@ performance target or timing budget, and minor otherwise.
        mark on an entry flushed the cycle before). ``nonrep_late_viol``
        passes at seeds 1, 2 and 3. At each seed all 8 violations were
        marked and restored at the head, 4 of them reported during a read,
-       and every read was performed once. The unit test passes at seeds 1,
-       3 and 11 and fails at seed 2. There, right after the case of a mark
-       on a flushed entry, its own checkpoint-slot bookkeeping reports 11
-       errors ("testbench slot queue out of order") from cycle 28342 on.
-       The cause is not yet known
+       and every read was performed once. The unit test, which also marks a
+       load in the cycle after the older store's completion report, the
+       latest the interface allows, passes at seeds 1, 2, 3, 11, 12 and 13
