@@ -1038,6 +1038,20 @@ class spk_tb_env;
     return fetched.exists(key) ? fetched[key] : null;
   endfunction
 
+  // Position that decode fetched after a micro-op on the path now in flight. A branch that took
+  // a checkpoint and was corrected since has its correct successor behind it, not the one first
+  // fetched
+  function longint unsigned successor_pos(spk_tb_uop point);
+    longint index;
+    if (point == model.last_popped)
+      return model.kept.size() > 0 ? model.kept[0].pos : point.next_pos;
+    index = longint'(point.kseq) - longint'(model.base_kseq());
+    if (!point.squashed && index >= 0 && index + 1 < longint'(model.kept.size()) &&
+        model.kept[index] == point)
+      return model.kept[index+1].pos;
+    return point.next_pos;
+  endfunction
+
   // Find the restart point of a bound branch, the latest micro-op fetched up to the branch
   // whose fetch tag has the given key. Fetch tags wrap, so a key can stand for more than one
   // micro-op between the oldest one in flight and the youngest one offered.
@@ -1104,7 +1118,7 @@ class spk_tb_env;
                            branch.name(), res[pick].bound_pt.ftag));
         return;
       end
-      restart = res[pick].bound_pt.at ? point.pos : point.next_pos;
+      restart = res[pick].bound_pt.at ? point.pos : successor_pos(point);
     end else restart = branch.pos + 1;
 
     // Check the choice and the restart point against the reference model
