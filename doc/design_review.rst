@@ -655,14 +655,14 @@ performance target or timing budget, and minor otherwise.
        every followed resolution against the reference model.
        ``restart_next_cycle`` and ``restart_own_bound`` pass at seeds 1, 2
        and 3, and ``restart_next_cycle`` reached both cases in 6 rounds each
-       at every seed. ``redirect_storm`` fails at seeds 1, 2 and 3, with 2,
-       3 and 2 errors in its branch-dense windows, and with 2 at seed 7 of
-       the suite. In each, the decode model
-       finds the restart of a bound resolution elsewhere than at the first
-       micro-op that the reference model expects the restore to flush. The
-       carried ``bound_pt.ftag`` names, in its 11 bits, the micro-op just
-       before that one every time, so the fault appears to lie in the
-       lookup of the tag in the testbench decode model. It is still open
+       at every seed. ``redirect_storm`` passes at seeds 1 to 7, 9 to 12,
+       14 and 18, and ``redirect_replay`` at seeds 2 and 3. Its first runs
+       on this rule failed in the testbench decode model, not in the
+       block. The model looked the carried fetch tag up by its 11 bits,
+       which wrap within the stream, and restarted at the position after the
+       named micro-op. It now rebuilds the whole tag from the branch's own
+       and restarts at the micro-op in flight after the named one, which for
+       a corrected taker lies on its corrected path
    * - 52
      - The resolution of bound branch Bb and a violation on an older load
        arrive in one cycle. The replay wins, but the decode queue takes the
