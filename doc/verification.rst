@@ -782,7 +782,11 @@ flush output, and follows this rule:
   resolution. For a branch with its own checkpoint this is the micro-op
   after the branch. For a bound branch it is the micro-op after the one
   named by ``bound_pt.ftag``, or that micro-op itself when ``bound_pt.at``
-  is set, and the branch is fetched once more on its resolved path.
+  is set, and the branch is fetched once more on its resolved path. The
+  fetch tag is looked up by its whole value, rebuilt from the branch's own
+  tag, because the 11 bits wrap within the stream. The micro-op after it
+  is the one in flight behind it, so after a taker that was corrected it
+  lies on the corrected path.
 * An ``RK_MISPREDICT`` or ``RK_BOUND`` flush is no restart. After any other
   flush, decode restarts from ``flush.rob`` as before.
 
