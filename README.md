@@ -495,8 +495,8 @@ Each figure below names the make target that measured it.
 | design lines and branches covered | 90% each, every cover point of the test plan hit | 99.2% of lines (2,610 of 2,630) and 96.8% of branches (11,231 of 11,606) after the 33 reasoned exclusions, 35 of 36 cover points hit (a history hit, a divide withheld by divide-ready and an FP-to-integer micro-op served past a booking among them) and the 36th unreachable by design | `make coverage` |
 | mutants caught | 30, at most 2 waived | 43 rows. The 12 drawn from the logic changed since `f7c64a2` are killed, and m01, m02, m04 and m05 again on the current RTL. The other 27 rows were killed, or waived as equivalent (m40), in the last complete run, which predates those changes | `make mutants` |
 | three or more writes into a full write queue at the top level | the queue of one bank reaches 8 entries with three or more writes | 8 separate bursts filled a write queue to 8, 40 cycles of three or more writes to one bank, every result written in order | `make test TEST=wq_full_burst SEED=1` |
-| `spk_prf_bank` layout | routed, no DRC, no negative slack | every net routed, 0 router DRC, setup +592.3 ps and hold +63.9 ps at the slow corner, setup +1176.9 ps and hold +33.1 ps at the fast corner, 23,865 cells after synthesis and 59,793 instances after placement | `make pnr UNIT=spk_prf_bank`, on the bank without the room count, which now sits in `spk_prf_room` |
-| unit synthesis at 333 MHz | no negative slack in every one of the 18 runs | met: every run has positive setup and hold slack at both corners, the least being +470.3 ps setup (`spk_iq_ld`) and +31.1 ps hold at the slow corner (see the table below) | `make synth` |
+| `spk_prf_bank` layout | routed, no DRC, no negative slack | every net routed, 0 router DRC, setup +592.3 ps and hold +63.9 ps at the slow corner, setup +1176.9 ps and hold +33.1 ps at the fast corner, 23,865 cells after synthesis and 59,793 instances after placement | `make pnr UNIT=spk_prf_bank` at commit dfcc3d3, on the bank without the room count, which now sits in `spk_prf_room`. The RTL of the bank and its RAM has not changed since. A run on this tree was stopped unfinished (see Known issues) |
+| unit synthesis at 333 MHz | no negative slack in every one of the 18 runs | met: every run has positive setup and hold slack at both corners, the least being +484.4 ps setup (`spk_iq_ld`) and +31.1 ps hold at the slow corner (see the table below) | `make synth` |
 | whole-block synthesis at 333 MHz | no negative slack | not measured: the flat run and the hierarchical run (`SYNTH_HIERARCHICAL=1`, every module kept) were started, and neither finished technology mapping (the hierarchical run was stopped after 2 h 55 min, at the sixth of the nine per-port issue queues of an earlier design) | the stock flow on `spk_top` |
 | whole-block stitched timing at 333 MHz | no negative slack, and a figure for each named path | met: setup +25.1 ps at the slow corner and +955.6 ps at the fast corner, hold +31.1 ps and +30.8 ps, 2,493,679 cells and 179,650 flops from the 18 unit netlists and the glue. Named paths `wake_select_loop` +1867.7 ps, `freelist_offer_rename` +413.9 ps, `retire_take` +152.6 ps, `select_room` +272.9 ps, `cancel_kill` +2267.0 ps, `history_compare` +2437.6 ps and `history_mux` +2415.7 ps. The run took 5 min 17 s | `make sta` |
 | whole-block netlist simulation | `b2b_alu` passes, every control output known out of reset from X | Icarus from X: passed, all 11 control outputs of `spk_top` known in every cycle from the 18 unit netlists and the glue, with the cell forms of the earlier netlist simulation scripts, and not repeated with the present ones. Verilator: the whole block from netlists has not been built or run, so `b2b_alu` on it is missed (see Known issues) | `make netsim TEST=none` and `make netsim` |
@@ -518,38 +518,36 @@ machine.
 
 | Run | Cells | Area | Flops | Setup WC | Setup BC | Hold WC | Hold BC | Time | Commit | Worst setup path at WC |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `spk_decode_queue` | 19,968 | 2,616 | 1,682 | +1766.6 | +2099.3 | +70.2 | +37.4 | 0 min 59 s | 0116365 | `dq_count_q[2]$_DFF_PN0_/QN` to `dq_rat_head_rn1[225]` |
-| `spk_rat` | 214,820 | 25,123 | 18,509 | +1046.8 | +1436.7 | +60.6 | +33.1 | 11 min 35 s | 11149f6 | `rob_all_retire_rt[23]` to `rat_fl_take_rn1[5]` |
-| `spk_freelist` | 123,807 | 16,490 | 17,008 | +954.3 | +1392.3 | +78.4 | +36.3 | 16 min 09 s | 11149f6 | `rat_fl_req_rn1[3]` to `fl_rat_preg_rn1[43]` |
-| `spk_live` | 177,580 | 21,902 | 14,982 | +930.0 | +1387.5 | +72.4 | +39.7 | 30 min 19 s | 11149f6 | `byp_all_int_wb[75]` to `live_prf_int_keep_wb[0]` |
-| `spk_ready` | 122,806 | 15,175 | 6,032 | +1054.0 | +1441.6 | +60.6 | +48.0 | 16 min 15 s | 11149f6 | `rat_all_group_rn2[367]` to `rdy_rat_ready_rn1[14]` |
-| `spk_arb` | 23,672 | 3,286 | 2,663 | +1291.4 | +1550.3 | +76.4 | +35.5 | 2 min 41 s | b91a412 | `dsp_arb_stall_rr` to `arb_rat_stall_rn2` |
-| `spk_prf_int` | 237,376 | 27,577 | 19,072 | +520.0 | +1403.8 | +87.3 | +42.1 | 15 min 43 s | 11149f6 | `byp_prf_result_wb[345]` to `g_bank[2].u_room.room_prf_count_wb[0]$_DFF_PN0_/D` |
-| `spk_prf_fp` | 210,505 | 24,200 | 17,024 | +568.3 | +1418.4 | +87.3 | +41.6 | 14 min 48 s | 11149f6 | `live_prf_keep_wb[1]` to `g_bank[0].u_room.room_prf_count_wb[1]$_DFF_PN0_/D` |
-| `spk_dispatch` | 44,972 | 5,655 | 3,571 | +967.9 | +1394.2 | +31.1 | +36.6 | 2 min 45 s | 0116365 | `iq_dsp_count_ds[1]` to `dsp_iq_write_ds[5009]` |
-| `spk_iq_ia` | 230,641 | 27,438 | 12,593 | +577.6 | +1205.7 | +31.1 | +34.1 | 17 min 31 s | 4c0a9a3 | `rob_all_scan_rt[8]` to `iq_wake_is[21]` |
-| `spk_iq_ib` | 236,786 | 28,158 | 12,607 | +575.1 | +1205.1 | +31.1 | +34.1 | 17 min 18 s | 4c0a9a3 | `rob_all_scan_rt[5]` to `iq_wake_is[22]` |
-| `spk_iq_ld` | 223,663 | 26,782 | 12,600 | +470.3 | +1159.9 | +31.1 | +30.8 | 18 min 34 s | 4c0a9a3 | `rob_all_scan_rt[5]` to `iq_prf_select_is[15]` |
-| `spk_iq_fp` | 235,559 | 28,158 | 12,667 | +592.5 | +1217.6 | +31.1 | +36.3 | 25 min 04 s | 4c0a9a3 | `rob_all_scan_rt[3]` to `iq_wake_is[21]` |
-| `spk_iq_st` | 80,734 | 10,397 | 6,005 | +1055.4 | +1442.3 | +31.1 | +36.9 | 15 min 15 s | 6bd15f4 | `byp_all_cancel_is[1]` to `iq_prf_select_is[12]` |
-| `spk_bypass` | 78,956 | 10,500 | 6,431 | +696.1 | +955.6 | +31.1 | +38.5 | 4 min 02 s | b91a412 | `exe_byp_int_result[336]` to `byp_exe_uop_ex[1122]$_DFFE_PP_/D` |
-| `spk_rob` | 214,810 | 23,889 | 14,605 | +838.8 | +1337.3 | +31.1 | +38.0 | 21 min 00 s | 0116365 | `rcv_all_precise_rt` to `rob_all_commit_rt[9]` |
-| `spk_recover` | 3,733 | 426 | 141 | +1169.3 | +1492.7 | +31.1 | +38.5 | 0 min 23 s | 0116365 | `rob_rcv_exc_rt[23]` to `rcv_all_restore_rs[12]` |
-| `spk_perf` | 13,190 | 1,726 | 1,458 | +1708.8 | +2076.8 | +31.1 | +38.5 | 0 min 55 s | 0116365 | `rat_perf_stall_rn2[2]` to `perf_count_q[638]$_DFFE_PN0P_/D` |
+| `spk_decode_queue` | 16,289 | 2,424 | 1,682 | +1770.8 | +2102.0 | +71.2 | +47.2 | 2 min 22 s | 6935ab2 | `dq_count_q[4]$_DFF_PN0_/QN` to `dq_rat_head_rn1[482]` |
+| `spk_rat` | 220,798 | 25,927 | 19,222 | +1054.4 | +1442.0 | +42.0 | +32.2 | 62 min 58 s | 6935ab2 | `rob_rat_free_rn1[2]` to `rat_fl_bound_rn1[32]` |
+| `spk_freelist` | 123,807 | 16,490 | 17,008 | +954.3 | +1392.3 | +78.4 | +36.3 | 27 min 34 s | 6935ab2 | `rat_fl_req_rn1[3]` to `fl_rat_preg_rn1[43]` |
+| `spk_live` | 177,580 | 21,902 | 14,982 | +930.0 | +1387.5 | +72.4 | +39.7 | 54 min 40 s | 6935ab2 | `byp_all_int_wb[75]` to `live_prf_int_keep_wb[0]` |
+| `spk_ready` | 122,806 | 15,175 | 6,032 | +1054.0 | +1441.6 | +60.6 | +48.0 | 39 min 56 s | 6935ab2 | `rat_all_group_rn2[433]` to `rdy_rat_ready_rn1[14]` |
+| `spk_arb` | 23,929 | 3,366 | 2,927 | +1316.8 | +1565.9 | +73.2 | +35.5 | 5 min 18 s | 6935ab2 | `rcv_all_restore_rs[19]` to `arb_all_adv_ar[5]` |
+| `spk_prf_int` | 237,376 | 27,577 | 19,072 | +520.0 | +1403.8 | +87.3 | +42.1 | 35 min 38 s | 6935ab2 | `byp_prf_result_wb[345]` to `g_bank[2].u_room.room_prf_count_wb[0]$_DFF_PN0_/D` |
+| `spk_prf_fp` | 210,505 | 24,200 | 17,024 | +568.3 | +1418.4 | +87.3 | +41.6 | 35 min 25 s | 6935ab2 | `live_prf_keep_wb[1]` to `g_bank[0].u_room.room_prf_count_wb[1]$_DFF_PN0_/D` |
+| `spk_dispatch` | 46,390 | 5,809 | 3,703 | +911.0 | +1366.0 | +31.1 | +36.8 | 26 min 40 s | 6935ab2 | `iq_dsp_count_ds[6]` to `dsp_iq_write_ds[6051]` |
+| `spk_iq_ia` | 237,630 | 28,358 | 13,341 | +542.0 | +1185.2 | +31.1 | +34.1 | 69 min 11 s | 6935ab2 | `rob_all_head_rt[0]` to `iq_wake_is[18]` |
+| `spk_iq_ib` | 236,764 | 28,211 | 12,607 | +578.1 | +1207.8 | +31.1 | +34.1 | 91 min 00 s | 6935ab2 | `rob_all_scan_rt[1]` to `iq_wake_is[18]` |
+| `spk_iq_ld` | 223,565 | 26,724 | 12,600 | +484.4 | +1163.4 | +31.1 | +30.8 | 68 min 08 s | 6935ab2 | `rob_all_scan_rt[4]` to `iq_prf_select_is[15]` |
+| `spk_iq_fp` | 237,869 | 28,231 | 12,667 | +590.5 | +1213.1 | +31.1 | +36.9 | 90 min 59 s | 6935ab2 | `rob_all_scan_rt[4]` to `iq_wake_is[30]` |
+| `spk_iq_st` | 80,826 | 10,441 | 6,005 | +1043.0 | +1434.6 | +31.1 | +36.1 | 22 min 59 s | 6935ab2 | `byp_all_cancel_is[1]` to `iq_prf_select_is[13]` |
+| `spk_bypass` | 79,801 | 10,524 | 6,629 | +693.6 | +955.3 | +31.1 | +38.5 | 29 min 42 s | 6935ab2 | `exe_byp_fp_result[344]` to `byp_exe_uop_ex[2139]$_DFFE_PP_/D` |
+| `spk_rob` | 212,447 | 23,859 | 14,830 | +700.1 | +1335.9 | +31.1 | +32.4 | 82 min 19 s | 6935ab2 | `head_place[7]$_DFFE_PN0N_/QN` to `rob_all_commit_rt[10]` |
+| `spk_recover` | 2,569 | 316 | 163 | +1133.5 | +1475.6 | +31.1 | +38.5 | 0 min 35 s | 6935ab2 | `rob_rcv_exc_rt[22]` to `rcv_all_restore_rs[14]` |
+| `spk_perf` | 13,190 | 1,726 | 1,458 | +1708.8 | +2076.8 | +31.1 | +38.5 | 1 min 53 s | 6935ab2 | `rat_perf_stall_rn2[2]` to `perf_count_q[638]$_DFFE_PN0P_/D` |
 
-Every run has positive setup and hold slack at both corners. The runs of
-0116365 have the `rtl/` of this tree. The `rtl/` of 11149f6 and b91a412
-differs from it only in files that their units do not read. That of
-4c0a9a3 and 6bd15f4 also differs in `spk_pkg.sv`, which the issue queues
-read, but only by the history depth field of `cfg_t` and the history types
-added after it, which the queues do not use. The runs ran up to five at a
-time on the 8-core machine, beside top-level test builds. In `spk_rob` the
-worst path runs from the precise-mode input to the commit list
-(`rob_all_commit_rt`), in `spk_rat` from the retire slots into the RN1
-take, and in the register files from the keep bits of `spk_live` or a
-result bus into the bank room count. In the 32-entry queues the worst paths
-run from the ROB scan point into the select and the tag broadcast. The ROB
-holds 14,605 flops, against the 16,000 of its budget.
+Every run has positive setup and hold slack at both corners. Every run
+was made from commit 6935ab2, whose `rtl/` is the same as that of this
+tree. The runs ran four to six at a time on the 8-core machine, beside
+top-level test builds, a layout run and netlist library builds, so the
+times are far above those of a quiet machine. In `spk_rob` the worst path
+runs from the head pointer into the commit list (`rob_all_commit_rt`), in
+`spk_rat` from the ROB's free count into the bound slot of RN1, and in the
+register files from a result bus or the keep bits of `spk_live` into the
+bank room count. In the 32-entry queues the worst paths run from the ROB
+head and scan point into the select and the tag broadcast. The ROB holds
+14,830 flops, against the 16,000 of its budget.
 
 ## Known issues
 
@@ -644,6 +642,12 @@ Each line is a missed target, a failing check or a feature not built yet.
   as a Verilator library of its own and have been run on six small unit
   netlists only (section Netlist simulation). The Icarus check from X of
   the whole-block netlist passed with the earlier scripts.
+- The layout figures of `spk_prf_bank` are from an earlier run at commit
+  dfcc3d3. The run of `make pnr UNIT=spk_prf_bank` on this tree, started
+  beside unit synthesis and test builds, spent 65 minutes in the first
+  iteration of detailed routing and had 10,688 violations left after it. It
+  was stopped there so that CI could run on a quiet machine, and has no
+  result.
 - The cosim runs have no exception, trap or interrupt.
   `dv/tests/cases/cosim_ftq.S` fills the fetch-target queue and checks the
   fetch hold of the cosim decode model.
