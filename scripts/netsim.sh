@@ -149,10 +149,10 @@ build_library() {
     echo "$key" >"$dir/built"
 }
 
-# Build the top-level testbench with the libraries behind the RTL interface of each unit
+# Build the library of each named run, also with TEST=none when NETSIM_LIBRARIES=1
 failed=0
 results=()
-if [ "${tests[0]}" != none ]; then
+if [ "${tests[0]}" != none ] || [ "${NETSIM_LIBRARIES:-0}" = 1 ]; then
   for run in "${runs[@]}"; do
     while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do
       wait -n
@@ -160,12 +160,24 @@ if [ "${tests[0]}" != none ]; then
     build_library "$run" &
   done
   wait
+  for run in "${runs[@]}"; do
+    if [ -f "$out/lib/$run/built" ]; then
+      results+=("library of $run built")
+    else
+      echo "netsim: library of $run FAILED, see $out/lib/$run"
+      results+=("library of $run FAILED")
+      failed=1
+    fi
+  done
+fi
+
+# Build the top-level testbench with the libraries behind the RTL interface of each unit
+if [ "${tests[0]}" != none ] && [ $failed -eq 0 ]; then
   top=$out/top
   rm -rf "$top"
   mkdir -p "$top"
   sources=()
   for run in "${runs[@]}"; do
-    [ -f "$out/lib/$run/built" ] || { echo "netsim: FAILED, library of $run not built"; exit 1; }
     sources+=("$out/lib/$run/${run}_gates.sv" "$out/lib/$run/lib${run}_gates.a")
   done
   for module in $(awk -v runs=" ${runs[*]} " 'index(runs, " " $1 " ") { print $2 }' <<<"$table" | uniq); do
