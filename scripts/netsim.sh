@@ -68,9 +68,14 @@ timed() {
   timeout --kill-after=30 "$limit" /usr/bin/time -v -o "$log.time" "$@" >"$log" 2>&1
   status=$?
   peak=$(awk '/Maximum resident/ { printf "%.0f", $NF / 1024 }' "$log.time" 2>/dev/null)
-  if [ $status -eq 124 ] || [ $status -eq 137 ]; then
+  # A kill before the limit is the kernel's, most often for want of memory
+  if [ $status -eq 124 ] || { [ $status -eq 137 ] && [ $((SECONDS - begin)) -ge "$limit" ]; }; then
     echo "netsim: $name stopped at the limit of $limit s"
     return 124
+  fi
+  if [ $status -eq 137 ]; then
+    echo "netsim: $name killed after $((SECONDS - begin)) s at a peak memory of ${peak:-unknown} MB"
+    return 137
   fi
   echo "netsim: $name took $((SECONDS - begin)) s, peak memory ${peak:-unknown} MB, status $status"
   return $status
