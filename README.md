@@ -376,98 +376,100 @@ an X input whose value cannot change the result, so does the check.
 | `SYNTH_WORK` | `build/syn` | folder of `make synth` that holds `netlists/<run>.v` and `<run>.commit` |
 | `NETSIM_LIMIT` | 2700 | seconds that each build and each run may take before it is stopped |
 | `NETSIM_CXX` | the newest `clang++` on the path, else `c++` | compiler of the netlist libraries |
+| `NETSIM_MEMORY` | 12 | virtual memory cap of each Icarus step, in GB |
+| `NETSIM_LIBRARIES` | 0 | 1 builds the libraries of the named runs with `TEST=none` as well, and keeps them for a later run |
 | `BUILD_JOBS` | 2 | libraries built at once, and compile jobs of the top-level build |
 
 A missing netlist, a netlist whose RTL differs from your tree, a failed
 conversion or build, a failed test, a netlist that does not report itself
-in use, an unknown output after reset or a step stopped at the limit fails
-the target.
+in use, an unknown output after reset, a step stopped at the limit or a
+step killed by the kernel fails the target. A library build of a large
+unit peaks at about 200 bytes of memory for each byte of its netlist
+(6.5 GB for a 32-entry queue), so on a shared machine you should build
+such libraries one at a time.
 
 #### Results
 
-These runs used netlists of `make synth` from commit 21cfb08, whose RTL of
-each unit is the same as that of this tree. The machine was shared with
-other builds at a load average of 12 to 32 on 8 cores, so the times are
-wall times. Memory is the peak resident size reported by `/usr/bin/time`.
+These runs used the unit netlists that `make synth` produced from commit
+6935ab2, whose `rtl/` is the same as that of this tree. Each netlist was
+checked as it landed, while the other units were still being synthesized,
+with the command below. Where memory was short, the library was left for
+later and `TEST=none` alone ran the Icarus check.
 
-`make netsim UNIT="spk_bypass spk_dispatch" TEST="b2b_alu mispredict_latency"`
-passed. The `spk_bypass` library had been built before with gcc.
+```
+make netsim UNIT=<run> TEST=none NETSIM_LIBRARIES=1 BUILD_JOBS=2 SYNTH_WORK=<folder>
+```
 
-| Run | Cell instances | Yosys gates | Library build | Icarus compile | Icarus run | Outputs known from X |
+Every step ran under `nice -n 10` on a machine of 8 cores and 23 GB. The
+machine was shared with the synthesis of the units, whose ABC steps each
+held up to 5 GB, with the detailed route of the `spk_prf_bank` layout at up to
+6.9 GB, and with top-level and unit test builds. The load average was 6 to
+23, so the times are wall times. Memory is the peak resident size reported
+by `/usr/bin/time`. Where one command named two small runs, their two
+libraries were built at once.
+
+| Run | Cells | Yosys gates | Library build | Icarus compile | Icarus run | Outputs known from X |
 | --- | --- | --- | --- | --- | --- | --- |
-| `spk_bypass` | 79,801 | 27 s, 1,118 MB | 645 s, 4,501 MB with gcc | 9 s, 839 MB | 6 s, 296 MB | 5 of 5 control outputs |
-| `spk_dispatch` | 46,390 | 33 s, 654 MB | 113 s, 1,115 MB | 6 s, 496 MB | 3 s, 174 MB | 9 of 9 |
+| `spk_decode_queue` | 16,289 | 9 s, 277 MB | 46 s, 501 MB | 2 s, 213 MB | 1 s, 76 MB | 2 of 2 |
+| `spk_rat` | 220,798 | not run | not built | 22 s, 2,244 MB | 22 s, 788 MB | 9 of 9 |
+| `spk_freelist` | 123,807 | 129 s, 1,798 MB | not built | 15 s, 1,639 MB | 20 s, 624 MB | 2 of 2 |
+| `spk_live` | 177,580 | not run | not built | 26 s, 2,143 MB | 30 s, 800 MB | 4 of 4 |
+| `spk_ready` | 122,806 | 58 s, 1,713 MB | 323 s, 3,209 MB | 13 s, 1,319 MB | 11 s, 477 MB | 2 of 2 |
+| `spk_arb` | 23,929 | 11 s, 341 MB | 61 s, 606 MB | 3 s, 280 MB | 2 s, 101 MB | 7 of 7 control outputs |
+| `spk_prf_int` | 237,376 | not run | not built | 25 s, 2,249 MB | 27 s, 800 MB | 1 of 1 control outputs |
+| `spk_prf_fp` | 210,505 | 125 s, 2,555 MB | 600 s, 4,558 MB | 27 s, 1,976 MB | 24 s, 701 MB | 1 of 1 control outputs |
+| `spk_dispatch` | 46,390 | 20 s, 641 MB | 104 s, 1,114 MB | 17 s, 496 MB | 5 s, 174 MB | 9 of 9 |
+| `spk_iq_ia` | 237,630 | not run | not built | 29 s, 2,554 MB | 24 s, 934 MB | 5 of 5 control outputs |
+| `spk_iq_ib` | 236,764 | 118 s, 3,352 MB | killed, 6,451 MB | 30 s, 2,524 MB | 27 s, 922 MB | 5 of 5 control outputs |
+| `spk_iq_ld` | 223,565 | 118 s, 3,192 MB | 532 s, 6,037 MB | 35 s, 2,388 MB | 30 s, 871 MB | 5 of 5 control outputs |
+| `spk_iq_fp` | 237,869 | 140 s, 3,348 MB | 541 s, 6,456 MB | 26 s, 2,533 MB | 26 s, 927 MB | 5 of 5 control outputs |
+| `spk_iq_st` | 80,826 | 36 s, 1,090 MB | 192 s, 1,975 MB | 14 s, 858 MB | 9 s, 306 MB | 5 of 5 control outputs |
+| `spk_bypass` | 79,801 | 44 s, 1,094 MB | 198 s, 1,941 MB | 16 s, 839 MB | 12 s, 296 MB | 5 of 5 control outputs |
+| `spk_rob` | 212,447 | 101 s, 2,683 MB | 458 s, 4,639 MB | 31 s, 2,050 MB | 28 s, 716 MB | 18 of 18 control outputs |
+| `spk_recover` | 2,569 | 2 s, 89 MB | 24 s, 175 MB | 1 s, 52 MB | 0 s, 19 MB | 8 of 8 |
+| `spk_perf` | 13,190 | 8 s, 206 MB | 52 s, 353 MB | 3 s, 182 MB | 3 s, 69 MB | 1 of 1 |
 
-| Step | Time | Peak memory | Outcome |
-| --- | --- | --- | --- |
-| top-level build with both libraries | 1,317 s | 1,800 MB | built |
-| `b2b_alu`, seed 11 | 1 s | 23 MB | passed |
-| `mispredict_latency`, seed 11 | 1 s | 24 MB | passed |
+The first library builds of `spk_iq_ib` and `spk_rob` were killed by the
+kernel for want of memory, after 936 s and 1,175 s, while two ABC steps and
+the detailed route were running, and the machine stalled for several
+minutes before each kill. `spk_rob` was built again once memory was free,
+and the row gives that build. A library marked as not built had not been
+started, for want of memory or of time, when these results were taken at
+07:03 UTC, except that of `spk_freelist`, which was stopped while it was
+being built. The last netlists (`spk_freelist`, `spk_live` and `spk_perf`)
+landed at 06:52 UTC.
 
-Of the 645 s of the `spk_bypass` library, Verilator took 92 s and gcc the
-rest. The same C++ took 81 s and 573 MB with clang.
+The whole block has not been run from its netlists. `b2b_alu` and
+`mispredict_latency` with every unit from its netlist need all 18
+libraries, and six of them were not built.
 
-The Icarus compile takes about 10 kB per cell instance with the platform
-models, so the whole block of about 2.5 million cells would need about
-26 GB.
+The Icarus check of the whole block was not run either. Its compile took
+10 to 12 kB per cell instance in every unit check of more than 20,000
+cells, and the Icarus compiles of the 18 unit netlists (2,504,141 cells)
+add up to 26.5 GB. That is more than the machine has and twice the cap of
+`NETSIM_MEMORY`. `make netsim` with `UNIT` empty still starts it, and on
+this machine it can only fail at the cap. To run the whole block in
+Verilator alone, name all 18 runs in `UNIT`.
 
-The check from X was shown to fail on a faulty copy of the `spk_bypass`
-netlist, made outside the sources of the repository. In the copy, the flop
-of bit 7 of `byp_exe_valid_ex` loads a constant 1. With its `RESETN` on
-`rst_n`, the check passed. With its `RESETN` tied to X, the bit stayed
-unknown in all 16 cycles and the check failed, where a flop that loads D
-on an unknown reset would have given 1.
+The Icarus check was shown to fail on faulty copies of a netlist, made
+outside the sources of the repository.
 
-## Results
+- In a copy of the `spk_dispatch` netlist of this run with the `RESETN` of
+  the flop of `dsp_rcv_lq_tail_rs[3]` tied high, the Icarus check found
+  `dsp_rcv_lq_tail_rs` and `dsp_arb_lq_rn2` unknown in all 16 cycles and
+  failed.
+- In the earlier run of these scripts on the netlists of commit 21cfb08, a
+  copy of the `spk_bypass` netlist in which the flop of bit 7 of
+  `byp_exe_valid_ex` loads a constant 1 passed with its `RESETN` on
+  `rst_n`. With its `RESETN` tied to X, the bit stayed unknown in all 16
+  cycles and the check failed, where a flop that loads D on an unknown
+  reset would have given 1.
 
-These runs used six netlists synthesized from commit 65922f9, whose `rtl/`
-is the same as that of this tree. The machine was shared with other jobs
-at a load average of 12 to 16 on 8 cores, so the times are wall times.
-Memory is the peak resident size reported by `/usr/bin/time`.
-
-`make netsim UNIT="spk_recover spk_perf spk_decode_queue spk_arb spk_dispatch spk_bypass" TEST="b2b_alu mispredict_latency" BUILD_JOBS=2`
-passed in 655 s. The cell check found no difference in the 64
-combinational and 2 sequential cell types of the six netlists. The
-libraries were built two at a time, and the front end is the elaboration
-and conversion time in Verilator's own report. The same command run
-again, with the libraries kept from before, passed in 282 s, of which the
-top-level build took 252 s.
-
-| Run | Cells | Library build | Of which front end | Icarus compile | Icarus run | Outputs known from X |
-| --- | --- | --- | --- | --- | --- | --- |
-| `spk_recover` | 2,162 | 23 s, 297 MB | 1 s | 0 s, 18 MB | 0 s, 10 MB | 7 of 7 |
-| `spk_perf` | 13,243 | 38 s, 490 MB | 9 s | 1 s, 69 MB | 0 s, 27 MB | 1 of 1 |
-| `spk_decode_queue` | 19,968 | 119 s, 1,456 MB | 14 s | 1 s, 91 MB | 0 s, 31 MB | 2 of 2 |
-| `spk_arb` | 16,128 | 42 s, 402 MB | 10 s | 0 s, 85 MB | 1 s, 31 MB | 7 of 7 control outputs |
-| `spk_dispatch` | 45,178 | 231 s, 2,114 MB | 34 s | 4 s, 176 MB | 1 s, 55 MB | 9 of 9 |
-| `spk_bypass` | 50,580 | 179 s, 977 MB | 42 s | 5 s, 223 MB | 1 s, 71 MB | 5 of 5 control outputs |
-
-| Step | Time | Peak memory | Outcome |
-| --- | --- | --- | --- |
-| top-level build with the six libraries | 305 s | 1,806 MB | built |
-| `b2b_alu`, seed 11 | 1 s | 28 MB | passed, 368 of 368 dependent pairs one cycle apart |
-| `mispredict_latency`, seed 11 | 1 s | 29 MB | passed, 2 cycles in each of the 5 rounds |
-
-No netlist of a large unit (`spk_rat`, `spk_rob`, `spk_freelist`,
-`spk_live`, `spk_prf_*`, `spk_iq_*`) has been run with these scripts, and
-the whole block has not been simulated from its netlists in either tool.
-
-Each check was shown to fail on a faulty copy of its input, made outside
-the sources of the repository.
-
-- In a copy of the `spk_decode_queue` netlist with the `RESETN` of
-  `dq_count_q[0]` tied high, the Icarus check found
-  `dq_rat_head_rn1` unknown in all 16 cycles and failed.
-- In a copy with the `OR4x1` that drives bit 7 of `dq_rat_head_rn1` (bit
-  0 of the first micro-op's `ftag`) turned into a `NOR4xp25`, `b2b_alu` and
-  `mispredict_latency` both failed at cycle 9 (port 0 issued an unknown
-  `ftag`), while the Icarus check from X of that copy passed.
-- With one row that gives 1 where the model gives x added to the `AO21x1`
-  table of the cell check, it found 780 differences.
-- With the last gate of the `AO21x1` model changed from `or` to `and` in a
-  copy of the model files, the proof against the Liberty function failed.
-- A copy of the `spk_recover` netlist in which an `AO21x1` drove the
-  `RESETN` of a flop was refused.
+No faulty netlist has been run through a top-level test with these
+scripts. A copy of the `spk_dispatch` netlist with the buffer of
+`dsp_arb_stall_rr` turned into an inverter was built as a library, but
+its top-level build was stopped after 22 minutes to give back memory,
+because the machine had run out of it.
 
 ## Results
 
