@@ -68,9 +68,14 @@ timed() {
   timeout --kill-after=30 "$limit" /usr/bin/time -v -o "$log.time" "$@" >"$log" 2>&1
   status=$?
   peak=$(awk '/Maximum resident/ { printf "%.0f", $NF / 1024 }' "$log.time" 2>/dev/null)
-  if [ $status -eq 124 ] || [ $status -eq 137 ]; then
+  # A kill before the limit is the kernel's, most often for want of memory
+  if [ $status -eq 124 ] || { [ $status -eq 137 ] && [ $((SECONDS - begin)) -ge "$limit" ]; }; then
     echo "netsim: $name stopped at the limit of $limit s"
     return 124
+  fi
+  if [ $status -eq 137 ]; then
+    echo "netsim: $name killed after $((SECONDS - begin)) s at a peak memory of ${peak:-unknown} MB"
+    return 137
   fi
   echo "netsim: $name took $((SECONDS - begin)) s, peak memory ${peak:-unknown} MB, status $status"
   return $status
@@ -149,10 +154,10 @@ build_library() {
     echo "$key" >"$dir/built"
 }
 
-# Build the top-level testbench with the libraries behind the RTL interface of each unit
+# Build the library of each named run, also with TEST=none when NETSIM_LIBRARIES=1
 failed=0
 results=()
-if [ "${tests[0]}" != none ]; then
+if [ "${tests[0]}" != none ] || [ "${NETSIM_LIBRARIES:-0}" = 1 ]; then
   for run in "${runs[@]}"; do
     while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do
       wait -n
@@ -160,12 +165,24 @@ if [ "${tests[0]}" != none ]; then
     build_library "$run" &
   done
   wait
+  for run in "${runs[@]}"; do
+    if [ -f "$out/lib/$run/built" ]; then
+      results+=("library of $run built")
+    else
+      echo "netsim: library of $run FAILED, see $out/lib/$run"
+      results+=("library of $run FAILED")
+      failed=1
+    fi
+  done
+fi
+
+# Build the top-level testbench with the libraries behind the RTL interface of each unit
+if [ "${tests[0]}" != none ] && [ $failed -eq 0 ]; then
   top=$out/top
   rm -rf "$top"
   mkdir -p "$top"
   sources=()
   for run in "${runs[@]}"; do
-    [ -f "$out/lib/$run/built" ] || { echo "netsim: FAILED, library of $run not built"; exit 1; }
     sources+=("$out/lib/$run/${run}_gates.sv" "$out/lib/$run/lib${run}_gates.a")
   done
   for module in $(awk -v runs=" ${runs[*]} " 'index(runs, " " $1 " ") { print $2 }' <<<"$table" | uniq); do
