@@ -501,7 +501,7 @@ Each figure below names the make target that measured it.
 | unit synthesis at 333 MHz | no negative slack in every one of the 18 runs | met: every run has positive setup and hold slack at both corners, the least being +484.4 ps setup (`spk_iq_ld`) and +31.1 ps hold at the slow corner (see the table below) | `make synth` |
 | whole-block synthesis at 333 MHz | no negative slack | not measured: the flat run and the hierarchical run (`SYNTH_HIERARCHICAL=1`, every module kept) were started, and neither finished technology mapping (the hierarchical run was stopped after 2 h 55 min, at the sixth of the nine per-port issue queues of an earlier design) | the stock flow on `spk_top` |
 | whole-block stitched timing at 333 MHz | no negative slack, and a figure for each named path | met: setup +25.1 ps at the slow corner and +955.6 ps at the fast corner, hold +31.1 ps and +30.8 ps, 2,493,679 cells and 179,650 flops from the 18 unit netlists and the glue. Named paths `wake_select_loop` +1867.7 ps, `freelist_offer_rename` +413.9 ps, `retire_take` +152.6 ps, `select_room` +272.9 ps, `cancel_kill` +2267.0 ps, `history_compare` +2437.6 ps and `history_mux` +2415.7 ps. The run took 5 min 17 s | `make sta` |
-| whole-block netlist simulation | `b2b_alu` passes, every control output known out of reset from X | Icarus from X: passed, all 11 control outputs of `spk_top` known in every cycle from the 18 unit netlists and the glue, with the cell forms of the earlier netlist simulation scripts, and not repeated with the present ones. Verilator: the whole block from netlists has not been built or run, so `b2b_alu` on it is missed (see Known issues) | `make netsim TEST=none` and `make netsim` |
+| whole-block netlist simulation | `b2b_alu` passes, every control output known out of reset from X | missed. Each of the 18 unit netlists of commit 6935ab2 passed the Icarus check from X with every checked output known. The whole block was not run: its Icarus compile would need about 26.5 GB for 2,504,141 cells, more than the 23 GB of this machine, and 12 of the 18 Verilator libraries were built before the session's time ran out, so `b2b_alu` has not run on the netlists (see Known issues) | `make netsim UNIT=<run> TEST=none` and `make netsim` |
 
 `rand_stream` counts a micro-op as renamed when it enters RN2, and measures
 over 50,000 cycles with the scoreboard on. Every port accepts every cycle,
@@ -639,11 +639,14 @@ Each line is a missed target, a failing check or a feature not built yet.
   the issue queues, because a mispredict of a branch without a checkpoint
   is ordered by its bound slot. `retire_take` now has +152.6 ps. Placement,
   wires and clock skew are not in the figure.
-- The whole block has not been simulated in Verilator from its netlists,
-  so `b2b_alu` has not run on it. The present scripts build each netlist
-  as a Verilator library of its own and have been run on six small unit
-  netlists only (section Netlist simulation). The Icarus check from X of
-  the whole-block netlist passed with the earlier scripts.
+- The whole block has not been simulated from its netlists, so `b2b_alu`
+  has not run on them. Of the 18 Verilator libraries, 12 were built before
+  time ran out, and a 32-entry queue's library needs 6 to 6.5 GB, which
+  fits only on a quiet machine. The whole-block Icarus check from X would
+  need about 26.5 GB and cannot run on this 23 GB machine, so `make
+  netsim` with `UNIT` empty fails at its 12 GB cap on that step. Each of
+  the 18 unit netlists passed the Icarus check alone, and no top-level
+  test has yet been shown to fail on a faulty netlist.
 - The layout figures of `spk_prf_bank` are from an earlier run at commit
   dfcc3d3. The run of `make pnr UNIT=spk_prf_bank` on this tree, started
   beside unit synthesis and test builds, spent 65 minutes in the first
