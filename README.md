@@ -500,7 +500,7 @@ Each figure below names the make target that measured it.
 | `spk_prf_bank` layout | routed, no DRC, no negative slack | every net routed, 0 router DRC, setup +592.3 ps and hold +63.9 ps at the slow corner, setup +1176.9 ps and hold +33.1 ps at the fast corner, 23,865 cells after synthesis and 59,793 instances after placement | `make pnr UNIT=spk_prf_bank` at commit dfcc3d3, on the bank without the room count, which now sits in `spk_prf_room`. The RTL of the bank and its RAM has not changed since. A run on this tree was stopped unfinished (see Known issues) |
 | unit synthesis at 333 MHz | no negative slack in every one of the 18 runs | met: every run has positive setup and hold slack at both corners, the least being +484.4 ps setup (`spk_iq_ld`) and +31.1 ps hold at the slow corner (see the table below) | `make synth` |
 | whole-block synthesis at 333 MHz | no negative slack | not measured: the flat run and the hierarchical run (`SYNTH_HIERARCHICAL=1`, every module kept) were started, and neither finished technology mapping (the hierarchical run was stopped after 2 h 55 min, at the sixth of the nine per-port issue queues of an earlier design) | the stock flow on `spk_top` |
-| whole-block stitched timing at 333 MHz | no negative slack, and a figure for each named path | met: setup +25.1 ps at the slow corner and +955.6 ps at the fast corner, hold +31.1 ps and +30.8 ps, 2,493,679 cells and 179,650 flops from the 18 unit netlists and the glue. Named paths `wake_select_loop` +1867.7 ps, `freelist_offer_rename` +413.9 ps, `retire_take` +152.6 ps, `select_room` +272.9 ps, `cancel_kill` +2267.0 ps, `history_compare` +2437.6 ps and `history_mux` +2415.7 ps. The run took 5 min 17 s | `make sta` |
+| whole-block stitched timing at 333 MHz | no negative slack, and a figure for each named path | not measured on this tree (see Known issues). On the unit netlists of an earlier tree, before the whole-ROB retire limit, the restart points of rename and the present recovery order: setup +25.1 ps at the slow corner and +955.6 ps at the fast corner, hold +31.1 ps and +30.8 ps, 2,493,679 cells and 179,650 flops from the 18 unit netlists and the glue. Named paths `wake_select_loop` +1867.7 ps, `freelist_offer_rename` +413.9 ps, `retire_take` +152.6 ps, `select_room` +272.9 ps, `cancel_kill` +2267.0 ps, `history_compare` +2437.6 ps and `history_mux` +2415.7 ps. The run took 5 min 17 s | `make sta` |
 | whole-block netlist simulation | `b2b_alu` passes, every control output known out of reset from X | missed. Each of the 18 unit netlists of commit 6935ab2 passed the Icarus check from X with every checked output known. The whole block was not run: its Icarus compile would need about 26.5 GB for 2,504,141 cells, more than the 23 GB of this machine, and 12 of the 18 Verilator libraries were built before the session's time ran out, so `b2b_alu` has not run on the netlists (see Known issues) | `make netsim UNIT=<run> TEST=none` and `make netsim` |
 
 `rand_stream` counts a micro-op as renamed when it enters RN2, and measures
@@ -632,13 +632,17 @@ Each line is a missed target, a failing check or a feature not built yet.
   that crosses units in one cycle (the RN1 freelist offer into rename, the
   wakeup broadcast from one queue into the others) is not timed end to end
   by them.
-- The whole block meets 333 MHz in `make sta` by +25.1 ps at the slow
-  corner, before placement and with the flow's synthesis buffering. The
-  worst paths run from the branch lookup of `spk_recover` through the ROB
-  lookup of `spk_rob` and the restore choice into the occupancy count of
-  the issue queues, because a mispredict of a branch without a checkpoint
-  is ordered by its bound slot. `retire_take` now has +152.6 ps. Placement,
-  wires and clock skew are not in the figure.
+- `make sta` has no figure for this tree. All 18 unit netlists of commit
+  6935ab2, whose `rtl/` is that of this tree, were made, but the stitched
+  run on them was stopped after 35 minutes in timing, beside CI, to keep
+  the machine's memory for CI. The named path of the whole-ROB retire limit
+  search (`retire_limit_search` in `syn/paths.tcl`) therefore has no whole-block
+  figure yet. Alone, `spk_rob` has +700.1 ps of setup slack at the slow
+  corner. The last stitched figure, +25.1 ps at the slow corner, came from
+  the netlists of an earlier tree, in which the worst paths ran from the
+  branch lookup of `spk_recover` through the ROB lookup into the occupancy
+  count of the issue queues. Placement, wires and clock skew are in neither
+  figure.
 - The whole block has not been simulated from its netlists, so `b2b_alu`
   has not run on them. Of the 18 Verilator libraries, 12 were built before
   time ran out, and a 32-entry queue's library needs 6 to 6.5 GB, which
