@@ -6,7 +6,7 @@ operands that are already computed from a banked physical register file
 right after rename, and writes each micro-op with its operand values into one
 of five issue queues, four of which serve a pair of execution ports. It holds 224 integer and 192 FP physical
 registers in 8 banks each, 32 branch checkpoints plus a committed checkpoint,
-and a 224-entry ROB, and it runs on one clock at 333 MHz in ASAP7. The
+and a 224-entry ROB, and it is built for one clock at 333 MHz in ASAP7. The
 register organization follows the paper "Decoupled State-Execute
 Architecture" (Sections 3, 3.1 and 3.2).
 
@@ -267,7 +267,7 @@ selects ahead of them (proved equal to the earlier form by
 older checkpoint, the restore decision of `spk_recover` also depends on the
 ROB lookup of each resolving branch, and the worst path now runs from that
 lookup through `spk_rob` and the restore choice into the occupancy count of
-an issue queue, at +25.1 ps.
+an issue queue, at +25.1 ps on the netlists of an earlier tree (see Known issues for this tree).
 
 After a unit changes, run `make synth UNIT=<run>` for it and then
 `make sta`. While some runs have no netlist yet, `STA_PARTIAL=1 make sta`
