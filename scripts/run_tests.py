@@ -236,8 +236,9 @@ def top_plusargs(test, seed, prog=""):
     return args
 
 
-def known_name(label):
-    return label.split(":")[0]
+def known_name(label, known):
+    """Key of known that covers a run label: the test and seed, or the test alone."""
+    return label if label in known else label.split(":")[0]
 
 
 def main():
@@ -364,8 +365,8 @@ def main():
     passed = 0
     failed = 0
     for label, verdict, message in sorted(results):
-        if known_name(label) in known:
-            log(f"known failure: {label} ({verdict.lower()} this run): {known[known_name(label)]}")
+        if known_name(label, known) in known:
+            log(f"known failure: {label} ({verdict.lower()} this run): {known[known_name(label, known)]}")
         elif verdict == "PASS":
             passed += 1
         else:
