@@ -2111,8 +2111,12 @@ pairs of recovery kinds (``c_serial_over_exc``, ``c_irq_over_replay`` and
 entries could be taken again in the cycle that frees them, none of these
 seeds reached ``c_irq_over_trap`` or ``c_irq_over_exc`` any longer. Of seeds
 10 to 25, about one in four reaches each of them, so seeds 10, 11 and 18
-run as well (18 reaches both). These pairs are reached by the seeds chosen
-for them, not by the way the storm schedules its events.
+run as well (18 reaches both). After bound branches restarted from their
+resolution, none of these seeds reached ``c_irq_over_trap``. Of seeds 19 to
+42, seeds 25, 26, 32, 33 and 35 reach it, so seed 25 runs as well. Seed 36
+of that sweep fails (see the known issues of the README) and runs as a
+listed known failure. These pairs are reached by the seeds chosen for them,
+not by the way the storm schedules its events.
 
 Measured figures
 ----------------

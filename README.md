@@ -657,6 +657,12 @@ Each line is a missed target, a failing check or a feature not built yet.
   iteration of detailed routing and had 10,688 violations left after it. It
   was stopped there so that CI could run on a quiet machine, and has no
   result.
+- `redirect_storm` fails at seed 36 (`make test TEST=redirect_storm
+  SEED=36`): at cycle 8384 a replay of a load whose region is bound to a
+  checkpoint flushes from sequence 7845, where the reference model expects
+  the bound checkpoint at 7862. It was found by a sweep of seeds 19 to 42
+  for a rare cover point, and has not been traced to the design or to the
+  testbench model. It runs as a listed known failure.
 - The cosim runs have no exception, trap or interrupt.
   `dv/tests/cases/cosim_ftq.S` fills the fetch-target queue and checks the
   fetch hold of the cosim decode model.
