@@ -106,7 +106,7 @@ def main():
         dat = f"{OUT}/dat/{name}.dat"
         if os.path.exists(dat):
             dats.append(dat)
-        elif name.rsplit("_", 1)[0] in known or ":".join(name.rsplit("_", 1)) in known:
+        elif run_tests.known_name(":".join(name.rsplit("_", 1)), known) in known:
             log(f"coverage: no data from {name}, a known failure")
         else:
             errors.append(f"no coverage data from {name} ({dat})")
