@@ -809,10 +809,12 @@ every round.
 In precise mode a violation on a load bound to the committed checkpoint
 causes no flush two cycles later. The reference model marks the load, and
 the restore must come as an ``RK_REPLAY`` flush from the ROB head once the
-load is the oldest micro-op. A marked load must never retire. The
-load-store model reports every violation at once, also while
-``lsu_spk_nonrep_rt`` is high, and fails when a device read starts a second
-time. Only ``nonrep_store`` and ``nonrep_random`` still hold such a store
+load is the oldest micro-op. That replay wins over every request of a
+younger micro-op in its restore cycle, so a violation on a younger load
+that is due in the same cycle is squashed and not checked for a restore. A
+marked load must never retire. The load-store model reports every violation
+at once, also while ``lsu_spk_nonrep_rt`` is high, and fails when a device
+read starts a second time. Only ``nonrep_store`` and ``nonrep_random`` still hold such a store
 back until the input is low, which the interface allows.
 
 .. list-table::

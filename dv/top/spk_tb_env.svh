@@ -57,6 +57,7 @@ class spk_tb_env;
   spk_tb_uop viol_marked[$];
   longint viol_marked_count;
   longint viol_marked_restored;
+  bit head_replay;
 
   // Requests of the previous cycles and the flushes they must cause
   spk_tb_uop mp_prev[$];
@@ -722,8 +723,14 @@ class spk_tb_env;
                model.rtl_retired - cut
                ));
 
+    // Find the replay of a marked load at the ROB head. It wins over every request of a younger
+    // micro-op in its cycle, so a violation due in the same cycle is squashed, not restored
+    head_replay = 0;
+    if (fl.kind == RK_REPLAY && cut == model.rtl_retired && target != null)
+      foreach (viol_marked[i]) if (viol_marked[i] == target) head_replay = 1;
+
     // Check the outcome of the violation presented two cycles earlier
-    if (viol_live != null && viol_expect_cycle == cycle) check_violation(fl, cut);
+    if (viol_live != null && viol_expect_cycle == cycle && !head_replay) check_violation(fl, cut);
     storm_count_flush(fl, cut);
 
     // Check the restore point of each kind
@@ -748,12 +755,8 @@ class spk_tb_env;
       end
       RK_BOUND: check_bound_flush(fl, cut);
       RK_REPLAY: begin
-        int marked_at;
-        marked_at = -1;
-        foreach (viol_marked[i]) if (viol_marked[i] == target) marked_at = i;
-        if (marked_at >= 0 && cut == model.rtl_retired &&
-            (viol_live == null || viol_expect_cycle != cycle)) begin
-          viol_marked.delete(marked_at);
+        if (head_replay) begin
+          viol_marked = viol_marked.find(x) with (x != target);
           viol_marked_restored++;
         end else if (viol_live == null || viol_expect_cycle != cycle)
           log.fail($sformatf(
@@ -768,7 +771,7 @@ class spk_tb_env;
                    last_viol_precise
                    ));
         else if (cut <= model.rtl_retired) cov_replay_committed++;
-        if (mp_winner != null && mp_expect_cycle == cycle && viol_live != null &&
+        if (!head_replay && mp_winner != null && mp_expect_cycle == cycle && viol_live != null &&
             (model.base_kseq() + longint'(cut) > mp_start ||
              model.base_kseq() + longint'(cut) == mp_start && viol_live.kseq > mp_winner.kseq))
           log.fail($sformatf("replay won over the older or equal mispredict of %s", mp_winner.name()

@@ -363,7 +363,7 @@
     settled = model.rtl_retired;
     for (int i = 0; i < RET_WIDTH; i++) if (vif.probe_retire_rt[i].valid) settled--;
     to_committed = cut <= settled;
-    viol_here = viol_live != null && viol_expect_cycle == cycle;
+    viol_here = viol_live != null && viol_expect_cycle == cycle && !head_replay;
     case (fl.kind)
       RK_MISPREDICT: kind = "mispredict";
       RK_BOUND: kind = "mispredict of a branch without a checkpoint";
