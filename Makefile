@@ -15,11 +15,16 @@ LINT_FLAGS := --lint-only -Wall rtl/lint/verilator.vlt -f rtl/spk.f --top-module
 CHECKERS := $(sort $(wildcard rtl/check/*.sv))
 export VERILATOR VFLAGS
 
-.PHONY: test unit lint elab formal mutants coverage synth sta netsim pnr clean
+.PHONY: test sweep unit lint elab formal mutants coverage synth sta netsim pnr clean
 
 # Run every unit test and every top-level test, or one top-level test
 test:
 	@python3 scripts/run_tests.py --test "$(TEST)" --seed "$(SEED)" --prog "$(PROG)"
+
+# Run the top-level tests of dv/top/sweep.txt over their seed ranges (outside CI)
+sweep:
+	@JOBS=$${JOBS:-4} TEST_TIMEOUT=$${TEST_TIMEOUT:-900} \
+	  python3 scripts/run_tests.py --list dv/top/sweep.txt
 
 # Build one unit testbench from its file list and run it
 unit:

@@ -10,6 +10,7 @@ import shlex
 import signal
 import subprocess
 import sys
+import threading
 import time
 
 # Units that the architecture gives a testbench of their own
@@ -167,14 +168,18 @@ def read_known_failures():
     return known
 
 
-def read_top_tests():
-    """Name, seed and program of each line; the program is optional."""
+def read_top_tests(path="dv/top/tests.txt"):
+    """Name, seed and program of each line; the program is optional. A seed
+    written as a range (1-100) stands for every seed in it."""
     tests = []
-    with open("dv/top/tests.txt") as handle:
+    with open(path) as handle:
         for raw in handle:
             fields = raw.split("#")[0].split()
-            if len(fields) >= 2:
-                tests.append((fields[0], fields[1], fields[2] if len(fields) > 2 else ""))
+            if len(fields) < 2:
+                continue
+            first, _, last = fields[1].partition("-")
+            for seed in range(int(first), int(last or first) + 1):
+                tests.append((fields[0], str(seed), fields[2] if len(fields) > 2 else ""))
     return tests
 
 
@@ -182,13 +187,23 @@ def commits_path(prog, folder="build/cosim"):
     return os.path.join(folder, os.path.splitext(os.path.basename(prog))[0] + ".commits")
 
 
+# Commit logs made by this run, so that every seed of a program reuses one
+program_logs = {}
+program_lock = threading.Lock()
+
+
 def run_program(binary, plusargs, log_path, stream, prog, folder="build/cosim"):
     """Build a program and make its commit log in folder, then run the test on it."""
-    command = [sys.executable, "scripts/cosim_log.py", prog, "--out", folder]
-    result = subprocess.run(command, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
-    if stream or result.returncode != 0:
-        print(result.stdout, end="", flush=True)
+    with program_lock:
+        if prog not in program_logs:
+            command = [sys.executable, "scripts/cosim_log.py", prog, "--out", folder]
+            program_logs[prog] = subprocess.run(command, stdout=subprocess.PIPE,
+                                                stderr=subprocess.STDOUT, text=True)
+            if stream:
+                print(program_logs[prog].stdout, end="", flush=True)
+    result = program_logs[prog]
     if result.returncode != 0:
+        print(result.stdout, end="", flush=True)
         lines = result.stdout.strip().splitlines() or [f"exit code {result.returncode}"]
         return "FAIL", f"no commit log for {prog}: {lines[-1]}"
     return run(binary, plusargs + [f"+COMMITS={commits_path(prog, folder)}"], log_path, stream)
@@ -246,6 +261,8 @@ def main():
     parser.add_argument("--test", default="")
     parser.add_argument("--seed", default="11")
     parser.add_argument("--prog", default="")
+    parser.add_argument("--list", default="",
+                        help="run the top-level tests of this list instead of dv/top/tests.txt")
     parser.add_argument("--coverage", default="",
                         help="build with coverage into this folder and write one .dat a run")
     args = parser.parse_args()
@@ -279,6 +296,9 @@ def main():
     elif args.test == "commit_log":
         units = []
         want_top = False
+    elif args.list:
+        units = []
+        top_tests = read_top_tests(args.list)
     elif args.test:
         units = []
         top_tests = [(args.test, args.seed, args.prog)]
@@ -291,7 +311,7 @@ def main():
         if missing:
             fail("top", " and ".join(missing) + " missing")
             want_top = False
-    if want_top and not args.test:
+    if want_top and not args.test and not args.list:
         top_tests = read_top_tests()
         if not top_tests:
             fail("top", "dv/top/tests.txt lists no test")
@@ -324,9 +344,15 @@ def main():
         ok, message = future.result()
         log(f"{'built' if ok else 'FAIL '} {name}: {message}")
         if name == "top":
-            jobs = [(f"{test}:{seed}", f"{out}/top/sim",
-                     top_plusargs(test, seed, prog) + cov_plusargs(f"{test}:{seed}"),
-                     f"{out}/top/{test}_{seed}.log", prog) for test, seed, prog in top_tests]
+            jobs = []
+            for test, seed, prog in top_tests:
+                # Name the program too where a list runs one seed on several
+                label = f"{test}:{seed}"
+                if args.list and prog:
+                    label += ":" + os.path.splitext(os.path.basename(prog))[0]
+                jobs.append((label, f"{out}/top/sim",
+                             top_plusargs(test, seed, prog) + cov_plusargs(label),
+                             f"{out}/top/{label.replace(':', '_')}.log", prog))
         else:
             jobs = [(name, f"{out}/unit_{name}/sim",
                      unit_plusargs(args.seed) + cov_plusargs(name),
@@ -346,7 +372,7 @@ def main():
     build_pool.shutdown()
 
     # Check the commit log conversion on the hand-written cases
-    if (not args.test or args.test == "commit_log") and not args.coverage:
+    if (not args.test or args.test == "commit_log") and not args.coverage and not args.list:
         cases = log_cases()
         if not cases:
             fail("commit_log", "no case with an expected commit log in dv/tests/cases")
