@@ -30,6 +30,9 @@ Running the tests
    * - ``make coverage``
      - every test again on coverage builds, then the line, branch and cover
        point report described under Coverage
+   * - ``make sweep``
+     - the top-level tests of ``dv/top/sweep.txt`` over their seed ranges,
+       outside CI (see Seed sweep)
    * - ``make lint``, ``make elab``, ``make mutants``
      - the static checks and the mutation run described below
 
@@ -356,6 +359,82 @@ Top-level tests
 
 Reset is asserted alone, in mid-traffic, and followed by a decode group in
 the first cycle after it ends.
+
+Seed sweep
+----------
+
+The seed sweep runs the recovery, load-miss, device-read and cosim tests on
+many more seeds than ``make test``. It is not part of CI. You start it with
+
+.. code-block:: sh
+
+   make sweep
+
+which reads ``dv/top/sweep.txt``, a test list in the layout of
+``dv/top/tests.txt`` in which a seed may be written as a range (``1-100``).
+The top-level testbench is built once, four tests run at a time (``JOBS``),
+and each run has a wall-clock limit of 900 s (``TEST_TIMEOUT``). The commit
+log of each cosim program is made once and used for all of its seeds. Each
+run writes ``build/top/<test>_<seed>.log`` (``cosim_<seed>_<program>.log``
+for cosim), and the sweep ends with the ``N passed, N failed`` line of
+``make test``. A run listed in ``dv/known_failures.txt`` is reported on a
+line of its own, as in ``make test``. To sweep other seeds, you can pass a
+list of your own with ``python3 scripts/run_tests.py --list <file>``.
+
+The sweep was run on the RTL of this tree, with these results:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Seeds
+     - Passed
+     - Failed
+   * - ``redirect_storm``
+     - 1 to 100
+     - 100
+     - none
+   * - ``redirect_replay``
+     - 1 to 30
+     - 30
+     - none
+   * - ``redirect_exc``
+     - 1 to 30
+     - 30
+     - none
+   * - ``load_miss``
+     - 1 to 20
+     - 20
+     - none
+   * - ``nonrep_random``
+     - 1 to 20
+     - 20
+     - none
+   * - ``cosim``, ``sw/bsearch.S``
+     - 1 to 20
+     - 20
+     - none
+   * - ``cosim``, ``dv/tests/cases/cosim_bind.S``
+     - 1 to 20
+     - 20
+     - none
+
+The first sweep of the same RTL failed ``redirect_storm`` at seed 36 and
+``nonrep_random`` at seeds 11, 12 and 20, each with ``replay of <load>:
+flush RK_REPLAY from sequence <n>, expected the bound checkpoint at <m>``
+and a flush older than expected. In every case a load marked in precise
+mode reached the ROB head in the cycle in which a violation on a younger
+load, bound to a live checkpoint, was due, and the block restored from the
+marked load. The interface guide gives that head replay priority over the
+violation (Recovery requests in one cycle), so the testbench was at fault.
+Its flush check was corrected (see Restarts from the resolution), and the
+table gives the sweep after the correction. On the same build, every line
+of ``dv/top/tests.txt`` passed as well. Each seed of ``cosim_bind.S``
+restored 12 to 27 mispredicts from a bound checkpoint, and each seed of
+``sw/bsearch.S`` 0 to 6. Note that ``redirect_storm`` prints the restores
+won by each kind but not the pairs of kinds that met in one cycle, so the
+sweep does not show which seeds reach ``c_irq_over_trap`` or
+``c_irq_over_exc``. Only ``make coverage`` counts those.
 
 Device reads
 ------------
@@ -2116,8 +2195,8 @@ seeds reached ``c_irq_over_trap`` or ``c_irq_over_exc`` any longer. Of seeds
 run as well (18 reaches both). After bound branches restarted from their
 resolution, none of these seeds reached ``c_irq_over_trap``. Of seeds 19 to
 42, seeds 25, 26, 32, 33 and 35 reach it, so seed 25 runs as well. Seed 36
-of that sweep fails (see the known issues of the README) and runs as a
-listed known failure. These pairs are reached by the seeds chosen for them,
+of that sweep failed on a fault of the testbench (see Seed sweep) and runs
+as well. These pairs are reached by the seeds chosen for them,
 not by the way the storm schedules its events.
 
 Measured figures

@@ -184,6 +184,11 @@ OpenROAD-flow-scripts with the ASAP7 platform, with `FLOW_HOME` set to its
 | `make netsim UNIT=<unit>` | the named units from their netlists inside the RTL of `spk_top` (every unit when `UNIT` is empty), on the top-level tests of `TEST` (`b2b_alu` by default), then an Icarus run of each netlist, or of the whole block, out of reset from X |
 | `make pnr UNIT=spk_prf_bank` | the stock flow on one unit from `syn/config.mk` and `syn/constraints.sdc`, reporting unrouted nets, router DRC and slack at both corners |
 
+`make sweep` also runs outside CI and needs only the tools of `make test`.
+It runs the top-level tests of `dv/top/sweep.txt` over their seed ranges,
+240 runs that took about 15 minutes with four at a time, and ends with
+`N passed, N failed` (see Seed sweep in the verification plan).
+
 ### Synthesis
 
 The whole block is past the size that the flow routes or maps in reasonable
@@ -657,12 +662,6 @@ Each line is a missed target, a failing check or a feature not built yet.
   iteration of detailed routing and had 10,688 violations left after it. It
   was stopped there so that CI could run on a quiet machine, and has no
   result.
-- `redirect_storm` fails at seed 36 (`make test TEST=redirect_storm
-  SEED=36`): at cycle 8384 a replay of a load whose region is bound to a
-  checkpoint flushes from sequence 7845, where the reference model expects
-  the bound checkpoint at 7862. It was found by a sweep of seeds 19 to 42
-  for a rare cover point, and has not been traced to the design or to the
-  testbench model. It runs as a listed known failure.
 - The cosim runs have no exception, trap or interrupt.
   `dv/tests/cases/cosim_ftq.S` fills the fetch-target queue and checks the
   fetch hold of the cosim decode model.
