@@ -247,7 +247,7 @@ class spk_tb_model;
                ));
       return null;
     end
-    if (!port_accepts(port_e'(port), u.dec.uclass))
+    if (!spec_port_accepts(port_e'(port), u.dec.uclass))
       log.fail($sformatf("port %0d cannot execute %s", port, u.name()));
     if (iss.ctl.uclass != u.dec.uclass || iss.ctl.func != u.dec.func || iss.ctl.imm != u.dec.imm)
       log.fail($sformatf("port %0d: class, function or immediate of %s changed", port, u.name()));

@@ -41,6 +41,21 @@ package spk_tb_pkg;
     endcase
   endfunction
 
+  // Ports of each class, from the class table of the interface guide
+  function automatic bit spec_port_accepts(port_e port, uclass_e uclass);
+    case (uclass)
+      UC_ALU:                       return port inside {PORT_I0, PORT_I1, PORT_I2, PORT_I3};
+      UC_BRANCH, UC_JAL, UC_JALR:   return port inside {PORT_I0, PORT_I1};
+      UC_SYS:                       return port == PORT_I0;
+      UC_MUL, UC_DIV, UC_F2I:       return port == PORT_I3;
+      UC_LOAD:                      return port inside {PORT_L0, PORT_L1};
+      UC_STORE:                     return port == PORT_S0;
+      UC_FPU:                       return port inside {PORT_F0, PORT_F1};
+      UC_FDIV:                      return port == PORT_F1;
+      default:                      return 1'b0;
+    endcase
+  endfunction
+
   `include "spk_tb_base.svh"
   `include "spk_tb_model.svh"
   `include "spk_tb_ideal.svh"

@@ -335,7 +335,7 @@ class spk_tb_rate;
       end else if (chosen[u.port]) begin
         kind = SPLIT_OLDER;
         for (int q = 0; q < NUM_PORTS; q++)
-        if (q != u.port && port_accepts(port_e'(q), u.dec.uclass) && !chosen[q])
+        if (q != u.port && spec_port_accepts(port_e'(q), u.dec.uclass) && !chosen[q])
           kind = SPLIT_STEER;
       end else begin
         bit fp;
