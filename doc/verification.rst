@@ -954,6 +954,19 @@ back until the input is low, which the interface allows.
        while it is in progress. The load must be restored at the head, the
        read must be performed once and retire, and the store and the load
        must commit once.
+   * - the replay of a marked load at the ROB head and a plain replay of a
+       younger load bound to a live checkpoint
+     - ``restart_head_replay``
+     - In precise mode a held divide keeps the marked load from the head,
+       and a younger load L2 is bound to the checkpoint of a branch between
+       them. Round 0 presents no violation on L2 and measures how many
+       cycles after the last older retire the head replay restores. The
+       other rounds present the violation on L2 in the cycle after the
+       divide is let go, or one or two cycles after the last older retire,
+       so it comes before, in the same restore cycle as and after the head
+       replay. No plain replay of L2 may restore in or after the cycle in
+       which the head replay is due, and every micro-op of the round must
+       commit once.
 
 Each test prints how many resolutions decode followed and left by the rule,
 counts its cases, and fails when a case was never reached.

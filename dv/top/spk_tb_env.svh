@@ -310,7 +310,8 @@ class spk_tb_env;
           "bound_trap", "bound_stale_restart":
       configure_bound(test);
       "retire_sys_younger", "retire_irq_two", "retire_full_rob":         configure_retire(test);
-      "restart_next_cycle", "restart_replay", "restart_own_bound", "nonrep_late_viol":
+      "restart_next_cycle", "restart_replay", "restart_own_bound", "nonrep_late_viol",
+          "restart_head_replay":
       configure_restart(test);
       "precise_entry": begin
         k.allow_replay  = 1;
@@ -2427,6 +2428,7 @@ class spk_tb_env;
         "restart_replay": test_restart_replay();
         "restart_own_bound": test_restart_own_bound();
         "nonrep_late_viol": test_nonrep_late_viol();
+        "restart_head_replay": test_restart_head_replay();
         default: ;
       endcase
 

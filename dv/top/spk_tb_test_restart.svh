@@ -12,6 +12,13 @@
         k.allow_replay = 1;
         k.load_miss_pm = 0;
       end
+      "restart_head_replay": begin
+        k.addr_model = 1;
+        k.allow_replay = 1;
+        k.allow_exc = 1;
+        k.device_cycles = 4;
+        k.load_miss_pm = 0;
+      end
       "nonrep_late_viol": begin
         k.addr_model = 1;
         k.allow_replay = 1;
@@ -531,6 +538,179 @@
     restart_report("nonrep_late_viol", '{
                    "violation before the access starts",
                    "violation during the access"
+                   });
+  endtask
+
+  //--------------------------------------------------------------------------
+  // restart_head_replay
+  //--------------------------------------------------------------------------
+
+  // In precise mode a violation marks load L1, bound to the committed checkpoint, behind a held
+  // divide. Younger load L2 is bound to the checkpoint of branch Bk. A violation on L2 is
+  // presented in the cycle after the divide is let go, or one or two cycles after everything
+  // older than L1 has retired, so over the rounds it comes before, with and after the replay of
+  // L1 at the ROB head. The round without a violation
+  // measures how many cycles after that retire the head replay restores. A plain replay of L2
+  // restored then or later has won over the head replay, which the recovery order forbids.
+  task test_restart_head_replay();
+    int rounds;
+    int lag;
+    rounds = 13;
+    lag = -1;
+    log.note("restart_head_replay: a marked load replayed at the ROB head and a younger violation");
+    stream.script_only = 1;
+    stream.simple_wrong_path = 1;
+
+    // Retire the prologue, so the precise request restores at once
+    begin
+      spk_tb_item it;
+      it = item(UC_BRANCH, xr(2), xr(2), none(), 36999);
+      it.end_group = 1;
+      stream.script.push_back(it);
+      wait_retired(36999, 3000);
+      run_cycles(20);
+    end
+
+    for (int r = 0; r < rounds && !aborted; r++) begin
+      spk_tb_item it;
+      spk_tb_uop first;
+      spk_tb_uop second;
+      longint unsigned addr;
+      longint retired_at;
+      longint present_at;
+      longint head_at;
+      longint plain_at;
+      longint marked_before;
+      string what;
+      int delay;
+      int base;
+      base = 36000 + r * 100;
+      addr = 64'hf000 + 64'(r) * 64;
+      delay = r == 0 ? -1 : (r - 1) % 3;
+      what = $sformatf("restart_head_replay round %0d", r);
+      marked_before = viol_marked_count;
+
+      // Build the round
+      exec.hold_mark[base+15] = 1;
+      exec.hold_mark[base+20] = 1;
+      exec.hold_mark[base+50] = 1;
+      it = item(UC_LOAD, xr(11), none(), xr(15), base + 10);
+      it.device = 1;
+      stream.script.push_back(it);
+      stream.script.push_back(item(UC_DIV, xr(2), xr(3), xr(13), base + 15));
+      stream.script.push_back(mem(UC_STORE, xr(10), xr(7), none(), addr, base + 20));
+      stream.script.push_back(mem(UC_LOAD, xr(11), none(), xr(9), addr, base + 30));
+      stream.script.push_back(item(UC_BRANCH, xr(2), xr(2), none(), base + 40));
+      stream.script.push_back(mem(UC_STORE, xr(10), xr(7), none(), addr + 32, base + 50));
+      stream.script.push_back(mem(UC_LOAD, xr(11), none(), xr(14), addr + 16, base + 60));
+      stream.script.push_back(item(UC_ALU, xr(14), xr(9), xr(16), base + 70));
+      it = item(UC_BRANCH, xr(2), xr(16), none(), base + 90);
+      it.end_group = 1;
+      it.gap_after = 20;
+      stream.script.push_back(it);
+
+      // Release the first store once both loads have run in precise mode, so it marks L1
+      for (int waited = 0; waited < 3000 && !aborted; waited++) begin
+        bound_tick();
+        first  = live_mark(base + 30);
+        second = live_mark(base + 60);
+        if (vif.spk_lsu_precise_rt && first != null && first.ran && second != null && second.ran)
+          break;
+      end
+      if (first == null || !first.ran || second == null || !second.ran) begin
+        log.fail($sformatf("%s: the loads never ran in precise mode", what));
+        exec.hold_mark.delete(base + 15);
+        exec.hold_mark.delete(base + 20);
+        exec.hold_mark.delete(base + 50);
+        drain(3000);
+        continue;
+      end
+      exec.hold_mark.delete(base + 20);
+      for (int waited = 0; waited < 200 && !aborted && viol_marked_count == marked_before; waited++)
+        bound_tick();
+      if (viol_marked_count == marked_before)
+        log.fail($sformatf("%s: the violation on %s did not mark it", what, first.name()));
+      if (!exec.bound_to_committed(first))
+        log.fail($sformatf("%s: %s is not bound to the committed checkpoint", what, first.name()));
+      if (exec.bound_to_committed(second))
+        log.fail($sformatf("%s: %s is bound to the committed checkpoint", what, second.name()));
+
+      // Let the divide go and wait until everything older than L1 has retired
+      exec.hold_mark.delete(base + 15);
+      if (delay == 0) begin
+        exec.viol_mark = base + 60;
+        exec.viol_cycle = cycle + 1;
+      end
+      present_at = -1;
+      head_at = -1;
+      plain_at = -1;
+      retired_at = -1;
+      for (int waited = 0; waited < 3000 && !aborted && !first.squashed; waited++) begin
+        bound_tick();
+        if (exec.violation_now != null && exec.violation_now == second) present_at = cycle;
+        if (vif.probe_restore_rs.valid && vif.probe_restore_rs.kind == RK_REPLAY &&
+            !vif.probe_restore_rs.retire_map && plain_at < 0)
+          plain_at = cycle;
+        if (model.index_of(first) == model.rtl_retired) begin
+          retired_at = cycle;
+          break;
+        end
+      end
+      if (retired_at < 0) log.fail($sformatf("%s: %s never reached the ROB head", what, first.name()));
+
+      // Present the violation on L2 and follow the restores
+      if (delay > 0 && retired_at >= 0) begin
+        exec.viol_mark = base + 60;
+        exec.viol_cycle = retired_at + longint'(delay);
+      end
+      for (int waited = 0; waited < 200 && !aborted && head_at < 0 && retired_at >= 0; waited++) begin
+        bound_tick();
+        if (exec.violation_now != null && exec.violation_now == second) present_at = cycle;
+        if (vif.probe_restore_rs.valid && vif.probe_restore_rs.kind == RK_REPLAY) begin
+          if (vif.probe_restore_rs.retire_map && vif.probe_restore_rs.flush_rob == first.rob)
+            head_at = cycle;
+          else if (!vif.probe_restore_rs.retire_map && plain_at < 0) plain_at = cycle;
+        end
+      end
+      exec.viol_cycle = -1;
+      exec.viol_mark = 0;
+
+      // Judge the round
+      if (head_at < 0) log.fail($sformatf("%s: %s was not replayed at the ROB head", what, first.name()));
+      else if (delay < 0) begin
+        lag = int'(head_at - retired_at);
+        log.note($sformatf("%s: head replay %0d cycles after the last older retire", what, lag));
+      end else if (lag >= 0) begin
+        if (plain_at >= 0 && plain_at >= retired_at + longint'(lag))
+          log.fail($sformatf(
+                   "%s: the replay of %s at %0d won over the replay of %s at the ROB head, due at %0d",
+                   what, second.name(), plain_at, first.name(), retired_at + longint'(lag)));
+        else if (present_at >= 0 && present_at + 1 == head_at)
+          bound_count("head replay wins in the cycle of a plain replay");
+        else if (plain_at >= 0) bound_count("plain replay ahead of the head replay");
+        else bound_count("violation after the head replay");
+      end
+
+      // Check that each micro-op of the round commits once
+      exec.hold_mark.delete(base + 50);
+      bound_settle(base + 90, 3000);
+      need_commits(base + 10, 1, {what, " device read"});
+      need_commits(base + 20, 1, {what, " first store"});
+      need_commits(base + 30, 1, {what, " first load"});
+      need_commits(base + 40, 1, {what, " branch"});
+      need_commits(base + 50, 1, {what, " second store"});
+      need_commits(base + 60, 1, {what, " second load"});
+      need_commits(base + 90, 1, {what, " last branch"});
+      run_cycles(20);
+      marked.delete();
+    end
+    drain(3000);
+    $display("RESULT restart_head_replay: %0d loads marked, %0d replayed at the ROB head, %0d over a plain replay",
+             viol_marked_count, viol_marked_restored, viol_head_over_replay);
+    restart_report("restart_head_replay", '{
+                   "head replay wins in the cycle of a plain replay",
+                   "plain replay ahead of the head replay",
+                   "violation after the head replay"
                    });
   endtask
 
