@@ -205,6 +205,31 @@ class spk_tb_ideal;
   longint retire_run_cycle;
   int retire_run;
 
+  // Issue delay beyond dataflow by micro-op class, split by cause in the columns of the
+  // block's account: held before DS, waiting in DS, a capable port of another queue idle, bank
+  // room, every capable port of its queue taken by an older micro-op, divider, and the rest
+  localparam int DELAY_HELD_AR = 0;
+  localparam int DELAY_HELD_DS = 1;
+  localparam int DELAY_STEER = 2;
+  localparam int DELAY_ROOM = 3;
+  localparam int DELAY_OLDER = 4;
+  localparam int DELAY_DIVIDER = 5;
+  localparam int DELAY_REST = 6;
+  localparam int DELAY_KINDS = 7;
+  bit delay_split;
+  longint delay_sum[16][DELAY_KINDS];
+  longint delay_count[16];
+  longint delay_total;
+
+  // Cycles lost behind a taken port, charged once no younger micro-op can still take a port
+  // in that cycle
+  int wait_class[$];
+  int wait_port[$];
+  longint wait_cycle[$];
+
+  // First DS cycle of the group being written
+  longint group_ds;
+
   // Ready share at rename
   longint src_total;
   longint src_ready;
@@ -263,6 +288,11 @@ class spk_tb_ideal;
     foreach (retire_width_hist[w]) retire_width_hist[w] = 0;
     retire_run_cycle = -1;
     retire_run = 0;
+    delay_split = 0;
+    delay_total = 0;
+    foreach (delay_count[c]) delay_count[c] = 0;
+    foreach (delay_sum[c, k]) delay_sum[c][k] = 0;
+    group_ds = -100;
     foreach (split_regions[b, k]) begin
       split_regions[b][k] = 0;
       split_region_wait[b][k] = 0;
@@ -462,6 +492,8 @@ class spk_tb_ideal;
     int written;
 
     for (longint n = group_first; n < group_first + group_size; n++) waiting.push_back(n);
+    group_ds = ds;
+    settle_waits(ds + 1);
     d = ds;
     forever begin
       steer(d, waiting);
@@ -642,13 +674,16 @@ class spk_tb_ideal;
     uclass_e uc;
     longint s;
     int port;
+    longint ready;
     uc = uop_at[n%HIST].uclass;
-    s  = max2(d + 1 + (has(LIMIT_SLOW_SELECT) ? 1 : 0), operands_ready(n) - SELECT_TO_EXECUTE);
+    ready = operands_ready(n);
+    s  = max2(d + 1 + (has(LIMIT_SLOW_SELECT) ? 1 : 0), ready - SELECT_TO_EXECUTE);
     if (!queue_takes(q, uc))
       $fatal(1, "ideal machine (%s): queue %0d has no port for %s", limit_label(), q, uc.name());
     for (port = free_port(q, uc, s); port < 0; port = free_port(q, uc, s)) s++;
     if (s - d >= PORT_SPAN) $fatal(1, "ideal machine: select %0d cycles after dispatch", s - d);
     port_busy[port][s%PORT_SPAN] = s;
+    if (delay_split && n >= longint'(warmup)) split_delay(n, port, d, ready, s);
     resident[q].push_back(s);
     finish(n, s + SELECT_TO_EXECUTE);
   endfunction
@@ -666,6 +701,48 @@ class spk_tb_ideal;
       if (capable(p, uc) && port_busy[p][s%PORT_SPAN] != s) return p;
     end
     return -1;
+  endfunction
+
+  // Charge every select cycle between the earliest that the pipeline depth and the producers
+  // allow and the one taken. A cycle behind a taken port waits until it is settled.
+  function void split_delay(longint n, int port, longint d, longint ready, longint s);
+    uclass_e uc;
+    longint earliest;
+    uc = uop_at[n%HIST].uclass;
+    earliest = max2(rename_at[n%HIST] + RENAME_TO_EXECUTE, ready);
+    delay_count[uc]++;
+    delay_total += s + SELECT_TO_EXECUTE - earliest;
+    for (longint x = earliest - SELECT_TO_EXECUTE; x < s; x++) begin
+      if (x < group_ds) delay_sum[uc][DELAY_HELD_AR]++;
+      else if (x <= d) delay_sum[uc][DELAY_HELD_DS]++;
+      else if (port_busy[port][x%PORT_SPAN] != x) delay_sum[uc][DELAY_REST]++;
+      else begin
+        wait_class.push_back(int'(uc));
+        wait_port.push_back(port);
+        wait_cycle.push_back(x);
+      end
+    end
+  endfunction
+
+  // Charge the waits of cycles before upto, which no younger micro-op can select in: to
+  // steering when a port of another queue that executes the class was idle, and to older
+  // micro-ops otherwise
+  function void settle_waits(longint upto);
+    for (int i = wait_cycle.size() - 1; i >= 0; i--) begin
+      bit idle;
+      longint x;
+      if (wait_cycle[i] >= upto) continue;
+      x = wait_cycle[i];
+      idle = 0;
+      for (int p = 0; p < PORTS; p++)
+      if (p != wait_port[i] && capable(p, uclass_e'(wait_class[i])) &&
+          port_busy[p][x%PORT_SPAN] != x)
+        idle = 1;
+      delay_sum[wait_class[i]][idle ? DELAY_STEER : DELAY_OLDER]++;
+      wait_class.delete(i);
+      wait_port.delete(i);
+      wait_cycle.delete(i);
+    end
   endfunction
 
   // First EX cycle that every source's producer allows
@@ -881,6 +958,44 @@ class spk_tb_ideal;
       endcase
     port = port_e'(q);
     return port.name();
+  endfunction
+
+  // Print the issue delay split in the columns of the block's
+  function void print_delay_split();
+    longint count;
+    longint sum[DELAY_KINDS];
+    settle_waits(last_rename + PORT_SPAN);
+    count = 0;
+    foreach (sum[k]) sum[k] = 0;
+    for (int c = 0; c < 16; c++) begin
+      count += delay_count[c];
+      for (int k = 0; k < DELAY_KINDS; k++) sum[k] += delay_sum[c][k];
+    end
+    if (count == 0) return;
+    $display("RESULT ideal machine issue delay split, %s, cycles a micro-op (%0d micro-ops)",
+             limit_label(), count);
+    $display("RESULT   %-9s %7s %7s %7s %7s %7s %7s %7s %7s", "class", "RN2-RR", "DS", "steer",
+             "room", "older", "divider", "rest", "total");
+    for (int c = -1; c < 16; c++) begin
+      longint n;
+      longint row[DELAY_KINDS];
+      longint total;
+      if (c >= 0 && delay_count[c] == 0) continue;
+      n = c < 0 ? count : delay_count[c];
+      total = 0;
+      for (int k = 0; k < DELAY_KINDS; k++) begin
+        row[k] = c < 0 ? sum[k] : delay_sum[c][k];
+        total += row[k];
+      end
+      $display("RESULT   %-9s %7.3f %7.3f %7.3f %7.3f %7.3f %7.3f %7.3f %7.3f",
+               c < 0 ? "all" : class_label(c), real'(row[DELAY_HELD_AR]) / real'(n),
+               real'(row[DELAY_HELD_DS]) / real'(n), real'(row[DELAY_STEER]) / real'(n),
+               real'(row[DELAY_ROOM]) / real'(n), real'(row[DELAY_OLDER]) / real'(n),
+               real'(row[DELAY_DIVIDER]) / real'(n), real'(row[DELAY_REST]) / real'(n),
+               real'(total) / real'(n));
+    end
+    $display("RESULT ideal machine issue delay beyond dataflow  %0.2f cycles on average, %s",
+             real'(delay_total) / real'(count), limit_label());
   endfunction
 
   function void print_classes(string name);

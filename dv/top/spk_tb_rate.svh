@@ -431,6 +431,7 @@ class spk_tb_rate;
     $display(
         "RESULT issue delay beyond dataflow  %0.2f cycles on average (after the pipeline depth and the producers' latencies)",
         real'(late_total) / real'(timed));
+    if (bounds.size() > 0) bound_of(BIND_ALL).print_delay_split();
     if (!$test$plusargs("RATE_DETAIL")) return;
     print_room();
     print_rob_head();
@@ -743,6 +744,7 @@ class spk_tb_rate;
     foreach (limit_sets[i]) begin
       spk_tb_ideal machine;
       machine = new(0.0, warmup, limit_sets[i]);
+      machine.delay_split = limit_sets[i] == BIND_ALL;
       bounds.push_back(machine);
     end
   endfunction
