@@ -1088,7 +1088,7 @@ The register model is the following:
 * After a prologue that writes every register, one integer source in five
   names the stack pointer (``x2``), which no later micro-op writes.
 * Every other source draws a distance d, uniform from 1 to ``DEP_SPAN``
-  (140) micro-ops, and names the destination of the youngest micro-op of its
+  (175) micro-ops, and names the destination of the youngest micro-op of its
   class at least d micro-ops back. Its producer is the youngest writer of
   that register, which can be nearer than d.
 * Destinations are uniform over the class's registers.
@@ -1097,16 +1097,50 @@ The stream draws from its own generator, seeded by ``+SEED``, so it is the
 same micro-op for micro-op whatever the block's timing, and two revisions of
 the block can be compared on it.
 
-``DEP_SPAN`` was calibrated once, so that 40% of sources are ready at rename
-when the stream is renamed at 5.4 micro-ops a cycle through this pipeline's
-depth. The calibration runs the stream through the dataflow model below with
-its rename capped at 5.4 a cycle, and every run prints the result (39.9% for
-seed 11). It was redone once when the load hit latency of the stream became
-the configuration's three cycles, which moved the span from 150 to 140. A source is ready at rename when its producer's result reached the
-WB registers by the consumer's RN1 cycle. The rate target counts as met only
+``DEP_SPAN`` is 175. It was calibrated on the block itself, at seed 11, so
+that the ready share that ``rand_stream`` measures there is 40% to within
+half a point, and it gave 40.1%. Each span below was run once with
+``+DEP_SPAN=<n>``, and the span whose share lies nearest 40.0% was taken,
+the smaller one on a tie. The rate played no part in the choice:
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``DEP_SPAN``
+     - 165
+     - 170
+     - 171
+     - 172
+     - 173
+     - 174
+     - 175
+     - 176
+     - 178
+     - 180
+   * - Sources ready at rename, seed 11
+     - 39.2%
+     - 39.8%
+     - 39.6%
+     - 39.8%
+     - 39.8%
+     - 40.3%
+     - 40.1%
+     - 40.1%
+     - 40.3%
+     - 40.4%
+
+The span is the same for every seed and every later run. It is
+recalibrated only when a change to the RTL moves the share at seed 11 out
+of 38% to 42%, and the change then gives the old and the new span here.
+A source is ready at rename when its producer's result reached the WB
+registers by the consumer's RN1 cycle. The rate target counts as met only
 when the rate is at least 5.4 and the ready share that the run measures on
-the block lies between 38% and 42%. You can rerun the calibration with
-``+DEP_SPAN=<n>``.
+the block lies between 38% and 42%.
+
+An earlier span of 140 had been calibrated on the dataflow model below,
+with its rename capped at 5.4 a cycle, and gave only 36.5% ready on the
+block at seed 11. Every run still prints that model's share for
+information (43.7% at seed 11 with a span of 175).
 
 The test also prints the stream's dataflow bound, from an independent model
 in ``dv/top/spk_tb_ideal.svh``. It is an ideal machine with six-wide rename
@@ -1379,6 +1413,47 @@ from issue to its result bus, and from the result bus to its retire slot,
 and the issue delay: how many cycles a micro-op issues after the earliest
 cycle that the pipeline depth and its producers' issue cycles and stated
 latencies allow.
+Every run splits the issue delay by micro-op class and by cause, for the
+block and for the ideal machine with all four limits and binding branches,
+in the same columns. Each lost select cycle, from two cycles before the
+earliest issue cycle to the select, is charged to one cause:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Column
+     - Select cycle lost
+   * - RN2-RR
+     - before the micro-op's group reached DS
+   * - DS
+     - while the micro-op waited in DS for room in its queue
+   * - steer
+     - its own port took another micro-op while a port of another queue that
+       executes its class took none (for the ideal machine, a port of
+       another queue)
+   * - room
+     - its port took nothing and the room of its destination bank was below
+       the port's rank (never in the ideal machine)
+   * - older
+     - its port took another micro-op and no other port that executes its
+       class was idle (for the ideal machine, every port of its queue that
+       executes the class was taken by an older micro-op)
+   * - divider
+     - divide-ready withheld the divide (never in the ideal machine)
+   * - rest
+     - any other reason, such as the second pick's choice of its oldest or
+       second-oldest request or a reserved result-bus cycle (never in the
+       ideal machine)
+
+The block reads its ports' selects and the bank room counts from probes.
+The ideal machine charges a cycle behind a taken port only once no younger
+micro-op can still take a port in that cycle, so that steer and older see
+the final use of every port, as the block's probes do. At seed 11 the block
+lost 0.55 cycles a micro-op and the ideal machine 0.48. Older micro-ops
+cost both 0.416. The block lost more to steering (0.066 against 0.035, and
+0.177 against 0.104 for ALU micro-ops) and to the rest (0.036 against
+none), mostly FP-to-integer, divide and FP divide micro-ops.
+
 ``+RATE_DETAIL`` adds these times by micro-op class for the block and for the
 ideal machine, and the issue delay by the class of the producer that set the
 earliest cycle. It also gives the share of selects withheld for room: of the

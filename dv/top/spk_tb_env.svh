@@ -1390,7 +1390,7 @@ class spk_tb_env;
         ideal_free.rename_rate(), ideal_free.retire_rate(),
         ideal_free.rename_rate() >= TARGET_RATE ? "(above 5.4)" : "(below 5.4: the stream, not the design, caps the rate)");
     rate.print_bounds(ideal_free);
-    $display("RESULT stream renamed at 5.4      %0.1f%% of sources ready at rename (calibration)",
+    $display("RESULT stream renamed at 5.4      %0.1f%% of sources ready at rename in the dataflow model (for information)",
              ideal_capped.ready_share());
     $display("RESULT unpipelined dividers      %0.3f micro-ops a cycle accepted, %0.3f retired, over 10000 cycles (for information)",
              real'(serial_renamed) / 10000.0, real'(serial_retired) / 10000.0);

@@ -19,8 +19,9 @@ package spk_tb_pkg;
   localparam int FDIV_LATENCY = 20;
   localparam int STORE_LATENCY = 1;
 
-  // Dependence distances of rand_stream, uniform from 1 to DEP_SPAN micro-ops
-  localparam int DEP_SPAN = 140;
+  // Dependence distances of rand_stream, uniform from 1 to DEP_SPAN micro-ops. The span was
+  // calibrated on the block at seed 11 for 40% of sources ready at rename.
+  localparam int DEP_SPAN = 175;
 
   typedef longint unsigned tag_t;
 
