@@ -1452,7 +1452,8 @@ the final use of every port, as the block's probes do. At seed 11 the block
 lost 0.55 cycles a micro-op and the ideal machine 0.48. Older micro-ops
 cost both 0.416. The block lost more to steering (0.066 against 0.035, and
 0.177 against 0.104 for ALU micro-ops) and to the rest (0.036 against
-none), mostly FP-to-integer, divide and FP divide micro-ops.
+none), the largest share of the rest going to FP-to-integer micro-ops
+(0.226 each).
 
 ``+RATE_DETAIL`` adds these times by micro-op class for the block and for the
 ideal machine, and the issue delay by the class of the producer that set the
