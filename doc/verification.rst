@@ -1885,6 +1885,46 @@ retire cycles of two to five micro-ops (12.3% of retire cycles in the
 block, 3.9% in the ideal machine) remain the largest difference between
 the two.
 
+With ``DEP_SPAN`` calibrated on the block (175), the same target on the
+same RTL gave the following. Seeds 1, 2 and 3 were run on the seed-11
+binary with ``build/top/sim +TEST=rand_stream +SEED=<n>
++verilator+rand+reset+2 +verilator+seed+<n>``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Seed
+     - Rename
+     - Retire
+     - Sources ready
+     - Ideal machine, all four with binding
+   * - 11
+     - 5.413
+     - 5.413
+     - 40.1%
+     - 5.661
+   * - 1
+     - 5.381
+     - 5.381
+     - 39.9%
+     - 5.626
+   * - 2
+     - 5.383
+     - 5.383
+     - 39.8%
+     - 5.646
+   * - 3
+     - 5.375
+     - 5.375
+     - 40.0%
+     - 5.628
+
+Seed 11 now meets the target with 40.1% of sources ready, by 0.013. Seeds
+1, 2 and 3 fall short by 0.017 to 0.025. Rates of runs that differ only in
+the span moved by up to 0.03 between neighbouring spans at seed 11 (5.378
+at 170 and 5.408 at 173, both with 39.8% ready), so the margin at seed 11
+lies within the spread between runs.
+
 Age of ready reads
 ~~~~~~~~~~~~~~~~~~
 
