@@ -57,6 +57,7 @@ class spk_tb_env;
   spk_tb_uop viol_marked[$];
   longint viol_marked_count;
   longint viol_marked_restored;
+  longint viol_head_over_replay;
   bit head_replay;
 
   // Requests of the previous cycles and the flushes they must cause
@@ -731,7 +732,10 @@ class spk_tb_env;
       foreach (viol_marked[i]) if (viol_marked[i] == target) head_replay = 1;
 
     // Check the outcome of the violation presented two cycles earlier
-    if (viol_live != null && viol_expect_cycle == cycle && !head_replay) check_violation(fl, cut);
+    if (viol_live != null && viol_expect_cycle == cycle) begin
+      if (head_replay) viol_head_over_replay++;
+      else check_violation(fl, cut);
+    end
     storm_count_flush(fl, cut);
 
     // Check the restore point of each kind
