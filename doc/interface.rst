@@ -601,33 +601,49 @@ The report names the load. It restores the load's bound checkpoint (the
 nearest older checkpoint, or the committed checkpoint) and flushes every
 micro-op after that checkpoint, the load included. A violation must be
 reported no later than the completion report of the store that detects it.
-With ``precise`` set the report asks for precise mode. If no region is
-part-way through retire and precise mode is off, the committed checkpoint is
-restored at once (flush kind ``RK_EXCEPTION``) and precise mode begins, so
-the load runs again with every older micro-op retiring one by one. Otherwise
-the report is handled as a plain replay, and the load-store unit asks again
-when the load comes back. A load that must wait for an older store of its own
-region to drain must ask this way, because the store can only drain after it
-retires, and outside precise mode its region cannot retire before the load
-completes. ``spk_lsu_precise_rt`` shows whether precise mode is on. Precise
-mode ends when the first checkpoint taken after it began is committed, or
-with a trap or an interrupt restore. A serializing restore leaves it on.
 
-In precise mode a violation on a load bound to the committed checkpoint
-restores nothing at once. The block marks the load's ROB entry
-(``rcv_rob_mark_rs``) as it would mark an exception, the load cannot retire,
-and the micro-ops older than the load go on retiring one by one. The mark
-reaches the ROB before the load can reach a retire slot only because the
-violation comes no later than the completion report of the older store, so
-a later report can let the marked load retire. When the
-load is at the ROB head and everything older has retired, the ROB offers it
-to recovery with ``rob_exc_t.replay`` set; the retirement map is restored and
-every micro-op from the load on is flushed (kind ``RK_REPLAY``, ``flush.rob``
-names the load), so decode restarts at the load. Precise mode stays on. Such
-a restore does not put loads in order, because the store that found the
-violation is older than the load and has retired. A mark for a load that is
-no longer in the ROB is ignored. A violation on a load bound to a live
-checkpoint is replayed at once in precise mode too.
+With ``precise`` set the report asks for precise mode, and outside precise
+mode it restores nothing at once. The block marks the load's ROB entry
+(``rcv_rob_mark_rs``) whatever checkpoint the load is bound to, and the ROB
+treats the marked entry as one holding an exception, so the load's region
+cannot retire. The ROB offers the marked entry as it offers an exception,
+once its region is the oldest and every older micro-op has completed, with
+``rob_exc_t.replay`` set. The block then restores the committed checkpoint
+(flush kind ``RK_EXCEPTION``), flushes every micro-op from the ROB head and
+starts precise mode, and decode restarts at the oldest flushed micro-op. No
+trap is presented. The load runs again with every older micro-op retiring
+one by one. A load that must wait for an older store of its own region to
+drain must ask this way, because the store can only drain after it retires,
+and outside precise mode its region cannot retire before the load completes.
+``spk_lsu_precise_rt`` shows whether precise mode is on. Precise mode ends
+when the first checkpoint taken after it began is committed, or with a trap
+or an interrupt restore. A serializing restore leaves it on.
+
+A report with ``precise`` set must arrive no later than the cycle in which
+the load's result or completion report is presented, because a load that
+completes unmarked can retire with its region. The block asserts this
+deadline. A mark for a load that is no longer in the ROB is ignored, and so
+is a mark for a load that a restore of the same cycle flushes (an older
+mispredict or replay, an exception, an interrupt or a serializing retire).
+An exception reported for the load before the mark arrives wins, with the
+same restore. A marked load that is older than an exception entry of its
+region is offered first, also with the same restore. A mark made outside
+precise mode never reaches precise mode, because precise mode begins only
+with a restore that flushes every micro-op.
+
+In precise mode a violation on a load bound to the committed checkpoint,
+with or without ``precise`` set, also marks the load's ROB entry, the load
+cannot retire, and the micro-ops older than the load go on retiring one by
+one. The mark reaches the ROB before the load can reach a retire slot
+because the violation comes no later than the completion report of the
+older store. When the load is at the ROB head and everything older has
+retired, the ROB offers it with ``rob_exc_t.replay`` set. In precise mode
+this restores the retirement map and flushes every micro-op from the load
+on (kind ``RK_REPLAY``, ``flush.rob`` names the load), so decode restarts at
+the load. Precise mode stays on. Such a restore does not put loads in order,
+because the store that found the violation is older than the load and has
+retired. A violation on a load bound to a live checkpoint is replayed at
+once in precise mode.
 
 A plain replay (flush kind ``RK_REPLAY``) also puts loads in order, because
 the replayed load and the store that found the violation run again with the
@@ -643,12 +659,12 @@ point the ordering lasts until as many checkpoints have retired since the
 replay as there were, at the replay, after the committed checkpoint up to and
 including the one that ends the load's region.
 
-For example, when a request with ``precise`` set arrives while a region is
-part-way through retire, its plain replay starts the ordering, and when the
-repeated request restores the committed checkpoint and starts precise mode,
-the ordering is still on. A load younger than the device read of that
-request is therefore presented only after the read has completed, so no
-younger store can find a violation on it during the access.
+A report with ``precise`` set does not start the ordering, because it is
+not a plain replay. The load of such a report runs again in precise mode,
+where the load-store unit performs it only at the ROB head, so no younger
+store can find a violation on it during the access. The ordering that an
+earlier plain replay started can still be on at that point, and it holds
+younger loads as described above.
 
 Exception and completion reports
 --------------------------------
@@ -766,7 +782,8 @@ flushed micro-ops are dropped by the block.
        marked load)
      - ``flush.rob``
    * - ``RK_EXCEPTION``
-     - exception, or a violation with ``precise`` set
+     - exception, or outside precise mode a load marked by a violation with
+       ``precise`` set
      - the ROB head
      - ``flush.rob``, in precise mode
    * - ``RK_TRAP``
@@ -797,10 +814,13 @@ precise mode), flushes everything and presents a trap with ``interrupt`` set,
 controller supplies the cause.
 
 A load that must happen exactly once (a device read) asks for precise mode
-with a violation report that has ``precise`` set, and is performed only when
-it is the oldest micro-op. From the cycle the load-store unit starts such an
-access until the commit port names the load, it holds ``lsu_spk_nonrep_rt``
-high, and the block takes no interrupt. A restore that flushes every
+with a violation report that has ``precise`` set, no later than its own
+completion, and is performed only when it is the oldest micro-op in precise
+mode. The report marks the load, so its region cannot start to retire, and
+an interrupt that arrives before the restore is taken at a region boundary
+as usual. From the cycle the load-store unit starts such an access until the
+commit port names the load, it holds ``lsu_spk_nonrep_rt`` high, and the
+block takes no interrupt. A restore that flushes every
 micro-op (a trap, an interrupt, or a restore of the committed checkpoint)
 leaves no region part-way through retire, and after a trap in precise mode
 the committed checkpoint equals the retirement map. Once the access has
@@ -935,8 +955,9 @@ cycle in which the named signal shows it.
      - ``EXCEPTION``
      - read/write
      - cycles in which ``spk_fe_flush_rs`` is valid with kind
-       ``RK_EXCEPTION`` (an exception, or a precise replay, restoring the
-       committed checkpoint and starting precise mode)
+       ``RK_EXCEPTION`` (an exception, or the offer of a load marked by a
+       report with ``precise`` set, restoring the committed checkpoint and
+       starting precise mode)
    * - 0x1D
      - ``TRAP``
      - read/write
@@ -1133,15 +1154,18 @@ every request except that one, because both act ahead of the oldest micro-op
 in flight. A request of the micro-op at the ROB head in precise mode (a trap,
 or the replay of a marked load) comes next. The remaining requests are
 ordered by restore point. The committed checkpoint is older than every live
-checkpoint, and an exception and a precise replay restore it whatever their
-micro-op is bound to. A violation that marks its load is not a restore
-request. The load is marked unless a serializing retire, an interrupt, a
-request at the head or a branch bound to the committed checkpoint is
-presented for the same restore, because each of these flushes the load.
+checkpoint, and an exception restores it whatever its micro-op is bound to.
+Outside precise mode the ROB's offer of a marked load is an exception
+request like any other. A violation that marks its load is not a restore
+request. The load is marked unless a request presented for the same restore
+flushes it: a serializing retire, an interrupt, an exception, a request at
+the head, a branch older than the load, or a branch without a checkpoint
+whose restore point is older than the load.
 
 The table gives the outcome for every pair. A branch with a checkpoint is one
 that took a checkpoint at rename, a replay is a violation handled as a plain
-replay, a head replay is the replay of a marked load at the ROB head, and a
+replay, an exception includes the offer of a marked load outside precise
+mode, a head replay is the replay of a marked load at the ROB head, and a
 branch bound to the committed checkpoint is one with ``bound_pt.committed``
 set.
 
@@ -1159,12 +1183,9 @@ set.
      - the trap or head replay wins, because its micro-op is at the ROB head
    * - trap and head replay
      - cannot meet, because the ROB offers one micro-op at its head
-   * - trap or head replay and an exception or a precise replay
+   * - trap or head replay and an exception
      - cannot meet, because the first two are taken only in precise mode and
-       the other two only outside it
-   * - exception and precise replay
-     - the exception is taken. Both restore the committed checkpoint, flush
-       from the ROB head and start precise mode, so the outcome is the same
+       the exception only outside it
    * - exception and replay
      - the replay wins if its load is bound to the committed checkpoint and
        is older than the faulting micro-op, otherwise the exception wins
@@ -1173,13 +1194,6 @@ set.
    * - exception and branch without a checkpoint
      - the branch wins if it is bound to the committed checkpoint and is
        older than the faulting micro-op, otherwise the exception wins
-   * - precise replay and replay
-     - cannot meet, because both come from the one violation input
-   * - precise replay and branch with a checkpoint
-     - the precise replay wins, also over an older branch
-   * - precise replay and branch without a checkpoint
-     - the branch wins if it is bound to the committed checkpoint and is
-       older than the load, otherwise the precise replay wins
    * - replay and branch with a checkpoint
      - the older micro-op wins. When the load is bound to the branch's
        checkpoint, the branch wins

@@ -492,11 +492,16 @@ the next cycle, and retire never passes the tail (both are asserted).
 
 The exception report to recovery names the entry at the scan pointer when it
 holds an exception and no region end lies ahead of it, and in precise mode
-only when it is at the head. In precise mode recovery can mark a load with
+only when it is at the head. Recovery can mark a load with
 ``rcv_rob_mark_rs``, which sets the entry's exception bit at the end of that
-cycle as a report would. The report for a marked entry has ``replay`` set
-instead of a cause. A mark for an entry outside the ROB is ignored, and an
-exception reported for the entry before the mark arrived wins.
+cycle as a report would. The ROB treats a marked entry exactly as an
+exception entry, in precise mode and outside it, so the marked load's region
+does not retire and the entry is offered at the scan pointer under the same
+conditions. The report for a marked entry has ``replay`` set instead of a
+cause. A mark for an entry outside the ROB is ignored, and an exception
+reported for the entry before the mark arrived wins. Allocation writes the
+exception bit of every entry it fills, so a mark that lands on an entry
+flushed in the same cycle is overwritten before the entry is used again.
 
 Whether ``spk_recover`` restores in a cycle gates retire in that cycle, so it
 takes nothing from the ROB head id, which fans out to every retire read in the
@@ -543,12 +548,13 @@ The order of the interface guide is built in two steps:
    the branches by age alone. Every micro-op restores its own checkpoint or
    the nearest older one, so an older micro-op never has a younger restore
    point, and this needs only the registered ids.
-2. An exception or a precise replay restores the committed checkpoint. It
-   loses only to the winner of step 1 when that winner is bound to the
-   committed checkpoint (for the load, its slot equals
-   ``rat_rcv_committed_rt``, and for a branch, ``bound_pt.committed`` is set)
-   and is older than the faulting micro-op or the load. The load's slot
-   compare is the one place where a lookup reaches the choice.
+2. An exception restores the committed checkpoint. It loses only to the
+   winner of step 1 when that winner is bound to the committed checkpoint
+   (for the load, its slot equals ``rat_rcv_committed_rt``, and for a
+   branch, ``bound_pt.committed`` is set) and is older than the faulting
+   micro-op. Outside precise mode the exception request is any offer of the
+   ROB, including the offer of a marked load with ``replay`` set. The load's
+   slot compare is the one place where a lookup reaches the choice.
 
 A serializing retire, an interrupt and a request at the ROB head in precise
 mode (a trap, or the replay of a marked load) win over both groups.
@@ -556,8 +562,9 @@ mode (a trap, or the replay of a marked load) win over both groups.
 ``rcv_all_restore_rs.valid`` is the OR of the requests, which always equals
 the OR of the one-hot choice, so the valid bit with its large fan-out stays
 off most of the lookup path. Only the plain replay request waits on the
-load's slot compare, because in precise mode a load bound to the committed
-checkpoint marks instead of restoring. The only lookup that reaches the flush
+load's slot compare, and only in precise mode, where a load bound to the
+committed checkpoint marks instead of restoring. Outside precise mode the
+replay request depends on the registered ``precise`` bit alone. The only lookup that reaches the flush
 id, and through it the occupancy counts of the queues, is the load's, through
 the slot compare and the flush-id mux. The branch lookups reach neither the
 choice, the kind nor the flush id.
@@ -578,20 +585,41 @@ resolution that lost.
 Precise-mode mark
 ~~~~~~~~~~~~~~~~~
 
-In precise mode a violation on a load bound to the committed checkpoint is
-not a restore request. ``spk_recover`` drives ``rcv_rob_mark_rs`` with the
-load's ROB id in the restore stage, and ``spk_rob`` treats the entry as one
-holding an exception, so the load does not retire. When the ROB offers the
-entry at its head, ``rob_rcv_exc_rt`` has ``replay`` set, and recovery
-restores the retirement map with kind ``RK_REPLAY`` and the load as the
-oldest flushed micro-op. This restore does not start the load ordering of a
-plain replay, because the store that found the violation has retired.
+A violation report is not a restore request when it marks its load. Outside
+precise mode this is every report with ``precise`` set, whatever the load is
+bound to. In precise mode it is every report on a load bound to the
+committed checkpoint. ``spk_recover`` drives ``rcv_rob_mark_rs`` with the
+load's ROB id in the restore stage, and ``spk_rob`` sets the entry's
+exception bit, so the load's region does not retire.
 
-The mark is dropped when a serializing retire, an interrupt, a request at the
-head or a branch bound to the committed checkpoint is presented for the same
-restore cycle, because each of them flushes the load. Every other restore
-that can meet the mark in precise mode restores a checkpoint younger than the
-load, so the mark does not wait on the flush id.
+Outside precise mode the ROB offers the marked entry at the scan pointer once
+no region end lies ahead of it, with ``replay`` set, and recovery takes the
+offer as it takes any exception. It restores the committed checkpoint with
+kind ``RK_EXCEPTION``, flushes from the ROB head and starts precise mode. No
+trap is presented, and the load ordering of a plain replay is not started.
+The mark therefore never survives into precise mode.
+
+In precise mode the ROB offers the marked entry only at its head. Recovery
+then restores the retirement map with kind ``RK_REPLAY`` and the load as the
+oldest flushed micro-op, and precise mode stays on. This restore does not
+start the load ordering either, because the store that found the violation
+has retired.
+
+The mark is dropped when a request presented for the same restore cycle
+flushes the load. A serializing retire, an interrupt, an exception and a
+request at the head flush from the ROB head. A branch with its own
+checkpoint flushes the load when it is older than the load, and a branch
+without one when its carried restore point is older than the load or is the
+committed checkpoint. These tests use only the registered ids and the
+request bits, so the mark does not wait on the flush id or on a lookup. The
+winner's restore point is never younger than that of any other request, so
+the load is flushed exactly when one of these requests is presented.
+
+A report with ``precise`` set must arrive no later than the load's result or
+completion report. A mark made in the cycle after the report sets the
+exception bit in time for the retire-limit search of the cycle in which the
+load's done bit is first seen, so the region cannot retire past the load.
+``spk_rob_chk`` asserts this deadline.
 
 Retirement-map restore
 ~~~~~~~~~~~~~~~~~~~~~~
