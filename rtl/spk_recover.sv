@@ -53,7 +53,6 @@ module spk_recover
     logic trap;
     logic head_replay;
     logic exception;
-    logic precise_replay;
     logic replay;
     logic branch0;
     logic branch1;
@@ -96,6 +95,8 @@ module spk_recover
   logic head_restore_rs;
   logic replay_committed_rs;
   logic mark_request_rs;
+  logic mark_flushed_rs;
+  logic [NUM_BRANCH_PORTS-1:0] branch_flushes_load_rs;
   logic branch0_older_rs;
   logic branch1_first_rs;
   logic [NUM_BRANCH_PORTS-1:0] branch_older_load_rs;
@@ -107,7 +108,6 @@ module spk_recover
   logic point_same_rs;
   logic oldest_committed_rs;
   logic oldest_before_exc_rs;
-  logic oldest_before_load_rs;
   logic oldest_wins_rs;
   logic [NUM_BRANCH_PORTS-1:0] branch_choice_rs;
   logic [NUM_BRANCH_PORTS-1:0] bound_choice_rs;
@@ -226,12 +226,12 @@ module spk_recover
   // cycle would flush the access. This is the one input that reaches the restore choice
   // without a flop.
   //
-  // In precise mode a violation on a load bound to the committed checkpoint restores nothing.
-  // It marks the load in the ROB instead, and the load is replayed when the ROB offers it at
-  // the head.
+  // A violation with precise set outside precise mode, or one on a load bound to the committed
+  // checkpoint in precise mode, restores nothing. It marks the load in the ROB, which offers
+  // the load as an exception once its region is the oldest, or in precise mode at the head.
   always_comb begin
-    mark_request_rs = violation_rs.valid && !load_flushed_rs && precise_rt.valid &&
-        replay_committed_rs;
+    mark_request_rs = violation_rs.valid && !load_flushed_rs &&
+        (precise_rt.valid ? replay_committed_rs : violation_rs.precise);
 
     request_rs.serial = serial_rs.valid;
     request_rs.irq = irq_pending_rs && (precise_rt.valid || !rob_rcv_region_busy_rt) &&
@@ -242,10 +242,7 @@ module spk_recover
     request_rs.head_replay = rob_rcv_exc_rt.valid && rob_rcv_exc_rt.at_head &&
         rob_rcv_exc_rt.replay && precise_rt.valid && !exc_flushed_rs;
     request_rs.exception = rob_rcv_exc_rt.valid && !precise_rt.valid && !exc_flushed_rs;
-    request_rs.precise_replay = violation_rs.valid && violation_rs.precise && !precise_rt.valid &&
-        !rob_rcv_region_busy_rt && !load_flushed_rs;
-    request_rs.replay = violation_rs.valid && !load_flushed_rs && !mark_request_rs &&
-        !(violation_rs.precise && !precise_rt.valid && !rob_rcv_region_busy_rt);
+    request_rs.replay = violation_rs.valid && !load_flushed_rs && !mark_request_rs;
     request_rs.branch0 = resolve_rs[0].valid && resolve_rs[0].mispredict && !branch_flushed_rs[0];
     request_rs.branch1 = resolve_rs[1].valid && resolve_rs[1].mispredict && !branch_flushed_rs[1];
   end
@@ -255,9 +252,9 @@ module spk_recover
   // The two branches are ordered by the restore points they carry, as decode orders them. A
   // branch and the plain replay are ordered by age, which gives the same order, because an
   // older micro-op never has a younger restore point, and it keeps the load's ROB lookup out of
-  // that part of the choice. The exception and the precise replay restore the committed
-  // checkpoint whatever their micro-op is bound to, so they lose only to an older request that
-  // is bound to the committed checkpoint as well.
+  // that part of the choice. The exception restores the committed checkpoint whatever its
+  // micro-op is bound to, so it loses only to an older request that is bound to the committed
+  // checkpoint as well.
   always_comb begin
     choice_rs = '0;
     choice_rs.replay = request_rs.replay &&
@@ -274,15 +271,10 @@ module spk_recover
     oldest_before_exc_rs = (choice_rs.replay && load_older_exc_rs) ||
         (choice_rs.branch0 && branch_older_exc_rs[0]) ||
         (choice_rs.branch1 && branch_older_exc_rs[1]);
-    oldest_before_load_rs = (choice_rs.branch0 && branch_older_load_rs[0]) ||
-        (choice_rs.branch1 && branch_older_load_rs[1]);
-    oldest_wins_rs = oldest_committed_rs &&
-        (!request_rs.exception || oldest_before_exc_rs) &&
-        (!request_rs.precise_replay || oldest_before_load_rs);
+    oldest_wins_rs = oldest_committed_rs && (!request_rs.exception || oldest_before_exc_rs);
 
     committed_kind_rs = request_rs.serial || request_rs.irq || request_rs.trap ||
-        request_rs.head_replay ||
-        ((request_rs.exception || request_rs.precise_replay) && !oldest_wins_rs);
+        request_rs.head_replay || (request_rs.exception && !oldest_wins_rs);
 
     choice_rs.serial = request_rs.serial;
     choice_rs.irq = request_rs.irq && !request_rs.serial;
@@ -290,8 +282,6 @@ module spk_recover
     choice_rs.head_replay = request_rs.head_replay && !request_rs.serial && !request_rs.irq;
     choice_rs.exception = request_rs.exception && !request_rs.serial && !request_rs.irq &&
         !oldest_wins_rs;
-    choice_rs.precise_replay = request_rs.precise_replay && !request_rs.serial &&
-        !request_rs.irq && !request_rs.exception && !oldest_wins_rs;
     if (committed_kind_rs) begin
       choice_rs.replay  = 1'b0;
       choice_rs.branch0 = 1'b0;
@@ -299,21 +289,29 @@ module spk_recover
     end
 
     head_restore_rs = choice_rs.irq || choice_rs.trap || choice_rs.head_replay ||
-        choice_rs.exception || choice_rs.precise_replay;
+        choice_rs.exception;
     branch_choice_rs = {choice_rs.branch1, choice_rs.branch0};
     bound_choice_rs = branch_choice_rs & {resolve_rs[1].bound, resolve_rs[0].bound};
   end
 
   // Mark the load unless a restore of this cycle flushes it
   //
-  // Every restore that can meet the mark in precise mode either flushes from the head or
-  // restores a checkpoint younger than the load, so the flush id is not needed here.
+  // The winner never has a younger restore point than any other request, so the load is
+  // flushed exactly when some request reaches it. Testing the requests on their registered ids
+  // keeps the flush id and the load's lookup off the mark.
   always_comb begin
+    for (int b = 0; b < NUM_BRANCH_PORTS; b++) begin
+      branch_flushes_load_rs[b] = !resolve_rs[b].bound ? branch_older_load_rs[b] :
+          (resolve_rs[b].bound_pt.committed ||
+           rob_older(resolve_rs[b].bound_pt.rob, violation_rs.rob));
+    end
+    mark_flushed_rs = request_rs.serial || request_rs.irq || request_rs.trap ||
+        request_rs.head_replay || request_rs.exception ||
+        (request_rs.branch0 && branch_flushes_load_rs[0]) ||
+        (request_rs.branch1 && branch_flushes_load_rs[1]);
+
     mark_rs = '0;
-    mark_rs.valid = mark_request_rs && !request_rs.serial && !request_rs.irq &&
-        !request_rs.trap && !request_rs.head_replay &&
-        !(request_rs.branch0 && branch_committed_rs[0]) &&
-        !(request_rs.branch1 && branch_committed_rs[1]);
+    mark_rs.valid = mark_request_rs && !mark_flushed_rs;
     mark_rs.rob = violation_rs.rob;
     mark_rs.precise = violation_rs.precise;
   end
@@ -351,7 +349,7 @@ module spk_recover
     if (choice_rs.serial) restore_rs.kind = RK_SERIAL;
     if (choice_rs.irq) restore_rs.kind = RK_INTERRUPT;
     if (choice_rs.trap) restore_rs.kind = RK_TRAP;
-    if (choice_rs.exception || choice_rs.precise_replay) restore_rs.kind = RK_EXCEPTION;
+    if (choice_rs.exception) restore_rs.kind = RK_EXCEPTION;
     if (choice_rs.replay || choice_rs.head_replay) restore_rs.kind = RK_REPLAY;
 
     // Checkpoint slot
@@ -405,7 +403,7 @@ module spk_recover
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       precise_rt <= '0;
-    end else if (choice_rs.exception || choice_rs.precise_replay) begin
+    end else if (choice_rs.exception) begin
       precise_rt.valid <= 1'b1;
       precise_rt.slot  <= committed_next_rs;
     end else if (precise_rt.valid && (choice_rs.trap || choice_rs.irq || precise_commit_rt)) begin

@@ -172,8 +172,7 @@ module spk_cover_chk
   end
 
   // Recovery requests and the one chosen
-  // The kinds are those of the restore command. A precise replay restores as
-  // an exception, so it counts as one.
+  // The kinds are those of the restore command
   typedef enum int {
     KIND_MISPREDICT,
     KIND_REPLAY,
@@ -193,15 +192,13 @@ module spk_cover_chk
   always_comb begin
     kind_request_rs[KIND_MISPREDICT] = u_recover.request_rs.branch0 || u_recover.request_rs.branch1;
     kind_request_rs[KIND_REPLAY] = u_recover.request_rs.replay;
-    kind_request_rs[KIND_EXCEPTION] = u_recover.request_rs.exception ||
-        u_recover.request_rs.precise_replay;
+    kind_request_rs[KIND_EXCEPTION] = u_recover.request_rs.exception;
     kind_request_rs[KIND_TRAP] = u_recover.request_rs.trap;
     kind_request_rs[KIND_INTERRUPT] = u_recover.request_rs.irq;
     kind_request_rs[KIND_SERIAL] = u_recover.request_rs.serial;
     kind_choice_rs[KIND_MISPREDICT] = u_recover.choice_rs.branch0 || u_recover.choice_rs.branch1;
     kind_choice_rs[KIND_REPLAY] = u_recover.choice_rs.replay;
-    kind_choice_rs[KIND_EXCEPTION] = u_recover.choice_rs.exception ||
-        u_recover.choice_rs.precise_replay;
+    kind_choice_rs[KIND_EXCEPTION] = u_recover.choice_rs.exception;
     kind_choice_rs[KIND_TRAP] = u_recover.choice_rs.trap;
     kind_choice_rs[KIND_INTERRUPT] = u_recover.choice_rs.irq;
     kind_choice_rs[KIND_SERIAL] = u_recover.choice_rs.serial;

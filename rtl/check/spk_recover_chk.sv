@@ -8,17 +8,19 @@ module spk_recover_chk
 (
     input logic                                        clk,
     input logic                                        rst_n,
-    input logic     [                 4:0]             aged_request_rs,
-    input logic     [                 8:0]             choice_rs,
+    input logic     [                 3:0]             aged_request_rs,
+    input logic     [                 7:0]             choice_rs,
     input resolve_t [NUM_BRANCH_PORTS-1:0]             resolve_rs,
-    input rob_id_t                                     violation_rob_rs,
+    input violation_t                                  violation_rs,
+    input logic                                        load_flushed_rs,
+    input logic                                        replay_committed_rs,
     input rob_id_t                                     exc_rob_rt,
     input logic                                        exc_valid_rt,
     input logic                                        exc_replay_rt,
-    // The precise bit of the mark is a don't-care
-    /* verilator lint_off UNUSEDSIGNAL */
+    input violation_t                                  lsu_rcv_violation_ex,
+    input logic                                        lsu_rcv_nonrep_rt,
+    input logic                                        nonrep_rt,
     input violation_t                                  rcv_rob_mark_rs,
-    /* verilator lint_on UNUSEDSIGNAL */
     input logic     [NUM_BRANCH_PORTS-1:0]             rob_rcv_bound_rs,
     input logic     [  NUM_BRANCH_PORTS:0][CKPT_W-1:0] rob_rcv_slot_rs,
     input rob_id_t  [       MAX_SLOTS-1:0]             rob_rcv_slot_rob_rs,
@@ -38,13 +40,12 @@ module spk_recover_chk
 );
 
   // Request bits, in the order of the packed request struct
-  localparam int R_HEAD_REPLAY = 5;
-  localparam int R_EXCEPTION = 4;
-  localparam int R_PRECISE_REPLAY = 3;
+  localparam int R_HEAD_REPLAY = 4;
+  localparam int R_EXCEPTION = 3;
   localparam int R_REPLAY = 2;
   localparam int R_BRANCH0 = 1;
   localparam int R_BRANCH1 = 0;
-  localparam int NUM_AGED = 5;
+  localparam int NUM_AGED = 4;
 
   // Restore point of a resolution, with the committed checkpoint before every ROB id
   typedef struct packed {
@@ -74,8 +75,7 @@ module spk_recover_chk
   // Find a losing request whose micro-op the winning flush leaves in place
   always_comb begin
     request_rob[R_EXCEPTION] = exc_rob_rt;
-    request_rob[R_PRECISE_REPLAY] = violation_rob_rs;
-    request_rob[R_REPLAY] = violation_rob_rs;
+    request_rob[R_REPLAY] = violation_rs.rob;
     request_rob[R_BRANCH0] = resolve_rs[0].rob;
     request_rob[R_BRANCH1] = resolve_rs[1].rob;
     lost_survives = 1'b0;
@@ -142,21 +142,67 @@ module spk_recover_chk
                    (!aged_request_rs[R_BRANCH0] || point_match[0]) &&
                    (!aged_request_rs[R_BRANCH1] || point_match[1]));
 
-  // Mark only in precise mode, never a load that a restore of the same cycle flushes
-  a_mark_precise :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   rcv_rob_mark_rs.valid |-> rcv_all_precise_rt && !aged_request_rs[R_REPLAY]);
+  // Mark the load of a precise report outside precise mode, or in precise mode a load bound to
+  // the committed checkpoint, and never replay it as well
+  logic mark_due_rs;
 
+  assign mark_due_rs = violation_rs.valid && !load_flushed_rs &&
+      (rcv_all_precise_rt ? replay_committed_rs : violation_rs.precise);
+
+  a_mark_kind :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   rcv_rob_mark_rs.valid |-> mark_due_rs && !aged_request_rs[R_REPLAY] &&
+                   rcv_rob_mark_rs.rob == violation_rs.rob &&
+                   rcv_rob_mark_rs.precise == violation_rs.precise);
+
+  a_precise_report_no_restore :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   violation_rs.valid && violation_rs.precise && !rcv_all_precise_rt |->
+                   !aged_request_rs[R_REPLAY]);
+
+  // Drop a mark exactly when the restore of the same cycle flushes the load
   a_mark_survives :
   assert property (@(posedge clk) disable iff (!rst_n)
                    rcv_rob_mark_rs.valid && rcv_all_restore_rs.valid |->
                    rob_older(rcv_rob_mark_rs.rob, rcv_all_restore_rs.flush_rob));
 
-  // Offer a replay at the head only in precise mode, and restore the retirement map for it
-  a_head_replay_precise :
+  a_mark_kept :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   exc_valid_rt && exc_replay_rt |-> rcv_all_precise_rt);
+                   mark_due_rs && !(rcv_all_restore_rs.valid &&
+                   !rob_older(violation_rs.rob, rcv_all_restore_rs.flush_rob)) |->
+                   rcv_rob_mark_rs.valid);
 
+  // Take a marked offer outside precise mode as an exception that starts precise mode
+  a_marked_offer_exception :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   choice_rs[R_EXCEPTION] |->
+                   (rcv_all_restore_rs.kind == RK_EXCEPTION && !rcv_all_precise_rt) ##1
+                   rcv_all_precise_rt);
+
+  a_marked_offer_taken :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   exc_valid_rt && exc_replay_rt && !rcv_all_precise_rt |->
+                   aged_request_rs[R_EXCEPTION] ||
+                   (flush_valid_rs && !rob_older(exc_rob_rt, flush_rob_rs)));
+
+  // Start a non-repeatable access only in precise mode
+  //
+  // A load reported with precise set outside precise mode stays in the ROB until its offer
+  // flushes it, so an access started on it then would be made again after the restore.
+  a_nonrep_precise :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   lsu_rcv_nonrep_rt && !nonrep_rt |-> rcv_all_precise_rt);
+
+  // Never ask for precise mode for the oldest micro-op in precise mode
+  //
+  // Its mark would be replayed at the head, and the same report after the replay would repeat
+  // that for ever.
+  a_precise_report_head :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   lsu_rcv_violation_ex.valid && lsu_rcv_violation_ex.precise &&
+                   rcv_all_precise_rt |-> lsu_rcv_violation_ex.rob != rob_all_head_rt);
+
+  // Restore the retirement map for a replay offer in precise mode
   a_head_replay_restore :
   assert property (@(posedge clk) disable iff (!rst_n)
                    choice_rs[R_HEAD_REPLAY] |-> rcv_all_restore_rs.kind == RK_REPLAY &&
@@ -261,13 +307,18 @@ endmodule
 bind spk_recover spk_recover_chk u_recover_chk (
     .clk                   (clk),
     .rst_n                 (rst_n),
-    .aged_request_rs       (request_rs[4:0]),
+    .aged_request_rs       (request_rs[3:0]),
     .choice_rs             (choice_rs),
     .resolve_rs            (resolve_rs),
-    .violation_rob_rs      (violation_rs.rob),
+    .violation_rs          (violation_rs),
+    .load_flushed_rs       (load_flushed_rs),
+    .replay_committed_rs   (replay_committed_rs),
     .exc_rob_rt            (rob_rcv_exc_rt.rob),
     .exc_valid_rt          (rob_rcv_exc_rt.valid),
     .exc_replay_rt         (rob_rcv_exc_rt.replay),
+    .lsu_rcv_violation_ex  (lsu_rcv_violation_ex),
+    .lsu_rcv_nonrep_rt     (lsu_rcv_nonrep_rt),
+    .nonrep_rt             (nonrep_rt),
     .rcv_rob_mark_rs       (rcv_rob_mark_rs),
     .rob_rcv_bound_rs      (rob_rcv_bound_rs),
     .rob_rcv_slot_rs       (rob_rcv_slot_rs),

@@ -18,9 +18,14 @@ module spk_rob_chk
     input logic                          empty_rt,
     input logic    [CFG.rob_entries-1:0] done_view,
     input logic    [CFG.rob_entries-1:0] exc_view,
+    input logic    [CFG.rob_entries-1:0] replay_view,
     input logic    [CFG.rob_entries-1:0] mark_valid_view,
     input logic    [CFG.rob_entries-1:0] serial_view,
     input logic                          fire_rn2,
+    // Only the valid and exception bits of the group are checked
+    /* verilator lint_off UNUSEDSIGNAL */
+    input ren_uop_t [     DEC_WIDTH-1:0] rat_all_group_rn2,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic    [        COUNT_W-1:0] group_count_rn2,
     input logic                          close_valid_rn2,
     input retire_t [      RET_WIDTH-1:0] rob_all_retire_rt,
@@ -32,6 +37,9 @@ module spk_rob_chk
     input logic                          exc_valid_rt,
     input rob_id_t                       exc_rob_rt,
     input logic                          rcv_all_precise_rt,
+    input logic                          mark_valid_rs,
+    input rob_id_t                       mark_rob_rs,
+    input rob_id_t                       search_first,
     input logic                          restore_valid_rs,
     input rob_id_t                       restore_flush_rs
 );
@@ -177,6 +185,57 @@ module spk_rob_chk
       head_q, restore_flush_rs
   ) <= occupancy);
 
+  // Mark a load before retire can pass it
+  //
+  // The mark is seen by the search of the next cycle, and the search of this cycle sets the
+  // retire bound of the next one. A mark is in time when this cycle's search stops at the
+  // marked entry or before it, which a report meets when it comes no later than the load's own
+  // completion, or than the completion report of the older store that detected it.
+  a_mark_deadline :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mark_valid_rs && id_dist(head_q, mark_rob_rs) < occupancy |->
+      id_dist(head_q, search_first) <= id_dist(head_q, mark_rob_rs))
+  else $error("mark of entry %0d after the search passed it", mark_rob_rs.idx);
+
+  // Begin precise mode with an empty ROB, so no earlier mark reaches it
+  a_precise_entry_empty :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !rcv_all_precise_rt ##1 rcv_all_precise_rt |-> occupancy == '0);
+
+  // Allocate every entry with its own exception state, never a stale mark
+  logic [ENTRIES-1:0] alloc_check_q;
+  logic [ENTRIES-1:0] alloc_exc_q;
+  logic alloc_state_ok;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alloc_check_q <= '0;
+      alloc_exc_q <= '0;
+    end else begin
+      alloc_check_q <= '0;
+      if (fire_rn2) begin
+        for (int s = 0; s < DEC_WIDTH; s++) begin
+          if (rat_all_group_rn2[s].valid) begin
+            alloc_check_q[rob_add(tail_q, s, ENTRIES).idx] <= 1'b1;
+            alloc_exc_q[rob_add(tail_q, s, ENTRIES).idx] <= rat_all_group_rn2[s].exc_valid;
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    alloc_state_ok = 1'b1;
+    for (int i = 0; i < ENTRIES; i++) begin
+      if (alloc_check_q[i] && (exc_view[i] != alloc_exc_q[i] || replay_view[i])) begin
+        alloc_state_ok = 1'b0;
+      end
+    end
+  end
+
+  a_alloc_exc_state :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_state_ok);
+
   // Exception report names an allocated entry with an exception
   a_exc_entry :
   assert property (@(posedge clk) disable iff (!rst_n) exc_valid_rt |-> id_dist(
@@ -203,9 +262,11 @@ bind spk_rob spk_rob_chk #(
     .empty_rt               (rob_rcv_empty_rt),
     .done_view              (done_view),
     .exc_view               (exc_view),
+    .replay_view            (replay_view),
     .mark_valid_view        (mark_valid_view),
     .serial_view            (serial_view),
     .fire_rn2               (fire_rn2),
+    .rat_all_group_rn2      (rat_all_group_rn2),
     .group_count_rn2        (group_count_rn2),
     .close_valid_rn2        (rat_rob_close_rn2.valid),
     .rob_all_retire_rt      (rob_all_retire_rt),
@@ -217,6 +278,9 @@ bind spk_rob spk_rob_chk #(
     .exc_valid_rt           (rob_rcv_exc_rt.valid),
     .exc_rob_rt             (rob_rcv_exc_rt.rob),
     .rcv_all_precise_rt     (rcv_all_precise_rt),
+    .mark_valid_rs          (rcv_rob_mark_rs.valid),
+    .mark_rob_rs            (rcv_rob_mark_rs.rob),
+    .search_first           (search_first),
     .restore_valid_rs       (rcv_all_restore_rs.valid),
     .restore_flush_rs       (rcv_all_restore_rs.flush_rob)
 );
