@@ -129,7 +129,9 @@ module tb_spk_recover;
   int restore_count;
   int kind_count[7];
   int count_mark;
+  int count_mark_outside;
   int count_head_replay;
+  int count_marked_exception;
   bit m_mark;
   longint m_mark_seq;
 
@@ -343,9 +345,9 @@ module tb_spk_recover;
   // Choose the expected restore from the pair order of the interface guide. A serializing
   // retire, an interrupt and a request at the head of the ROB come first. Two branches are
   // ordered by the restore points they carry and then by age, a branch and a replay by age,
-  // and an exception or precise replay loses only to an older request on the committed
-  // checkpoint. A violation in precise mode on the committed checkpoint restores nothing and
-  // marks its load.
+  // and an exception loses only to an older request on the committed checkpoint. A violation
+  // with precise set outside precise mode, or one on the committed checkpoint in precise mode,
+  // restores nothing and marks its load.
   function automatic cand_t expect_restore();
     cand_t  best;
     cand_t  cand;
@@ -422,18 +424,9 @@ module tb_spk_recover;
       cand = '{kind: RK_MISPREDICT, default: 0};
       cand.valid = 1;
       cand.age = m_violation.seq;
-      if (m_precise && rob_q[index].bound == committed_slot) begin
+      if (m_precise ? rob_q[index].bound == committed_slot : m_violation.flag) begin
         m_mark = 1;
         m_mark_seq = m_violation.seq;
-      end else if (m_violation.flag && !m_precise && !ev_busy) begin
-        cand.kind = RK_EXCEPTION;
-        cand.slot = committed_slot;
-        cand.flush_seq = head;
-        cand.key = -1;
-        cand.enter_precise = 1;
-        // Of an exception and a precise replay the exception is taken, aimed at the older
-        if (!exc.valid) exc = cand;
-        else if (cand.age < exc.age) exc.age = cand.age;
       end else begin
         cand.kind = RK_REPLAY;
         restore_bound(cand, rob_q[index].bound, head);
@@ -670,6 +663,7 @@ module tb_spk_recover;
       restore_count++;
       kind_count[int'(win.kind)]++;
       if (win.head_replay) count_head_replay++;
+      if (win.kind == RK_EXCEPTION && ev_exc.valid && ev_exc.replay) count_marked_exception++;
       since_restore = 0;
     end else begin
       since_restore++;
@@ -677,6 +671,7 @@ module tb_spk_recover;
     if (m_mark) begin
       rob_q[find_seq(m_mark_seq)].marked = 1;
       count_mark++;
+      if (!m_precise) count_mark_outside++;
     end
   endtask
 
@@ -1208,6 +1203,143 @@ module tb_spk_recover;
     if (rcv_all_precise_rt) fail("precise mode not left by the interrupt");
   endtask
 
+  // Directed: outside precise mode a precise report marks its load, and the ROB's offer of the
+  // marked load restores the committed checkpoint and starts precise mode
+  task automatic test_precise_report();
+    longint own;
+    longint load;
+    longint mid;
+    longint bound;
+    longint fault;
+    int own_slot;
+    $display("directed: precise report outside precise mode");
+
+    // Mark, whatever the load is bound to and whether or not a region is part-way retired
+    for (int busy = 0; busy < 2; busy++) begin
+      empty_rob(4);
+      void'(alloc(K_OTHER));
+      load = alloc(K_LOAD);
+      own = alloc(K_BRANCH);
+      mid = alloc(K_LOAD);
+      void'(alloc(K_OTHER));
+      ev_busy = 1'(busy);
+      ev_violation = '{valid: 1'b1, rob: id_of(load), precise: 1'b1};
+      step();
+      step();
+      if (rcv_all_restore_rs.valid) fail($sformatf("precise report restored, busy %0d", busy));
+      if (!rcv_rob_mark_rs.valid || rcv_rob_mark_rs.rob != id_of(load) ||
+          !rcv_rob_mark_rs.precise) begin
+        fail($sformatf("committed-bound load not marked, busy %0d", busy));
+      end
+      ev_violation = '{valid: 1'b1, rob: id_of(mid), precise: 1'b1};
+      step();
+      step();
+      if (rcv_all_restore_rs.valid) fail("precise report on a live-bound load restored");
+      if (!rcv_rob_mark_rs.valid || rcv_rob_mark_rs.rob != id_of(mid)) begin
+        fail("live-bound load not marked");
+      end
+      ev_busy = 1'b0;
+      settle(2);
+      if (rcv_all_precise_rt) fail("precise mode entered by a mark");
+
+      // The offer at the scan pointer, not at the head, restores as an exception
+      ev_exc = '{valid: 1'b1, rob: id_of(load), cause: '0, ftag: 40'h9, at_head: 1'b0,
+                 replay: 1'b1};
+      step();
+      expect_restore_is("marked offer", RK_EXCEPTION, committed_slot, load - 1);
+      if (rcv_all_restore_rs.retire_map) fail("marked offer restored the retirement map");
+      step();
+      if (!rcv_all_precise_rt) fail("precise mode not entered by the marked offer");
+      if (rcv_fe_trap_rs.valid) fail("trap presented for a marked offer");
+      if (!rcv_fe_flush_rs.valid || rcv_fe_flush_rs.kind != RK_EXCEPTION) begin
+        fail("marked offer flush is not an exception flush");
+      end
+
+      // Leave precise mode through a trap at the head
+      empty_rob(2);
+      fault = alloc(K_OTHER);
+      ev_exc = '{valid: 1'b1, rob: id_of(fault), cause: 6'd3, ftag: 40'h3, at_head: 1'b1,
+                 replay: 1'b0};
+      step_expect("trap after a marked offer", 1'b1, RK_TRAP);
+      settle(2);
+    end
+
+    // An older mispredict in the cycle of the mark flushes the load
+    empty_rob(4);
+    own = alloc(K_BRANCH);
+    own_slot = last_slot;
+    load = alloc(K_LOAD);
+    ev_resolve[0] = resolution(own, 1'b1);
+    ev_violation = '{valid: 1'b1, rob: id_of(load), precise: 1'b1};
+    step();
+    step();
+    expect_restore_is("older mispredict over mark", RK_MISPREDICT, own_slot, own + 1);
+    if (rcv_rob_mark_rs.valid) fail("mark of a load that an older mispredict flushes");
+    settle(2);
+
+    // A younger branch bound to the load's own checkpoint also flushes it
+    empty_rob(4);
+    own = alloc(K_BRANCH);
+    own_slot = last_slot;
+    load = alloc(K_LOAD);
+    bound = alloc(K_BOUND);
+    ev_resolve[1] = resolution(bound, 1'b1);
+    ev_violation = '{valid: 1'b1, rob: id_of(load), precise: 1'b1};
+    step();
+    step();
+    expect_restore_is("younger bound branch over mark", RK_BOUND, own_slot, own + 1);
+    if (rcv_rob_mark_rs.valid) fail("mark of a load that a younger bound branch flushes");
+    settle(2);
+
+    // A younger branch with its own checkpoint leaves the load, which is marked
+    empty_rob(4);
+    load = alloc(K_LOAD);
+    own = alloc(K_BRANCH);
+    own_slot = last_slot;
+    ev_resolve[0] = resolution(own, 1'b1);
+    ev_violation = '{valid: 1'b1, rob: id_of(load), precise: 1'b1};
+    step();
+    step();
+    expect_restore_is("younger mispredict beside mark", RK_MISPREDICT, own_slot, own + 1);
+    if (!rcv_rob_mark_rs.valid || rcv_rob_mark_rs.rob != id_of(load)) begin
+      fail("load not marked beside a younger mispredict");
+    end
+    settle(2);
+
+    // An exception offer of a younger entry in the cycle of the mark flushes from the head
+    empty_rob(4);
+    load = alloc(K_LOAD);
+    fault = alloc(K_OTHER);
+    ev_violation = '{valid: 1'b1, rob: id_of(load), precise: 1'b1};
+    step();
+    ev_exc = '{valid: 1'b1, rob: id_of(fault), cause: 6'd5, ftag: 40'h55, at_head: 1'b0,
+               replay: 1'b0};
+    step();
+    expect_restore_is("exception over mark", RK_EXCEPTION, committed_slot, load);
+    if (rcv_rob_mark_rs.valid) fail("mark beside an exception restore");
+    step();
+    if (!rcv_all_precise_rt) fail("precise mode not entered by the exception");
+    empty_rob(2);
+    fault = alloc(K_OTHER);
+    ev_exc = '{valid: 1'b1, rob: id_of(fault), cause: 6'd3, ftag: 40'h3, at_head: 1'b1,
+               replay: 1'b0};
+    step_expect("trap after the exception", 1'b1, RK_TRAP);
+    settle(2);
+
+    // An interrupt in the cycle of the mark flushes the load
+    empty_rob(4);
+    void'(alloc(K_OTHER));
+    load = alloc(K_LOAD);
+    ev_violation = '{valid: 1'b1, rob: id_of(load), precise: 1'b1};
+    ev_irq = 1'b1;
+    step();
+    ev_irq = 1'b0;
+    step();
+    expect_restore_is("interrupt over mark", RK_INTERRUPT, committed_slot, load - 1);
+    if (rcv_rob_mark_rs.valid) fail("mark beside an interrupt");
+    settle(3);
+  endtask
+
   // Directed: a bound branch and a replay bound to the same checkpoint, in both age orders
   task automatic test_bound_replay();
     longint bound;
@@ -1389,7 +1521,7 @@ module tb_spk_recover;
             ev_violation = '{
                 valid: 1'b1,
                 rob: id_of(rob_q[index].seq),
-                precise: 1'($urandom_range(0, 99) < 20)
+                precise: 1'($urandom_range(0, 99) < 20) && !(m_precise && index == 0)
             };
             rob_q[index].pinned = cycle_count + 3;
           end
@@ -1407,7 +1539,7 @@ module tb_spk_recover;
           };
         end
 
-        // Offer a marked load at the head, as the ROB does in precise mode
+        // Offer a marked load at the head, as the ROB does in either mode
         if (rob_q[0].marked && $urandom_range(0, 99) < 50) begin
           ev_exc = '{
               valid: 1'b1,
@@ -1472,6 +1604,7 @@ module tb_spk_recover;
     test_rule_pairs();
     test_next_cycle();
     test_precise_mark();
+    test_precise_report();
     $display("directed tests done at cycle %0d, %0d errors", cycle_count, error_count);
 
     random_traffic(RANDOM_CYCLES);
@@ -1490,6 +1623,11 @@ module tb_spk_recover;
     $display("precise mode: %0d loads marked, %0d replayed at the head", count_mark,
              count_head_replay);
     if (count_mark == 0 || count_head_replay == 0) fail("no load marked or replayed at the head");
+    $display("precise reports: %0d loads marked outside precise mode, %0d offers restored",
+             count_mark_outside, count_marked_exception);
+    if (count_mark_outside == 0 || count_marked_exception == 0) begin
+      fail("no precise report marked a load or no marked offer restored");
+    end
     if (error_count != 0) begin
       $display("TEST FAILED: %0d mismatches", error_count);
       $fatal(1, "tb_spk_recover failed");

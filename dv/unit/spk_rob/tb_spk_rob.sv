@@ -144,6 +144,8 @@ module tb_spk_rob;
   int mark_pct;
   int count_marks;
   int count_replay_offers;
+  int count_outside_marks;
+  int count_outside_offers;
   rob_id_t directed_exc_id;
   bit directed_exc_armed;
   bit directed_exc_seen;
@@ -666,6 +668,7 @@ module tb_spk_rob;
       count_exc_reports++;
       if (rob_rcv_exc_rt.at_head) count_exc_at_head++;
       if (rob_rcv_exc_rt.replay) count_replay_offers++;
+      if (rob_rcv_exc_rt.replay && !rcv_all_precise_rt) count_outside_offers++;
       if (exc_expect_prev < 0)
         fail($sformatf("unexpected exception report for %0h", rob_rcv_exc_rt.rob));
       else if (rob_rcv_exc_rt != exc_expect_value)
@@ -804,16 +807,24 @@ module tb_spk_rob;
       rcv_rob_lookup_rs[k] = (model.size() != 0) ? model.rob[pick].id : rob_id_t'($urandom);
     end
 
-    // Violation marks, on loads in precise mode and now and then on a flushed entry
+    // Violation marks on loads, and now and then on a flushed entry
     rcv_rob_mark_rs = manual_mark;
     manual_mark = '0;
     if (!rcv_rob_mark_rs.valid && model.size() != 0 && rand_pct() < mark_pct) begin
       int pick;
+      bit undone;
       pick = int'($urandom_range(model.size() - 1, 0));
-      // Mark only a load behind an incomplete older entry, as the violating store is
+      undone = model.rob[pick].done_visible > cycle;
+      // In precise mode mark a load behind an incomplete older entry, as the violating store
+      // is, and with precise set only before the load completes. Outside precise mode only a
+      // precise report marks, and it comes before the load completes.
       if (precise_level && model.rob[pick].uop.uclass == UC_LOAD &&
           pick > model.first_not_ok(cycle)) begin
+        rcv_rob_mark_rs = '{valid: 1'b1, rob: model.rob[pick].id, precise: undone};
+      end else if (!precise_level && model.rob[pick].uop.uclass == UC_LOAD && undone &&
+                   rand_pct() < 50) begin
         rcv_rob_mark_rs = '{valid: 1'b1, rob: model.rob[pick].id, precise: 1'b1};
+        count_outside_marks++;
       end else if (model.size() < ENTRIES && rand_pct() < 50) begin
         rcv_rob_mark_rs = '{valid: 1'b1, rob: model.tail_id, precise: 1'b1};
       end
@@ -1362,7 +1373,7 @@ module tb_spk_rob;
     directed_fill(uops, "mark");
     load_id = model.rob[1].id;
     release_all_but(0, held, "mark");
-    manual_mark = '{valid: 1'b1, rob: load_id, precise: 1'b1};
+    manual_mark = '{valid: 1'b1, rob: load_id, precise: 1'b0};
     run_cycles(1, "mark");
     directed_exc_id = load_id;
     directed_exc_armed = 1'b1;
@@ -1429,7 +1440,7 @@ module tb_spk_rob;
     start_retired = count_retired;
     start_offers = count_replay_offers;
     release_one(store_id, report_cycle, "late mark");
-    manual_mark = '{valid: 1'b1, rob: load_id, precise: 1'b1};
+    manual_mark = '{valid: 1'b1, rob: load_id, precise: 1'b0};
     directed_exc_id = load_id;
     directed_exc_armed = 1'b1;
     directed_exc_seen = 1'b0;
@@ -1440,6 +1451,131 @@ module tb_spk_rob;
     if (!directed_exc_seen || count_replay_offers == start_offers)
       fail("late mark: marked load never offered with replay set");
     directed_end("late mark");
+  endtask
+
+  // A precise report outside precise mode marks a load that has not completed. The region
+  // does not retire, and the load is offered with replay set at the scan pointer, behind done
+  // entries of its own region, once the older region has retired.
+  task automatic directed_precise_report();
+    ren_uop_t uops[$];
+    rob_id_t held;
+    rob_id_t load_id;
+    int result_cycle;
+    int start_retired;
+    int start_offers;
+    directed_start("precise report outside precise mode");
+    uops.push_back(directed_uop(UC_ALU, 1'b0));
+    uops.push_back(directed_uop(UC_BRANCH, 1'b1));
+    uops.push_back(directed_uop(UC_ALU, 1'b0));
+    uops.push_back(directed_uop(UC_ALU, 1'b0));
+    uops.push_back(directed_uop(UC_LOAD, 1'b0));
+    uops.push_back(directed_uop(UC_ALU, 1'b0));
+    uops.push_back(directed_uop(UC_BRANCH, 1'b1));
+    directed_fill(uops, "precise report");
+    load_id = model.rob[4].id;
+
+    // Hold the older region's first entry, complete the rest and mark the unfinished load
+    manual_mark = '{valid: 1'b1, rob: load_id, precise: 1'b1};
+    run_cycles(1, "precise report");
+    release_all_but(0, held, "precise report");
+    start_retired = count_retired;
+    start_offers = count_replay_offers;
+    run_cycles(6, "precise report");
+    if (count_retired != start_retired) fail("precise report: a region retired past its hold");
+    if (count_replay_offers != start_offers) fail("precise report: offered before its region");
+
+    // Let the older region retire, then expect the offer at the scan pointer, not the head
+    manual_recovery = 1'b1;
+    directed_exc_id = load_id;
+    directed_exc_armed = 1'b1;
+    directed_exc_seen = 1'b0;
+    release_one(held, result_cycle, "precise report");
+    for (int guard = 0; guard < 12 && !directed_exc_seen; guard++) begin
+      run_cycles(1, "precise report");
+      if (directed_exc_seen && (rob_rcv_exc_rt.at_head || !rob_rcv_exc_rt.replay)) begin
+        fail("precise report: the offer is at the head or has replay clear");
+      end
+    end
+    if (!directed_exc_seen) fail("precise report: marked load never offered");
+    if (count_retired != start_retired + 2) begin
+      fail($sformatf("precise report: %0d retired, expected the older region of 2",
+                     count_retired - start_retired));
+    end
+    if (model.rob[0].id == load_id) fail("precise report: the region of the load retired");
+
+    // Restore from the head as recovery does, and let precise mode begin
+    manual_restore = '{valid: 1'b1, kind: RK_EXCEPTION, flush_rob: model.head_id, default: '0};
+    run_cycles(1, "precise report");
+    if (model.size() != 0) fail("precise report: restore left entries");
+    directed_end("precise report");
+  endtask
+
+  // A mark on a load older than an entry that already holds an exception in the same region is
+  // offered first
+  task automatic directed_mark_before_exception();
+    ren_uop_t uops[$];
+    rob_id_t held;
+    rob_id_t load_id;
+    int start_offers;
+    directed_start("precise mark older than an exception");
+    uops.push_back(directed_uop(UC_ALU, 1'b0));
+    uops.push_back(directed_uop(UC_LOAD, 1'b0));
+    uops.push_back(directed_uop(UC_ALU, 1'b0));
+    uops.push_back(directed_uop(UC_ALU, 1'b0));
+    uops.push_back(directed_uop(UC_BRANCH, 1'b1));
+    directed_fill(uops, "mark before exception");
+    load_id = model.rob[1].id;
+    model.rob[3].plan_exc = 1'b1;
+    model.rob[3].plan_cause = 6'd9;
+    model.rob[3].exc_with_complete = 1'b1;
+
+    // The exception is reported first, then the load is marked before it completes
+    release_all_but(1, held, "mark before exception");
+    run_cycles(3, "mark before exception");
+    if (model.rob[3].exc_visible > cycle) fail("mark before exception: no exception yet");
+    manual_recovery = 1'b1;
+    directed_exc_id = load_id;
+    directed_exc_armed = 1'b1;
+    directed_exc_seen = 1'b0;
+    start_offers = count_replay_offers;
+    manual_mark = '{valid: 1'b1, rob: load_id, precise: 1'b1};
+    run_cycles(8, "mark before exception");
+    if (!directed_exc_seen || count_replay_offers == start_offers)
+      fail("mark before exception: the marked load was not offered first");
+    manual_restore = '{valid: 1'b1, kind: RK_EXCEPTION, flush_rob: model.head_id, default: '0};
+    run_cycles(1, "mark before exception");
+    directed_end("mark before exception");
+  endtask
+
+  // A mark in the cycle of a restore that flushes the load leaves nothing on the entry, which
+  // is then allocated again and retires
+  task automatic directed_mark_restore_same_cycle();
+    ren_uop_t uops[$];
+    rob_id_t held;
+    rob_id_t flushed_id;
+    int start_reports;
+    int start_retired;
+    directed_start("precise mark in the cycle of a restore that flushes the load");
+    add_regions(uops, 2, 6);
+    directed_fill(uops, "same-cycle mark");
+    flushed_id = model.rob[8].id;
+    manual_recovery = 1'b1;
+    manual_restore = '{valid: 1'b1, kind: RK_MISPREDICT, flush_rob: model.rob[6].id,
+                       default: '0};
+    manual_mark = '{valid: 1'b1, rob: flushed_id, precise: 1'b1};
+    run_cycles(1, "same-cycle mark");
+    manual_recovery = 1'b0;
+    uops.delete();
+    add_regions(uops, 1, 6);
+    directed_fill(uops, "same-cycle mark");
+    if (model.rob[8].id != flushed_id) fail("same-cycle mark: index not reused");
+    start_reports = count_exc_reports;
+    start_retired = count_retired;
+    release_all_but(-1, held, "same-cycle mark");
+    drain("same-cycle mark");
+    if (count_exc_reports != start_reports) fail("same-cycle mark: the flushed mark was offered");
+    if (count_retired != start_retired + 12) fail("same-cycle mark: not every entry retired");
+    set_random_knobs();
   endtask
 
   task automatic set_random_knobs();
@@ -1505,6 +1641,9 @@ module tb_spk_rob;
     directed_restore_on_move(RK_TRAP, 1'b1, 1'b1);
     directed_mark();
     directed_mark_late();
+    directed_precise_report();
+    directed_mark_before_exception();
+    directed_mark_restore_same_cycle();
     stream_rate();
     drain("end");
 
@@ -1524,6 +1663,10 @@ module tb_spk_rob;
     $display("[%0t] violation marks %0d, replay offers %0d", $time, count_marks,
              count_replay_offers);
     if (count_replay_offers == 0) fail("no exception offer with replay set");
+    $display("[%0t] precise reports outside precise mode: %0d marks, %0d offers", $time,
+             count_outside_marks, count_outside_offers);
+    if (count_outside_marks == 0 || count_outside_offers == 0)
+      fail("no mark or replay offer outside precise mode");
     if (count_port_stalls == 0) fail("commit backpressure never held a retire");
     if (count_precise_retired == 0) fail("nothing retired in precise mode");
     if (count_full == 0) fail("ROB never filled");
