@@ -620,16 +620,26 @@ when the first checkpoint taken after it began is committed, or with a trap
 or an interrupt restore. A serializing restore leaves it on.
 
 A report with ``precise`` set must arrive no later than the cycle in which
-the load's result or completion report is presented, because a load that
-completes unmarked can retire with its region. The block asserts this
-deadline. A mark for a load that is no longer in the ROB is ignored, and so
-is a mark for a load that a restore of the same cycle flushes (an older
-mispredict or replay, an exception, an interrupt or a serializing retire).
+the load's result or completion report is presented, or, when an older store
+detects the violation, no later than that store's completion report.
+Otherwise the load's region can retire before the mark is seen. The block
+asserts that every mark is seen before retire can pass its load. A mark for
+a load that is no longer in the ROB is ignored, and so is a mark for a load
+that a restore of the same cycle flushes (an older mispredict, an
+exception, an interrupt or a serializing retire).
 An exception reported for the load before the mark arrives wins, with the
 same restore. A marked load that is older than an exception entry of its
 region is offered first, also with the same restore. A mark made outside
 precise mode never reaches precise mode, because precise mode begins only
 with a restore that flushes every micro-op.
+
+The ROB offers a marked load only once every older micro-op has completed.
+You must therefore report every load that you hold for precise mode, each
+with its own report, because an older held load without a report never
+completes and the offer would wait for it for ever. In precise mode, never
+set ``precise`` on a report that names the oldest micro-op. Its mark would
+be replayed at the head, and the same report after each replay would
+repeat this without end. The block asserts this rule.
 
 In precise mode a violation on a load bound to the committed checkpoint,
 with or without ``precise`` set, also marks the load's ROB entry, the load
@@ -815,20 +825,33 @@ controller supplies the cause.
 
 A load that must happen exactly once (a device read) asks for precise mode
 with a violation report that has ``precise`` set, no later than its own
-completion, and is performed only when it is the oldest micro-op in precise
-mode. The report marks the load, so its region cannot start to retire, and
-an interrupt that arrives before the restore is taken at a region boundary
-as usual. From the cycle the load-store unit starts such an access until the
-commit port names the load, it holds ``lsu_spk_nonrep_rt`` high, and the
-block takes no interrupt. A restore that flushes every
-micro-op (a trap, an interrupt, or a restore of the committed checkpoint)
-leaves no region part-way through retire, and after a trap in precise mode
-the committed checkpoint equals the retirement map. Once the access has
-started at the head, no request of a younger micro-op can flush it: a
-younger violation on a load bound to the committed checkpoint only marks
-that load (see Memory-order violation), and every other request restores a
-checkpoint younger than the head. The load-store unit can therefore report
-every violation as soon as it finds it.
+completion. The report marks the load, so its region cannot start to retire,
+and an interrupt that arrives before the restore is taken at a region
+boundary as usual. Start the access only while ``spk_lsu_precise_rt`` is
+high and the load is the oldest micro-op. A load that you reported while
+precise mode was off is always flushed by the restore that starts precise
+mode, so never perform it. ``spk_lsu_precise_rt`` rises in the flush cycle
+of that restore, so apply the flush before you look for the oldest
+micro-op. The block asserts that ``lsu_spk_nonrep_rt`` rises only in
+precise mode.
+
+From the cycle the load-store unit starts such an access until the commit
+port names the load, it holds ``lsu_spk_nonrep_rt`` high, and the block
+takes no interrupt. A restore that flushes every micro-op (a trap, an
+interrupt, or a restore of the committed checkpoint) leaves no region
+part-way through retire, and after a trap in precise mode the committed
+checkpoint equals the retirement map. Once the access has started at the
+head, no request of a younger micro-op can flush it: a younger violation on
+a load bound to the committed checkpoint only marks that load (see
+Memory-order violation), and every other request restores a checkpoint
+younger than the head. The load-store unit can therefore report every
+violation as soon as it finds it.
+
+Precise mode ends when the first checkpoint taken after it began retires,
+and on the second run a branch ahead of the load can take a checkpoint that
+it did not take on the first. Precise mode can therefore end before the load
+is the oldest micro-op. If ``spk_lsu_precise_rt`` falls while you hold such
+a load that has not started, report it again with ``precise`` set.
 
 Event counters
 --------------

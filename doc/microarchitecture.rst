@@ -615,11 +615,12 @@ request bits, so the mark does not wait on the flush id or on a lookup. The
 winner's restore point is never younger than that of any other request, so
 the load is flushed exactly when one of these requests is presented.
 
-A report with ``precise`` set must arrive no later than the load's result or
-completion report. A mark made in the cycle after the report sets the
-exception bit in time for the retire-limit search of the cycle in which the
-load's done bit is first seen, so the region cannot retire past the load.
-``spk_rob_chk`` asserts this deadline.
+A mark made in the cycle after its report sets the exception bit in time for
+the retire-limit search that first sees the load's done bit, or the done bit
+of the older store that detected the violation. The search of the mark cycle
+sets the retire bound of the next cycle, so ``spk_rob_chk`` asserts that this
+search stops at the marked entry or before it. A report that meets the
+deadline of the interface guide always passes this check.
 
 Retirement-map restore
 ~~~~~~~~~~~~~~~~~~~~~~
