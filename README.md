@@ -617,12 +617,6 @@ Each line is a missed target, a failing check or a feature not built yet.
   four each), so seeds 10, 11 and 18 are in the suite for them. The
   full-write-queue cover point is hit at the top level by `wq_full_burst`
   and `rand_stream`.
-- A violation report with `precise` set restores the committed checkpoint at
-  once when no region is part-way through retire, and is a plain replay
-  otherwise. The architecture waits until the load's region is the oldest.
-  `precise_entry` checks the entry that the interface guide states, the exit
-  at the first checkpoint after the entry, and an interrupt between two
-  writers of one register in precise mode.
 - The whole block has not been synthesized, after two attempts with the
   stock flow on `spk_top`. The flat run did not finish technology mapping in
   an hour, and the hierarchical run (`SYNTH_HIERARCHICAL=1`, every module
