@@ -115,6 +115,7 @@ class spk_tb_uop;
   bit completed;
   bit has_result;
   bit fault_reported;
+  bit precise_marked;
   bit resolved;
   bit region_end;
   bit bound;

@@ -55,6 +55,10 @@ class spk_tb_env;
 
   // Loads marked by a violation in precise mode, restored once they reach the ROB head
   spk_tb_uop viol_marked[$];
+
+  // Loads marked by a precise report outside precise mode, restored with the committed
+  // checkpoint once their region is the oldest
+  spk_tb_uop precise_marked[$];
   longint viol_marked_count;
   longint viol_marked_restored;
 
@@ -68,7 +72,6 @@ class spk_tb_env;
   longint mp_expect_cycle;
   longint unsigned mp_start;
   spk_tb_uop viol_live;
-  bit viol_at_once;
   bit viol_live_precise;
   longint unsigned viol_start;
   spk_tb_uop last_viol;
@@ -131,7 +134,8 @@ class spk_tb_env;
   longint bound_to_committed;
   logic [CKPT_W-1:0] slot_free_last;
   bit restore_near;
-  longint precise_at_once;
+  longint precise_marks;
+  longint precise_offers;
   longint precise_as_replay;
   longint precise_cycles;
 
@@ -775,6 +779,7 @@ class spk_tb_env;
                    ));
       end
       RK_EXCEPTION, RK_INTERRUPT, RK_TRAP: begin
+        if (fl.kind == RK_EXCEPTION) check_exception_offer(cut);
         if (cut > model.rtl_retired)
           log.fail($sformatf(
                    "%s flush at rob %0d.%0d leaves %0d older micro-ops unretired",
@@ -841,6 +846,7 @@ class spk_tb_env;
     // Squash and check the LSQ tails. A flush of everything unretired starts a new region
     while (model.kept.size() > cut) model.squash_youngest(cycle);
     viol_marked = viol_marked.find(x) with (!x.squashed);
+    precise_marked = precise_marked.find(x) with (!x.squashed);
     if (cut == model.rtl_retired) model.partway = 0;
 
     // Follow precise mode in the model. A trap or an interrupt goes to the handler, which runs
@@ -918,27 +924,32 @@ class spk_tb_env;
     if (cut <= model.rtl_retired) bound_to_committed++;
   endfunction
 
-  // Check the restore of a violation. A precise request at a region boundary outside precise mode
-  // restores the committed checkpoint (kind RK_EXCEPTION), and any other restores the bound one
+  // Check that an exception restore has a cause in the oldest region: a fault or a load marked by
+  // a precise report, with every older micro-op of the region completed
+  function spk_tb_uop exception_cause(int cut);
+    for (int i = cut; i < model.kept.size(); i++) begin
+      spk_tb_uop u;
+      u = model.kept[i];
+      if (u.precise_marked || u.dec.exc_valid || u.fault_reported) return u;
+      if (!u.completed || u.region_end) break;
+    end
+    return null;
+  endfunction
+
+  function void check_exception_offer(int cut);
+    spk_tb_uop cause;
+    cause = exception_cause(cut);
+    if (cause == null)
+      log.fail($sformatf(
+               "exception restore with no fault or precise mark in the oldest region (%0d retired ahead)",
+               model.rtl_retired));
+    else if (cause.precise_marked) precise_offers++;
+  endfunction
+
+  // Check the restore of a violation, which restores the load's bound checkpoint
   function void check_violation(flush_t fl, int cut);
     longint unsigned first;
     first = model.base_kseq() + longint'(cut);
-    if (viol_at_once) begin
-      if (fl.kind inside {RK_MISPREDICT, RK_REPLAY} || cut != model.rtl_retired)
-        log.fail($sformatf(
-                 {
-                   "precise request for %s outside precise mode and at a region boundary: ",
-                   "flush %s at rob %0d.%0d, expected the committed checkpoint (%0d retired ahead)"
-                 },
-                 viol_live.name(),
-                 fl.kind.name(),
-                 fl.rob.wrap,
-                 fl.rob.idx,
-                 model.rtl_retired
-                 ));
-      else if (fl.kind == RK_EXCEPTION) precise_at_once++;
-      return;
-    end
     if (fl.kind == RK_REPLAY && viol_live_precise) precise_as_replay++;
     if (fl.kind == RK_REPLAY && first != viol_start || fl.kind != RK_REPLAY && first > viol_start)
       log.fail($sformatf(
@@ -973,7 +984,17 @@ class spk_tb_env;
       viol_expect_cycle = cycle + 1;
       viol_start = model.replay_start(viol_prev);
       viol_live_precise = viol_prev_precise;
-      viol_at_once = viol_prev_precise && !vif.probe_precise_rt && !model.partway;
+
+      // Mark the load of a precise report outside precise mode. Its region cannot retire, and
+      // the committed checkpoint is restored once that region is the oldest
+      if (viol_prev_precise && !vif.probe_precise_rt) begin
+        if (!viol_prev.precise_marked) precise_marks++;
+        viol_prev.precise_marked = 1'b1;
+        if (precise_marked.find_first_index(x) with (x == viol_prev).size() == 0)
+          precise_marked.push_back(viol_prev);
+        viol_live = null;
+        if (trace) log.note($sformatf("precise report marks %s", viol_prev.name()));
+      end
 
       // Mark a load bound to the committed checkpoint in precise mode. Its restore waits until it
       // reaches the ROB head
@@ -1014,7 +1035,7 @@ class spk_tb_env;
     ref_mp_win = win;
     ref_mp_start = win_start;
     if (viol_live != null && viol_expect_cycle == cycle + 1 &&
-        (viol_at_once || viol_start < win_start ||
+        (viol_start < win_start ||
          viol_start == win_start && viol_live.kseq < win.kseq))
       return;
     mp_winner = win;
@@ -1988,10 +2009,10 @@ class spk_tb_env;
     end
     drain(3000);
     $display(
-        "RESULT precise_drain: %0d precise requests, %0d restored the committed checkpoint at once, %0d replayed, %0d cycles in precise mode",
-        exec.drain_holds, precise_at_once, precise_as_replay, precise_cycles);
+        "RESULT precise_drain: %0d precise requests, %0d loads marked, %0d marked loads restored the committed checkpoint, %0d replayed, %0d cycles in precise mode",
+        exec.drain_holds, precise_marks, precise_offers, precise_as_replay, precise_cycles);
     if (exec.drain_holds == 0) log.fail("no load had to wait for its store");
-    if (precise_at_once == 0) log.fail("precise mode was never entered from a load request");
+    if (precise_offers == 0) log.fail("precise mode was never entered from a load request");
   endtask
 
   task test_nonrep_irq();
@@ -2321,8 +2342,8 @@ class spk_tb_env;
         "RESULT resolutions for flushed branches %0d (mispredicting %0d), replays to the committed checkpoint %0d",
         cov_flushed_resolution, cov_flushed_mp_resolution, cov_replay_committed);
     $display(
-        "RESULT violations %0d (precise %0d, %0d restored the committed checkpoint at once, %0d replayed), exceptions reported %0d, cycles in precise mode %0d",
-        exec.violations, exec.precise_violations, precise_at_once, precise_as_replay,
+        "RESULT violations %0d (precise %0d, %0d loads marked, %0d marked loads restored the committed checkpoint, %0d replayed in precise mode), exceptions reported %0d, cycles in precise mode %0d",
+        exec.violations, exec.precise_violations, precise_marks, precise_offers, precise_as_replay,
         exec.exec_faults, precise_cycles);
   endfunction
 

@@ -94,6 +94,8 @@ class spk_tb_model;
       end
       u = kept[rtl_retired];
       if (!u.completed) log.fail($sformatf("%s retired before it completed", u.name()));
+      if (u.precise_marked)
+        log.fail($sformatf("%s retired while marked by a precise report", u.name()));
       if (u.writes_reg() && (slots[k].dst != u.ptag || slots[k].dst_lreg != u.dec.dst.idx))
         log.fail($sformatf(
                  "%s retired with destination %s p%0d (x%0d), expected p%0d",

@@ -368,11 +368,12 @@
       RK_MISPREDICT: kind = "mispredict";
       RK_BOUND: kind = "mispredict of a branch without a checkpoint";
       RK_REPLAY:
-      if (viol_here && viol_live_precise) kind = "precise replay handled as a plain replay";
+      if (viol_here && viol_live_precise) kind = "precise report replayed in precise mode";
       else if (to_committed) kind = "replay to the committed checkpoint";
       else kind = "replay to a live checkpoint";
       RK_EXCEPTION:
-      if (viol_here && viol_at_once) kind = "precise replay restoring the committed checkpoint";
+      if (exception_cause(cut) != null && exception_cause(cut).precise_marked)
+        kind = "precise report restoring the committed checkpoint";
       else kind = "exception";
       RK_TRAP: kind = "trap in precise mode";
       RK_INTERRUPT: kind = "interrupt";
@@ -403,8 +404,8 @@
         "mispredict of a branch without a checkpoint",
         "replay to a live checkpoint",
         "replay to the committed checkpoint",
-        "precise replay restoring the committed checkpoint",
-        "precise replay handled as a plain replay",
+        "precise report restoring the committed checkpoint",
+        "precise report replayed in precise mode",
         "exception",
         "trap in precise mode",
         "interrupt",

@@ -182,9 +182,7 @@
     stream.script_only = 1;
     stream.simple_wrong_path = 1;
 
-    // Retire the prologue first. A precise request that meets a region part-way through retire
-    // is a plain replay, and the load order that follows it would keep the load behind the
-    // access from running.
+    // Retire the prologue first, so the device read's region is the oldest when it asks
     begin
       spk_tb_item it;
       it = item(UC_BRANCH, xr(2), xr(2), none(), 1999);
@@ -337,9 +335,11 @@
 
   // Precise-mode entry and exit as the interface guide states them. Even rounds ask for precise
   // mode while an older region waits on a held divide, so the committed checkpoint must be
-  // restored at once, and precise mode must then last until the first checkpoint taken after the
-  // entry retires. Odd rounds retire the first of two writers of x5 alone in precise mode and take
-  // an interrupt before the second, so the retirement map must hold the first writer's value
+  // restored only after that region retired, and precise mode must then last until the first
+  // checkpoint taken after the entry retires. Odd rounds retire the first of two writers of x5
+  // alone in precise mode and take an interrupt before the second, so the retirement map must
+  // hold the first writer's value. Their divides are held only once precise mode is on, because
+  // the entry waits for every micro-op older than the device read.
   task test_precise_entry();
     int rounds;
     int at_once;
@@ -357,6 +357,7 @@
     stream.simple_wrong_path = 1;
     for (int r = 0; r < rounds && !aborted; r++) begin
       bit exit_round;
+      int last_mark;
       spk_tb_item it;
       int flushes;
       longint start;
@@ -366,6 +367,7 @@
       longint irq_flush;
       spk_tb_uop first_writer;
       exit_round = r % 2 == 0;
+      last_mark = exit_round ? 3450 + r : 3400 + r;
       start = cycle;
       flushes = flush_cycle_log.size();
       entry = -1;
@@ -385,8 +387,6 @@
         stream.script.push_back(item(UC_BRANCH, xr(2), xr(2), none(), 3050 + r));
         stream.script.push_back(item(UC_ALU, xr(2), none(), xr(21), 0));
       end else begin
-        exec.hold_mark[3100+r] = 1;
-        exec.hold_mark[3200+r] = 1;
         stream.script.push_back(item(UC_DIV, xr(2), xr(2), xr(5), 3100 + r));
         stream.script.push_back(item(UC_DIV, xr(5), xr(2), xr(5), 3200 + r));
         stream.script.push_back(item(UC_ALU, xr(5), none(), xr(6), 0));
@@ -399,8 +399,15 @@
       it.end_group = 1;
       it.gap_after = 20;
       stream.script.push_back(it);
+      if (exit_round) begin
+        stream.script.push_back(item(UC_ALU, xr(2), none(), xr(22), 0));
+        it = item(UC_BRANCH, xr(2), xr(22), none(), 3450 + r);
+        it.end_group = 1;
+        it.gap_after = 20;
+        stream.script.push_back(it);
+      end
 
-      for (int waited = 0; waited < 4000 && !aborted && !mark_retired(3400 + r); waited++) begin
+      for (int waited = 0; waited < 4000 && !aborted && !mark_retired(last_mark); waited++) begin
         spk_tb_uop u;
         tick();
         precise_at[cycle] = vif.spk_lsu_precise_rt;
@@ -410,13 +417,19 @@
           if (flush_kind_log[flushes] == RK_EXCEPTION && entry < 0) begin
             entry = flush_cycle_log[flushes];
             if (exit_round) begin
-              foreach (marked[i])
-              if (marked[i].mark == 3000 + r && marked[i].squash_cycle == entry) begin
+              spk_tb_uop held;
+              held = null;
+              foreach (marked[i]) if (marked[i].mark == 3000 + r) held = marked[i];
+              if (held != null && held.rtl_retired && !held.squashed) begin
                 at_once++;
-                log.note($sformatf(
-                         "round %0d: entry at %0d flushed the older region of %s", r, entry,
-                         marked[i].name()));
-              end
+                log.note($sformatf("round %0d: entry at %0d after the older region of %s retired",
+                                   r, entry, held.name()));
+              end else
+                log.fail($sformatf("round %0d: entry at %0d before the older held region retired",
+                                   r, entry));
+            end else begin
+              exec.hold_mark[3100+r] = 1;
+              exec.hold_mark[3200+r] = 1;
             end
           end
           if (flush_kind_log[flushes] == RK_INTERRUPT && irq_raise >= 0 && irq_flush < 0)
@@ -427,11 +440,11 @@
                    "round %0d: precise mode is off in the cycle after its entry at %0d", r, entry));
 
         if (exit_round) begin
-          // Release the older region once precise mode is on, then watch the checkpoint retire
-          if (exec.hold_mark.exists(3000 + r) && (entry >= 0 && cycle > entry + 20 ||
-                                                    cycle > start + 400))
+          // Release the older region after the device read has asked, then watch the first
+          // checkpoint after the entry retire
+          if (exec.hold_mark.exists(3000 + r) && cycle > start + 200)
             exec.hold_mark.delete(3000 + r);
-          u = live_mark(3050 + r);
+          u = live_mark(3400 + r);
           if (entry >= 0 && exit_retire < 0 && u != null && u.rtl_retired && u.accept_cycle > entry)
             exit_retire = cycle;
         end else begin
@@ -472,7 +485,7 @@
       exec.hold_mark.delete(3100 + r);
       exec.hold_mark.delete(3200 + r);
       exec.irq = 1'b0;
-      if (!mark_retired(3400 + r)) log.fail($sformatf("round %0d did not retire", r));
+      if (!mark_retired(last_mark)) log.fail($sformatf("round %0d did not retire", r));
       if (entry < 0) log.fail($sformatf("round %0d: precise mode was never entered", r));
 
       // Precise mode lasts from the entry until the first checkpoint after it retires
@@ -517,11 +530,10 @@
     end
     drain(3000);
     $display(
-        "RESULT precise_entry: %0d entries flushed an older held region, %0d exits at the checkpoint, %0d interrupts between two writers, %0d handler reads of the first writer",
+        "RESULT precise_entry: %0d entries after an older held region retired, %0d exits at the checkpoint, %0d interrupts between two writers, %0d handler reads of the first writer",
         at_once, exits, mid_region, handler_reads);
     if (at_once != rounds / 2)
-      log.fail($sformatf("%0d of %0d entries restored the committed checkpoint at once", at_once,
-                         rounds / 2));
+      log.fail($sformatf("%0d of %0d entries waited for the older region", at_once, rounds / 2));
     if (exits != rounds / 2) log.fail($sformatf("%0d of %0d exits checked", exits, rounds / 2));
     if (handler_reads < rounds / 2)
       log.fail($sformatf(

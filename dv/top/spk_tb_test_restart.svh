@@ -429,7 +429,7 @@
     stream.script_only = 1;
     stream.simple_wrong_path = 1;
 
-    // Retire the prologue, so the precise request restores at once
+    // Retire the prologue, so the device read's region is the oldest when it asks
     begin
       spk_tb_item it;
       it = item(UC_BRANCH, xr(2), xr(2), none(), 35999);
