@@ -324,9 +324,8 @@ Top-level tests
        The violation marks the load, which must be restored from the ROB head
        in every round without an interrupt, and every micro-op of a round
        must commit exactly once. The prologue retires before the first round,
-       because a precise request that meets a region part-way through retire
-       is a plain replay, whose load ordering would hold the load behind the
-       read. See Device reads below
+       so the read's region is the oldest when it asks for precise mode. See
+       Device reads below
    * - ``nonrep_random``
      - the traffic of ``redirect_storm`` over 20,000 cycles, run on in steps
        of 5,000 cycles (at most four) until 20 stores were held back during a
@@ -1853,7 +1852,7 @@ Recovery order and resolution deadline
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``rtl/check/spk_recover_chk.sv`` restates the choice of ``spk_recover`` from
-the restore points. For every branch, replay, precise replay and exception
+the restore points. For every branch, replay and exception
 request of the cycle it takes the distance of the restore slot from the
 committed slot (zero for the committed checkpoint) and asserts that no
 request has a smaller distance than the winner, or the same distance and an
@@ -2002,8 +2001,8 @@ checkers, so that Verilator counts its hits in the coverage data:
 each stands for. A load-miss cancel is matched to the load issued on the
 same port two cycles earlier with the same ROB id, and a dependent is a
 micro-op in the stage with a source that names the load's destination. The
-recovery kinds are those of the restore command, and a precise replay counts
-as an exception because it restores as one. The pairs are those that the
+recovery kinds are those of the restore command, and the offer of a load
+marked by a precise report counts as an exception. The pairs are those that the
 choice order allows: a serializing micro-op wins over every kind, then an
 interrupt, then a trap or an exception, and a replay and a mispredict win
 over each other by age. A trap and an exception never meet, because a trap
@@ -2610,9 +2609,9 @@ guide:
   most two region ends a cycle, and one micro-op a cycle in precise mode.
   A checkpoint commits when its micro-op retires.
 * A restore goes to the checkpoint of a live micro-op that does not retire
-  in that cycle, to the committed checkpoint when no region is part-way
-  through retire and precise mode is off (it may then turn precise mode
-  on), or, in precise mode, to the retirement map. The ROB drops the
+  in that cycle, to the committed checkpoint for an interrupt or an
+  exception (which turns precise mode on), or, in precise mode, to the
+  retirement map. The ROB drops the
   younger micro-ops in the same cycle.
 * The close request is never raised in precise mode or after a cycle that
   retired, and no micro-op retires while a close is requested or arriving.
@@ -2894,6 +2893,14 @@ between 15 and 25. It was stopped after 51 minutes and 14 builds, with the
 ten unmutated tests passing and m01, m02, m04 and m05 killed. The other 27
 older rows were last run in full before the RTL changes since ``f7c64a2``,
 so they still need a complete run.
+
+Rows m54 and m55 cover the precise report mark in ``spk_recover``, drawn with
+``python3 scripts/draw_mutants.py --since 02a6b9f --count 2
+rtl/spk_recover.sv``. Each was applied to a copy and run against the
+``spk_recover`` unit test with seed 1, and both were killed: m54 by
+``a_mark_kind`` at cycle 35, m55 by a flush that the model did not expect at
+cycle 1. The unmutated test passes with seeds 1 to 5. Row m01 now points at
+line 441, where its text moved.
 
 ``make mutants`` runs the rows of every unit listed in
 ``dv/mutants/units_passing.txt``. It first checks that each named test passes

@@ -450,6 +450,7 @@
       bit released;
       bit reported_before;
       bit reported_during;
+      bit held_divide;
       string what;
       int base;
       base = 35000 + r * 100;
@@ -460,8 +461,8 @@
       rises = exec.nonrep_rise.size();
       reports = exec.violations_at.exists(base + 30) ? exec.violations_at[base+30] : 0;
 
-      // Build the round
-      exec.hold_mark[base+5] = 1;
+      // Build the round. The divide is held only from the entry into precise mode, because the
+      // entry waits for every micro-op older than the device read.
       exec.hold_mark[base+20] = 1;
       stream.script.push_back(item(UC_DIV, xr(2), xr(3), xr(13), base + 5));
       it = item(UC_LOAD, xr(11), none(), xr(15), base + 10);
@@ -479,8 +480,13 @@
       released = 0;
       reported_before = 0;
       reported_during = 0;
+      held_divide = 0;
       for (int waited = 0; waited < 4000 && !aborted && !mark_retired(base + 60); waited++) begin
         bound_tick();
+        if (!held_divide && vif.spk_lsu_precise_rt) begin
+          exec.hold_mark[base+5] = 1;
+          held_divide = 1;
+        end
         load = live_mark(base + 30);
         if (!released && vif.spk_lsu_precise_rt && load != null && load.ran &&
             (early ? exec.nonrep_rise.size() == rises : exec.nonrep)) begin
