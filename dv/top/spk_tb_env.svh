@@ -317,6 +317,7 @@ class spk_tb_env;
         k.allow_irq     = 1;
         k.device_cycles = 4;
       end
+      "precise_busy", "precise_after_exc", "precise_two", "precise_irq": configure_precise(test);
       "precise_sys_close": begin
         k.allow_replay  = 1;
         k.allow_exc     = 1;
@@ -2424,6 +2425,10 @@ class spk_tb_env;
         "restart_replay": test_restart_replay();
         "restart_own_bound": test_restart_own_bound();
         "nonrep_late_viol": test_nonrep_late_viol();
+        "precise_busy": test_precise_busy();
+        "precise_after_exc": test_precise_after_exc();
+        "precise_two": test_precise_two();
+        "precise_irq": test_precise_irq();
         default: ;
       endcase
 
@@ -2460,4 +2465,5 @@ class spk_tb_env;
   `include "spk_tb_test_bound.svh"
   `include "spk_tb_test_retire.svh"
   `include "spk_tb_test_restart.svh"
+  `include "spk_tb_test_precise.svh"
 endclass

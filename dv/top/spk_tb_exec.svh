@@ -62,6 +62,9 @@ class spk_tb_exec;
   int tie_mark;
   bit committed_viol_now;
 
+  // Held loads by mark whose precise request a test holds back until it lets them ask
+  bit ask_hold[int];
+
   // Marked load that a test replays in the issue cycle of another marked micro-op
   int viol_mark;
   int viol_trigger;
@@ -729,8 +732,8 @@ class spk_tb_exec;
         loads_live.push_back(u);
         continue;
       end
-      if (!vio.valid && !vif.spk_lsu_precise_rt && (u.ask_cycle < 0 || cycle - u.ask_cycle > 16))
-      begin
+      if (!vio.valid && !vif.spk_lsu_precise_rt && !ask_hold.exists(u.mark) &&
+          (u.ask_cycle < 0 || cycle - u.ask_cycle > 16)) begin
         u.ask_cycle = cycle;
         violation_now = u;
         violation_precise = 1'b1;
