@@ -353,6 +353,11 @@ Top-level tests
        retires. No idle close may arrive while the ROB is empty, every
        UC_SYS must retire, and the test fails if no round reaches the case.
        See Idle close in precise mode below
+   * - ``precise_busy``, ``precise_after_exc``, ``precise_two``,
+       ``precise_irq``
+     - a device read asks for precise mode behind a region part-way through
+       retire, behind an exception, twice in one region, and with an
+       interrupt pending. See Precise requests below
 
 Reset is asserted alone, in mid-traffic, and followed by a decode group in
 the first cycle after it ends.
@@ -419,6 +424,77 @@ restored the retirement map for such a violation at once. With seed 1,
 ``nonrep_store`` then failed in rounds 1 to 7 (before the prologue was retired
 first) and ``nonrep_random`` on several device reads, each performed twice,
 because the violation flushed the read.
+
+Precise requests
+----------------
+
+A violation report with ``precise`` set, presented outside precise mode,
+marks its load and restores nothing at once. The ROB offers the marked load
+as it offers an exception, and the block then restores the committed
+checkpoint (flush kind ``RK_EXCEPTION``) from the ROB head and starts precise
+mode, without a trap. Four directed tests check this at the ports with the
+device-read model of Device reads, which fails on a second start of any
+read. The model holds each device load's request back until the test lets it
+ask, so the request comes in a chosen cycle. Each test checks every restore
+that follows a request as follows:
+
+* The flush has kind ``RK_EXCEPTION`` and ``flush.rob`` is the ROB head.
+* The restore cycle comes after the request and after the load's region has
+  become the oldest with every older micro-op completed, both seen no later
+  than two cycles before the flush.
+* No trap is presented with it.
+* ``spk_lsu_precise_rt`` is low from the request until the restore and high
+  in the cycle after the flush.
+* The read starts after that flush, is performed exactly once, and its load
+  retires without being flushed. No ``RK_REPLAY`` flush occurs, because no
+  plain violation is reported.
+* Every micro-op of the round commits exactly once, except a faulting one,
+  which never commits.
+
+An older region is left part-way through retire by a region of 21 completed
+micro-ops behind a held divide. The commit port is held, the divide is
+released, and retire stops after the two commit records that may wait. The
+commit port is released 30 cycles after the request.
+
+``precise_busy`` asks while the older region is part-way through retire, in
+six rounds. The block must not restore before that region has retired. In odd
+rounds a held divide sits ahead of the load in its own region and is released
+30 cycles after the older region, so the restore must also wait for it.
+
+``precise_after_exc`` asks behind an older micro-op E with an exception, in
+six rounds of three forms: E has a decode fault behind a held divide in the
+load's region, E is a store whose fault is reported 12 cycles after the
+request, or E has a decode fault in an older region behind a held divide.
+The first restore must follow E's exception and E's readiness. E must then
+trap at the ROB head in precise mode (``RK_TRAP``, with its trap presented),
+and the load must ask again after the trap and be read once after its own
+restore.
+
+``precise_two`` asks for two device loads of one region. The violation input
+carries one report a cycle, so the two requests come in consecutive cycles,
+the younger load's first in even rounds and the older load's first in odd
+ones. Rounds 0 to 3 ask while an older region is part-way through retire and
+rounds 4 to 7 while the loads' region is the oldest. One restore, judged
+against the older load, must flush both, and each read is performed once.
+
+``precise_irq`` asks with ``irq_spk_pending`` high in six rounds of three
+forms: the interrupt rises with the request while the load's region is the
+oldest, with the request while an older region is part-way through retire,
+or five cycles after such a request. In the first form the first flush of
+the load must be ``RK_INTERRUPT`` from the ROB head. In the other two nothing
+may be flushed before the older region has retired, and the first flush is
+the interrupt or the load's own restore. Every read raises the interrupt
+again when it starts, so no interrupt flush may come two cycles after a cycle
+in which ``lsu_spk_nonrep_rt`` was high, the interrupt must be taken after
+the read, and every trap must be an interrupt presented with its flush.
+
+Run against a block that restores at once for such a request, or replays
+the load while a region is part-way through retire, ``precise_busy`` with seed 1 failed in
+every round, because the load was replayed (``RK_REPLAY``) two cycles after
+the request while the older region was still part-way through retire. The
+other three tests failed on the same restores, and ``precise_after_exc``
+also on restores taken before the exception was known or before the held
+divide completed.
 
 Corner cases
 ------------
