@@ -770,7 +770,8 @@
           first_at = load.squash_cycle;
           if (busy) begin
             spk_tb_uop region_end;
-            region_end = prc_instance(base + 3, asked);
+            region_end = null;
+            foreach (marked[i]) if (marked[i].mark == base + 3 && !marked[i].squashed) region_end = marked[i];
             if (region_end == null || !prc_slot_retire.exists(region_end.ftag) ||
                 prc_slot_retire[region_end.ftag] > first_at - 2)
               log.fail($sformatf("%s: flush at %0d before the older region had retired", what,
