@@ -2294,14 +2294,15 @@ interrupt, then a trap or an exception, and a replay and a mispredict win
 over each other by age. A trap and an exception never meet, because a trap
 needs precise mode and an exception needs it off.
 
-One listed pair can never be hit. It is marked with ``!`` in the list,
-with its reason, and ``make coverage`` fails if it is ever hit. A
-serializing micro-op never meets a trap
-(``c_serial_over_trap``). The ROB registers its exception report, and
-holds it invalid from the cycle in which a serializing micro-op retires, so
-the report is invalid in the next cycle, when the serializing request is
-presented. For the same reason, ``c_serial_over_exc`` is hit only by a
-precise replay.
+Two listed pairs can never be hit. They are marked with ``!`` in the list,
+with their reason, and ``make coverage`` fails if either is ever hit. A
+serializing micro-op never meets a trap (``c_serial_over_trap``) or an
+exception (``c_serial_over_exc``). The ROB registers its exception report,
+and holds it invalid from the cycle in which a serializing micro-op
+retires, so the report is invalid in the next cycle, when the serializing
+request is presented. The exception pair was hit only by the immediate
+restore of a violation report with ``precise`` set, which now marks its
+load and reaches recovery through the same exception report.
 
 Coverage
 --------
@@ -2390,9 +2391,9 @@ it never reserves a result bus or delays a broadcast, and ST never does
 either. Only the divider picks of IB and FP open and close a divide window. Every line and
 branch of ``rtl/spk_dispatch.sv`` is covered.
 
-``redirect_storm`` also runs on seeds 1, 5 and 9, which reach three rare
-pairs of recovery kinds (``c_serial_over_exc``, ``c_irq_over_replay`` and
-``c_irq_over_trap``) that seeds 3 and 7 miss. After checkpoint slots and ROB
+``redirect_storm`` also runs on seeds 1, 5 and 9, which reached three rare
+pairs of recovery kinds (``c_serial_over_exc``, which is now unreachable,
+``c_irq_over_replay`` and ``c_irq_over_trap``) that seeds 3 and 7 miss. After checkpoint slots and ROB
 entries could be taken again in the cycle that frees them, none of these
 seeds reached ``c_irq_over_trap`` or ``c_irq_over_exc`` any longer. Of seeds
 10 to 25, about one in four reaches each of them, so seeds 10, 11 and 18

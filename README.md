@@ -607,10 +607,11 @@ Each line is a missed target, a failing check or a feature not built yet.
   of the ROB, and three arbiter checks that count distinct registers per
   bank run only in the random run of the harnesses (doc/verification.rst,
   Formal).
-- The cover point of a serializing micro-op winning over a trap cannot be
-  hit, because the ROB holds its exception report invalid in the cycle that
-  a serializing micro-op retires. It stays in the list, marked unreachable
-  with that reason, and `make coverage` fails if it is ever hit. The cover
+- The cover points of a serializing micro-op winning over a trap or over an
+  exception cannot be hit, because the ROB holds its exception report
+  invalid in the cycle that a serializing micro-op retires. They stay in the
+  list, marked unreachable with that reason, and `make coverage` fails if
+  either is ever hit. The cover
   points of an interrupt winning over a trap in precise mode or over an
   exception are reached only at some seeds of `redirect_storm` (about one in
   four each), so seeds 10, 11 and 18 are in the suite for them. The
