@@ -22,7 +22,9 @@ changed text alone. Findings 47 and 48 came from a fresh review of the
 changed recovery text. Findings 49 to 53 came from a fresh review of the
 whole-ROB retire limit, the restart of branches without a checkpoint and
 non-repeatable accesses, which worked from the requirements and the changed
-text alone.
+text alone. Findings 54 to 59 came from a fresh review of the rule that a
+violation report with ``precise`` set marks its load, which worked from the
+requirements, the architecture and the changed text alone.
 
 A finding is closed when the test or run in the last column passes. Where
 that column says "not built yet", no test covers the case so far, and the
@@ -703,3 +705,82 @@ performance target or timing budget, and minor otherwise.
        and every read was performed once. The unit test, which also marks a
        load in the cycle after the older store's completion report, the
        latest the interface allows, passes at seeds 1, 2, 3, 11, 12 and 13
+   * - 54
+     - Two device reads D0 and D1 of one region. D1 is reported with
+       ``precise`` and marked, while the load-store unit holds the older D0
+       for precise mode without a report of its own. The scan pointer stops
+       at D0, which is never done, so D1 is never offered and precise mode
+       never begins.
+     - critical
+     - The interface guide requires the load-store unit to report every
+       load that it holds for precise mode, each with its own report, while
+       precise mode is off. The block is unchanged, because the alternative
+       needs a second prefix search over the ROB.
+     - ``precise_two`` (two held loads of one region, each reported, in both
+       orders and with an older region part-way through retire), which
+       passes at seed 1. The testbench load-store model reports every held
+       load again every 16 cycles while precise mode is off
+   * - 55
+     - A marked load becomes the oldest micro-op while precise mode is still
+       off, the load-store unit starts the device read, and the offer of the
+       marked entry then flushes it, so the read is performed twice.
+     - critical
+     - The interface guide allows a non-repeatable access to start only
+       while ``spk_lsu_precise_rt`` is high and the load is the oldest
+       micro-op, and states that a load reported outside precise mode is
+       always flushed. ``a_nonrep_precise`` of ``spk_recover_chk`` asserts
+       that ``lsu_spk_nonrep_rt`` never rises outside precise mode.
+     - ``precise_busy``, ``precise_two`` and ``precise_irq``, whose device
+       model fails on a second read, and ``nonrep_random``, all passing at
+       seed 1
+   * - 56
+     - On the rerun after the precise entry, a branch of the load's region
+       that took no slot on the first pass takes one. Its retire ends
+       precise mode before the held device read reaches the head, and the
+       load then waits for ever.
+     - critical
+     - The interface guide requires the load-store unit to report a held
+       non-repeatable load again when ``spk_lsu_precise_rt`` falls before the
+       access has started. Each round commits at least one checkpoint older
+       than the load, so the read is performed within the 32 micro-ops of
+       its region.
+     - not built yet as a directed test. The testbench load-store model
+       reports every held load again every 16 cycles while precise mode is
+       off, which meets the rule, and ``nonrep_random`` and the sweep of
+       ``doc/verification.rst`` (Seed sweep) pass with it
+   * - 57
+     - A store completes after a younger load of its region and reports a
+       violation with ``precise`` on it. A deadline at the load's own
+       completion rejects this legal report, although the store keeps the
+       region from retiring.
+     - minor
+     - The deadline of a report with ``precise`` is the completion report
+       of the store that detects it, or the load's own completion when no
+       store detects it. ``a_mark_deadline`` of ``spk_rob_chk`` checks the
+       exact condition, that the search of the mark cycle stops at the
+       marked entry or before it.
+     - ``redirect_storm`` (its store model sends such reports) at the seeds
+       of ``dv/top/tests.txt``, and the mark cases of the ``spk_rob`` unit
+       test
+   * - 58
+     - In precise mode the load-store unit reports the device read at the
+       ROB head with ``precise`` set. The head replay restores the
+       retirement map from the load, the load is renamed again as the head
+       and reported again, and nothing retires.
+     - critical
+     - The interface guide forbids ``precise`` on the oldest micro-op in
+       precise mode, where the access is started instead.
+       ``a_precise_report_head`` of ``spk_recover_chk`` asserts it.
+     - every top-level test, with the checkers bound
+   * - 59
+     - The interface guide, the counter table and the request-order table
+       still described the immediate precise restore and its plain-replay
+       fallback, ``storm_kinds`` required both outcomes, and the cover point
+       of a serializing retire over an exception was reached only through
+       that restore.
+     - minor
+     - The guides, the ``EXCEPTION`` counter row and ``storm_kinds`` were
+       rewritten to the mark, and ``c_serial_over_exc`` is listed as
+       unreachable with its reason.
+     - ``redirect_storm`` at the seeds of ``dv/top/tests.txt`` and
+       ``make coverage``
