@@ -396,7 +396,8 @@ such libraries one at a time.
 #### Results
 
 These runs used the unit netlists that `make synth` produced from commit
-6935ab2, whose `rtl/` is the same as that of this tree. Each netlist was
+6935ab2. Its unit files are those of this tree, except `rtl/spk_recover.sv`,
+whose row below comes from that earlier netlist. Each netlist was
 checked as it landed, while the other units were still being synthesized,
 with the command below. Where memory was short, the library was left for
 later and `TEST=none` alone ran the Icarus check.
@@ -541,12 +542,14 @@ machine.
 | `spk_iq_st` | 80,826 | 10,441 | 6,005 | +1043.0 | +1434.6 | +31.1 | +36.1 | 22 min 59 s | 6935ab2 | `byp_all_cancel_is[1]` to `iq_prf_select_is[13]` |
 | `spk_bypass` | 79,801 | 10,524 | 6,629 | +693.6 | +955.3 | +31.1 | +38.5 | 29 min 42 s | 6935ab2 | `exe_byp_fp_result[344]` to `byp_exe_uop_ex[2139]$_DFFE_PP_/D` |
 | `spk_rob` | 212,447 | 23,859 | 14,830 | +700.1 | +1335.9 | +31.1 | +32.4 | 82 min 19 s | 6935ab2 | `head_place[7]$_DFFE_PN0N_/QN` to `rob_all_commit_rt[10]` |
-| `spk_recover` | 2,569 | 316 | 163 | +1133.5 | +1475.6 | +31.1 | +38.5 | 0 min 35 s | 6935ab2 | `rob_rcv_exc_rt[22]` to `rcv_all_restore_rs[14]` |
+| `spk_recover` | 2,665 | 326 | 163 | +1122.0 | +1475.5 | +31.1 | +38.5 | 1 min 22 s | dbb899a | `rob_rcv_exc_rt[21]` to `rcv_all_restore_rs[8]` |
 | `spk_perf` | 13,190 | 1,726 | 1,458 | +1708.8 | +2076.8 | +31.1 | +38.5 | 1 min 53 s | 6935ab2 | `rat_perf_stall_rn2[2]` to `perf_count_q[638]$_DFFE_PN0P_/D` |
 
 Every run has positive setup and hold slack at both corners. Every run
-was made from commit 6935ab2, whose `rtl/` is the same as that of this
-tree. The runs ran four to six at a time on the 8-core machine, beside
+but `spk_recover` was made from commit 6935ab2, whose unit files are those
+of this tree. `spk_recover`, whose handling of a violation report with
+`precise` set has changed since, was synthesized again from commit dbb899a,
+alone on the machine beside test builds. The runs ran four to six at a time on the 8-core machine, beside
 top-level test builds, a layout run and netlist library builds, so the
 times are far above those of a quiet machine. In `spk_rob` the worst path
 runs from the head pointer into the commit list (`rob_all_commit_rt`), in
@@ -561,8 +564,9 @@ head and scan point into the select and the tag broadcast. The ROB holds
 Each line is a missed target, a failing check or a feature not built yet.
 
 - Throughput on `rand_stream` meets 5.4 at seed 11 only by 0.013 (5.413
-  with 40.1% of sources ready, `make test TEST=rand_stream SEED=11`), which
-  is within the spread between runs. Seeds 1, 2 and 3 give 5.381, 5.383 and
+  with 40.1% of sources ready, `make test TEST=rand_stream SEED=11`). That
+  margin is smaller than the spread of the calibration runs, in which spans
+  of 170 to 176 gave 5.369 to 5.416 at 39.6% to 40.3% ready. Seeds 1, 2 and 3 give 5.381, 5.383 and
   5.375 with 39.8% to 40.0% ready. The dependence span of the stream was
   calibrated on the block at seed 11 (doc/verification.rst, Throughput
   measurement). The block still spends about 2 cycles a micro-op more than
@@ -627,9 +631,10 @@ Each line is a missed target, a failing check or a feature not built yet.
   wakeup broadcast from one queue into the others) is not timed end to end
   by them.
 - `make sta` has no figure for this tree. All 18 unit netlists of commit
-  6935ab2, whose `rtl/` is that of this tree, were made, but the stitched
-  run on them was stopped after 35 minutes in timing, beside CI, to keep
-  the machine's memory for CI. The named path of the whole-ROB retire limit
+  6935ab2 were made, and 17 of them hold the unit files of this tree
+  (`spk_recover` was synthesized again from commit dbb899a). The stitched
+  run on the 6935ab2 netlists was stopped after 35 minutes in timing, beside
+  CI, to keep the machine's memory for CI. The named path of the whole-ROB retire limit
   search (`retire_limit_search` in `syn/paths.tcl`) therefore has no whole-block
   figure yet. Alone, `spk_rob` has +700.1 ps of setup slack at the slow
   corner. The last stitched figure, +25.1 ps at the slow corner, came from
