@@ -396,8 +396,11 @@ such libraries one at a time.
 #### Results
 
 These runs used the unit netlists that `make synth` produced from commit
-6935ab2. Its unit files are those of this tree, except `rtl/spk_recover.sv`,
-whose row below comes from that earlier netlist. Each netlist was
+6935ab2, whose unit files are those of this tree, except for `spk_recover`,
+whose row comes from its netlist of commit dbb899a. With that netlist alone
+in place of the RTL, `b2b_alu` and `mispredict_latency` passed at seed 11
+(`make netsim UNIT=spk_recover TEST="b2b_alu mispredict_latency"`, 4 min 19 s
+in all, most of it the top-level build). Each netlist was
 checked as it landed, while the other units were still being synthesized,
 with the command below. Where memory was short, the library was left for
 later and `TEST=none` alone ran the Icarus check.
@@ -432,7 +435,7 @@ libraries were built at once.
 | `spk_iq_st` | 80,826 | 36 s, 1,090 MB | 192 s, 1,975 MB | 14 s, 858 MB | 9 s, 306 MB | 5 of 5 control outputs |
 | `spk_bypass` | 79,801 | 44 s, 1,094 MB | 198 s, 1,941 MB | 16 s, 839 MB | 12 s, 296 MB | 5 of 5 control outputs |
 | `spk_rob` | 212,447 | 101 s, 2,683 MB | 458 s, 4,639 MB | 31 s, 2,050 MB | 28 s, 716 MB | 18 of 18 control outputs |
-| `spk_recover` | 2,569 | 2 s, 89 MB | 24 s, 175 MB | 1 s, 52 MB | 0 s, 19 MB | 8 of 8 |
+| `spk_recover` | 2,665 | 1 s, 89 MB | 13 s, 175 MB | 0 s, 53 MB | 0 s, 19 MB | 8 of 8 |
 | `spk_perf` | 13,190 | 8 s, 206 MB | 52 s, 353 MB | 3 s, 182 MB | 3 s, 69 MB | 1 of 1 |
 
 The first library builds of `spk_iq_ib` and `spk_rob` were killed by the
