@@ -2000,6 +2000,42 @@ the span moved by up to 0.03 between neighbouring spans at seed 11 (5.378
 at 170 and 5.408 at 173, both with 39.8% ready), so the margin at seed 11
 lies within the spread between runs.
 
+The issue delay split of the block and of the ideal machine, printed side
+by side on every run, shows where the block loses. At seed 11 a micro-op
+waits 0.416 cycles behind older micro-ops for a port in both, so that cost
+comes from the port rules and not from the RTL. The block adds 0.031
+cycles of steering and 0.036 of other causes, about 0.07 in all, while it
+spends about 2 cycles a micro-op more than the ideal machine from the result
+bus to the retire slot. Three changes to the RTL were built on copies of
+``rtl/`` and measured on the calibrated stream. None was kept, because none
+raised the rate beyond the spread of the calibration runs:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Change
+     - Seed 11 (rate, ready)
+     - Seeds 1, 2 and 3
+     - Other tests
+   * - none
+     - 5.413, 40.1%
+     - 5.381, 5.383, 5.375
+     - every test passes
+   * - ALU micro-ops steered against the group's own IA-only and IB-only
+       writes
+     - 5.406, 40.1%
+     - 5.369, 5.371, 5.377
+     - ``steer_uneven`` fails, because it checks the present rule
+   * - I0 and I1 select branch-class micro-ops ahead of ALU micro-ops
+     - 5.411, 39.9%
+     - 5.382, 5.378, 5.376
+     - ``b2b_alu``, ``load_to_use``, ``pair_f2i``, ``same_reg``,
+       ``steer_uneven``, ``pair_pick`` and ``pair_bus`` pass
+   * - ``UC_JAL`` also on I2 and I3, steered as an ALU micro-op
+     - 5.416, 40.0%
+     - 5.377, 5.379, 5.375
+     - the same seven tests pass
+
 Age of ready reads
 ~~~~~~~~~~~~~~~~~~
 
