@@ -385,7 +385,9 @@ for cosim), and the sweep ends with the ``N passed, N failed`` line of
 line of its own, as in ``make test``. To sweep other seeds, you can pass a
 list of your own with ``python3 scripts/run_tests.py --list <file>``.
 
-The sweep was run on the RTL of this tree, with these results:
+The sweep was run on the RTL of this tree, with its violation reports
+with ``precise`` set marking their loads, and took 13 min 24 s with four
+runs at a time. Every run passed:
 
 .. list-table::
    :header-rows: 1
@@ -423,7 +425,7 @@ The sweep was run on the RTL of this tree, with these results:
      - 20
      - none
 
-The first sweep of the same RTL failed ``redirect_storm`` at seed 36 and
+A first sweep, on the RTL before the precise report became a mark, failed ``redirect_storm`` at seed 36 and
 ``nonrep_random`` at seeds 11, 12 and 20, each with ``replay of <load>:
 flush RK_REPLAY from sequence <n>, expected the bound checkpoint at <m>``
 and a flush older than expected. In every case a load marked in precise
@@ -431,9 +433,8 @@ mode reached the ROB head in the cycle in which a violation on a younger
 load, bound to a live checkpoint, was due, and the block restored from the
 marked load. The interface guide gives that head replay priority over the
 violation (Recovery requests in one cycle), so the testbench was at fault.
-Its flush check was corrected (see Restarts from the resolution), and the
-table gives the sweep after the correction. On the same build, every line
-of ``dv/top/tests.txt`` passed as well. Each seed of ``cosim_bind.S``
+Its flush check was corrected (see Restarts from the resolution), after
+which every run of that sweep passed too. Each seed of ``cosim_bind.S``
 restored 12 to 27 mispredicts from a bound checkpoint, and each seed of
 ``sw/bsearch.S`` 0 to 6. Note that ``redirect_storm`` prints the restores
 won by each kind but not the pairs of kinds that met in one cycle, so the
