@@ -3206,7 +3206,7 @@ each, by giving the script each unit's files in this order:
 Each draw seeds ``shuf`` with the number of rows already in the table, so you
 get the same rows only by repeating the draws in this order.
 
-The table holds 43 rows. Each of m42 to m53 was built and run against its
+When they were drawn, each of m42 to m53 was built and run against its
 unit test, two builds at a time, in 531 s, and 11 were killed. m53 survived
 because the dispatch unit test presented no restore point, and it is killed
 since that test gives every micro-op one and expects it kept only on a branch
@@ -3225,6 +3225,10 @@ rtl/spk_recover.sv``. Each was applied to a copy and run against the
 ``a_mark_kind`` at cycle 35, m55 by a flush that the model did not expect at
 cycle 1. The unmutated test passes with seeds 1 to 5. Row m01 now points at
 line 441, where its text moved.
+
+The table now holds 45 rows. The full ``make mutants`` of the last
+clean-clone CI run, on the RTL of this tree, killed 44 of them, and m40
+survived as the waived equivalent described below.
 
 ``make mutants`` runs the rows of every unit listed in
 ``dv/mutants/units_passing.txt``. It first checks that each named test passes
