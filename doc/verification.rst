@@ -3228,7 +3228,8 @@ line 441, where its text moved.
 
 The table now holds 45 rows. The full ``make mutants`` of the last
 clean-clone CI run, on the RTL of this tree, killed 44 of them, and m40
-survived as the waived equivalent described below.
+survived, waived as equivalent with the reason that its row of
+``dv/mutants/table.tsv`` gives.
 
 ``make mutants`` runs the rows of every unit listed in
 ``dv/mutants/units_passing.txt``. It first checks that each named test passes
