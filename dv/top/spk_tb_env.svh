@@ -55,10 +55,6 @@ class spk_tb_env;
 
   // Loads marked by a violation in precise mode, restored once they reach the ROB head
   spk_tb_uop viol_marked[$];
-
-  // Loads marked by a precise report outside precise mode, restored with the committed
-  // checkpoint once their region is the oldest
-  spk_tb_uop precise_marked[$];
   longint viol_marked_count;
   longint viol_marked_restored;
   longint viol_head_over_replay;
@@ -855,7 +851,6 @@ class spk_tb_env;
     // Squash and check the LSQ tails. A flush of everything unretired starts a new region
     while (model.kept.size() > cut) model.squash_youngest(cycle);
     viol_marked = viol_marked.find(x) with (!x.squashed);
-    precise_marked = precise_marked.find(x) with (!x.squashed);
     if (cut == model.rtl_retired) model.partway = 0;
 
     // Follow precise mode in the model. A trap or an interrupt goes to the handler, which runs
@@ -999,8 +994,6 @@ class spk_tb_env;
       if (viol_prev_precise && !vif.probe_precise_rt) begin
         if (!viol_prev.precise_marked) precise_marks++;
         viol_prev.precise_marked = 1'b1;
-        if (precise_marked.find_first_index(x) with (x == viol_prev).size() == 0)
-          precise_marked.push_back(viol_prev);
         viol_live = null;
         if (trace) log.note($sformatf("precise report marks %s", viol_prev.name()));
       end
