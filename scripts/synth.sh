@@ -65,7 +65,9 @@ else
     fi
   done
 fi
-[ "$jobs" -ge 1 ] && [ "$jobs" -le 2 ] || jobs=2
+# Each run of a 32-entry queue or the ROB holds up to 5 GB in ABC, so more
+# than five at once do not fit in 24 GB
+[ "$jobs" -ge 1 ] && [ "$jobs" -le 5 ] || jobs=2
 
 # Synthesize one unit with the flow's Yosys script and time it with OpenSTA
 run_unit() {

@@ -208,7 +208,8 @@ rename, or a wakeup broadcast into another queue) is therefore timed only in
 part by the unit runs, and `make sta` times it whole.
 
 `make synth UNIT="spk_rob spk_recover"` runs the named units only, in the
-order given, two at a time (`SYNTH_JOBS=1` runs one at a time). The summary
+order given, two at a time (`SYNTH_JOBS` sets from one to five at a time;
+five fit in 24 GB only on a machine with nothing else running). The summary
 gives the cell area in square microns from the flow's statistics, and each
 run's wall time, flow and timing together, is kept in
 `build/syn/<run>/seconds`. Each parameter set runs under its
