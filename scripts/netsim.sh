@@ -4,7 +4,7 @@
 set -uo pipefail
 root=$(pwd)
 work=${SYNTH_WORK:-$root/build/syn}
-out=$root/build/netsim
+out=${NETSIM_OUT:-$root/build/netsim}
 read -r -a tests <<<"${TEST:-b2b_alu}"
 seed=${SEED:-11}
 limit=${NETSIM_LIMIT:-2700}
@@ -115,8 +115,14 @@ liberty=$(make -C "$FLOW_HOME" --no-print-directory DESIGN_CONFIG="$root/syn/con
 [ -n "$liberty" ] || { echo "netsim: FAILED, no Liberty files from the flow"; exit 1; }
 mkdir -p "$out"
 
+# The Icarus check of the whole block from X compiles at 10 to 12 kB per cell instance, about
+# 26.5 GB for the 18 netlists, so it runs only where NETSIM_ICARUS_BLOCK=1 says the machine has
+# that. The whole-block check from X that runs instead compares two Verilator runs below.
+icarus_block=0
+[ $whole -eq 1 ] && [ "${NETSIM_ICARUS_BLOCK:-0}" = 1 ] && icarus_block=1
+
 # Map the glue of spk_top with every unit as a black box, as make sta does
-if [ $whole -eq 1 ]; then
+if [ $icarus_block -eq 1 ]; then
   mkdir -p "$out/glue"
   for run in "${runs[@]}"; do
     awk '/^module /, /\);$/ { print; next } /^  (input|output) / { print } /^endmodule/ { print; exit }' \
@@ -227,6 +233,38 @@ if [ "${tests[0]}" != none ] && [ $failed -eq 0 ]; then
   done
 fi
 
+# With every unit from its netlist, run the first test twice, from two different random
+# initial states of every flop, and require the same outputs at the top's ports in every cycle
+# from the end of reset (the port trace of dv/top/tb_top.sv)
+if [ $whole -eq 1 ]; then
+  if [ "${tests[0]}" = none ] || [ $failed -ne 0 ]; then
+    echo "netsim: whole-block initial-state comparison FAILED: not run, it needs a test and the top-level build"
+    results+=("whole-block initial-state comparison FAILED (not run)")
+    failed=1
+  else
+    test=${tests[0]}
+    traces=()
+    for state in 1 2; do
+      log=$top/${test}_state$state.log
+      timed "$test, seed $seed, initial state $state" "$log" "$top/sim" +TEST="$test" \
+        +SEED="$seed" +verilator+rand+reset+2 +verilator+seed+$((seed * 1000 + state)) \
+        +PORT_TRACE="$top/${test}_state$state.trace"
+      grep -q "^TEST PASSED" "$log" || { echo "netsim: $test from initial state $state FAILED, see $log"; failed=1; }
+      traces+=("$top/${test}_state$state.trace")
+    done
+    lines=$(wc -l <"${traces[0]}" 2>/dev/null || echo 0)
+    if [ "$lines" -gt 0 ] && cmp -s "${traces[@]}"; then
+      echo "netsim: the two initial states give the same top-level outputs in all $lines cycles from the end of reset"
+      results+=("whole-block initial-state comparison passed ($lines cycles)")
+    else
+      echo "netsim: the two initial states differ (or left no trace), first difference:"
+      diff "${traces[@]}" 2>&1 | head -4 | cut -c1-200 | sed "s/^/netsim:   /"
+      results+=("whole-block initial-state comparison FAILED")
+      failed=1
+    fi
+  fi
+fi
+
 # Check from X in Icarus with the platform cell models that the outputs leave reset known
 # Each step runs under a cap on its virtual memory, so one that runs away fails by itself
 # instead of drawing the OOM killer onto the other jobs of the machine.
@@ -253,7 +291,11 @@ reset_check() {
   fi
 }
 
-if [ $whole -eq 1 ]; then
+if [ $whole -eq 1 ] && [ $icarus_block -eq 0 ]; then
+  echo "netsim: the Icarus check of the whole block from X is not run: its compile needs about 26.5 GB (set NETSIM_ICARUS_BLOCK=1 where the machine has it)"
+  results+=("reset from X of spk_top in Icarus not run (about 26.5 GB), the initial-state comparison stands in")
+fi
+if [ $icarus_block -eq 1 ]; then
   reset_check spk_top "$block_controls" "$out/glue/spk_top.v" $(printf "$work/netlists/%s.v " "${runs[@]}")
 fi
 for run in "${runs[@]}"; do

@@ -128,6 +128,36 @@ module tb_top;
     end
   end
 
+  // With +PORT_TRACE=<file>, write the outputs at the top's ports in every cycle from the end
+  // of reset: the control outputs whole, and each payload under its valid bit. Two runs of one
+  // test and seed from different initial states of the flops must write the same file.
+  initial begin
+    string path;
+    int    fd;
+    int    cycle;
+    if ($value$plusargs("PORT_TRACE=%s", path)) begin
+      fd = $fopen(path, "w");
+      if (fd == 0) $fatal(1, "tb_top: cannot write the port trace %s", path);
+      cycle = 0;
+      forever begin
+        @(negedge clk);
+        if (tb_if.rst_n) begin
+          $fwrite(fd, "%0d %h %h %h %h %h %h", cycle, u_dut.spk_dec_ready_dq,
+                  u_dut.spk_exe_valid_ex, u_dut.spk_exe_kill_ex, u_dut.spk_exe_int_room_wb,
+                  u_dut.spk_exe_fp_room_wb, u_dut.spk_lsu_precise_rt);
+          for (int p = 0; p < NUM_PORTS; p++)
+            if (u_dut.spk_exe_valid_ex[p]) $fwrite(fd, " u%0d:%h", p, u_dut.spk_exe_uop_ex[p]);
+          if (u_dut.spk_lsu_commit_valid_rt) $fwrite(fd, " c:%h", u_dut.spk_lsu_commit_rt);
+          if (u_dut.spk_fe_flush_rs.valid) $fwrite(fd, " f:%h", u_dut.spk_fe_flush_rs);
+          if (u_dut.spk_fe_trap_rs.valid) $fwrite(fd, " t:%h", u_dut.spk_fe_trap_rs);
+          $fwrite(fd, " p:%h\n", u_dut.spk_csr_perf_rsp);
+          $fflush(fd);
+          cycle++;
+        end
+      end
+    end
+  end
+
   // Generate the clock
   initial begin
     clk = 1'b0;
