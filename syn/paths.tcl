@@ -18,6 +18,11 @@ set named_paths {
   retire_limit_search {
     -from u_rob/*done_q*/CLK
   } u_rob/limit_dist_q*/D
+  bound_lookup_restore {
+    -through u_recover/rcv_rob_lookup_rs*
+    -through u_rob/rob_rcv_slot_rs*
+    -through u_recover/rcv_all_restore_rs*
+  } g_iq*/*/D
   select_room {
     -through g_iq*/iq_prf_select_is*
   } u_prf_*/*/D

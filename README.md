@@ -254,6 +254,8 @@ pass, and each one's worst path is shown in full in `build/sta/sta.log`:
 | `wake_select_loop` | select in a queue, the tag mux of the glue, the broadcast into a queue, the tag compare and the ready flop |
 | `freelist_offer_rename` | the RN1 offer of `spk_freelist` into `spk_rat` |
 | `retire_take` | the retire slots of `spk_rob` through `spk_rat` to the RN1 take |
+| `retire_limit_search` | the done bits of `spk_rob` through the whole-ROB search of the retire limit into its distance register |
+| `bound_lookup_restore` | the ROB lookup of a resolving branch from `spk_recover`, the slot that `spk_rob` returns, and the restore choice into the flops of an issue queue (its occupancy count among them) |
 | `select_room` | the select of a queue to the bank room count of a register file |
 | `cancel_kill` | the load-miss cancel ports to the issue kill flops of `spk_bypass` |
 | `history_compare` | the result history of `spk_bypass` through the RN2 tag compare into the AR history flops of `spk_arb` |
