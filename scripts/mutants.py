@@ -29,6 +29,12 @@ MAX_WAIVED = 2
 # Memory that one unit testbench build may take, with room to spare
 BUILD_MEMORY_GB = 1.0
 
+# With MUTANT_BASELINES=test, a unit test's unmutated verdict is read from make test
+# running beside this in the same tree, which builds and runs it with the same
+# sources, options and seed, instead of being built and run a second time here
+REUSE = os.environ.get("MUTANT_BASELINES") == "test"
+BASELINE_WAIT = int(os.environ.get("BASELINE_WAIT", "5400"))
+
 
 def log(text):
     print(text, flush=True)
@@ -155,6 +161,20 @@ def run_baseline(test, target, flags):
     return verdict == "PASS", message
 
 
+def read_baseline(test, started):
+    """Wait for the verdict of make test on the unmutated unit test of a row."""
+    unit = test.split("/")[2]
+    path = f"build/unit_{unit}/run_11.log.verdict"
+    deadline = time.time() + BASELINE_WAIT
+    while time.time() < deadline:
+        if os.path.exists(path) and os.path.getmtime(path) >= started:
+            with open(path) as handle:
+                verdict, _, message = handle.read().strip().partition(" ")
+            return verdict == "PASS", f"{message} in make test"
+        time.sleep(10)
+    return False, f"no verdict in {path} after {BASELINE_WAIT} s"
+
+
 def timed(work, *args):
     """Run one job and return its result with its wall time."""
     start = time.time()
@@ -195,7 +215,8 @@ def main():
     workers = pool_size()
     flags = build_flags(workers)
     log(f"mutants: {len(selected)} of {len(rows)} rows on passing units, "
-        f"{len(tests)} tests to check unmutated, {len(tests) + len(runnable)} builds, "
+        f"{len(tests)} tests to check unmutated"
+        f"{' (unit tests read from make test)' if REUSE else ''}, {len(tests) + len(runnable)} jobs, "
         f"{workers} at a time with -j {flags[flags.index('-j') + 1] if '-j' in flags else '?'}")
 
     # Build and run the baselines and the mutants in one pool, baselines first
@@ -203,9 +224,14 @@ def main():
     good = set()
     done = {}
     jobs = len(tests) + len(runnable)
+    waiters = concurrent.futures.ThreadPoolExecutor(max_workers=max(1, len(tests)))
     with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
-        futures = {pool.submit(timed, run_baseline, test, target, flags): ("baseline", test)
-                   for test, target in tests.items()}
+        futures = {}
+        for test, target in tests.items():
+            if REUSE and test.startswith("dv/unit/"):
+                futures[waiters.submit(timed, read_baseline, test, start)] = ("baseline", test)
+            else:
+                futures[pool.submit(timed, run_baseline, test, target, flags)] = ("baseline", test)
         futures.update({pool.submit(timed, run_mutant, row, top_seeds, flags): ("mutant", row)
                         for row in runnable})
         for count, future in enumerate(concurrent.futures.as_completed(futures), 1):
@@ -222,13 +248,15 @@ def main():
                 done[item["id"]] = (first, message)
                 log(f"[{count}/{jobs}] {item['id']} {first} ({seconds:.0f} s)")
 
+    waiters.shutdown()
+
     # Keep a verdict only where the test passes without the mutant
     for row in runnable:
         if row["test"] in good:
             results[row["id"]] = done[row["id"]]
         else:
             results[row["id"]] = ("NOT RUN", "test fails without the mutant")
-    log(f"mutants: {jobs} builds in {time.time() - start:.0f} s, "
+    log(f"mutants: {jobs} jobs in {time.time() - start:.0f} s, "
         f"{child_cpu() / 60:.1f} CPU minutes")
 
     # Print the table

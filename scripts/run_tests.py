@@ -109,6 +109,14 @@ def build(sources, top, mdir, rtl_dir="rtl", extra_flags=(), flags=None):
 
 
 def run(binary, plusargs, log_path, stream=False):
+    """Run one test and keep its verdict beside its log, for make mutants to read."""
+    verdict, message = run_once(binary, plusargs, log_path, stream)
+    with open(log_path + ".verdict", "w") as handle:
+        handle.write(f"{verdict} {message}\n")
+    return verdict, message
+
+
+def run_once(binary, plusargs, log_path, stream=False):
     """Run one test. Returns (verdict, message) with verdict PASS, FAIL or TIMEOUT."""
     command = [binary] + plusargs
     start = time.time()
