@@ -295,10 +295,20 @@ if [ $whole -eq 1 ] && [ $icarus_block -eq 0 ]; then
   echo "netsim: the Icarus check of the whole block from X is not run: its compile needs about 26.5 GB (set NETSIM_ICARUS_BLOCK=1 where the machine has it)"
   results+=("reset from X of spk_top in Icarus not run (about 26.5 GB), the initial-state comparison stands in")
 fi
+# Skip the Icarus checks only on request, which fails the run
+if [ "${NETSIM_ICARUS:-1}" = 0 ]; then
+  echo "netsim: the Icarus checks from X are not run (NETSIM_ICARUS=0), so this run fails"
+  results+=("Icarus checks from X not run")
+  failed=1
+  runs_checked=()
+  icarus_block=0
+else
+  runs_checked=("${runs[@]}")
+fi
 if [ $icarus_block -eq 1 ]; then
   reset_check spk_top "$block_controls" "$out/glue/spk_top.v" $(printf "$work/netlists/%s.v " "${runs[@]}")
 fi
-for run in "${runs[@]}"; do
+for run in "${runs_checked[@]}"; do
   reset_check "$run" "${controls[$run]:-}" "$work/netlists/$run.v"
 done
 

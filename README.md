@@ -160,6 +160,13 @@ one after the other. These are the changes to how it checks them:
   being checked, and its result counts only when that test passes
   unmutated, as before. Mutant builds use `-j` of the cores divided by the
   pool size instead of `-j 4`, unless `BUILD_JOBS` sets it.
+- In CI the unmutated verdict of each unit test is read from the test lane
+  (`MUTANT_BASELINES=test`), which builds and runs that test with the same
+  sources, options and seed. `scripts/run_tests.py` keeps each run's verdict
+  beside its log, and `make mutants` waits for a verdict written after it
+  started, up to `BASELINE_WAIT` seconds, and counts a missing one as a
+  failed baseline. Run alone, `make mutants` still builds and runs its own
+  baselines.
 
 One top-level test runs with `make test TEST=rand_stream SEED=11`, and one
 unit testbench with `make unit UNIT=spk_rat SEED=11`.
