@@ -302,7 +302,7 @@ class spk_tb_env;
         k.port_bp_pct = 5;
         k.commit_bp_pct = 5;
       end
-      "perf_counters", "perf_reset":                                    perf_configure();
+      "perf_counters", "perf_reset", "perf_bound_lsq":                  perf_configure();
       "ckpt3_mispredict", "ckpt3_filter", "ckpt3_replay", "ckpt3_committed",
           "precise_retired_trap", "precise_retired_replay", "irq_region_retire":
       configure_ckpt(test);
@@ -2401,6 +2401,7 @@ class spk_tb_env;
         "precise_trap_state": test_precise_trap_state();
         "perf_counters": test_perf_counters();
         "perf_reset": test_perf_reset();
+        "perf_bound_lsq": test_perf_bound_lsq();
         "cosim": begin
           spk_tb_cosim_test cosim_test;
           cosim_test = new(this);

@@ -73,6 +73,9 @@ class spk_tb_perf;
   bit prev_take;
   bit prev_restore;
 
+  // Checkpoint slots left for the RN1 group of this cycle, at most three
+  int free_slots_rn1;
+
   // Reason of the previous cycle, to show where spk_rat decided otherwise
   int prev_reason;
   string prev_detail;
@@ -388,6 +391,7 @@ class spk_tb_perf;
     // Add the slots that this cycle's commit returns to rename
     for (int k = 0; k < MAX_REGION_ENDS; k++) free_slots += int'(vif.probe_commit_rt.valid[k]);
     if (free_slots > MAX_CKPT_PER_GROUP) free_slots = MAX_CKPT_PER_GROUP;
+    free_slots_rn1 = free_slots;
 
     // Count the ROB entries that retire this cycle, which rename can take at once
     retiring = 0;

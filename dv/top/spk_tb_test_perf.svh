@@ -25,6 +25,7 @@
         perf.random_pct = 30;
         perf.event_pct = 25;
       end
+      "perf_bound_lsq": k.load_miss_pm = 0;
       "perf_reset": begin
         k.cycles = 2000;
         k.full_width = 0;
@@ -270,6 +271,147 @@
     k.credit_hold_pct = hold_pct;
     drain(3000);
     stream.script.delete();
+  endtask
+
+  // Check whether the RN1 head holds the branch and the load of a round in slots 0 and 1, with
+  // the branch taken and the load left behind, no checkpoint slot left and no LQ credit
+  function bit bound_lsq_head(spk_tb_uop branch, spk_tb_uop load);
+    if (branch == null || load == null) return 1'b0;
+    return !vif.probe_restore_rs.valid && vif.probe_take_rn1 == 1 &&
+        vif.probe_head_rn1[0].valid && vif.probe_head_rn1[0].ftag == FTAG_W'(branch.ftag) &&
+        vif.probe_head_rn1[1].valid && vif.probe_head_rn1[1].ftag == FTAG_W'(load.ftag) &&
+        vif.probe_lq_free_rn1 == 0 && perf.free_slots_rn1 == 0;
+  endfunction
+
+  // Use up the LQ credits with loads whose entries the load-store unit keeps, take every
+  // checkpoint slot with branches that wait on a held divide, then offer [BEQ, LD] alone. The
+  // branch binds and the load waits for its credit, so the lost cycle is an LQ stall. Even
+  // rounds read STALL_LSQ in every cycle and odd rounds STALL_CKPT, so that the reads presented
+  // in cycles t and t+1 differ by the events of cycle t.
+  task test_perf_bound_lsq();
+    int rounds;
+    int reached;
+    int checked[int];
+    rounds = 4;
+    reached = 0;
+    log.note("perf_bound_lsq: [BEQ, LD] at the decode-queue head with no free slot and no LQ credit");
+    stream.script_only = 1;
+    stream.simple_wrong_path = 1;
+    for (int r = 0; r < rounds && !aborted; r++) begin
+      spk_tb_item it;
+      spk_tb_uop branch;
+      string what;
+      string name;
+      int base;
+      int counter;
+      int reason;
+      int tags[longint];
+      int takers;
+      longint hit;
+      perf_stall_t decided;
+      base = 47000 + 100 * r;
+      counter = r % 2 == 0 ? PC_STALL_LSQ : PC_STALL_CKPT;
+      name = spk_tb_perf::counter_name(counter);
+      what = $sformatf("perf_bound_lsq round %0d", r);
+      takers = int'(CFG_SERVER.ckpt_slots) - 1;
+      hit = -1;
+      reason = 0;
+      decided = '0;
+
+      // Take every LQ credit with loads that retire while the credits are held back
+      k.credit_hold_pct = 100;
+      for (int n = 0; n < LQ_ENTRIES; n++) begin
+        it = item(UC_LOAD, xr(2), none(), xr(5 + n % 12), n == LQ_ENTRIES - 1 ? base + 1 : 0);
+        it.end_group = n % 6 == 5 || n == LQ_ENTRIES - 1;
+        stream.script.push_back(it);
+      end
+      wait_retired(base + 1, 2000);
+
+      // Fill the slots with branches on the held divide, then let the queue empty
+      exec.hold_mark[base+2] = 1;
+      it = item(UC_DIV, xr(2), xr(3), xr(20), base + 2);
+      it.end_group = 1;
+      stream.script.push_back(it);
+      for (int n = 0; n < takers; n++) begin
+        it = item(UC_BRANCH, xr(20), xr(2), none(), 0);
+        it.end_group = n % 3 == 2 || n == takers - 1;
+        if (n == takers - 1) it.gap_after = 8;
+        stream.script.push_back(it);
+      end
+
+      // Offer the group, and the path that ends the round
+      stream.script.push_back(item(UC_BRANCH, xr(2), xr(2), none(), base + 10));
+      it = item(UC_LOAD, xr(2), none(), xr(25), base + 11);
+      it.end_group = 1;
+      it.gap_after = 8;
+      stream.script.push_back(it);
+      stream.script.push_back(item(UC_ALU, xr(25), xr(2), xr(26), base + 20));
+      it = item(UC_BRANCH, xr(26), xr(2), none(), base + 30);
+      it.end_group = 1;
+      stream.script.push_back(it);
+
+      // Read the counter in every cycle until two cycles after the group was seen
+      for (int waited = 0; waited < 1500 && !aborted; waited++) begin
+        if (perf.queue.size() == 0) tags[cycle+1] = perf.read(spk_tb_perf::counter_addr(counter));
+        tick();
+        if (hit < 0 && bound_lsq_head(live_mark(base + 10), live_mark(base + 11))) begin
+          hit = cycle;
+          reason = perf.prev_reason;
+          log.note($sformatf("%s: [BEQ, LD] held at the head in cycle %0d", what, hit));
+        end
+        if (hit >= 0 && cycle == hit + 1) decided = vif.probe_stall_reason_rn2;
+        if (hit >= 0 && cycle >= hit + 2) break;
+      end
+
+      // Release the divide and the credits, and finish the round
+      exec.hold_mark.delete(base + 2);
+      k.credit_hold_pct = 0;
+      wait_retired(base + 30, 3000);
+      perf_settle();
+      for (int waited = 0; waited < 200 && !aborted && exec.lq_credit_owed > 0; waited++) tick();
+
+      // Judge the cycle by the counter model and by the counter itself
+      if (hit < 0) begin
+        log.fail($sformatf(
+                 "%s: [BEQ, LD] never waited at the decode-queue head with no free slot and no LQ credit",
+                 what));
+        continue;
+      end
+      reached++;
+      branch = live_mark(base + 10);
+      if (branch == null || !branch.bound)
+        log.fail($sformatf("%s: the branch of the group did not bind", what));
+      if (reason != 5)
+        log.fail($sformatf("%s: cycle %0d has reason %0d in the counter model, expected 5 (LQ or SQ credits)",
+                           what, hit, reason));
+      if (!decided.lsq || decided.ckpt)
+        log.fail($sformatf("%s: cycle %0d has reason %b in spk_rat, expected the LQ or SQ credits",
+                           what, hit, decided));
+      if (!tags.exists(hit) || !tags.exists(hit + 1) || !perf.result.exists(tags[hit]) ||
+          !perf.result.exists(tags[hit+1]))
+        log.fail($sformatf("%s: %s was not read in cycles %0d and %0d", what, name, hit, hit + 1));
+      else begin
+        longint unsigned expected;
+        longint unsigned seen;
+        expected = counter == PC_STALL_LSQ ? 1 : 0;
+        seen = perf.result[tags[hit+1]] - perf.result[tags[hit]];
+        if (seen != expected)
+          log.fail($sformatf("%s: %s counted %0d in cycle %0d, expected %0d", what, name, seen, hit,
+                             expected));
+        else begin
+          log.note($sformatf("%s: %s counted %0d in cycle %0d", what, name, seen, hit));
+          if (checked.exists(counter)) checked[counter]++;
+          else checked[counter] = 1;
+        end
+      end
+    end
+    drain(3000);
+    $display("RESULT perf_bound_lsq: %0d of %0d rounds reached [BEQ, LD] at the head, STALL_LSQ checked %0d, STALL_CKPT checked %0d",
+             reached, rounds, checked.exists(PC_STALL_LSQ) ? checked[PC_STALL_LSQ] : 0,
+             checked.exists(PC_STALL_CKPT) ? checked[PC_STALL_CKPT] : 0);
+    if (reached != rounds) log.fail($sformatf("only %0d of %0d rounds reached the group", reached, rounds));
+    if (!checked.exists(PC_STALL_LSQ) || !checked.exists(PC_STALL_CKPT))
+      log.fail("coverage: STALL_LSQ and STALL_CKPT were not both checked in a cycle of the group");
   endtask
 
   task test_perf_counters();
