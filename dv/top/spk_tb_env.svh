@@ -306,7 +306,7 @@ class spk_tb_env;
       "ckpt3_mispredict", "ckpt3_filter", "ckpt3_replay", "ckpt3_committed",
           "precise_retired_trap", "precise_retired_replay", "irq_region_retire":
       configure_ckpt(test);
-      "nonrep_store", "nonrep_random":                                  configure_nonrep(test);
+      "nonrep_store", "nonrep_random", "nonrep_rerun_branch":           configure_nonrep(test);
       "bound_group4", "bound_live", "bound_committed", "bound_precise", "bound_tie", "bound_late",
           "bound_trap", "bound_stale_restart":
       configure_bound(test);
@@ -2412,6 +2412,7 @@ class spk_tb_env;
         "load_stress": test_redirect();
         "nonrep_store": test_nonrep_store();
         "nonrep_random": test_nonrep_random();
+        "nonrep_rerun_branch": test_nonrep_rerun_branch();
         "precise_entry": test_precise_entry();
         "precise_sys_close": test_precise_sys_close();
         "slot_reuse": test_slot_reuse();

@@ -33,6 +33,11 @@
         k.device_store_wait = 1;
         k.store_lat_max = 24;
       end
+      "nonrep_rerun_branch": begin
+        k.allow_exc = 1;
+        k.device_cycles = 8;
+        k.load_miss_pm = 0;
+      end
       default: ;
     endcase
   endfunction
@@ -538,4 +543,169 @@
     if (handler_reads < rounds / 2)
       log.fail($sformatf(
                "%0d of %0d handler reads of the first writer", handler_reads, rounds / 2));
+  endtask
+
+  // Cycles that odd rounds of nonrep_rerun_branch wait after precise mode falls before the
+  // load-store unit reports the held read again
+  localparam int RERUN_REPORT_DELAY = 12;
+
+  // Branches behind a held FP divide take every checkpoint slot, so branch X of the device
+  // read's region binds on the first pass. The read D asks for precise mode, and on the rerun X
+  // takes a slot, so its retire ends precise mode before D is the oldest micro-op. The
+  // load-store unit then reports D again, in the first cycle with precise mode off in even
+  // rounds and RERUN_REPORT_DELAY cycles later in odd rounds.
+  task test_nonrep_rerun_branch();
+    int rounds;
+    int falls;
+    int takers;
+    rounds = 6;
+    falls = 0;
+    takers = int'(CFG_SERVER.ckpt_slots) - 1;
+    log.note("nonrep_rerun_branch: precise mode ends on the rerun before a held device read starts");
+    stream.script_only = 1;
+    stream.simple_wrong_path = 1;
+    prc_retire_prologue(46999);
+
+    for (int r = 0; r < rounds && !aborted; r++) begin
+      spk_tb_item it;
+      spk_tb_uop first_x;
+      spk_tb_uop rerun_x;
+      string what;
+      int base;
+      int first_flush;
+      int first_req;
+      int read_index;
+      bit delayed;
+      bit was_precise;
+      longint start;
+      longint fall_seen;
+      longint entry;
+      longint fall;
+      longint rise;
+      base = 46000 + r * 100;
+      delayed = r % 2 != 0;
+      what = $sformatf("nonrep_rerun_branch round %0d", r);
+      first_flush = flush_cycle_log.size();
+      start = cycle + 1;
+      prc_watch[base+30] = 1;
+
+      // Hold an FP divide at the head and take every slot behind it
+      it = item(UC_FDIV, fr(9), fr(9), fr(9), base + 1);
+      it.end_group = 1;
+      stream.script.push_back(it);
+      exec.hold_mark[base+1] = 1;
+      for (int n = 0; n < takers; n++) begin
+        it = branch_item(xr(2), 0);
+        it.end_group = n % 3 == 2 || n == takers - 1;
+        stream.script.push_back(it);
+      end
+
+      // Build the read's region: a chain of writers, X, D, D's consumer and the branch E
+      stream.script.push_back(item(UC_ALU, xr(2), none(), xr(20), base + 10));
+      for (int n = 0; n < 4; n++)
+      stream.script.push_back(item(UC_ALU, xr(20 + n), none(), xr(21 + n), 0));
+      stream.script.push_back(item(UC_BRANCH, xr(24), xr(2), none(), base + 20));
+      it = item(UC_LOAD, xr(11), none(), xr(15), base + 30);
+      it.device = 1;
+      stream.script.push_back(it);
+      stream.script.push_back(item(UC_ALU, xr(15), xr(24), xr(16), base + 40));
+      it = item(UC_BRANCH, xr(2), xr(16), none(), base + 50);
+      it.end_group = 1;
+      it.gap_after = 20;
+      stream.script.push_back(it);
+
+      fall_seen = -1;
+      was_precise = 0;
+      for (int waited = 0; waited < 4000 && !aborted && !mark_retired(base + 50); waited++) begin
+        spk_tb_uop x;
+        prc_tick();
+
+        // Release the divide once X is renamed and D has asked for precise mode
+        x = live_mark(base + 20);
+        if (exec.hold_mark.exists(base + 1) && x != null && x.rn2_cycle >= 0 &&
+            prc_reported(base + 30, start) >= 0)
+          exec.hold_mark.delete(base + 1);
+
+        // Hold back the report after the fall in odd rounds
+        if (delayed && fall_seen < 0 && vif.spk_lsu_precise_rt) exec.ask_hold[base+30] = 1;
+        if (fall_seen < 0 && was_precise && !vif.spk_lsu_precise_rt) fall_seen = cycle;
+        if (fall_seen >= 0 && cycle >= fall_seen + RERUN_REPORT_DELAY - 1)
+          exec.ask_hold.delete(base + 30);
+        was_precise = vif.spk_lsu_precise_rt;
+      end
+      exec.hold_mark.delete(base + 1);
+      exec.ask_hold.delete(base + 30);
+      if (!mark_retired(base + 50)) log.fail($sformatf("%s did not retire", what));
+      prc_settle(what);
+
+      // Check the first entry, from D's first request
+      entry = -1;
+      first_req = prc_reported(base + 30, start);
+      if (first_req < 0) log.fail($sformatf("%s: D never asked for precise mode", what));
+      else entry = prc_entry(prc_report_uop[first_req], start, prc_report_cycle[first_req], what);
+
+      // Expect X bound on the first pass and given a slot on the rerun
+      first_x = null;
+      rerun_x = null;
+      foreach (marked[i])
+      if (marked[i].mark == base + 20 && marked[i].accept_cycle >= start) begin
+        if (first_x == null) first_x = marked[i];
+        if (marked[i].retired) rerun_x = marked[i];
+      end
+      if (first_x == null || !first_x.bound)
+        log.fail($sformatf("%s: X took a checkpoint on the first pass", what));
+      if (rerun_x == null || rerun_x == first_x || rerun_x.bound || !rerun_x.region_end)
+        log.fail($sformatf("%s: X did not take a checkpoint on the rerun", what));
+
+      // Find where precise mode fell after the entry and where the read started
+      fall = -1;
+      if (entry >= 0)
+        for (longint c = entry + 1; c <= cycle; c++)
+        if (prc_precise_at.exists(c) && !prc_precise_at[c]) begin
+          fall = c;
+          break;
+        end
+      read_index = -1;
+      foreach (exec.device_started[i]) if (exec.device_started[i].mark == base + 30) read_index = i;
+      rise = read_index >= 0 ? exec.nonrep_rise[read_index] : -1;
+      if (rise < 0) log.fail($sformatf("%s: the device read never started", what));
+
+      // Expect D reported again after the fall, and that report to enter precise mode again
+      if (fall >= 0 && rise > fall) begin
+        int again_req;
+        longint second;
+        longint delay;
+        falls++;
+        again_req = prc_reported(base + 30, fall);
+        if (again_req < 0 || prc_report_cycle[again_req] >= rise)
+          log.fail($sformatf("%s: D was not reported again after precise mode fell at %0d", what,
+                             fall));
+        else begin
+          second = prc_entry(prc_report_uop[again_req], fall, prc_report_cycle[again_req], what);
+          prc_access(base + 30, second, what);
+          delay = prc_report_cycle[again_req] - fall;
+          if (!delayed && delay == 0) prc_count("report in the first cycle after the fall");
+          else if (delayed && delay == RERUN_REPORT_DELAY) prc_count("report after a delay");
+          else log.note($sformatf("%s: D reported again %0d cycles after the fall", what, delay));
+          log.note($sformatf(
+                   "%s: request at %0d, entry at %0d, precise mode off at %0d, report again at %0d, entry at %0d, read from %0d",
+                   what, prc_report_cycle[first_req], entry - 1, fall,
+                   prc_report_cycle[again_req], second - 1, rise));
+        end
+      end else begin
+        log.note($sformatf("%s: precise mode did not fall before the read (entry at %0d, fall at %0d, read at %0d)",
+                           what, entry - 1, fall, rise));
+        prc_access(base + 30, entry, what);
+      end
+      prc_no_replay(first_flush, what);
+      prc_once('{base + 1, base + 10, base + 20, base + 30, base + 40, base + 50}, what);
+    end
+    drain(3000);
+    $display("RESULT nonrep_rerun_branch: precise mode fell before the device read in %0d of %0d rounds",
+             falls, rounds);
+    if (falls == 0) log.fail("precise mode never fell before a held device read started");
+    if (model.src_unchecked != 0)
+      log.fail($sformatf("%0d operands were not checked", model.src_unchecked));
+    prc_report("nonrep_rerun_branch", '{"report in the first cycle after the fall",
+                                        "report after a delay"});
   endtask
