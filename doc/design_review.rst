@@ -221,8 +221,15 @@ performance target or timing budget, and minor otherwise.
        younger store's completion and violation that would restore the
        retirement map until the input falls.
      - ``nonrep_irq`` (the device read is performed once and no interrupt is
-       taken while the input is high). Passes. The replay part binds the
-       load-store unit and no test drives it yet
+       taken while the input is high) for the interrupt part. For the replay
+       part, ``nonrep_store`` holds back in each of its eight rounds a younger
+       store whose violation names a load bound to the committed checkpoint
+       while the read is in progress, and ``nonrep_late_viol`` presents such
+       a violation during the read in four of its eight rounds.
+       ``nonrep_store`` fails unless every round holds a store back, and
+       ``nonrep_late_viol`` unless at least one violation comes during a
+       read. Their device models fail on a second read. All three pass at
+       seed 1
    * - 17
      - A mispredict and a replay restore the same checkpoint in one cycle,
        and the replay wins. The restart is the micro-op after the
@@ -588,9 +595,16 @@ performance target or timing budget, and minor otherwise.
      - A branch takes a checkpoint only while a slot is free and its group
        has taken fewer than three. Reason 4 holds only when slot n is a
        taker that must wait and no slot is left for it.
-     - not built yet. ``perf_counters`` classifies every lost cycle by the
-       new rule, but no directed case reaches [BEQ, LD] with no free slot
-       and no LQ credit so far
+     - ``perf_bound_lsq`` (four rounds, each with every LQ credit held back
+       and every slot taken by branches that wait on a held divide, then
+       [BEQ, LD] offered alone after the decode queue has emptied). In the
+       cycle in which the group waits at the head, the branch must bind, the
+       counter model and ``rat_perf_stall_rn2`` must give the LQ reason, and
+       reads of ``STALL_LSQ`` or ``STALL_CKPT`` presented in that cycle and
+       the next must differ by 1 and 0. The test fails if a round never
+       reaches the group, and passes at seeds 1 to 5 with all four rounds
+       reached. ``perf_counters`` classifies every lost cycle by the same
+       rule
    * - 49
      - A serializing micro-op S (``csrrwi frm``) completes after the region
        behind it, which holds an FP add rounded with the old ``frm`` and
@@ -744,10 +758,17 @@ performance target or timing budget, and minor otherwise.
        access has started. Each round commits at least one checkpoint older
        than the load, so the read is performed within the 32 micro-ops of
        its region.
-     - not built yet as a directed test. The testbench load-store model
-       reports every held load again every 16 cycles while precise mode is
-       off, which meets the rule, and ``nonrep_random`` and the sweep of
-       ``doc/verification.rst`` (Seed sweep) pass with it
+     - ``nonrep_rerun_branch`` (six rounds, in which branches behind a held
+       FP divide take every slot, so that branch X of the read's region binds
+       on the first pass and takes a slot on the rerun). Precise mode must
+       fall before the read starts in at least one round, the testbench
+       load-store model must report the read again, in the first cycle with
+       precise mode off in even rounds and 12 cycles later in odd rounds, and
+       that report must enter precise mode again. The read must be performed
+       once, and every operand is checked. The test passes at seeds 1 to 7,
+       with precise mode falling before the read in all six rounds.
+       ``nonrep_random`` and the seed sweep pass with the same load-store
+       model
    * - 57
      - A store completes after a younger load of its region and reports a
        violation with ``precise`` on it. A deadline at the load's own

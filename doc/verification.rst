@@ -306,6 +306,9 @@ Top-level tests
      - reset in mid-traffic with counter accesses in flight and presented
        while reset is asserted, then a read or a write of a counter in the
        first cycle after reset
+   * - ``perf_bound_lsq``
+     - the group [BEQ, LD] at the decode-queue head with no free checkpoint
+       slot and no LQ credit, in four rounds. See Event counters below
    * - ``load_miss``
      - missing loads with a dependent in every stage from RN1 to DS at the
        cancel, dependents held off their port by a low ready or by an older
@@ -360,6 +363,9 @@ Top-level tests
      - a device read asks for precise mode behind a region part-way through
        retire, behind an exception, twice in one region, and with an
        interrupt pending. See Precise requests below
+   * - ``nonrep_rerun_branch``
+     - precise mode ends on the rerun before a held device read starts, and
+       the read must be reported again. See Precise requests below
 
 Reset is asserted alone, in mid-traffic, and followed by a decode group in
 the first cycle after it ends.
@@ -566,6 +572,28 @@ the interrupt or the load's own restore. Every read raises the interrupt
 again when it starts, so no interrupt flush may come two cycles after a cycle
 in which ``lsu_spk_nonrep_rt`` was high, the interrupt must be taken after
 the read, and every trap must be an interrupt presented with its flush.
+
+``nonrep_rerun_branch`` makes precise mode end before the read is the
+oldest micro-op, in six rounds. A held FP divide sits at the ROB head and 32
+branches behind it take every checkpoint slot, so branch X, which sits
+between a chain of five writers and the device read D, binds on the first
+pass. The divide is released once X is renamed and D has asked. On the rerun
+after the entry X takes a slot, and its retire ends precise mode while D
+waits behind it. The model asks for a held device load in the first cycle in
+which it sees precise mode off, because a load renamed in precise mode has
+not asked before, and again more than 16 cycles after each request. Odd
+rounds hold this request back for 12 cycles. Each round must bind X on the
+first pass and give it a slot on the rerun, and the entry must pass the
+checks above. Where precise mode falls after the entry and before the read
+starts, D must be reported again before the read, that report must pass the
+same checks with the fall as its start, and the read must follow it. The
+test fails if this happens in no round, if either timing of the second
+report is never seen, or if an operand is left unchecked.
+
+A scratch copy of the testbench whose load-store model asks only from the
+first instance of a device load at its stream position never reports D
+again. With seed 1, ``nonrep_rerun_branch`` then stopped in round 0 with no
+retire for 2000 cycles.
 
 Run against a block that restores at once for such a request, or replays
 the load while a region is part-way through retire, ``precise_busy`` with seed 1 failed in
@@ -2269,6 +2297,30 @@ Slot n counts as a checkpoint stall only when it is a taker that must wait
 and no slot is left for it: a ``UC_SYS``, a micro-op followed by a
 ``UC_SYS`` in the decode-queue head, the 32nd micro-op of a region, or any
 slot while a close request is pending.
+``perf_bound_lsq`` builds the one case in which the two rules differ. The
+load-store model holds back every LQ credit while 64 loads retire, and 32
+branches that read the result of a held divide take every slot. The group
+[BEQ, LD] is then offered alone, after a gap that empties the decode queue,
+so RN1 takes the branch, which binds, and leaves the load, which has no
+credit. In that cycle the testbench's reason must be the LQ or SQ credits,
+and so must the reason that ``rat_perf_stall_rn2`` gives in the next cycle.
+A read of ``STALL_LSQ`` (even rounds) or ``STALL_CKPT`` (odd rounds) is
+presented in every cycle, so the reads of that cycle and the next must
+differ by 1 and by 0. Every read is also checked against the copy. The test
+fails if a round never reaches the group. With a scratch copy of the
+testbench whose counter model counts the checkpoints that slots 0 to n need,
+as the decode section once said, ``perf_bound_lsq`` failed at seed 1 on the
+reason of the cycle and on every read around it.
+
+An earlier version of this case ran at the end of ``perf_counters`` and never
+reached the group. It offered [BEQ, LD] right behind the branches that took
+the slots, with no gap, so RN1 took the group's branch together with older
+branches still in the decode queue and left the load alone at the head. Run
+on its own in a scratch copy at seed 5, it missed the group again while the
+1,467 cycles were counted as LQ stalls. Its branches also resolved
+at once, so at the mispredict rate of ``perf_counters`` a mispredict could
+restore and free slots.
+
 ``perf_counters`` fails when a lost cycle has none of the six reasons. An
 access presented in
 cycle t is applied to the copy before the events of cycle t, and its
