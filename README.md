@@ -587,11 +587,6 @@ Each line is a missed target, a failing check or a feature not built yet.
   | three checkpoints a group | 5.746 | 5.750 |
   | all four (slots, group, region retire, issue queues) | 5.424 | 5.576 |
 
-- The counter case of a group [BEQ, LD] with no free slot and no LQ credit
-  (design review, finding 48) has no directed test: the attempt never
-  brought that group to the head of the decode queue. The counter model
-  follows the corrected rule and agrees with the block on every lost cycle
-  of `perf_counters`.
 - The cosim test takes its commit log from QEMU's user-mode emulator, not
   from Spike (`spike --log-commits`) as the requirements ask, because Spike
   is not served as a package here. QEMU reports only the accumulated fflags,
