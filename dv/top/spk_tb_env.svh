@@ -302,11 +302,11 @@ class spk_tb_env;
         k.port_bp_pct = 5;
         k.commit_bp_pct = 5;
       end
-      "perf_counters", "perf_reset":                                    perf_configure();
+      "perf_counters", "perf_reset", "perf_bound_lsq":                  perf_configure();
       "ckpt3_mispredict", "ckpt3_filter", "ckpt3_replay", "ckpt3_committed",
           "precise_retired_trap", "precise_retired_replay", "irq_region_retire":
       configure_ckpt(test);
-      "nonrep_store", "nonrep_random":                                  configure_nonrep(test);
+      "nonrep_store", "nonrep_random", "nonrep_rerun_branch":           configure_nonrep(test);
       "bound_group4", "bound_live", "bound_committed", "bound_precise", "bound_tie", "bound_late",
           "bound_trap", "bound_stale_restart":
       configure_bound(test);
@@ -2401,6 +2401,7 @@ class spk_tb_env;
         "precise_trap_state": test_precise_trap_state();
         "perf_counters": test_perf_counters();
         "perf_reset": test_perf_reset();
+        "perf_bound_lsq": test_perf_bound_lsq();
         "cosim": begin
           spk_tb_cosim_test cosim_test;
           cosim_test = new(this);
@@ -2411,6 +2412,7 @@ class spk_tb_env;
         "load_stress": test_redirect();
         "nonrep_store": test_nonrep_store();
         "nonrep_random": test_nonrep_random();
+        "nonrep_rerun_branch": test_nonrep_rerun_branch();
         "precise_entry": test_precise_entry();
         "precise_sys_close": test_precise_sys_close();
         "slot_reuse": test_slot_reuse();
