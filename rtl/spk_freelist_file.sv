@@ -147,13 +147,16 @@ module spk_freelist_file
   logic    [         DEC_WIDTH-1:0][   BANK_W-1:0] offer_bank;
   logic    [         DEC_WIDTH-1:0][   BANK_W-1:0] slot_bank;
   logic    [         DEC_WIDTH-1:0]                slot_has_pick;
+  logic    [         DEC_WIDTH-1:0]                offered;
   logic    [         DEC_WIDTH-1:0]                grant;
+  logic    [             SLOTS-1:0]                slot_allocates;
   logic    [         NUM_BANKS-1:0]                consumed;
   logic    [         NUM_BANKS-1:0][   CKPT_W-1:0] consumed_bound;
   regs_t                                           alloc_mask;
   regs_t   [             SLOTS-1:0]                alloc_set;
 
   // Returns and recovery
+  logic                                            retire_any;
   regs_t                                           retire_free;
   regs_t                                           retire_dst;
   regs_t                                           retire_map_next;
@@ -226,17 +229,30 @@ module spk_freelist_file
   end
 
   // Allocate the picks of the taken slots. A restore cancels the allocation.
+  // A bank is offered to one requesting slot at most, so its bound is chosen by
+  // the offer alone and the take, which arrives late from the ROB's commit
+  // through rename, only gates the consumed bit.
   always_comb begin
     consumed = '0;
     consumed_bound = '0;
     for (int s = 0; s < DEC_WIDTH; s++) begin
-      grant[s] = rat_fl_req_rn1[s] && rat_fl_take_rn1[s] && slot_has_pick[s] &&
-          !rcv_all_restore_rs.valid;
+      offered[s] = rat_fl_req_rn1[s] && slot_has_pick[s];
+      grant[s] = offered[s] && rat_fl_take_rn1[s] && !rcv_all_restore_rs.valid;
       for (int b = 0; b < NUM_BANKS; b++) begin
-        if (grant[s] && (slot_bank[s] == BANK_W'(b))) begin
-          consumed[b] = 1'b1;
+        if (offered[s] && (slot_bank[s] == BANK_W'(b))) begin
+          consumed[b] = consumed[b] || grant[s];
           consumed_bound[b] = rat_fl_bound_rn1[s];
         end
+      end
+    end
+  end
+
+  // Flag the slots that allocate, from the banks rather than from the wide vectors
+  always_comb begin
+    for (int j = 0; j < SLOTS; j++) begin
+      slot_allocates[j] = 1'b0;
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        if (consumed[b] && (consumed_bound[b] == CKPT_W'(j))) slot_allocates[j] = 1'b1;
       end
     end
   end
@@ -251,6 +267,13 @@ module spk_freelist_file
   end
 
   // Decode the registers that retire
+  always_comb begin
+    retire_any = 1'b0;
+    for (int k = 0; k < RET_WIDTH; k++) begin
+      retire_any |= rob_all_retire_rt[k].valid && (rob_all_retire_rt[k].dst.rclass == FILE_CLASS);
+    end
+  end
+
   always_comb begin
     retire_free = '0;
     retire_dst  = '0;
@@ -297,7 +320,7 @@ module spk_freelist_file
   always_comb begin
     free_keep = restore_retire_map ? retire_map_free : (free_q | retire_free | restore_free);
     free_d = free_keep & ~alloc_mask;
-    free_en = rcv_all_restore_rs.valid || (|retire_free) || (|consumed);
+    free_en = rcv_all_restore_rs.valid || retire_any || (|consumed);
   end
 
   // Pick the next register of each bank. Both candidates are ready before the take
@@ -325,7 +348,7 @@ module spk_freelist_file
       logic drop;
       drop = restore_retire_map || restore_slot_return[j] || commit_slot_free[j];
       alloc_d[j] = ((drop ? '0 : alloc_q[j]) & ~retire_free) | alloc_set[j];
-      alloc_en[j] = drop || (|retire_free) || (|alloc_set[j]);
+      alloc_en[j] = drop || retire_any || slot_allocates[j];
     end
   end
 
