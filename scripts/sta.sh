@@ -61,16 +61,15 @@ for entry in "${instances[@]}"; do
 done
 [ $failed -eq 0 ] || { echo "sta: FAILED"; exit 1; }
 
-# Note each netlist whose commit holds other RTL than the worktree
-current=$(git rev-parse HEAD:rtl 2>/dev/null || echo none)
-[ -n "$(git status --porcelain rtl 2>/dev/null)" ] && current=modified
+# Note each netlist whose commit holds other design files than the worktree, and name them
 for run in "${runs[@]}"; do
   commit=$(cat "$work/netlists/$run.commit" 2>/dev/null)
   note=
   if [ -z "$commit" ]; then
     note=", no commit recorded"
-  elif [ "$(git rev-parse "$commit:rtl" 2>/dev/null)" != "$current" ]; then
-    note=", RTL differs from the worktree"
+  else
+    changed=$(git diff --name-only "$commit" -- rtl ':!rtl/check' 2>/dev/null | xargs -r -n1 basename | xargs)
+    [ -n "$changed" ] && note=", the worktree differs in $changed"
   fi
   printf "sta: netlist %-18s commit %s%s\n" "$run" "${commit:0:12}" "$note"
 done
