@@ -197,6 +197,17 @@ while read -r name value; do
   fi
 done < <(sed -n "s/^sta: named \(\S*\) slack \([^ ,]*\).*/\1 \2/p" "$out/sta.log")
 grep -q "^sta: end" "$out/sta.log" || { echo "sta: $out/sta.log has no end line"; failed=1; }
+expected=$(grep -c "^  [a-z_]* {$" syn/paths.tcl)
+[ "$named" -eq "$expected" ] || { echo "sta: $named of the $expected named paths reported"; failed=1; }
+
+# Fail on negative slack anywhere, and in any named path
+while read -r what value; do
+  if [[ $value =~ $number ]] && awk -v v="$value" 'BEGIN { exit !(v < 0) }'; then
+    echo "sta: negative slack $value ps in $what"
+    failed=1
+  fi
+done < <(sed -n -e "s/^sta: \(WC setup\|BC setup\|WC hold\|BC hold\) slack \(\S*\)$/\1 \2/p" \
+  -e "s/^sta: named \(\S*\) slack \([^ ,]*\).*/\1 \2/p" "$out/sta.log" | tr " " "_" | sed "s/_\([^_]*\)$/ \1/")
 
 # Print the figures
 grep "^sta: \(cells\|flops\|WC\|BC\|path\|named\)" "$out/sta.log" | tee "$out/summary.txt"
