@@ -231,7 +231,7 @@ are timed inside `spk_prf_int` and `spk_prf_fp`. The four 32-entry queue
 runs map with the flow's ABC area script (`ABC_AREA=1`), because its speed
 script, which restructures the whole flat netlist five times over, had not
 finished a 32-entry queue after 95 minutes. With the area script each took
-about 42 minutes. Every run
+18 to 21 minutes, five runs at a time. Every run
 keeps its flat netlist as `build/syn/netlists/<run>.v`, with the top module
 named after the run (`scripts/netlist_rename.py`), and the commit that it
 was synthesized from in `<run>.commit`. To synthesize a commit while you go
@@ -282,7 +282,18 @@ selects ahead of them (proved equal to the earlier form by
 older checkpoint, the restore decision of `spk_recover` also depends on the
 ROB lookup of each resolving branch, and the worst path now runs from that
 lookup through `spk_rob` and the restore choice into the occupancy count of
-an issue queue, at +25.1 ps on the netlists of an earlier tree (see Known issues for this tree).
+an issue queue (`bound_lookup_restore`).
+
+The first stitched timing of this tree found -274.6 ps at the slow corner,
+on paths from the ROB head through the commit list and the retire slots,
+the RN1 take of `spk_rat` and into the allocation vectors of `spk_freelist`.
+The take arrived at the freelist about 2,490 ps into the cycle, and the
+freelist then chose each bank's bound checkpoint by the taking slot and
+enabled each allocation vector by an OR over all of its registers. A bank is
+offered to one requesting slot at most, so the freelist now chooses the
+bound by the offer alone, and enables each vector from the 8 banks and the
+retire slots instead. The next state is unchanged, and `rand_stream` at
+seed 11 gives the same figures as before. The setup slack went to +43.8 ps.
 
 After a unit changes, run `make synth UNIT=<run>` for it and then
 `make sta`. While some runs have no netlist yet, `STA_PARTIAL=1 make sta`
@@ -296,8 +307,9 @@ the named units are taken from their netlists inside the RTL of `spk_top`,
 and the top-level tests of `TEST` run on them in Verilator from the
 top-level testbench. Then each netlist is started from X in Icarus, held in
 reset and checked for outputs that stay unknown. With `UNIT` empty, all 18
-runs come from their netlists, and the Icarus check also runs on the whole
-block, which is the 18 netlists with a netlist of the glue of `spk_top`.
+runs come from their netlists, and the first test runs twice more from two
+different random initial states of every flop, which must give the same
+outputs at the top's ports in every cycle from the end of reset.
 
 ```
 make netsim UNIT="spk_bypass spk_dispatch" TEST="b2b_alu mispredict_latency" SYNTH_WORK=<folder of make synth>
@@ -311,7 +323,8 @@ runs). These files make up the flow:
 | `scripts/netsim.sh` | checks that each netlist comes from the RTL of your tree, converts and builds the netlists, runs the tests and the Icarus check, and reports each step with its time and peak memory |
 | `scripts/netsim_wrap.py` | writes a module with the RTL header of a unit that instantiates the netlist of the run that its parameters select |
 | `scripts/netsim_reset.py` | writes the Icarus testbench that starts a netlist from X |
-| `syn/glue.tcl` | maps the glue logic of `spk_top` to cells for the whole-block check, as `make sta` does |
+| `syn/glue.tcl` | maps the glue logic of `spk_top` to cells for the whole-block Icarus check, as `make sta` does |
+| `scripts/netsim_fault.py` | writes a copy of the netlists under `build/` with the output of one flop inverted, to show that a test fails on a faulty netlist |
 
 Each netlist must come from the RTL of your tree. The commit in
 `<run>.commit` must have the same unit files and `rtl/spk_pkg.sv` as your
@@ -370,9 +383,22 @@ valid bit of each payload element, as listed in the `controls` table of
 | `spk_bypass` | `byp_exe_uop_ex` | none, its valid bits are `byp_exe_valid_ex` |
 | `spk_prf_int`, `spk_prf_fp` | `prf_dsp_value_rr` | none, the valid bits are those of `arb_prf_route_rr` |
 
-The whole block is checked with its glue on its control outputs: the
-ready, valid, room, commit, precise, kill and counter response outputs and
-the valid bits of the flush and trap.
+The Icarus check of the whole block, the 18 netlists with a netlist of the
+glue of `spk_top`, runs only with `NETSIM_ICARUS_BLOCK=1`. Its compile takes
+10 to 12 kB per cell instance, about 26.5 GB for the 2,504,464 cells of
+the block, which does not fit on a 24 GB machine. It checks the ready,
+valid, room, commit, precise, kill and counter response outputs and the
+valid bits of the flush and trap.
+
+The whole-block check that runs in its place is two-state. With every unit
+from its netlist, the first test of `TEST` runs twice more, with
+`+verilator+seed` giving each run its own random initial value of every
+flop and net, and `+PORT_TRACE` of `dv/top/tb_top.sv` writes the outputs at
+the top's ports in every cycle from the end of reset: the control outputs
+whole, and each micro-op, commit, flush and trap under its valid bit. Both
+runs must pass and the two traces must be equal. A flop that reset does not
+reach and that steers a control output shows up as a difference, unless
+both random values give the same output.
 
 The check shows that reset alone brings the control state of each netlist
 to known values, with no help from an initial value. It does not show that
@@ -393,12 +419,16 @@ an X input whose value cannot change the result, so does the check.
 | `NETSIM_CXX` | the newest `clang++` on the path, else `c++` | compiler of the netlist libraries |
 | `NETSIM_MEMORY` | 12 | virtual memory cap of each Icarus step, in GB |
 | `NETSIM_LIBRARIES` | 0 | 1 builds the libraries of the named runs with `TEST=none` as well, and keeps them for a later run |
+| `NETSIM_ICARUS_BLOCK` | 0 | 1 also runs the Icarus check of the whole block, which needs about 26.5 GB |
+| `NETSIM_ICARUS` | 1 | 0 leaves out every Icarus check, which fails the run (for the faulty-netlist run below) |
+| `NETSIM_OUT` | `build/netsim` | folder of the libraries, builds and logs |
 | `BUILD_JOBS` | 2 | libraries built at once, and compile jobs of the top-level build |
 
 A missing netlist, a netlist whose RTL differs from your tree, a failed
 conversion or build, a failed test, a netlist that does not report itself
-in use, an unknown output after reset, a step stopped at the limit or a
-step killed by the kernel fails the target. A library build of a large
+in use, an unknown output after reset, two initial states that give
+different outputs, a step stopped at the limit or a step killed by the
+kernel fails the target. A library build of a large
 unit peaks at about 200 bytes of memory for each byte of its netlist
 (6.5 GB for a 32-entry queue), so on a shared machine you should build
 such libraries one at a time.
@@ -516,10 +546,10 @@ Each figure below names the make target that measured it.
 | design lines and branches covered | 90% each, every cover point of the test plan hit | 99.3% of lines (2,748 of 2,768) and 96.8% of branches (11,691 of 12,076) after the 33 reasoned exclusions, 34 of 36 cover points hit (a history hit, a divide withheld by divide-ready and an FP-to-integer micro-op served past a booking among them) and the other two unreachable by design | `make coverage` |
 | mutants caught | 30, at most 2 waived | 45 rows: 44 killed and one (m40) waived as equivalent, on the current RTL | `make mutants` |
 | three or more writes into a full write queue at the top level | the queue of one bank reaches 8 entries with three or more writes | 8 separate bursts filled a write queue to 8, 40 cycles of three or more writes to one bank, every result written in order | `make test TEST=wq_full_burst SEED=1` |
-| `spk_prf_bank` layout | routed, no DRC, no negative slack | every net routed, 0 router DRC, setup +592.3 ps and hold +63.9 ps at the slow corner, setup +1176.9 ps and hold +33.1 ps at the fast corner, 23,865 cells after synthesis and 59,793 instances after placement | `make pnr UNIT=spk_prf_bank` at commit dfcc3d3, on the bank without the room count, which now sits in `spk_prf_room`. The RTL of the bank and its RAM has not changed since. A run on this tree was stopped unfinished (see Known issues) |
-| unit synthesis at 333 MHz | no negative slack in every one of the 18 runs | met: every run has positive setup and hold slack at both corners, the least being +484.4 ps setup (`spk_iq_ld`) and +31.1 ps hold at the slow corner (see the table below) | `make synth` |
+| `spk_prf_bank` layout | routed, no DRC, no negative slack | every net routed, 0 router DRC, setup +592.3 ps and hold +63.9 ps at the slow corner, setup +1176.9 ps and hold +33.1 ps at the fast corner, 23,865 cells after synthesis and 59,793 instances after placement | `make pnr UNIT=spk_prf_bank` at commit dfcc3d3. Of the files that the layout reads, only `rtl/spk_pkg.sv` has changed since, and the flow's synthesis of `spk_prf_bank` from this tree gives the same netlist as from commit dfcc3d3 (23,865 cells, equal line for line once the source attributes are removed), so the layout was not run again |
+| unit synthesis at 333 MHz | no negative slack in every one of the 18 runs | met: every run has positive setup and hold slack at both corners, the least being +484.4 ps setup (`spk_iq_ld`) and +31.1 ps hold at the slow corner (see the table below). The 18 runs took 42 min 29 s, five at a time | `make synth` |
 | whole-block synthesis at 333 MHz | no negative slack | not measured: the flat run and the hierarchical run (`SYNTH_HIERARCHICAL=1`, every module kept) were started, and neither finished technology mapping (the hierarchical run was stopped after 2 h 55 min, at the sixth of the nine per-port issue queues of an earlier design) | the stock flow on `spk_top` |
-| whole-block stitched timing at 333 MHz | no negative slack, and a figure for each named path | not measured on this tree (see Known issues). On the unit netlists of an earlier tree, before the whole-ROB retire limit, the restart points of rename and the present recovery order: setup +25.1 ps at the slow corner and +955.6 ps at the fast corner, hold +31.1 ps and +30.8 ps, 2,493,679 cells and 179,650 flops from the 18 unit netlists and the glue. Named paths `wake_select_loop` +1867.7 ps, `freelist_offer_rename` +413.9 ps, `retire_take` +152.6 ps, `select_room` +272.9 ps, `cancel_kill` +2267.0 ps, `history_compare` +2437.6 ps and `history_mux` +2415.7 ps. The run took 5 min 17 s | `make sta` |
+| whole-block stitched timing at 333 MHz | no negative slack, and a figure for each named path | met before placement: setup +43.8 ps at the slow corner and +955.3 ps at the fast corner, hold +31.1 ps and +30.8 ps, 2,504,464 cells and 181,952 flops from the 18 unit netlists and the glue. Named paths `wake_select_loop` +1829.2 ps, `freelist_offer_rename` +433.7 ps, `retire_take` +253.4 ps, `retire_limit_search` +1095.4 ps, `bound_lookup_restore` +143.3 ps, `select_room` +71.9 ps, `cancel_kill` +2305.1 ps, `history_compare` +2415.3 ps and `history_mux` +2385.4 ps. The run took 7 min 36 s | `make sta` |
 | whole-block netlist simulation | `b2b_alu` passes, every control output known out of reset from X | missed. Each of the 18 unit netlists of commit 6935ab2 passed the Icarus check from X with every checked output known. The whole block was not run: its Icarus compile would need about 26.5 GB for 2,504,141 cells, more than the 23 GB of this machine, and 12 of the 18 Verilator libraries were built before the session's time ran out, so `b2b_alu` has not run on the netlists (see Known issues) | `make netsim UNIT=<run> TEST=none` and `make netsim` |
 
 `rand_stream` counts a micro-op as renamed when it enters RN2, and measures
@@ -534,37 +564,38 @@ the conditions, the calibration and the ideal machine.
 Each unit below was synthesized alone by `make synth` with the budgets of
 `syn/constraints.sdc`, and timed by OpenSTA at the slow (WC) and fast (BC)
 corners before placement. Slack is in picoseconds at a 3000 ps clock, area
-in square microns, and the time is the wall time of the run on a shared
-machine.
+in square microns, and the time is the wall time of the run. The 17 runs
+from commit bd73c49 ran five at a time (`SYNTH_JOBS=5`) on the 8-core
+machine, beside the netlist library builds of `make netsim` for the last
+20 minutes. `spk_freelist` ran alone from commit dffceb9, beside top-level
+test builds.
 
 | Run | Cells | Area | Flops | Setup WC | Setup BC | Hold WC | Hold BC | Time | Commit | Worst setup path at WC |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `spk_decode_queue` | 16,289 | 2,424 | 1,682 | +1770.8 | +2102.0 | +71.2 | +47.2 | 2 min 22 s | 6935ab2 | `dq_count_q[4]$_DFF_PN0_/QN` to `dq_rat_head_rn1[482]` |
-| `spk_rat` | 220,798 | 25,927 | 19,222 | +1054.4 | +1442.0 | +42.0 | +32.2 | 62 min 58 s | 6935ab2 | `rob_rat_free_rn1[2]` to `rat_fl_bound_rn1[32]` |
-| `spk_freelist` | 123,807 | 16,490 | 17,008 | +954.3 | +1392.3 | +78.4 | +36.3 | 27 min 34 s | 6935ab2 | `rat_fl_req_rn1[3]` to `fl_rat_preg_rn1[43]` |
-| `spk_live` | 177,580 | 21,902 | 14,982 | +930.0 | +1387.5 | +72.4 | +39.7 | 54 min 40 s | 6935ab2 | `byp_all_int_wb[75]` to `live_prf_int_keep_wb[0]` |
-| `spk_ready` | 122,806 | 15,175 | 6,032 | +1054.0 | +1441.6 | +60.6 | +48.0 | 39 min 56 s | 6935ab2 | `rat_all_group_rn2[433]` to `rdy_rat_ready_rn1[14]` |
-| `spk_arb` | 23,929 | 3,366 | 2,927 | +1316.8 | +1565.9 | +73.2 | +35.5 | 5 min 18 s | 6935ab2 | `rcv_all_restore_rs[19]` to `arb_all_adv_ar[5]` |
-| `spk_prf_int` | 237,376 | 27,577 | 19,072 | +520.0 | +1403.8 | +87.3 | +42.1 | 35 min 38 s | 6935ab2 | `byp_prf_result_wb[345]` to `g_bank[2].u_room.room_prf_count_wb[0]$_DFF_PN0_/D` |
-| `spk_prf_fp` | 210,505 | 24,200 | 17,024 | +568.3 | +1418.4 | +87.3 | +41.6 | 35 min 25 s | 6935ab2 | `live_prf_keep_wb[1]` to `g_bank[0].u_room.room_prf_count_wb[1]$_DFF_PN0_/D` |
-| `spk_dispatch` | 46,390 | 5,809 | 3,703 | +911.0 | +1366.0 | +31.1 | +36.8 | 26 min 40 s | 6935ab2 | `iq_dsp_count_ds[6]` to `dsp_iq_write_ds[6051]` |
-| `spk_iq_ia` | 237,630 | 28,358 | 13,341 | +542.0 | +1185.2 | +31.1 | +34.1 | 69 min 11 s | 6935ab2 | `rob_all_head_rt[0]` to `iq_wake_is[18]` |
-| `spk_iq_ib` | 236,764 | 28,211 | 12,607 | +578.1 | +1207.8 | +31.1 | +34.1 | 91 min 00 s | 6935ab2 | `rob_all_scan_rt[1]` to `iq_wake_is[18]` |
-| `spk_iq_ld` | 223,565 | 26,724 | 12,600 | +484.4 | +1163.4 | +31.1 | +30.8 | 68 min 08 s | 6935ab2 | `rob_all_scan_rt[4]` to `iq_prf_select_is[15]` |
-| `spk_iq_fp` | 237,869 | 28,231 | 12,667 | +590.5 | +1213.1 | +31.1 | +36.9 | 90 min 59 s | 6935ab2 | `rob_all_scan_rt[4]` to `iq_wake_is[30]` |
-| `spk_iq_st` | 80,826 | 10,441 | 6,005 | +1043.0 | +1434.6 | +31.1 | +36.1 | 22 min 59 s | 6935ab2 | `byp_all_cancel_is[1]` to `iq_prf_select_is[13]` |
-| `spk_bypass` | 79,801 | 10,524 | 6,629 | +693.6 | +955.3 | +31.1 | +38.5 | 29 min 42 s | 6935ab2 | `exe_byp_fp_result[344]` to `byp_exe_uop_ex[2139]$_DFFE_PP_/D` |
-| `spk_rob` | 212,447 | 23,859 | 14,830 | +700.1 | +1335.9 | +31.1 | +32.4 | 82 min 19 s | 6935ab2 | `head_place[7]$_DFFE_PN0N_/QN` to `rob_all_commit_rt[10]` |
-| `spk_recover` | 2,665 | 326 | 163 | +1122.0 | +1475.5 | +31.1 | +38.5 | 1 min 22 s | dbb899a | `rob_rcv_exc_rt[21]` to `rcv_all_restore_rs[8]` |
-| `spk_perf` | 13,190 | 1,726 | 1,458 | +1708.8 | +2076.8 | +31.1 | +38.5 | 1 min 53 s | 6935ab2 | `rat_perf_stall_rn2[2]` to `perf_count_q[638]$_DFFE_PN0P_/D` |
+| `spk_decode_queue` | 16,289 | 2,424 | 1,682 | +1770.8 | +2102.0 | +71.2 | +47.2 | 1 min 02 s | bd73c49 | `dq_count_q[4]$_DFF_PN0_/QN` to `dq_rat_head_rn1[482]` |
+| `spk_rat` | 220,798 | 25,927 | 19,222 | +1054.4 | +1442.0 | +42.0 | +32.2 | 15 min 03 s | bd73c49 | `rob_rat_free_rn1[2]` to `rat_fl_bound_rn1[32]` |
+| `spk_freelist` | 123,933 | 16,505 | 17,008 | +1055.8 | +1443.3 | +78.1 | +36.0 | 9 min 39 s | dffceb9 | `rat_fl_req_rn1[2]` to `fl_rat_preg_rn1[47]` |
+| `spk_live` | 177,580 | 21,902 | 14,982 | +930.0 | +1387.5 | +72.4 | +39.7 | 21 min 20 s | bd73c49 | `byp_all_int_wb[75]` to `live_prf_int_keep_wb[0]` |
+| `spk_ready` | 122,806 | 15,175 | 6,032 | +1054.0 | +1441.6 | +60.6 | +48.0 | 12 min 23 s | bd73c49 | `rat_all_group_rn2[433]` to `rdy_rat_ready_rn1[14]` |
+| `spk_arb` | 23,929 | 3,366 | 2,927 | +1316.8 | +1565.9 | +73.2 | +35.5 | 1 min 43 s | bd73c49 | `rcv_all_restore_rs[19]` to `arb_all_adv_ar[5]` |
+| `spk_prf_int` | 237,376 | 27,577 | 19,072 | +520.0 | +1403.8 | +87.3 | +42.1 | 10 min 08 s | bd73c49 | `byp_prf_result_wb[345]` to `g_bank[2].u_room.room_prf_count_wb[0]$_DFF_PN0_/D` |
+| `spk_prf_fp` | 210,505 | 24,200 | 17,024 | +568.3 | +1418.4 | +87.3 | +41.6 | 8 min 42 s | bd73c49 | `live_prf_keep_wb[1]` to `g_bank[0].u_room.room_prf_count_wb[1]$_DFF_PN0_/D` |
+| `spk_dispatch` | 46,390 | 5,809 | 3,703 | +911.0 | +1366.0 | +31.1 | +36.8 | 3 min 00 s | bd73c49 | `iq_dsp_count_ds[6]` to `dsp_iq_write_ds[6051]` |
+| `spk_iq_ia` | 237,630 | 28,358 | 13,341 | +542.0 | +1185.2 | +31.1 | +34.1 | 17 min 50 s | bd73c49 | `rob_all_head_rt[0]` to `iq_wake_is[18]` |
+| `spk_iq_ib` | 236,764 | 28,211 | 12,607 | +578.1 | +1207.8 | +31.1 | +34.1 | 18 min 20 s | bd73c49 | `rob_all_scan_rt[1]` to `iq_wake_is[18]` |
+| `spk_iq_ld` | 223,565 | 26,724 | 12,600 | +484.4 | +1163.4 | +31.1 | +30.8 | 20 min 34 s | bd73c49 | `rob_all_scan_rt[4]` to `iq_prf_select_is[15]` |
+| `spk_iq_fp` | 237,869 | 28,231 | 12,667 | +590.5 | +1213.1 | +31.1 | +36.9 | 18 min 10 s | bd73c49 | `rob_all_scan_rt[4]` to `iq_wake_is[30]` |
+| `spk_iq_st` | 80,826 | 10,441 | 6,005 | +1043.0 | +1434.6 | +31.1 | +36.1 | 8 min 29 s | bd73c49 | `byp_all_cancel_is[1]` to `iq_prf_select_is[13]` |
+| `spk_bypass` | 79,801 | 10,524 | 6,629 | +693.6 | +955.3 | +31.1 | +38.5 | 4 min 52 s | bd73c49 | `exe_byp_fp_result[344]` to `byp_exe_uop_ex[2139]$_DFFE_PP_/D` |
+| `spk_rob` | 212,447 | 23,859 | 14,830 | +700.1 | +1335.9 | +31.1 | +32.4 | 11 min 54 s | bd73c49 | `head_place[7]$_DFFE_PN0N_/QN` to `rob_all_commit_rt[10]` |
+| `spk_recover` | 2,665 | 326 | 163 | +1122.0 | +1475.5 | +31.1 | +38.5 | 0 min 22 s | bd73c49 | `rob_rcv_exc_rt[21]` to `rcv_all_restore_rs[8]` |
+| `spk_perf` | 13,190 | 1,726 | 1,458 | +1708.8 | +2076.8 | +31.1 | +38.5 | 0 min 57 s | bd73c49 | `rat_perf_stall_rn2[2]` to `perf_count_q[638]$_DFFE_PN0P_/D` |
 
 Every run has positive setup and hold slack at both corners. Every run
-but `spk_recover` was made from commit 6935ab2, whose unit files are those
-of this tree. `spk_recover`, whose handling of a violation report with
-`precise` set has changed since, was synthesized again from commit dbb899a,
-alone on the machine beside test builds. The runs ran four to six at a time on the 8-core machine, beside
-top-level test builds, a layout run and netlist library builds, so the
-times are far above those of a quiet machine. In `spk_rob` the worst path
+but `spk_freelist` holds the unit files of this tree, and `spk_freelist`
+was synthesized again after its fix for the stitched timing. The 17
+unchanged runs gave the same cells and slack as their runs from commit
+6935ab2 on a loaded machine, in a tenth to a half of the time. In `spk_rob` the worst path
 runs from the head pointer into the commit list (`rob_all_commit_rt`), in
 `spk_rat` from the ROB's free count into the bound slot of RN1, and in the
 register files from a result bus or the keep bits of `spk_live` into the
@@ -633,37 +664,22 @@ Each line is a missed target, a failing check or a feature not built yet.
   stock flow on `spk_top`. The flat run did not finish technology mapping in
   an hour, and the hierarchical run (`SYNTH_HIERARCHICAL=1`, every module
   kept) was stopped after 2 h 55 min, still mapping the issue queues. Alone,
-  each unit took 15 to 60 minutes on a shared machine. The unit runs of
-  `make synth` take every port but the result buses as registered, so a path
-  that crosses units in one cycle (the RN1 freelist offer into rename, the
-  wakeup broadcast from one queue into the others) is not timed end to end
-  by them.
-- `make sta` has no figure for this tree. All 18 unit netlists of commit
-  6935ab2 were made, and 17 of them hold the unit files of this tree
-  (`spk_recover` was synthesized again from commit dbb899a). The stitched
-  run on the 6935ab2 netlists was stopped after 35 minutes in timing, beside
-  CI, to keep the machine's memory for CI. The named path of the whole-ROB retire limit
-  search (`retire_limit_search` in `syn/paths.tcl`) therefore has no whole-block
-  figure yet. Alone, `spk_rob` has +700.1 ps of setup slack at the slow
-  corner. The last stitched figure, +25.1 ps at the slow corner, came from
-  the netlists of an earlier tree, in which the worst paths ran from the
-  branch lookup of `spk_recover` through the ROB lookup into the occupancy
-  count of the issue queues. Placement, wires and clock skew are in neither
-  figure.
-- The whole block has not been simulated from its netlists, so `b2b_alu`
-  has not run on them. Of the 18 Verilator libraries, 12 were built before
-  time ran out, and a 32-entry queue's library needs 6 to 6.5 GB, which
-  fits only on a quiet machine. The whole-block Icarus check from X would
-  need about 26.5 GB and cannot run on this 23 GB machine, so `make
-  netsim` with `UNIT` empty fails at its 12 GB cap on that step. Each of
-  the 18 unit netlists passed the Icarus check alone, and no top-level
-  test has yet been shown to fail on a faulty netlist.
-- The layout figures of `spk_prf_bank` are from an earlier run at commit
-  dfcc3d3. The run of `make pnr UNIT=spk_prf_bank` on this tree, started
-  beside unit synthesis and test builds, spent 65 minutes in the first
-  iteration of detailed routing and had 10,688 violations left after it. It
-  was stopped there so that CI could run on a quiet machine, and has no
-  result.
+  each unit takes 1 to 21 minutes. The unit runs of `make synth` take every
+  port but the result buses as registered, so a path that crosses units in
+  one cycle (the RN1 freelist offer into rename, the wakeup broadcast from
+  one queue into the others) is timed end to end only by `make sta`, from
+  the unit netlists.
+- The whole-block timing of `make sta` meets the clock before placement by
+  +43.8 ps at the slow corner, on the path from the ROB head through the
+  commit list and the RN1 take of `spk_rat` into the allocation vectors of
+  `spk_freelist`. Placement, wires and clock skew are not in that figure,
+  and the block is laid out only as `spk_prf_bank`, so the margin of the
+  whole block after layout is not known.
+- The Icarus check from X of the whole block has not run, because its
+  compile needs about 26.5 GB and the machine has 24 GB. Each of the 18 unit
+  netlists passes the Icarus check alone, and the whole block from its
+  netlists passes the two-state comparison of two random initial states in
+  Verilator instead (see Netlist simulation).
 - The cosim runs have no exception, trap or interrupt.
   `dv/tests/cases/cosim_ftq.S` fills the fetch-target queue and checks the
   fetch hold of the cosim decode model.
