@@ -10,6 +10,12 @@ and a 224-entry ROB, and it is built for one clock at 333 MHz in ASAP7. The
 register organization follows the paper "Decoupled State-Execute
 Architecture" (Sections 3, 3.1 and 3.2).
 
+This is release 1.0. Every unit and feature below is built and runs at the
+top level, and no test or review finding shows data corruption or a hang. The results below give each measured figure with the
+make target that measured it, and the known issues list what is met only
+narrowly, what was checked in another way than asked, and what the tests
+leave out.
+
 ```
             decode (6 micro-ops)
                    |
@@ -188,7 +194,7 @@ OpenROAD-flow-scripts with the ASAP7 platform, with `FLOW_HOME` set to its
 | --- | --- |
 | `make synth` | synthesis of every unit alone (or of the units named in `UNIT`), two at a time, with cell, area and flop counts, worst setup and hold slack at 333 MHz from OpenSTA at the slow and fast corners, and the five worst setup paths of each unit, in `build/syn/summary.txt`, and each unit netlist under its run name in `build/syn/netlists` |
 | `make sta` | the unit netlists of `make synth` linked into `spk_top` with a netlist of its own glue, and timed as one block at both corners, with the worst setup and hold slack, the ten worst setup paths with the units that each one crosses and the worst path of each named path of `syn/paths.tcl`, in `build/sta/summary.txt` |
-| `make netsim UNIT=<unit>` | the named units from their netlists inside the RTL of `spk_top` (every unit when `UNIT` is empty), on the top-level tests of `TEST` (`b2b_alu` by default), then an Icarus run of each netlist, or of the whole block, out of reset from X |
+| `make netsim UNIT=<unit>` | the named units from their netlists inside the RTL of `spk_top` (every unit when `UNIT` is empty), on the top-level tests of `TEST` (`b2b_alu` by default), with every unit from its netlist also the first test from two random initial states, which must give the same outputs at the top's ports, then an Icarus run of each netlist out of reset from X |
 | `make pnr UNIT=spk_prf_bank` | the stock flow on one unit from `syn/config.mk` and `syn/constraints.sdc`, reporting unrouted nets, router DRC and slack at both corners |
 
 `make sweep` also runs outside CI and needs only the tools of `make test`.
@@ -249,9 +255,10 @@ top's ports, so a path that crosses units is timed from flop to flop
 (`syn/sta.tcl`). The reset is left out before placement, because its net is
 not buffered until then. A missing netlist, a cell that links to nothing,
 an instance port that its module lacks (OpenSTA only warns on it and leaves
-the pin open), an OpenSTA error, or a figure or named path missing from the
-report fails the target. Each netlist is listed with its commit, and one
-whose commit holds other RTL than your worktree is marked.
+the pin open), an OpenSTA error, a figure or named path missing from the
+report, or negative slack at either corner or in any named path fails the
+target. Each netlist is listed with its commit, and where that commit holds
+other design files than your worktree, the files that differ are named.
 
 The named paths of `syn/paths.tcl` are reported by the pins that they must
 pass, and each one's worst path is shown in full in `build/sta/sta.log`:
@@ -435,90 +442,71 @@ such libraries one at a time.
 
 #### Results
 
-These runs used the unit netlists that `make synth` produced from commit
-6935ab2, whose unit files are those of this tree, except for `spk_recover`,
-whose row comes from its netlist of commit dbb899a. With that netlist alone
-in place of the RTL, `b2b_alu` and `mispredict_latency` passed at seed 11
-(`make netsim UNIT=spk_recover TEST="b2b_alu mispredict_latency"`, 4 min 19 s
-in all, most of it the top-level build). Each netlist was
-checked as it landed, while the other units were still being synthesized,
-with the command below. Where memory was short, the library was left for
-later and `TEST=none` alone ran the Icarus check.
+These runs used the 18 unit netlists of the table of unit synthesis below,
+17 from commit bd73c49 and `spk_freelist` from commit dffceb9, whose unit
+files are those of this tree. The libraries were built one at a time in
+each of four commands of the form below, two or three commands at once,
+beside the last unit runs of `make synth` and the two runs of `make sta`.
 
 ```
-make netsim UNIT=<run> TEST=none NETSIM_LIBRARIES=1 BUILD_JOBS=2 SYNTH_WORK=<folder>
+make netsim UNIT=<runs> TEST=none NETSIM_LIBRARIES=1 BUILD_JOBS=1 SYNTH_WORK=<folder>
 ```
 
-Every step ran under `nice -n 10` on a machine of 8 cores and 23 GB. The
-machine was shared with the synthesis of the units, whose ABC steps each
-held up to 5 GB, with the detailed route of the `spk_prf_bank` layout at up to
-6.9 GB, and with top-level and unit test builds. The load average was 6 to
-23, so the times are wall times. Memory is the peak resident size reported
-by `/usr/bin/time`. Where one command named two small runs, their two
-libraries were built at once.
+With every library in place, the whole block ran from its netlists:
+
+```
+make netsim TEST="b2b_alu mispredict_latency" BUILD_JOBS=4 SYNTH_WORK=<folder>
+```
+
+It passed in 9 min 13 s at a peak of 2.6 GB. The top-level build took
+87 s. `b2b_alu` at seed 11 passed with 368 of 368 dependent pairs one cycle
+apart, and `mispredict_latency` at seed 11 with the first correct-path
+micro-op in RN1 2 cycles after each of 5 mispredicts, with 238 to 240
+micro-ops in flight and 2,730 operands checked. Each run took about 20 s.
+`b2b_alu` from two further random initial states passed twice and gave the
+same outputs at the top's ports in all 619 cycles from the end of reset.
+Each of the 18 netlists then passed the Icarus check from X.
 
 | Run | Cells | Yosys gates | Library build | Icarus compile | Icarus run | Outputs known from X |
 | --- | --- | --- | --- | --- | --- | --- |
-| `spk_decode_queue` | 16,289 | 9 s, 277 MB | 46 s, 501 MB | 2 s, 213 MB | 1 s, 76 MB | 2 of 2 |
-| `spk_rat` | 220,798 | not run | not built | 22 s, 2,244 MB | 22 s, 788 MB | 9 of 9 |
-| `spk_freelist` | 123,807 | 129 s, 1,798 MB | not built | 15 s, 1,639 MB | 20 s, 624 MB | 2 of 2 |
-| `spk_live` | 177,580 | not run | not built | 26 s, 2,143 MB | 30 s, 800 MB | 4 of 4 |
-| `spk_ready` | 122,806 | 58 s, 1,713 MB | 323 s, 3,209 MB | 13 s, 1,319 MB | 11 s, 477 MB | 2 of 2 |
-| `spk_arb` | 23,929 | 11 s, 341 MB | 61 s, 606 MB | 3 s, 280 MB | 2 s, 101 MB | 7 of 7 control outputs |
-| `spk_prf_int` | 237,376 | not run | not built | 25 s, 2,249 MB | 27 s, 800 MB | 1 of 1 control outputs |
-| `spk_prf_fp` | 210,505 | 125 s, 2,555 MB | 600 s, 4,558 MB | 27 s, 1,976 MB | 24 s, 701 MB | 1 of 1 control outputs |
-| `spk_dispatch` | 46,390 | 20 s, 641 MB | 104 s, 1,114 MB | 17 s, 496 MB | 5 s, 174 MB | 9 of 9 |
-| `spk_iq_ia` | 237,630 | not run | not built | 29 s, 2,554 MB | 24 s, 934 MB | 5 of 5 control outputs |
-| `spk_iq_ib` | 236,764 | 118 s, 3,352 MB | killed, 6,451 MB | 30 s, 2,524 MB | 27 s, 922 MB | 5 of 5 control outputs |
-| `spk_iq_ld` | 223,565 | 118 s, 3,192 MB | 532 s, 6,037 MB | 35 s, 2,388 MB | 30 s, 871 MB | 5 of 5 control outputs |
-| `spk_iq_fp` | 237,869 | 140 s, 3,348 MB | 541 s, 6,456 MB | 26 s, 2,533 MB | 26 s, 927 MB | 5 of 5 control outputs |
-| `spk_iq_st` | 80,826 | 36 s, 1,090 MB | 192 s, 1,975 MB | 14 s, 858 MB | 9 s, 306 MB | 5 of 5 control outputs |
-| `spk_bypass` | 79,801 | 44 s, 1,094 MB | 198 s, 1,941 MB | 16 s, 839 MB | 12 s, 296 MB | 5 of 5 control outputs |
-| `spk_rob` | 212,447 | 101 s, 2,683 MB | 458 s, 4,639 MB | 31 s, 2,050 MB | 28 s, 716 MB | 18 of 18 control outputs |
-| `spk_recover` | 2,665 | 1 s, 89 MB | 13 s, 175 MB | 0 s, 53 MB | 0 s, 19 MB | 8 of 8 |
-| `spk_perf` | 13,190 | 8 s, 206 MB | 52 s, 353 MB | 3 s, 182 MB | 3 s, 69 MB | 1 of 1 |
+| `spk_decode_queue` | 16,289 | 5 s, 278 MB | 33 s, 501 MB | 3 s, 213 MB | 1 s, 76 MB | 2 of 2 |
+| `spk_rat` | 220,798 | 59 s, 2,769 MB | 303 s, 5,062 MB | 21 s, 2,243 MB | 16 s, 788 MB | 9 of 9 |
+| `spk_freelist` | 123,933 | 41 s, 1,827 MB | 202 s, 3,394 MB | 12 s, 1,649 MB | 14 s, 630 MB | 2 of 2 |
+| `spk_live` | 177,580 | 51 s, 2,495 MB | 263 s, 4,714 MB | 16 s, 2,142 MB | 15 s, 800 MB | 4 of 4 |
+| `spk_ready` | 122,806 | 36 s, 1,695 MB | 212 s, 3,209 MB | 9 s, 1,318 MB | 8 s, 477 MB | 2 of 2 |
+| `spk_arb` | 23,929 | 7 s, 341 MB | 44 s, 605 MB | 2 s, 279 MB | 2 s, 101 MB | 7 of 7 |
+| `spk_prf_int` | 237,376 | 65 s, 2,903 MB | 370 s, 5,314 MB | 15 s, 2,249 MB | 13 s, 800 MB | 1 of 1 |
+| `spk_prf_fp` | 210,505 | 65 s, 2,560 MB | 335 s, 4,560 MB | 12 s, 1,976 MB | 11 s, 701 MB | 1 of 1 |
+| `spk_dispatch` | 46,390 | 12 s, 643 MB | 72 s, 1,115 MB | 5 s, 496 MB | 2 s, 174 MB | 9 of 9 |
+| `spk_iq_ia` | 237,630 | 73 s, 3,290 MB | 389 s, 6,580 MB | 20 s, 2,554 MB | 17 s, 934 MB | 5 of 5 |
+| `spk_iq_ib` | 236,764 | 86 s, 3,336 MB | 409 s, 6,457 MB | 18 s, 2,523 MB | 16 s, 921 MB | 5 of 5 |
+| `spk_iq_ld` | 223,565 | 64 s, 3,108 MB | 365 s, 6,052 MB | 18 s, 2,387 MB | 15 s, 871 MB | 5 of 5 |
+| `spk_iq_fp` | 237,869 | 76 s, 3,354 MB | 450 s, 6,433 MB | 20 s, 2,533 MB | 15 s, 928 MB | 5 of 5 |
+| `spk_iq_st` | 80,826 | 20 s, 1,091 MB | 137 s, 1,976 MB | 5 s, 858 MB | 5 s, 306 MB | 5 of 5 |
+| `spk_bypass` | 79,801 | 22 s, 1,092 MB | 116 s, 1,941 MB | 8 s, 838 MB | 5 s, 297 MB | 5 of 5 |
+| `spk_rob` | 212,447 | 58 s, 2,655 MB | 306 s, 4,639 MB | 13 s, 2,050 MB | 12 s, 716 MB | 18 of 18 |
+| `spk_recover` | 2,665 | 1 s, 89 MB | 14 s, 175 MB | 1 s, 53 MB | 0 s, 19 MB | 8 of 8 |
+| `spk_perf` | 13,190 | 3 s, 207 MB | 30 s, 355 MB | 2 s, 182 MB | 1 s, 69 MB | 1 of 1 |
 
-The first library builds of `spk_iq_ib` and `spk_rob` were killed by the
-kernel for want of memory, after 936 s and 1,175 s, while two ABC steps and
-the detailed route were running, and the machine stalled for several
-minutes before each kill. `spk_rob` was built again once memory was free,
-and the row gives that build. A library marked as not built had not been
-started, for want of memory or of time, when these results were taken at
-07:03 UTC, except that of `spk_freelist`, which was stopped while it was
-being built. The last netlists (`spk_freelist`, `spk_live` and `spk_perf`)
-landed at 06:52 UTC.
+A test does fail on a faulty netlist. `scripts/netsim_fault.py` wrote a copy
+of the netlists under `build/` in which the output of the flop of
+`dq_count_q[0]` in `spk_decode_queue` drives its net through an inverter,
+and the same whole-block run on that copy, without the Icarus checks, failed
+`b2b_alu` at cycle 25 (a micro-op issued before its producer presented a
+result), while its library and top-level build passed:
 
-The whole block has not been run from its netlists. `b2b_alu` and
-`mispredict_latency` with every unit from its netlist need all 18
-libraries, and six of them were not built.
+```
+python3 scripts/netsim_fault.py <folder> build/netsim_fault/syn spk_decode_queue 'dq_count_q[0]$_DFF_PN0_'
+make netsim TEST=b2b_alu SYNTH_WORK=build/netsim_fault/syn NETSIM_OUT=$PWD/build/netsim_fault NETSIM_ICARUS=0
+```
 
-The Icarus check of the whole block was not run either. Its compile took
-10 to 12 kB per cell instance in every unit check of more than 20,000
-cells, and the Icarus compiles of the 18 unit netlists (2,504,141 cells)
-add up to 26.5 GB. That is more than the machine has and twice the cap of
-`NETSIM_MEMORY`. `make netsim` with `UNIT` empty still starts it, and on
-this machine it can only fail at the cap. To run the whole block in
-Verilator alone, name all 18 runs in `UNIT`.
-
-The Icarus check was shown to fail on faulty copies of a netlist, made
-outside the sources of the repository.
-
-- In a copy of the `spk_dispatch` netlist of this run with the `RESETN` of
-  the flop of `dsp_rcv_lq_tail_rs[3]` tied high, the Icarus check found
-  `dsp_rcv_lq_tail_rs` and `dsp_arb_lq_rn2` unknown in all 16 cycles and
-  failed.
-- In the earlier run of these scripts on the netlists of commit 21cfb08, a
-  copy of the `spk_bypass` netlist in which the flop of bit 7 of
-  `byp_exe_valid_ex` loads a constant 1 passed with its `RESETN` on
-  `rst_n`. With its `RESETN` tied to X, the bit stayed unknown in all 16
-  cycles and the check failed, where a flop that loads D on an unknown
-  reset would have given 1.
-
-No faulty netlist has been run through a top-level test with these
-scripts. A copy of the `spk_dispatch` netlist with the buffer of
-`dsp_arb_stall_rr` turned into an inverter was built as a library, but
-its top-level build was stopped after 22 minutes to give back memory,
-because the machine had run out of it.
+The Icarus check was shown earlier to fail on faulty copies of a netlist.
+In a copy of the `spk_dispatch` netlist of commit 6935ab2 with the `RESETN`
+of the flop of `dsp_rcv_lq_tail_rs[3]` tied high, `dsp_rcv_lq_tail_rs` and
+`dsp_arb_lq_rn2` stayed unknown in all 16 cycles. In a copy of an earlier
+`spk_bypass` netlist with the `RESETN` of a flop of `byp_exe_valid_ex` tied
+to X, that bit stayed unknown in all 16 cycles, where a flop that loads D on
+an unknown reset would have given 1.
 
 ## Results
 
@@ -550,7 +538,7 @@ Each figure below names the make target that measured it.
 | unit synthesis at 333 MHz | no negative slack in every one of the 18 runs | met: every run has positive setup and hold slack at both corners, the least being +484.4 ps setup (`spk_iq_ld`) and +31.1 ps hold at the slow corner (see the table below). The 18 runs took 42 min 29 s, five at a time | `make synth` |
 | whole-block synthesis at 333 MHz | no negative slack | not measured: the flat run and the hierarchical run (`SYNTH_HIERARCHICAL=1`, every module kept) were started, and neither finished technology mapping (the hierarchical run was stopped after 2 h 55 min, at the sixth of the nine per-port issue queues of an earlier design) | the stock flow on `spk_top` |
 | whole-block stitched timing at 333 MHz | no negative slack, and a figure for each named path | met before placement: setup +43.8 ps at the slow corner and +955.3 ps at the fast corner, hold +31.1 ps and +30.8 ps, 2,504,464 cells and 181,952 flops from the 18 unit netlists and the glue. Named paths `wake_select_loop` +1829.2 ps, `freelist_offer_rename` +433.7 ps, `retire_take` +253.4 ps, `retire_limit_search` +1095.4 ps, `bound_lookup_restore` +143.3 ps, `select_room` +71.9 ps, `cancel_kill` +2305.1 ps, `history_compare` +2415.3 ps and `history_mux` +2385.4 ps. The run took 7 min 36 s | `make sta` |
-| whole-block netlist simulation | `b2b_alu` passes, every control output known out of reset from X | missed. Each of the 18 unit netlists of commit 6935ab2 passed the Icarus check from X with every checked output known. The whole block was not run: its Icarus compile would need about 26.5 GB for 2,504,141 cells, more than the 23 GB of this machine, and 12 of the 18 Verilator libraries were built before the session's time ran out, so `b2b_alu` has not run on the netlists (see Known issues) | `make netsim UNIT=<run> TEST=none` and `make netsim` |
+| whole-block netlist simulation | `b2b_alu` passes, every control output known out of reset from X | met with one substitution. With all 18 units from their netlists, `b2b_alu` and `mispredict_latency` pass at seed 11, and `b2b_alu` from two random initial states gives the same outputs at the top's ports in all 619 cycles from the end of reset. Each of the 18 unit netlists leaves reset from X in Icarus with every checked output known. The Icarus check of the whole block needs about 26.5 GB and was not run (see Known issues). A copy with one flop's output inverted fails `b2b_alu` | `make netsim TEST="b2b_alu mispredict_latency"` |
 
 `rand_stream` counts a micro-op as renamed when it enters RN2, and measures
 over 50,000 cycles with the scoreboard on. Every port accepts every cycle,
