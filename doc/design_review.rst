@@ -147,8 +147,8 @@ performance target or timing budget, and minor otherwise.
        rank. A writer of rank r commits to a bank only while its room is at
        least r.
      - write-queue overflow assertion in every test, and the ``spk_prf_bank``
-       stress that commits every rank whenever the room allows. The proof is
-       not built yet
+       stress that commits every rank whenever the room allows. No formal
+       proof of it exists
    * - 11
      - Four ALU micro-ops all steer to the least occupied queue, which takes
        two a cycle, and DS has no prefix advance, so DS waits for ever. A
@@ -732,8 +732,9 @@ performance target or timing budget, and minor otherwise.
        needs a second prefix search over the ROB.
      - ``precise_two`` (two held loads of one region, each reported, in both
        orders and with an older region part-way through retire), which
-       passes at seed 1. The testbench load-store model reports every held
-       load again every 16 cycles while precise mode is off
+       passes at seed 1. While precise mode is off, the testbench
+       load-store model reports a held load as soon as it holds it, and again
+       17 or more cycles after each report
    * - 55
      - A marked load becomes the oldest micro-op while precise mode is still
        off, the load-store unit starts the device read, and the offer of the
