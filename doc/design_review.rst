@@ -793,7 +793,8 @@ performance target or timing budget, and minor otherwise.
      - The interface guide forbids ``precise`` on the oldest micro-op in
        precise mode, where the access is started instead.
        ``a_precise_report_head`` of ``spk_recover_chk`` asserts it.
-     - every top-level test, with the checkers bound
+     - ``make test``, whose every top-level test runs with
+       ``a_precise_report_head`` bound
    * - 59
      - The interface guide, the counter table and the request-order table
        still described the immediate precise restore and its plain-replay
