@@ -190,12 +190,12 @@ Four targets run outside CI, because they take too long. They need
 OpenROAD-flow-scripts with the ASAP7 platform, with `FLOW_HOME` set to its
 `flow` folder:
 
-| Command | Result |
-| --- | --- |
-| `make synth` | synthesis of every unit alone (or of the units named in `UNIT`), two at a time, with cell, area and flop counts, worst setup and hold slack at 333 MHz from OpenSTA at the slow and fast corners, and the five worst setup paths of each unit, in `build/syn/summary.txt`, and each unit netlist under its run name in `build/syn/netlists` |
-| `make sta` | the unit netlists of `make synth` linked into `spk_top` with a netlist of its own glue, and timed as one block at both corners, with the worst setup and hold slack, the ten worst setup paths with the units that each one crosses and the worst path of each named path of `syn/paths.tcl`, in `build/sta/summary.txt` |
-| `make netsim UNIT=<unit>` | the named units from their netlists inside the RTL of `spk_top` (every unit when `UNIT` is empty), on the top-level tests of `TEST` (`b2b_alu` by default), with every unit from its netlist also the first test from two random initial states, which must give the same outputs at the top's ports, then an Icarus run of each netlist out of reset from X |
-| `make pnr UNIT=spk_prf_bank` | the stock flow on one unit from `syn/config.mk` and `syn/constraints.sdc`, reporting unrouted nets, router DRC and slack at both corners |
+| Command | Result | Time here |
+| --- | --- | --- |
+| `make synth` | synthesis of every unit alone (or of the units named in `UNIT`), two at a time, with cell, area and flop counts, worst setup and hold slack at 333 MHz from OpenSTA at the slow and fast corners, and the five worst setup paths of each unit, in `build/syn/summary.txt`, and each unit netlist under its run name in `build/syn/netlists` | 42 min 29 s for the 18 runs with `SYNTH_JOBS=5` |
+| `make sta` | the unit netlists of `make synth` linked into `spk_top` with a netlist of its own glue, and timed as one block at both corners, with the worst setup and hold slack, the ten worst setup paths with the units that each one crosses and the worst path of each named path of `syn/paths.tcl`, in `build/sta/summary.txt` | 7 min 36 s, 12.9 GB |
+| `make netsim UNIT=<unit>` | the named units from their netlists inside the RTL of `spk_top` (every unit when `UNIT` is empty), on the top-level tests of `TEST` (`b2b_alu` by default), with every unit from its netlist also the first test from two random initial states, which must give the same outputs at the top's ports, then an Icarus run of each netlist out of reset from X | 9 min 13 s for the whole block once its 18 libraries were built, which took 1 to 8 min each (see Netlist simulation) |
+| `make pnr UNIT=spk_prf_bank` | the stock flow on one unit from `syn/config.mk` and `syn/constraints.sdc`, reporting unrouted nets, router DRC and slack at both corners | 2 h 59 min on a loaded machine, at commit dfcc3d3 |
 
 `make sweep` also runs outside CI and needs only the tools of `make test`.
 It runs the top-level tests of `dv/top/sweep.txt` over their seed ranges,
