@@ -206,8 +206,8 @@ while read -r what value; do
     echo "sta: negative slack $value ps in $what"
     failed=1
   fi
-done < <(sed -n -e "s/^sta: \(WC setup\|BC setup\|WC hold\|BC hold\) slack \(\S*\)$/\1 \2/p" \
-  -e "s/^sta: named \(\S*\) slack \([^ ,]*\).*/\1 \2/p" "$out/sta.log" | tr " " "_" | sed "s/_\([^_]*\)$/ \1/")
+done < <(sed -n -e "s/^sta: \(WC\|BC\) \(setup\|hold\) slack \(\S*\)$/\1_\2 \3/p" \
+  -e "s/^sta: named \(\S*\) slack \([^ ,]*\).*/\1 \2/p" "$out/sta.log")
 
 # Print the figures
 grep "^sta: \(cells\|flops\|WC\|BC\|path\|named\)" "$out/sta.log" | tee "$out/summary.txt"
