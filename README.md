@@ -143,8 +143,8 @@ the wall time that it takes alone: a top-level test took 200 to 600 s, and
 proofs ran past their 10-minute limits. CI therefore gives each test run
 30 minutes (`TEST_TIMEOUT`), each proof 40 (`FORMAL_TIMEOUT`) and each
 build 60 (`BUILD_TIMEOUT`, 30 outside CI), where the targets alone keep 10
-for tests and proofs. In one CI run on a busy host every build, the top
-level among them, passed 30 minutes and was stopped. A top-level test that hangs is still stopped by the
+for tests and proofs. In one CI run on a busy host several builds, the top
+level among them, passed 30 minutes and were stopped. A top-level test that hangs is still stopped by the
 cycle watchdog of its testbench, and a unit test runs a fixed number of
 cycles.
 
