@@ -124,17 +124,19 @@ The targets run in four lanes at once: `make coverage`, `make test`,
 `make lint` then `make elab` then `make formal`, and `make mutants` at a
 lower priority (`nice -n 10`). Each target writes its own folder under
 `build/` and its log to `build/ci/<target>.log`, which `.ci/run` prints as
-the target ends, and `.ci/run` ends with the time of each target. The
-coverage lane runs two builds at a time, each compiling with half of the
-cores as jobs, and the test lane three builds at a time with two jobs each
-(`JOBS` sets the builds at a time and `BUILD_JOBS` the compile jobs of each).
-`make mutants` builds its baselines and mutants in one pool, one build per
-core within the free memory at 1 GB a build (`MUTANT_JOBS` sets the pool),
-each mutant on its own copy of `rtl/` and in its own folder under
-`build/mutants/<id>`, and `.ci/run` sizes that pool to half of the cores
-within the memory left after 15 GB for the other lanes. A compile process
-of the top level takes up to 1.5 GB, and with more compile processes at
-once the machine ran out of memory and every build stalled past its
+the target ends, and `.ci/run` ends with the time of each target. A compile
+process takes up to 1.5 GB, and once the compile processes of all lanes
+outgrow the memory, the page cache of the compilers is evicted and every
+build stalls. `.ci/run` therefore gives the lanes one budget of about one
+compile process for each 1.5 GB beyond 5 GB, split six ways: on a 24 GB
+machine the coverage and test lanes each run two builds at a time with two
+compile jobs each, the mutants two builds with two jobs each, and the formal
+lane three proof tasks at a time (`JOBS` sets the builds at a time,
+`BUILD_JOBS` the compile jobs of each, `MUTANT_JOBS` the mutant pool and
+`FORMAL_JOBS` the proof tasks). Each mutant is built on its own copy of
+`rtl/` in its own folder under `build/mutants/<id>`. A run with four lanes
+sized by cores instead (eight coverage, six test and eight mutant compile
+jobs at once) ran out of memory and stalled past every build
 time-out. Each build therefore runs Verilator and the C++ compile as two
 steps, because Verilator with `--binary` keeps the whole design in memory
 (up to 1.4 GB for the top level) while its compilers run. With every lane running, a test or a proof takes several times
