@@ -136,8 +136,8 @@ lane three proof tasks at a time (`JOBS` sets the builds at a time,
 `FORMAL_JOBS` the proof tasks). Each mutant is built on its own copy of
 `rtl/` in its own folder under `build/mutants/<id>`. A run with four lanes
 sized by cores instead (eight coverage, six test and eight mutant compile
-jobs at once) ran out of memory and stalled past every build
-time-out. Each build therefore runs Verilator and the C++ compile as two
+jobs at once) ran out of memory and stalled, and several of its builds,
+the top level among them, were stopped at a 30-minute limit. Each build therefore runs Verilator and the C++ compile as two
 steps, because Verilator with `--binary` keeps the whole design in memory
 (up to 1.4 GB for the top level) while its compilers run. With every lane running, a test or a proof takes several times
 the wall time that it takes alone: a top-level test took 200 to 600 s, and
@@ -145,8 +145,7 @@ the wall time that it takes alone: a top-level test took 200 to 600 s, and
 proofs ran past their 10-minute limits. CI therefore gives each test run
 30 minutes (`TEST_TIMEOUT`), each proof 40 (`FORMAL_TIMEOUT`) and each
 build 60 (`BUILD_TIMEOUT`, 30 outside CI), where the targets alone keep 10
-for tests and proofs. In one CI run on a busy host several builds, the top
-level among them, passed 30 minutes and were stopped. A top-level test that hangs is still stopped by the
+for tests and proofs. A top-level test that hangs is still stopped by the
 cycle watchdog of its testbench, and a unit test runs a fixed number of
 cycles.
 
