@@ -149,11 +149,14 @@ for tests and proofs. A top-level test that hangs is still stopped by the
 cycle watchdog of its testbench, and a unit test runs a fixed number of
 cycles.
 
-On a clean clone on this 8-core machine, with an empty `HOME`, `bash .ci/run`
-took 2,256 s, above the 30 minutes aimed at. Its lanes took lint 261 s,
-elab 171 s and formal 1,122 s one after the other, test 1,523 s (97 runs
-passed and none failed, with no known failure listed), coverage 1,758 s and
-mutants 2,254 s.
+On a clean clone on this 8-core machine, with an empty `HOME` and the lanes
+sized as above, `bash .ci/run` passed lint in 116 s, elab in 116 s and
+formal in 1,265 s one after the other, test in 1,463 s (99 runs passed and
+none failed, with no known failure listed) and coverage in 1,637 s (99.3% of
+lines and 96.8% of branches). The mutant lane, the last to end, had killed
+38 of its 45 rows after 35 minutes, so the whole run takes more than the 30
+minutes aimed at (see Known issues). An earlier run with the lanes sized by
+cores took 2,256 s, before it grew past the memory of the machine.
 
 CI checks the same tests, seeds, mutants and proofs as when the targets ran
 one after the other. These are the changes to how it checks them:
@@ -660,6 +663,10 @@ Each line is a missed target, a failing check or a feature not built yet.
   one cycle (the RN1 freelist offer into rename, the wakeup broadcast from
   one queue into the others) is timed end to end only by `make sta`, from
   the unit netlists.
+- `.ci/run` takes more than the 30 minutes aimed at. With its lanes sized
+  to fit in memory, the mutant lane, which builds each of its 45 mutants on
+  its own copy of `rtl/`, two builds at a time, ends last, after about 40
+  minutes.
 - The whole-block timing of `make sta` meets the clock before placement by
   +43.8 ps at the slow corner, on the path from the ROB head through the
   commit list and the RN1 take of `spk_rat` into the allocation vectors of
