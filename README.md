@@ -665,8 +665,8 @@ Each line is a missed target, a failing check or a feature not built yet.
   the unit netlists.
 - `.ci/run` takes more than the 30 minutes aimed at. With its lanes sized
   to fit in memory, the mutant lane, which builds each of its 45 mutants on
-  its own copy of `rtl/`, two builds at a time, ends last, after about 40
-  minutes.
+  its own copy of `rtl/`, two builds at a time, ends last, after more than
+  35 minutes.
 - The whole-block timing of `make sta` meets the clock before placement by
   +43.8 ps at the slow corner, on the path from the ROB head through the
   commit list and the RN1 take of `spk_rat` into the allocation vectors of
