@@ -153,9 +153,9 @@ On a clean clone on this 8-core machine, with an empty `HOME` and the lanes
 sized as above, `bash .ci/run` passed lint in 116 s, elab in 116 s and
 formal in 1,265 s one after the other, test in 1,463 s (99 runs passed and
 none failed, with no known failure listed) and coverage in 1,637 s (99.3% of
-lines and 96.8% of branches). The mutant lane, the last to end, had killed
-29 of its 45 rows, with none surviving or left unrun, after 35 minutes, so the whole run takes more than the 30
-minutes aimed at (see Known issues). An earlier run with the lanes sized by
+lines and 96.8% of branches), and mutants in 3,098 s (44 of 45 killed, m40
+waived). The run passed in 3,102 s, more than the 30 minutes aimed at (see
+Known issues). An earlier run with the lanes sized by
 cores took 2,256 s, before it grew past the memory of the machine.
 
 CI checks the same tests, seeds, mutants and proofs as when the targets ran
@@ -665,8 +665,8 @@ Each line is a missed target, a failing check or a feature not built yet.
   the unit netlists.
 - `.ci/run` takes more than the 30 minutes aimed at. With its lanes sized
   to fit in memory, the mutant lane, which builds each of its 45 mutants on
-  its own copy of `rtl/`, two builds at a time, ends last, after more than
-  35 minutes.
+  its own copy of `rtl/`, two builds at a time, ends last, after 3,098 s of a
+  3,102 s run.
 - The whole-block timing of `make sta` meets the clock before placement by
   +43.8 ps at the slow corner, on the path from the ROB head through the
   commit list and the RN1 take of `spk_rat` into the allocation vectors of
