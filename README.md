@@ -537,7 +537,7 @@ Each figure below names the make target that measured it.
 | load to use of a hitting load | dependent presented 3 cycles after the load | 300 of 300 pairs 3 cycles apart | `make test TEST=load_to_use SEED=1` |
 | cosim replay of `sw/bsearch.S` with random wrong paths | every instruction retired in log order, every operand as the log implies | 5,292 of 5,292 instructions in log order, 6,814 operands, 683 addresses and 86 store values checked against the log, 41,334 operands checked by the reference model, 27,159 wrong-path micro-ops squashed, fflags 01001 as in the log | `make test TEST=cosim PROG=sw/bsearch.S SEED=1` |
 | formal proofs at 16 registers and 4 checkpoints | register conservation, filter safety and arbiter order proved | all pass: `fl_conserve` unbounded (k-induction at depth 2), `reg_conserve` and `filter_safe` bounded at 5 steps with full groups, 6 with groups of two and 6 with groups of at most three, `arb_order` bounded at 4 steps, every cover reached within those depths, among them three checkpoints taken in one group and a restore to one of them, and the cover tasks of `fl_conserve` reach three allocation vectors opened in one cycle and a restore to one of them; one property at a time with two tasks at once took 412 s, 439 s and 35 s on a loaded machine, and `fl_conserve` with its cover tasks 198 s in a later run. `room_equiv` proves the bank room count equal to its earlier form for the integer and FP files, in every state and for every input, in 325 s | `make formal PROP=reg_conserve` (and `filter_safe`, `fl_conserve`, `arb_order`, `room_equiv`) |
-| design lines and branches covered | 90% each, every cover point of the test plan hit | 99.3% of lines (2,748 of 2,768) and 96.8% of branches (11,691 of 12,076) after the 33 reasoned exclusions, 34 of 36 cover points hit (a history hit, a divide withheld by divide-ready and an FP-to-integer micro-op served past a booking among them) and the other two unreachable by design | `make coverage` |
+| design lines and branches covered | 90% each, every cover point of the test plan hit | 99.3% of lines (2,758 of 2,778) and 96.8% of branches (11,747 of 12,132) after the 33 reasoned exclusions, 34 of 36 cover points hit (a history hit, a divide withheld by divide-ready and an FP-to-integer micro-op served past a booking among them) and the other two unreachable by design | `make coverage` |
 | mutants caught | 30, at most 2 waived | 45 rows: 44 killed and one (m40) waived as equivalent, on the current RTL | `make mutants` |
 | three or more writes into a full write queue at the top level | the queue of one bank reaches 8 entries with three or more writes | 8 separate bursts filled a write queue to 8, 40 cycles of three or more writes to one bank, every result written in order | `make test TEST=wq_full_burst SEED=1` |
 | `spk_prf_bank` layout | routed, no DRC, no negative slack | every net routed, 0 router DRC, setup +592.3 ps and hold +63.9 ps at the slow corner, setup +1176.9 ps and hold +33.1 ps at the fast corner, 23,865 cells after synthesis and 59,793 instances after placement | `make pnr UNIT=spk_prf_bank` at commit dfcc3d3. Of the files that the layout reads, only `rtl/spk_pkg.sv` has changed since, and the flow's synthesis of `spk_prf_bank` from this tree gives the same netlist as from commit dfcc3d3 (23,865 cells, equal line for line once the source attributes are removed), so the layout was not run again |
