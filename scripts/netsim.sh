@@ -119,7 +119,8 @@ mkdir -p "$out"
 # 26.5 GB for the 18 netlists, so it runs only where NETSIM_ICARUS_BLOCK=1 says the machine has
 # that. The whole-block check from X that runs instead compares two Verilator runs below.
 icarus_block=0
-[ $whole -eq 1 ] && [ "${NETSIM_ICARUS_BLOCK:-0}" = 1 ] && icarus_block=1
+[ $whole -eq 1 ] && [ "${NETSIM_ICARUS_BLOCK:-0}" = 1 ] && [ "${NETSIM_ICARUS:-1}" != 0 ] &&
+  icarus_block=1
 
 # Map the glue of spk_top with every unit as a black box, as make sta does
 if [ $icarus_block -eq 1 ]; then
@@ -301,7 +302,6 @@ if [ "${NETSIM_ICARUS:-1}" = 0 ]; then
   results+=("Icarus checks from X not run")
   failed=1
   runs_checked=()
-  icarus_block=0
 else
   runs_checked=("${runs[@]}")
 fi
