@@ -96,6 +96,10 @@ at least six of the 18 decode-queue entries are free.
    * - ``exc_valid``, ``exc_cause``
      - decode-time exception. The micro-op does not execute and traps when
        its region is the oldest
+   * - ``idiom``
+     - idiom mark (``idiom_t``): ``kind`` is ``ID_NONE``, ``ID_CONST`` or
+       ``ID_MOVE``, and ``const_idx`` names the constant of an ``ID_CONST``
+       mark (see Idiom marks)
 
 Classes and ports:
 
@@ -252,6 +256,75 @@ by decode and passed through to the port.
 An unused source has class ``RC_NONE``. An FP micro-op returns the flags it
 raised with its result, and the commit port ORs the flags of the micro-ops
 that retire.
+
+Idiom marks
+~~~~~~~~~~~
+
+Decode can mark a micro-op that rename may complete without executing it.
+A marked micro-op keeps its class, function, sources and destination, so it
+is still correct if it executes. A mark is a promise that the destination
+receives exactly the constant (``ID_CONST``) or exactly source 0, bit for bit
+(``ID_MOVE``), that the instruction would write. Decode never marks a
+micro-op with a decode-time exception, one of a class that takes a
+checkpoint, or one that can raise anything when it executes. An assertion
+checks the first two at the decode port.
+
+Each file has a table of constants, one entry for each ``const_idx``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - ``const_idx``
+     - Value
+   * - integer
+     - 0, 1, 2
+     - 0, 1, -1
+   * - FP
+     - 0, 1
+     - +0.0 (``0x0000000000000000``), single-precision +0.0 NaN-boxed
+       (``0xFFFFFFFF00000000``)
+
+For RV64GC decode marks these instructions:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Instructions
+     - Mark
+   * - XOR, SUB or SUBW of a register with itself, ADDI or ORI of x0 with 0,
+       ADD, OR or ADDW of x0 with x0, ADDIW of x0 with 0
+     - ``ID_CONST``, integer 0
+   * - ADDI or ADDIW of x0 with 1, and with -1
+     - ``ID_CONST``, integer 1 and 2
+   * - FMV.D.X from x0
+     - ``ID_CONST``, FP 0
+   * - FMV.W.X from x0
+     - ``ID_CONST``, FP 1
+   * - ADDI of a register other than x0 with 0, ADD or OR of such a register
+       with x0 (the copied register in source 0)
+     - ``ID_MOVE``
+   * - FSGNJ.D with equal sources
+     - ``ID_MOVE``
+
+A copy of x0 is always a constant, never a move. FCVT from x0 is never
+marked, because an invalid dynamic rounding mode must still trap, and
+neither is FSGNJ.S, because an input that is not properly NaN-boxed gives
+the canonical NaN.
+
+Rename completes a micro-op with an ``ID_CONST`` mark and a renamed
+destination (not x0) whose ``const_idx`` is in its file's table: the
+destination is renamed to that constant, and the micro-op allocates no
+register and takes no issue-queue entry, port or result bus. It still takes
+a ROB entry, retires in order and counts in ``retired`` of the commit port.
+Any later reader of the destination receives the constant's value on its
+issue port, exactly as if the micro-op had executed. Rename ignores a mark
+on a micro-op without a renamed destination, and an index that its file's
+table does not hold, and such a micro-op executes as its class.
+
+Move elimination is not built yet. A micro-op with an ``ID_MOVE`` mark
+executes as the class it carries, which the mark allows, unless its source 0
+is x0: rename then completes it as a constant 0 of its destination's file.
 
 Recovery and the decode queue
 -----------------------------
@@ -856,7 +929,7 @@ a load that has not started, report it again with ``precise`` set.
 Event counters
 --------------
 
-The block counts its events in 20 counters of 64 bits, which software reads,
+The block counts its events in 21 counters of 64 bits, which software reads,
 clears and presets through one register port. At 333 MHz and ten events a
 cycle, the most that any counter takes, a counter wraps only after 170
 years, so software need not handle a wrap.
@@ -1012,6 +1085,12 @@ cycle in which the named signal shows it.
      - read/write
      - lost rename cycles whose reason is a ``UC_SYS`` micro-op waiting for
        its open region to close
+   * - 0x24
+     - ``ELIM_CONST``
+     - read/write
+     - micro-ops that RN1 takes and renames to a constant, as counted in
+       ``UOPS_RENAMED`` (``rat_perf_const_rn1``, 0 to 6). Wrong-path
+       micro-ops count
 
 .. list-table:: ``CTRL`` fields
    :header-rows: 1

@@ -205,6 +205,8 @@ stages is younger than any restore point.
        (registered, at most one reason set), for the event counters
    * - ``arb_perf_conflict_ar``
      - a bank conflict holds back at least one AR slot this cycle
+   * - ``rat_perf_const_rn1[s]``
+     - slot s is taken by RN1 this cycle and renamed to a constant
 
 Testbench probe points
 ----------------------
@@ -653,6 +655,42 @@ any micro-op bound to the slot can request a restore. Without the rewrite, a
 replay, exception or interrupt in the first region after a trap would restore
 the older map of the committed slot, naming registers that have since been
 freed and handed to new owners.
+
+Constant registers
+------------------
+
+Each file has constant registers whose tags lie just above its physical
+registers: integer tags 224, 225 and 226 hold 0, 1 and -1, and FP tags 192
+and 193 hold +0.0 and the NaN-boxed single +0.0. The values are one table in
+``spk_pkg`` (``INT_CONST_VALUE``, ``FP_CONST_VALUE``), and
+``spk_pkg::tag_is_const()`` tells a constant tag from a register. A constant
+is never allocated, freed, written, filtered or counted. It has no bank, free
+bit, live-mask row, ready bit or allocation-vector bit.
+
+``spk_rat`` decides the elimination in RN1 from the mark alone. A micro-op
+with an ``ID_CONST`` mark, a renamed destination and an index that its file
+holds, or an ``ID_MOVE`` mark whose source 0 is x0 (constant 0), requests
+no register from the freelist, so its group's register demand, bank pick and
+prefix take are decided ahead of the offer as before. Its destination is
+renamed to the constant tag and ``elim`` is set in its ``ren_uop_t``. The
+map, every checkpoint and the retirement map can therefore name a constant,
+and a restore of any of them brings the constant back.
+
+A source that names a constant, through the map, the group compare or the
+RN2 compare, is ready at rename with no ready-table read, takes no bank port
+in AR, and gets its value from the table in RR, as an x0 source gets zero.
+The issue port shows the constant's value, and no wakeup or capture ever
+refers to a constant tag, because no result names one.
+
+An eliminated micro-op passes RN1 to DS in its slot with a ROB entry. The ROB
+marks it done at allocation, as a ``UC_NOP``, and ``spk_dispatch`` writes it
+to no queue. At retire its previous mapping is returned as for any
+micro-op, except that a constant previous mapping returns nothing.
+``spk_freelist`` leaves constants out of the per-bank mapped counts, which
+steer bank balancing, and out of the recount of a retirement-map restore.
+``spk_live`` skips constants in every map-column update, so a map that names
+a constant sets no bit. ``spk_perf`` counts the eliminated micro-ops that
+RN1 takes in ``ELIM_CONST``.
 
 Banked read
 -----------

@@ -192,6 +192,20 @@ package spk_pkg;
     logic [ROB_W-1:0] idx;
   } rob_id_t;
 
+  // Idiom mark of a decoded micro-op
+  typedef enum logic [1:0] {
+    ID_NONE  = 2'd0,
+    ID_CONST = 2'd1,
+    ID_MOVE  = 2'd2
+  } idiom_e;
+
+  localparam int CONST_IDX_W = 2;
+
+  typedef struct packed {
+    idiom_e kind;
+    logic [CONST_IDX_W-1:0] const_idx;
+  } idiom_t;
+
   // Decode port
   typedef struct packed {
     logic valid;
@@ -203,6 +217,7 @@ package spk_pkg;
     logic [FTAG_W-1:0] ftag;
     logic exc_valid;
     logic [CAUSE_W-1:0] exc_cause;
+    idiom_t idiom;
   } dec_uop_t;
 
   typedef struct packed {
@@ -230,8 +245,10 @@ package spk_pkg;
   } bound_pt_t;
 
   // Renamed micro-op, carried from RN1 to DS with the same slot position in every stage
+  // elim marks a micro-op completed at rename: it takes no register, queue entry or port.
   typedef struct packed {
     logic valid;
+    logic elim;
     uclass_e uclass;
     logic [FUNC_W-1:0] func;
     logic [IMM_W-1:0] imm;
@@ -475,6 +492,53 @@ package spk_pkg;
     logic [MAX_REGION_ENDS-1:0] valid;
     logic [MAX_REGION_ENDS-1:0][CKPT_W-1:0] slot;
   } ckpt_commit_t;
+
+  // Constant registers, above the physical registers of each file
+  localparam int NUM_INT_CONSTS = 3;
+  localparam int NUM_FP_CONSTS = 2;
+
+  localparam logic [NUM_INT_CONSTS-1:0][XLEN-1:0] INT_CONST_VALUE = {
+    64'hFFFF_FFFF_FFFF_FFFF, 64'h0000_0000_0000_0001, 64'h0000_0000_0000_0000
+  };
+
+  // Index 1 is single-precision +0.0 NaN-boxed in a 64-bit register
+  localparam logic [NUM_FP_CONSTS-1:0][XLEN-1:0] FP_CONST_VALUE = {
+    64'hFFFF_FFFF_0000_0000, 64'h0000_0000_0000_0000
+  };
+
+  // Physical registers of a file, which is also the tag of its first constant
+  function automatic int unsigned file_pregs(cfg_t cfg, rclass_e rclass);
+    return (rclass == RC_FP) ? cfg.fp_pregs : cfg.int_pregs;
+  endfunction
+
+  function automatic logic const_idx_valid(rclass_e rclass, logic [CONST_IDX_W-1:0] idx);
+    if (rclass == RC_INT) return int'(idx) < NUM_INT_CONSTS;
+    if (rclass == RC_FP) return int'(idx) < NUM_FP_CONSTS;
+    return 1'b0;
+  endfunction
+
+  function automatic logic [PREG_W-1:0] const_preg(cfg_t cfg, rclass_e rclass,
+                                                   logic [CONST_IDX_W-1:0] idx);
+    return PREG_W'(file_pregs(cfg, rclass)) + PREG_W'(idx);
+  endfunction
+
+  // A register number at or above the file's physical registers names a constant
+  function automatic logic preg_is_const(cfg_t cfg, rclass_e rclass, logic [PREG_W-1:0] preg);
+    if (rclass == RC_INT) return int'(preg) >= int'(cfg.int_pregs);
+    if (rclass == RC_FP) return int'(preg) >= int'(cfg.fp_pregs);
+    return 1'b0;
+  endfunction
+
+  function automatic logic tag_is_const(cfg_t cfg, ptag_t tag);
+    return preg_is_const(cfg, tag.rclass, tag.idx);
+  endfunction
+
+  function automatic logic [XLEN-1:0] const_value(cfg_t cfg, ptag_t tag);
+    logic [PREG_W-1:0] offset;
+    offset = tag.idx - PREG_W'(file_pregs(cfg, tag.rclass));
+    if (tag.rclass == RC_FP) return (int'(offset) < NUM_FP_CONSTS) ? FP_CONST_VALUE[offset] : '0;
+    return (int'(offset) < NUM_INT_CONSTS) ? INT_CONST_VALUE[offset] : '0;
+  endfunction
 
   // Age order of two ROB ids that are at most rob_entries apart
   function automatic logic rob_older(rob_id_t a, rob_id_t b);
