@@ -62,10 +62,16 @@ at the top level.
        of a group, a group that takes the last free slots, no slot free at
        all), ``UC_SYS`` and forced checkpoints that wait for a slot, a
        restore of a branch's bound slot while it is live and after it has
-       committed, one-cycle restore of any slot, the retirement map
+       committed, one-cycle restore of any slot, the retirement map, and
+       constant marks of every kind in both files with readers in the same
+       group, the RN2 group and the map, copies of x0 marked as moves, marks
+       that must be ignored, and checkpoint and retirement-map restores of
+       maps that name constants
    * - ``spk_freelist``
      - bank-balanced pick, allocation vectors returned by a restore, freeing
-       at retire, no register lost or handed out twice
+       at retire, no register lost or handed out twice, eliminated slots that
+       request nothing, constant previous mappings that return nothing, and
+       retirement-map restores of maps half or wholly made of constants
    * - ``spk_arb``
      - oldest-first grants, read sharing, partial advance, the
        three-reads-in-one-bank case over two cycles, history forwards from
@@ -93,7 +99,9 @@ at the top level.
        entry that took no checkpoint at rename, also after a close marked it
    * - ``spk_live``
      - reference masks, the write filter, a checkpoint copied in the cycle of
-       the write
+       the write. A model of the maps by logical register checks every filter
+       output and every column each cycle, with constant destinations and
+       previous mappings in the groups and at retire
    * - ``spk_dispatch``
      - steering by queue rank, prefix advance, LSQ indices and credits, the
        restore point kept only for a branch or ``JALR`` without a checkpoint
@@ -2183,8 +2191,9 @@ physical register it adds up:
 * the live ROB entries, from the head to the tail, whose previous mapping it
   is.
 
-The sum must be exactly 1 (``a_owned_once``), and every name must be below
-the size of its file (``a_names_in_range``). Every quantity is a flop, and
+The sum must be exactly 1 (``a_owned_once``), and every name must be a
+register of its file or one of its constants (``a_names_in_range``). A
+constant is left out of every sum, because it is never free or allocated. Every quantity is a flop, and
 each hand-over happens at one clock edge: the freelist clears a register in
 the cycle RN1 takes it, which is the cycle it enters RN2, and frees a
 previous mapping in the cycle it retires, which is the cycle the ROB head
