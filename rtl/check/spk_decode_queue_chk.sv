@@ -5,21 +5,27 @@ module spk_decode_queue_chk
 #(
     parameter cfg_t CFG = CFG_SERVER
 ) (
-    input logic                                      clk,
-    input logic                                      rst_n,
-    input logic                                      dq_dec_ready_dq,
-    input logic                                      dq_ready_q,
-    input logic                                      dec_keep_dq,
-    input logic     [                   COUNT_W-1:0] dq_write_count_dq,
-    input logic     [$clog2(CFG.dq_entries + 1)-1:0] dq_count_q,
-    input logic     [$clog2(CFG.dq_entries + 1)-1:0] dq_count_next,
-    input logic                                      bru_mispredict_ex,
+    input logic                                        clk,
+    input logic                                        rst_n,
+    input logic                                        dq_dec_ready_dq,
+    input logic                                        dec_dq_valid_dq,
+    // The idiom check reads the micro-ops alone
+    /* verilator lint_off UNUSEDSIGNAL */
+    input dec_group_t                                  dec_dq_group_dq,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic       [                   COUNT_W-1:0] dec_count_dq,
+    input logic                                        dq_ready_q,
+    input logic                                        dec_keep_dq,
+    input logic       [                   COUNT_W-1:0] dq_write_count_dq,
+    input logic       [$clog2(CFG.dq_entries + 1)-1:0] dq_count_q,
+    input logic       [$clog2(CFG.dq_entries + 1)-1:0] dq_count_next,
+    input logic                                        bru_mispredict_ex,
     // Only some fields are checked
     /* verilator lint_off UNUSEDSIGNAL */
-    input restore_t                                  rcv_all_restore_rs,
+    input restore_t                                    rcv_all_restore_rs,
     /* verilator lint_on UNUSEDSIGNAL */
-    input dec_uop_t [                 DEC_WIDTH-1:0] dq_rat_head_rn1,
-    input logic     [                   COUNT_W-1:0] rat_dq_take_rn1
+    input dec_uop_t   [                 DEC_WIDTH-1:0] dq_rat_head_rn1,
+    input logic       [                   COUNT_W-1:0] rat_dq_take_rn1
 );
 
   localparam int ENTRIES = CFG.dq_entries;
@@ -77,6 +83,22 @@ module spk_decode_queue_chk
   a_discard_flush_cycle :
   assert property (@(posedge clk) disable iff (!rst_n)
       other_restore ##1 !resolution_restore |-> !dec_keep_dq);
+
+  // Take an idiom mark only on a micro-op that can complete at rename
+  logic [DEC_WIDTH-1:0] mark_bad_dq;
+
+  always_comb begin
+    for (int s = 0; s < DEC_WIDTH; s++) begin
+      mark_bad_dq[s] = COUNT_W'(s) < dec_count_dq &&
+          dec_dq_group_dq.uop[s].idiom.kind != ID_NONE &&
+          (dec_dq_group_dq.uop[s].exc_valid || class_takes_ckpt(dec_dq_group_dq.uop[s].uclass));
+    end
+  end
+
+  a_mark_completes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dec_dq_valid_dq && dq_dec_ready_dq |-> mark_bad_dq == '0)
+  else $error("%m: idiom mark on a micro-op with an exception or a checkpoint");
 
   a_head_prefix :
   assert property (@(posedge clk) disable iff (!rst_n) ((head_valid + 1'b1) & head_valid) == '0);
