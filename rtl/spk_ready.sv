@@ -122,7 +122,7 @@ module spk_ready
     for (int s = 0; s < DEC_WIDTH; s++) begin
       for (int i = 0; i < NUM_SRC; i++) begin
         rdy_rat_ready_rn1[s][i] = (rat_rdy_src_rn1[s][i].rclass == RC_NONE) ||
-            int_ready_rn1[s][i] || fp_ready_rn1[s][i];
+            tag_is_const(CFG, rat_rdy_src_rn1[s][i]) || int_ready_rn1[s][i] || fp_ready_rn1[s][i];
       end
     end
   end
@@ -152,7 +152,9 @@ module spk_ready
   end
 
   // Snoop in RN2, AR, RR and DS
-  spk_ready_snoop u_snoop_rn2 (
+  spk_ready_snoop #(
+      .CFG(CFG)
+  ) u_snoop_rn2 (
       .clk              (clk),
       .rst_n            (rst_n),
       .stage_src        (rn2_src),
@@ -165,7 +167,9 @@ module spk_ready
       .stage_opnd       (rn2_opnd)
   );
 
-  spk_ready_snoop u_snoop_ar (
+  spk_ready_snoop #(
+      .CFG(CFG)
+  ) u_snoop_ar (
       .clk              (clk),
       .rst_n            (rst_n),
       .stage_src        (ar_src_q),
@@ -178,7 +182,9 @@ module spk_ready
       .stage_opnd       (ar_opnd)
   );
 
-  spk_ready_snoop u_snoop_rr (
+  spk_ready_snoop #(
+      .CFG(CFG)
+  ) u_snoop_rr (
       .clk              (clk),
       .rst_n            (rst_n),
       .stage_src        (rr_src),
@@ -191,7 +197,9 @@ module spk_ready
       .stage_opnd       (rr_opnd)
   );
 
-  spk_ready_snoop u_snoop_ds (
+  spk_ready_snoop #(
+      .CFG(CFG)
+  ) u_snoop_ds (
       .clk              (clk),
       .rst_n            (rst_n),
       .stage_src        (ds_src_q),
@@ -204,7 +212,8 @@ module spk_ready
       .stage_opnd       (ds_opnd)
   );
 
-  // Present the DS operands. Sources ready at rename are filled from the bank read.
+  // Present the DS operands. Sources ready at rename, constants among them, are
+  // filled by dispatch.
   always_comb begin
     for (int s = 0; s < DEC_WIDTH; s++) begin
       for (int i = 0; i < NUM_SRC; i++) begin
@@ -214,7 +223,7 @@ module spk_ready
           rdy_dsp_opnd_ds[s][i].captured = 1'b1;
           rdy_dsp_opnd_ds[s][i].ldep = '0;
           rdy_dsp_opnd_ds[s][i].value = '0;
-        end else if (ds_src_q[s][i].ready) begin
+        end else if (ds_src_q[s][i].ready || tag_is_const(CFG, ds_src_q[s][i].tag)) begin
           rdy_dsp_opnd_ds[s][i].ready = 1'b1;
           rdy_dsp_opnd_ds[s][i].captured = 1'b0;
           rdy_dsp_opnd_ds[s][i].ldep = '0;

@@ -2,7 +2,9 @@
 
 module spk_ready_snoop
   import spk_pkg::*;
-(
+#(
+    parameter cfg_t CFG = CFG_SERVER
+) (
     input logic clk,
     input logic rst_n,
 
@@ -45,7 +47,7 @@ module spk_ready_snoop
         logic [XLEN-1:0] result_value;
         ldep_t wake_ldep;
         watch = (stage_src[s][i].tag.rclass != RC_NONE) && !stage_src[s][i].zero &&
-            !stage_src[s][i].ready;
+            !stage_src[s][i].ready && !tag_is_const(CFG, stage_src[s][i].tag);
         wake_hit = 1'b0;
         result_hit = 1'b0;
         result_value = '0;

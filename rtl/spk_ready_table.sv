@@ -37,10 +37,20 @@ module spk_ready_table
 
   regs_t ready_q;
   regs_t ready_d;
-  logic  ready_en;
+  logic ready_en;
   regs_t result_set;
   regs_t group_dst;
   regs_t ready_now;
+  logic [DEC_WIDTH-1:0] group_clear;
+  logic [DEC_WIDTH-1:0][NUM_SRC-1:0] lookup_read;
+
+  // Skip eliminated slots, whose destination is a constant with no ready bit
+  always_comb begin
+    for (int s = 0; s < DEC_WIDTH; s++) begin
+      group_clear[s] = rat_all_group_rn2[s].valid && !rat_all_group_rn2[s].elim &&
+          (rat_all_group_rn2[s].dst.rclass == FILE_CLASS);
+    end
+  end
 
   // Decode the result registers and the destinations in RN2
   always_comb begin
@@ -54,8 +64,7 @@ module spk_ready_table
         end
       end
       for (int s = 0; s < DEC_WIDTH; s++) begin
-        if (rat_all_group_rn2[s].valid && (rat_all_group_rn2[s].dst.rclass == FILE_CLASS) &&
-            (rat_all_group_rn2[s].dst.idx == PREG_W'(p))) begin
+        if (group_clear[s] && (rat_all_group_rn2[s].dst.idx == PREG_W'(p))) begin
           group_dst[p] = 1'b1;
         end
       end
@@ -80,13 +89,15 @@ module spk_ready_table
   // allocation read not ready even before their bits are cleared.
   assign ready_now = (ready_q | result_set) & ~group_dst;
 
+  // Read no bit for a constant, which spk_ready reports ready
   always_comb begin
     for (int s = 0; s < DEC_WIDTH; s++) begin
       for (int i = 0; i < NUM_SRC; i++) begin
+        lookup_read[s][i] = (rat_rdy_src_rn1[s][i].rclass == FILE_CLASS) &&
+            !preg_is_const(CFG, FILE_CLASS, rat_rdy_src_rn1[s][i].idx);
         rdy_rat_ready_rn1[s][i] = 1'b0;
         for (int p = 0; p < ENTRIES; p++) begin
-          if ((rat_rdy_src_rn1[s][i].rclass == FILE_CLASS) &&
-              (rat_rdy_src_rn1[s][i].idx == PREG_W'(p))) begin
+          if (lookup_read[s][i] && (rat_rdy_src_rn1[s][i].idx == PREG_W'(p))) begin
             rdy_rat_ready_rn1[s][i] = ready_now[p];
           end
         end

@@ -2,20 +2,24 @@
 
 module spk_ready_chk
   import spk_pkg::*;
-(
-    input logic                     clk,
-    input logic                     rst_n,
-    input logic                     group_fire_rn2,
-    input logic                     group_move_rr,
-    input ren_uop_t [DEC_WIDTH-1:0] rat_all_group_rn2,
-    input logic     [DEC_WIDTH-1:0] ar_valid_q,
-    input logic     [DEC_WIDTH-1:0] ds_valid_q,
-    input logic     [DEC_WIDTH-1:0] arb_all_adv_ar,
-    input logic     [DEC_WIDTH-1:0] dsp_all_adv_ds,
-    input result_t  [NUM_BUSES-1:0] result_wb,
+#(
+    parameter cfg_t CFG = CFG_SERVER
+) (
+    input logic                                  clk,
+    input logic                                  rst_n,
+    input ptag_t    [DEC_WIDTH-1:0][NUM_SRC-1:0] rat_rdy_src_rn1,
+    input logic     [DEC_WIDTH-1:0][NUM_SRC-1:0] rdy_rat_ready_rn1,
+    input logic                                  group_fire_rn2,
+    input logic                                  group_move_rr,
+    input ren_uop_t [DEC_WIDTH-1:0]              rat_all_group_rn2,
+    input logic     [DEC_WIDTH-1:0]              ar_valid_q,
+    input logic     [DEC_WIDTH-1:0]              ds_valid_q,
+    input logic     [DEC_WIDTH-1:0]              arb_all_adv_ar,
+    input logic     [DEC_WIDTH-1:0]              dsp_all_adv_ds,
+    input result_t  [NUM_BUSES-1:0]              result_wb,
     // Only the valid bit is checked
     /* verilator lint_off UNUSEDSIGNAL */
-    input restore_t                 rcv_all_restore_rs
+    input restore_t                              rcv_all_restore_rs
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -57,6 +61,53 @@ module spk_ready_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       group_move_rr |-> (ds_valid_q & ~dsp_all_adv_ds) == '0);
 
+  // Keep constants out of the ready bits
+  localparam int FILES = 2;
+
+  logic [FILES-1:0][DEC_WIDTH-1:0] table_clear;
+  logic [FILES-1:0][DEC_WIDTH-1:0][NUM_SRC-1:0] table_read;
+
+  assign table_clear = {u_fp.group_clear, u_int.group_clear};
+  assign table_read  = {u_fp.lookup_read, u_int.lookup_read};
+
+  for (genvar s = 0; s < DEC_WIDTH; s++) begin : g_slot
+    for (genvar i = 0; i < NUM_SRC; i++) begin : g_src
+      a_const_ready :
+      assert property (@(posedge clk) disable iff (!rst_n) tag_is_const(
+          CFG, rat_rdy_src_rn1[s][i]
+      ) |-> rdy_rat_ready_rn1[s][i])
+      else $error("%m: constant source not ready at the lookup");
+    end
+
+    for (genvar f = 0; f < FILES; f++) begin : g_file
+      localparam rclass_e FILE_CLASS = (f == 0) ? RC_INT : RC_FP;
+
+      a_const_no_clear :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          group_fire_rn2 && table_clear[f][s] |->
+          !preg_is_const(
+          CFG, FILE_CLASS, rat_all_group_rn2[s].dst.idx
+      ))
+      else $error("%m: constant destination clears a ready bit");
+
+      for (genvar i = 0; i < NUM_SRC; i++) begin : g_src
+        a_const_no_read :
+        assert property (@(posedge clk) disable iff (!rst_n) table_read[f][s][i] |-> !preg_is_const(
+            CFG, FILE_CLASS, rat_rdy_src_rn1[s][i].idx
+        ))
+        else $error("%m: constant source reads the ready array");
+      end
+    end
+  end
+
+  for (genvar b = 0; b < NUM_BUSES; b++) begin : g_bus
+    a_const_no_set :
+    assert property (@(posedge clk) disable iff (!rst_n) result_wb[b].valid |-> !tag_is_const(
+        CFG, result_wb[b].dst
+    ))
+    else $error("%m: result names a constant");
+  end
+
 endmodule
 
-bind spk_ready spk_ready_chk u_ready_chk (.*);
+bind spk_ready spk_ready_chk #(.CFG(CFG)) u_ready_chk (.*);
