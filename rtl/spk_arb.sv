@@ -110,7 +110,8 @@ module spk_arb
         logic     wanted;
 
         source = rat_all_group_rn2[slot].src[src];
-        wanted = source.ready && !source.zero && (source.tag.rclass inside {RC_INT, RC_FP});
+        wanted = source.ready && !source.zero && (source.tag.rclass inside {RC_INT, RC_FP}) &&
+            !tag_is_const(CFG, source.tag);
         hist_rn2[slot][src] = '0;
         for (int level = HIST_FIRST_LEVEL - 2; level <= HIST - 2; level++) begin
           for (int b = 0; b < NUM_BUSES; b++) begin
@@ -149,7 +150,7 @@ module spk_arb
 
   // Collect ready sources that need a bank read
   // Sources 0 and 1 of a slot already read early drop out, and so does every
-  // source that the history holds.
+  // source that the history holds. A constant, like x0, reads nothing.
   for (genvar slot = 0; slot < DEC_WIDTH; slot++) begin : g_req_slot
     for (genvar src = 0; src < NUM_SRC; src++) begin : g_req_src
       localparam int Q = slot * NUM_SRC + src;
@@ -160,7 +161,9 @@ module spk_arb
       assign pending = ar_valid_q[slot] && !(ar_early_q[slot] && (src < EARLY_SRCS));
       assign fwd_ar[Q] = pending && ar_hist_q[slot][src].valid;
       assign req_ar[Q] = pending && source.ready && !source.zero &&
-          (source.tag.rclass inside {RC_INT, RC_FP}) && !ar_hist_q[slot][src].valid;
+          (source.tag.rclass inside {RC_INT, RC_FP}) && !tag_is_const(
+          CFG, source.tag
+      ) && !ar_hist_q[slot][src].valid;
       assign req_key_ar[Q] = '{fp: source.tag.rclass == RC_FP, idx: source.tag.idx};
     end
   end

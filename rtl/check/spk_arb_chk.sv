@@ -2,28 +2,36 @@
 
 module spk_arb_chk
   import spk_pkg::*;
-(
-    input logic                                             clk,
-    input logic                                             rst_n,
-    input logic        [DEC_WIDTH-1:0]                      ar_valid_q,
-    input logic        [DEC_WIDTH-1:0]                      ar_early_q,
-    input logic        [DEC_WIDTH-1:0]                      slot_adv_ar,
-    input logic        [DEC_WIDTH-1:0]                      slot_split_ar,
-    input logic                                             rr_accept_ar,
-    input logic                                             restore_rs,
-    input logic                                             arb_rat_stall_rn2,
-    input logic                                             arb_perf_conflict_ar,
-    input logic        [DEC_WIDTH-1:0]                      rr_valid_q,
-    input ren_uop_t    [DEC_WIDTH-1:0]                      rr_uop_q,
-    input bank_read_t  [NUM_BANKS-1:0][BANK_READ_PORTS-1:0] rr_int_read_q,
-    input bank_read_t  [NUM_BANKS-1:0][BANK_READ_PORTS-1:0] rr_fp_read_q,
-    input read_route_t [DEC_WIDTH-1:0][        NUM_SRC-1:0] rr_route_q,
-    input hist_route_t [DEC_WIDTH-1:0][        NUM_SRC-1:0] ar_hist_q,
-    input hist_route_t [DEC_WIDTH-1:0][        NUM_SRC-1:0] rr_hist_q,
-    input ren_uop_t    [DEC_WIDTH-1:0]                      ar_uop_q
+#(
+    parameter cfg_t CFG = CFG_SERVER
+) (
+    input logic                                                     clk,
+    input logic                                                     rst_n,
+    input logic        [        DEC_WIDTH-1:0]                      ar_valid_q,
+    input logic        [        DEC_WIDTH-1:0]                      ar_early_q,
+    input logic        [        DEC_WIDTH-1:0]                      slot_adv_ar,
+    input logic        [        DEC_WIDTH-1:0]                      slot_split_ar,
+    input logic                                                     rr_accept_ar,
+    input logic                                                     restore_rs,
+    input logic                                                     arb_rat_stall_rn2,
+    input logic                                                     arb_perf_conflict_ar,
+    input logic        [        DEC_WIDTH-1:0]                      rr_valid_q,
+    input ren_uop_t    [        DEC_WIDTH-1:0]                      rr_uop_q,
+    input bank_read_t  [        NUM_BANKS-1:0][BANK_READ_PORTS-1:0] rr_int_read_q,
+    input bank_read_t  [        NUM_BANKS-1:0][BANK_READ_PORTS-1:0] rr_fp_read_q,
+    input read_route_t [        DEC_WIDTH-1:0][        NUM_SRC-1:0] rr_route_q,
+    input hist_route_t [        DEC_WIDTH-1:0][        NUM_SRC-1:0] ar_hist_q,
+    input hist_route_t [        DEC_WIDTH-1:0][        NUM_SRC-1:0] rr_hist_q,
+    input ren_uop_t    [        DEC_WIDTH-1:0]                      ar_uop_q,
+    input logic        [DEC_WIDTH*NUM_SRC-1:0]                      req_ar,
+    input logic        [DEC_WIDTH*NUM_SRC-1:0]                      fwd_ar,
+    input hist_route_t [        DEC_WIDTH-1:0][        NUM_SRC-1:0] hist_rn2,
+    input ren_uop_t    [        DEC_WIDTH-1:0]                      rat_all_group_rn2
 );
 
   localparam int EARLY_SRCS = 2;
+  localparam int INT_ROWS = CFG.int_pregs / NUM_BANKS;
+  localparam int FP_ROWS = CFG.fp_pregs / NUM_BANKS;
 
   // Sources already read early, tracked into RR, and the first RR cycle
   logic [DEC_WIDTH-1:0] rr_early_q;
@@ -92,14 +100,16 @@ module spk_arb_chk
       assign port_read = (route.rclass == RC_FP) ? rr_fp_read_q[route.bank][route.port] :
           rr_int_read_q[route.bank][route.port];
       assign needs_read = rr_valid_q[slot] && source.ready && !source.zero &&
-          (source.tag.rclass inside {RC_INT, RC_FP}) &&
-          !(rr_early_q[slot] && (src < EARLY_SRCS));
+          (source.tag.rclass inside {RC_INT, RC_FP}) && !tag_is_const(
+          CFG, source.tag
+      ) && !(rr_early_q[slot] && (src < EARLY_SRCS));
 
       // Route names the port that reads this source's row
       a_route_legal :
       assert property (@(posedge clk) disable iff (!rst_n)
-          route.valid |-> source.ready && !source.zero && route.rclass == source.tag.rclass &&
-              route.bank == preg_bank(
+          route.valid |-> source.ready && !source.zero && !tag_is_const(
+          CFG, source.tag
+      ) && route.rclass == source.tag.rclass && route.bank == preg_bank(
           source.tag.idx
       ) && port_read.valid && port_read.row == preg_row(
           source.tag.idx
@@ -135,6 +145,19 @@ module spk_arb_chk
           ar_valid_q[slot] && ar_hist_q[slot][src].valid |-> ar_uop_q[slot].src[src].ready &&
           !ar_uop_q[slot].src[src].zero)
       else $error("slot %0d source %0d: history hit on a source not ready", slot, src);
+
+      // Take neither a bank port nor a history entry for a constant
+      a_const_no_request :
+      assert property (@(posedge clk) disable iff (!rst_n) tag_is_const(
+          CFG, ar_uop_q[slot].src[src].tag
+      ) |-> !req_ar[slot*NUM_SRC+src] && !fwd_ar[slot*NUM_SRC+src])
+      else $error("slot %0d source %0d: constant source requests a read", slot, src);
+
+      a_const_no_hist :
+      assert property (@(posedge clk) disable iff (!rst_n) tag_is_const(
+          CFG, rat_all_group_rn2[slot].src[src].tag
+      ) |-> !hist_rn2[slot][src].valid)
+      else $error("slot %0d source %0d: constant source matches the history", slot, src);
     end
   end
 
@@ -149,11 +172,26 @@ module spk_arb_chk
     assert property (@(posedge clk) disable iff (!rst_n)
         rr_fp_read_q[bank][0].valid && rr_fp_read_q[bank][1].valid |->
             rr_fp_read_q[bank][0].row != rr_fp_read_q[bank][1].row);
+
+    // Read only rows that hold registers, because the rows above them are the constants
+    for (genvar port = 0; port < BANK_READ_PORTS; port++) begin : g_port
+      a_int_row :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          rr_int_read_q[bank][port].valid |-> int'(rr_int_read_q[bank][port].row) < INT_ROWS)
+      else $error("bank %0d port %0d: integer read above the registers", bank, port);
+
+      a_fp_row :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          rr_fp_read_q[bank][port].valid |-> int'(rr_fp_read_q[bank][port].row) < FP_ROWS)
+      else $error("bank %0d port %0d: FP read above the registers", bank, port);
+    end
   end
 
 endmodule
 
-bind spk_arb spk_arb_chk u_arb_chk (
+bind spk_arb spk_arb_chk #(
+    .CFG(CFG)
+) u_arb_chk (
     .clk                 (clk),
     .rst_n               (rst_n),
     .ar_valid_q          (ar_valid_q),
@@ -171,5 +209,9 @@ bind spk_arb spk_arb_chk u_arb_chk (
     .rr_route_q          (rr_route_q),
     .ar_hist_q           (ar_hist_q),
     .rr_hist_q           (rr_hist_q),
-    .ar_uop_q            (ar_uop_q)
+    .ar_uop_q            (ar_uop_q),
+    .req_ar              (req_ar),
+    .fwd_ar              (fwd_ar),
+    .hist_rn2            (hist_rn2),
+    .rat_all_group_rn2   (rat_all_group_rn2)
 );
