@@ -191,12 +191,14 @@ module spk_dispatch
 
   // Classify the slots
   // An ALU micro-op with an odd number of older ALU micro-ops in DS takes the
-  // queue that is not the emptier one.
+  // queue that is not the emptier one. An eliminated micro-op takes no queue and
+  // advances with its group, as a UC_NOP does.
   always_comb begin
     logic older_odd;
     older_odd = 1'b0;
     for (int s = 0; s < DEC_WIDTH; s++) begin
-      queued_ds[s] = valid_ds[s] && has_queue(uop_ds[s].uclass, uop_ds[s].exc_valid);
+      queued_ds[s] = valid_ds[s] && !uop_ds[s].elim &&
+          has_queue(uop_ds[s].uclass, uop_ds[s].exc_valid);
       alu_ds[s] = queued_ds[s] && uop_ds[s].uclass == UC_ALU;
       alu_other_ds[s] = older_odd;
       older_odd = older_odd ^ alu_ds[s];
@@ -280,6 +282,11 @@ module spk_dispatch
           iq_uop_ds[s].opnd[i] = '0;
           iq_uop_ds[s].opnd[i].ready = 1'b1;
           iq_uop_ds[s].opnd[i].captured = 1'b1;
+        end else if (tag_is_const(CFG, uop_ds[s].src[i].tag)) begin
+          iq_uop_ds[s].opnd[i] = '0;
+          iq_uop_ds[s].opnd[i].ready = 1'b1;
+          iq_uop_ds[s].opnd[i].captured = 1'b1;
+          iq_uop_ds[s].opnd[i].value = const_value(CFG, uop_ds[s].src[i].tag);
         end else if (uop_ds[s].src[i].ready) begin
           iq_uop_ds[s].opnd[i].tag = uop_ds[s].src[i].tag;
           iq_uop_ds[s].opnd[i].ready = 1'b1;

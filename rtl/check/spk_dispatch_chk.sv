@@ -11,6 +11,8 @@ module spk_dispatch_chk
     input logic                                          clk,
     input logic                                          rst_n,
     input logic      [ DEC_WIDTH-1:0]                    valid_ds,
+    input ren_uop_t  [ DEC_WIDTH-1:0]                    uop_ds,
+    input ren_uop_t  [ DEC_WIDTH-1:0]                    rat_all_group_rn2,
     input logic      [ DEC_WIDTH-1:0]                    dsp_all_adv_ds,
     input logic                                          dsp_arb_stall_rr,
     input logic      [ DEC_WIDTH-1:0]                    valid_rr,
@@ -115,6 +117,20 @@ module spk_dispatch_chk
     end
   end
 
+  // Write no eliminated micro-op to a queue, and allocate it no LSQ entry
+  for (genvar s = 0; s < DEC_WIDTH; s++) begin : g_slot
+    a_elim_no_queue :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     valid_ds[s] && uop_ds[s].elim |-> target_ds[s] == '0)
+    else $error("%m: eliminated micro-op in slot %0d steered to a queue", s);
+
+    a_elim_no_lsq :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     rat_all_group_rn2[s].valid && rat_all_group_rn2[s].elim |->
+                     !(rat_all_group_rn2[s].uclass inside {UC_LOAD, UC_STORE}))
+    else $error("%m: eliminated load or store in RN2 slot %0d", s);
+  end
+
   // Keep the free counts in range
   a_lq_free :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(dsp_rat_lq_free_rn1) <= CFG.lq_entries);
@@ -140,6 +156,8 @@ bind spk_dispatch spk_dispatch_chk #(
     .clk                (clk),
     .rst_n              (rst_n),
     .valid_ds           (valid_ds),
+    .uop_ds             (uop_ds),
+    .rat_all_group_rn2  (rat_all_group_rn2),
     .dsp_all_adv_ds     (dsp_all_adv_ds),
     .dsp_arb_stall_rr   (dsp_arb_stall_rr),
     .valid_rr           (valid_rr),
