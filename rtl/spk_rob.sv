@@ -240,7 +240,8 @@ module spk_rob
       alloc_mark_rn2[b].valid = rat_all_group_rn2[alloc_pick_rn2[b]].ckpt_valid;
       alloc_mark_rn2[b].slot = rat_all_group_rn2[alloc_pick_rn2[b]].ckpt;
       alloc_done_rn2[b] = class_no_exec(rat_all_group_rn2[alloc_pick_rn2[b]].uclass) ||
-          rat_all_group_rn2[alloc_pick_rn2[b]].exc_valid;
+          rat_all_group_rn2[alloc_pick_rn2[b]].exc_valid ||
+          rat_all_group_rn2[alloc_pick_rn2[b]].elim;
       alloc_exc_rn2[b] = rat_all_group_rn2[alloc_pick_rn2[b]].exc_valid;
       alloc_cause_rn2[b] = rat_all_group_rn2[alloc_pick_rn2[b]].exc_cause;
     end
