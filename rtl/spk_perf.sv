@@ -8,6 +8,7 @@ module spk_perf
 
     // Rename, bank arbitration and retire (only the valid bits of retire)
     input logic        [  COUNT_W-1:0] rat_dq_take_rn1,
+    input logic        [DEC_WIDTH-1:0] rat_perf_const_rn1,
     input perf_stall_t                 rat_perf_stall_rn2,
     input logic                        arb_perf_conflict_ar,
     /* verilator lint_off UNUSEDSIGNAL */
@@ -53,10 +54,11 @@ module spk_perf
     PC_LOAD_CANCEL     = 5'd16,
     PC_PRECISE_CYCLES  = 5'd17,
     PC_STALL_LSQ       = 5'd18,
-    PC_STALL_SERIAL    = 5'd19
+    PC_STALL_SERIAL    = 5'd19,
+    PC_ELIM_CONST      = 5'd20
   } counter_e;
 
-  localparam int NUM_COUNTERS = 20;
+  localparam int NUM_COUNTERS = 21;
   localparam int INC_W = 4;
   localparam logic [PERF_ADDR_W-1:0] ADDR_CTRL = 8'h00;
   localparam logic [PERF_ADDR_W-1:0] ADDR_FIRST_COUNTER = 8'h10;
@@ -70,6 +72,7 @@ module spk_perf
   typedef struct packed {
     logic cycle;
     logic [COUNT_W-1:0] renamed;
+    logic [DEC_WIDTH-1:0] elim_const;
     logic [RET_WIDTH-1:0] retired;
     logic conflict;
     logic [NUM_BUSES-1:0] dst_write;
@@ -101,6 +104,7 @@ module spk_perf
     events_ev = '0;
     events_ev.cycle = 1'b1;
     events_ev.renamed = rat_dq_take_rn1;
+    events_ev.elim_const = rat_perf_const_rn1;
     for (int k = 0; k < RET_WIDTH; k++) begin
       events_ev.retired[k] = rob_all_retire_rt[k].valid;
     end
@@ -165,6 +169,7 @@ module spk_perf
     inc_ct[PC_PRECISE_CYCLES] = inc_t'(ev.precise);
     inc_ct[PC_STALL_LSQ] = inc_t'(rat_perf_stall_rn2.lsq);
     inc_ct[PC_STALL_SERIAL] = inc_t'(rat_perf_stall_rn2.serial);
+    inc_ct[PC_ELIM_CONST] = inc_t'($countones(ev.elim_const));
   end
 
   // Decode the registered access

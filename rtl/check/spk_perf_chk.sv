@@ -9,19 +9,21 @@
 module spk_perf_chk
   import spk_pkg::*;
 (
-    input logic                         clk,
-    input logic                         rst_n,
-    input perf_req_t                    csr_perf_req,
-    input perf_rsp_t                    perf_csr_rsp,
-    input perf_stall_t                  rat_perf_stall_rn2,
-    input logic                         freeze_ct,
-    input logic                         clear_ct,
-    input logic        [19:0]           count_write_ct,
-    input logic        [19:0][     3:0] inc_ct,
-    input logic        [19:0][XLEN-1:0] perf_count_q
+    input logic                                  clk,
+    input logic                                  rst_n,
+    input perf_req_t                             csr_perf_req,
+    input perf_rsp_t                             perf_csr_rsp,
+    input perf_stall_t                           rat_perf_stall_rn2,
+    input logic        [  COUNT_W-1:0]           rat_dq_take_rn1,
+    input logic        [DEC_WIDTH-1:0]           rat_perf_const_rn1,
+    input logic                                  freeze_ct,
+    input logic                                  clear_ct,
+    input logic        [         20:0]           count_write_ct,
+    input logic        [         20:0][     3:0] inc_ct,
+    input logic        [         20:0][XLEN-1:0] perf_count_q
 );
 
-  localparam int NUM_COUNTERS = 20;
+  localparam int NUM_COUNTERS = 21;
   localparam int CYCLES = 0;
   localparam int STALL_RN2_HELD = 6;
   localparam int STALL_ROB = 7;
@@ -29,6 +31,7 @@ module spk_perf_chk
   localparam int STALL_CKPT = 9;
   localparam int STALL_LSQ = 18;
   localparam int STALL_SERIAL = 19;
+  localparam int ELIM_CONST = 20;
   localparam logic [PERF_ADDR_W-1:0] ADDR_CTRL = 8'h00;
   localparam logic [PERF_ADDR_W-1:0] ADDR_FIRST_COUNTER = 8'h10;
 
@@ -144,6 +147,18 @@ module spk_perf_chk
                    inc_ct[STALL_CKPT] == 4'(rat_perf_stall_rn2.ckpt) &&
                    inc_ct[STALL_LSQ] == 4'(rat_perf_stall_rn2.lsq) &&
                    inc_ct[STALL_SERIAL] == 4'(rat_perf_stall_rn2.serial));
+
+  // Count the eliminated micro-ops of the taken slots, one cycle later
+  a_elim_taken :
+  assert property (@(posedge clk) disable iff (!checking)
+                   (rat_perf_const_rn1 >> rat_dq_take_rn1) == '0)
+  else $error("%m: eliminated slot %b beyond the %0d taken", rat_perf_const_rn1, rat_dq_take_rn1);
+
+  a_elim_inc :
+  assert property (@(posedge clk) disable iff (!checking)
+                   1'b1 |=> inc_ct[ELIM_CONST] == 4'($countones(
+      $past(rat_perf_const_rn1)
+  )));
 
 endmodule
 
