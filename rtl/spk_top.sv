@@ -150,8 +150,9 @@ module spk_top
   wake_t        [     NUM_PORTS-1:0]                                iq_wake_is;
   logic         [    NUM_QUEUES-1:0]                                iq_serial_issued_is;
 
-  // Rename stall reason for the event counters
+  // Rename stall reason and constant eliminations for the event counters
   perf_stall_t                                                      rat_perf_stall_rn2;
+  logic         [     DEC_WIDTH-1:0]                                rat_perf_const_rn1;
 
   // Decode queue
   spk_decode_queue #(
@@ -194,6 +195,7 @@ module spk_top
       .rob_all_commit_rt   (rob_all_commit_rt),
       .rat_rcv_committed_rt(rat_rcv_committed_rt),
       .rat_perf_stall_rn2  (rat_perf_stall_rn2),
+      .rat_perf_const_rn1  (rat_perf_const_rn1),
       .rcv_all_restore_rs  (rcv_all_restore_rs)
   );
 
@@ -529,6 +531,7 @@ module spk_top
       .clk                 (clk),
       .rst_n               (rst_n),
       .rat_dq_take_rn1     (rat_dq_take_rn1),
+      .rat_perf_const_rn1  (rat_perf_const_rn1),
       .rat_perf_stall_rn2  (rat_perf_stall_rn2),
       .arb_perf_conflict_ar(arb_perf_conflict_ar),
       .rob_all_retire_rt   (rob_all_retire_rt),
