@@ -34,8 +34,8 @@ module tb_spk_decode_queue;
 
   always #5 clk = ~clk;
 
-  // Queue model from the interface guide: micro-ops are named by their fetch tag
-  logic [FTAG_W-1:0] queue_q[$];
+  // Queue model from the interface guide, holding whole micro-ops in order
+  dec_uop_t queue_q[$];
   int cycle_count;
   int error_count;
   bit waiting;
@@ -51,6 +51,9 @@ module tb_spk_decode_queue;
   int kept_flush;
   int dropped_stale;
 
+  // Head slots compared, by idiom kind
+  int marks_seen[3];
+
   function automatic bit is_resolution(rkind_e kind);
     return kind inside {RK_MISPREDICT, RK_BOUND};
   endfunction
@@ -60,16 +63,42 @@ module tb_spk_decode_queue;
     $display("ERROR cycle %0d: %s", cycle_count, message);
   endtask
 
+  // Draw a random register name of any class
+  function automatic areg_t random_areg();
+    areg_t areg;
+    areg.rclass = rclass_e'($urandom_range(0, 2));
+    areg.idx = LREG_W'($urandom());
+    return areg;
+  endfunction
+
+  // Build a micro-op with random fields and an idiom mark that decode may give it
+  // Decode marks no micro-op with an exception or one that takes a checkpoint.
+  function automatic dec_uop_t make_uop(logic [FTAG_W-1:0] ftag);
+    dec_uop_t uop;
+    uop = '0;
+    uop.valid = 1'b1;
+    uop.uclass = uclass_e'($urandom_range(0, 12));
+    uop.func = FUNC_W'($urandom());
+    for (int i = 0; i < NUM_SRC; i++) uop.src[i] = random_areg();
+    uop.dst = random_areg();
+    uop.imm = IMM_W'($urandom());
+    uop.ftag = ftag;
+    uop.exc_valid = $urandom_range(0, 99) < 10;
+    uop.exc_cause = uop.exc_valid ? CAUSE_W'($urandom()) : '0;
+    uop.idiom.kind = ID_NONE;
+    if (!uop.exc_valid && !class_takes_ckpt(uop.uclass) && $urandom_range(0, 99) < 50) begin
+      uop.idiom.kind = $urandom_range(0, 1) ? ID_CONST : ID_MOVE;
+      uop.idiom.const_idx = CONST_IDX_W'($urandom());
+    end
+    return uop;
+  endfunction
+
   // Build a group of count micro-ops with fresh fetch tags
   function automatic dec_group_t make_group(int count, bit new_stream);
     dec_group_t group;
     group = '0;
     group.new_stream = new_stream;
-    for (int s = 0; s < count; s++) begin
-      group.uop[s].valid = 1'b1;
-      group.uop[s].uclass = UC_ALU;
-      group.uop[s].ftag = next_ftag + FTAG_W'(s);
-    end
+    for (int s = 0; s < count; s++) group.uop[s] = make_uop(next_ftag + FTAG_W'(s));
     return group;
   endfunction
 
@@ -83,10 +112,14 @@ module tb_spk_decode_queue;
     end
     for (int s = 0; s < DEC_WIDTH; s++) begin
       if (s < queue_q.size()) begin
-        if (dq_rat_head_rn1[s].valid !== 1'b1 || dq_rat_head_rn1[s].ftag !== queue_q[s]) begin
-          fail($sformatf("head slot %0d holds %0b/%0h, expected %0h", s, dq_rat_head_rn1[s].valid,
-                         dq_rat_head_rn1[s].ftag, queue_q[s]));
+        if (dq_rat_head_rn1[s] !== queue_q[s]) begin
+          fail($sformatf("head slot %0d holds %0b/%0h mark %s/%0d, expected %0h mark %s/%0d", s,
+                         dq_rat_head_rn1[s].valid, dq_rat_head_rn1[s].ftag,
+                         dq_rat_head_rn1[s].idiom.kind.name(), dq_rat_head_rn1[s].idiom.const_idx,
+                         queue_q[s].ftag, queue_q[s].idiom.kind.name(),
+                         queue_q[s].idiom.const_idx));
         end
+        marks_seen[int'(queue_q[s].idiom.kind)]++;
       end else if (dq_rat_head_rn1[s].valid !== 1'b0) begin
         fail($sformatf("head slot %0d valid beyond the %0d held", s, queue_q.size()));
       end
@@ -142,7 +175,7 @@ module tb_spk_decode_queue;
       end
     end
     if (kept) begin
-      for (int s = 0; s < count; s++) queue_q.push_back(next_ftag + FTAG_W'(s));
+      for (int s = 0; s < count; s++) queue_q.push_back(dec_dq_group_dq.uop[s]);
     end
     next_ftag += FTAG_W'(DEC_WIDTH);
 
@@ -289,6 +322,11 @@ module tb_spk_decode_queue;
     $display("old-stream groups dropped while waiting: %0d", dropped_stale);
     if (dropped_flush == 0 || kept_flush == 0 || dropped_stale == 0) begin
       fail("a discard case never occurred");
+    end
+    $display("head slots compared: %0d unmarked, %0d constant marks, %0d move marks",
+             marks_seen[ID_NONE], marks_seen[ID_CONST], marks_seen[ID_MOVE]);
+    if (marks_seen[ID_CONST] == 0 || marks_seen[ID_MOVE] == 0) begin
+      fail("no marked micro-op reached the head");
     end
     if (error_count != 0) begin
       $display("TEST FAILED: %0d mismatches", error_count);
