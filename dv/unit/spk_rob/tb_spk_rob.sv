@@ -103,6 +103,7 @@ module tb_spk_rob;
   int exc_pct;
   int sys_pct;
   int branch_pct;
+  int elim_pct;
   bit stream_mode;
 
   // Group in RN2
@@ -163,6 +164,8 @@ module tb_spk_rob;
   int count_port_stalls;
   int count_precise_retired;
   int count_full;
+  int count_elim_retired;
+  int count_elim_const_prev;
 
   function automatic void fail(string reason);
     errors++;
@@ -239,6 +242,19 @@ module tb_spk_rob;
     return UC_NOP;
   endfunction
 
+  // Rename a micro-op to a constant of its destination's file, as a constant mark does
+  // Its previous mapping can be a constant too, when the map already named one.
+  function automatic ren_uop_t eliminate(ren_uop_t uop);
+    int consts;
+    consts = (uop.dst.rclass == RC_FP) ? NUM_FP_CONSTS : NUM_INT_CONSTS;
+    uop.elim = 1'b1;
+    uop.dst.idx = const_preg(CFG, uop.dst.rclass, CONST_IDX_W'($urandom_range(consts - 1, 0)));
+    if (rand_pct() < 30) begin
+      uop.prev = const_preg(CFG, uop.dst.rclass, CONST_IDX_W'($urandom_range(consts - 1, 0)));
+    end
+    return uop;
+  endfunction
+
   // Build the next RN2 group the way rename would, at most room micro-ops
   function automatic void make_group(int room);
     int count;
@@ -274,6 +290,11 @@ module tb_spk_rob;
         end else begin
           uop.uclass = UC_ALU;
         end
+      end
+
+      if (!stream_mode && !uop.exc_valid && uop.uclass inside {UC_ALU, UC_FPU} &&
+          rand_pct() < elim_pct) begin
+        uop = eliminate(uop);
       end
 
       mark = class_takes_ckpt(uop.uclass) || (open_length + 1 >= CFG.region_max) ||
@@ -318,7 +339,7 @@ module tb_spk_rob;
     entry.done_sent = 1'b0;
     entry.done_visible = NEVER;
     entry.exc_visible = NEVER;
-    if (class_no_exec(uop.uclass) || uop.exc_valid) begin
+    if (class_no_exec(uop.uclass) || uop.exc_valid || uop.elim) begin
       entry.done_visible = cycle + 1;
       entry.done_sent = 1'b1;
       entry.exc_sent = 1'b1;
@@ -627,6 +648,10 @@ module tb_spk_rob;
           if (!rob_rcv_serial_rt || rob_rcv_serial_slot_rt != entry.uop.ckpt ||
               rob_rcv_serial_rob_rt != entry.id)
             fail("serial pulse missing or wrong");
+        end
+        if (entry.uop.elim) begin
+          count_elim_retired++;
+          if (preg_is_const(CFG, entry.uop.dst.rclass, entry.uop.prev)) count_elim_const_prev++;
         end
         record.loads += COUNT_W'(entry.uop.uclass == UC_LOAD);
         record.stores += COUNT_W'(entry.uop.uclass == UC_STORE);
@@ -1121,6 +1146,7 @@ module tb_spk_rob;
     exc_pct = 0;
     sys_pct = 0;
     mark_pct = 0;
+    elim_pct = 0;
     alloc_enable = 1'b0;
     precise_level = 1'b0;
     precise_timer = 0;
@@ -1236,6 +1262,35 @@ module tb_spk_rob;
     release_one(held, result_cycle, "long region");
     expect_retire_run(result_cycle, 32, "long region");
     directed_end("long region");
+  endtask
+
+  // Eliminated micro-ops behind a late entry, then a region of eliminated micro-ops alone
+  task automatic directed_elim();
+    ren_uop_t uops[$];
+    rob_id_t held;
+    int result_cycle;
+    directed_start("eliminated micro-ops done at allocation");
+    uops.push_back(directed_uop(UC_ALU, 1'b0));
+    for (int n = 0; n < 10; n++) begin
+      ren_uop_t uop;
+      uop = directed_uop(UC_ALU, 1'b0);
+      if (n % 2 != 0) uop.dst.rclass = RC_FP;
+      uops.push_back(eliminate(uop));
+    end
+    uops.push_back(directed_uop(UC_BRANCH, 1'b1));
+    directed_fill(uops, "elim behind a late entry");
+    release_all_but(0, held, "elim behind a late entry");
+    release_one(held, result_cycle, "elim behind a late entry");
+    expect_retire_run(result_cycle, 12, "elim behind a late entry");
+
+    // A region at the size limit ends on an eliminated micro-op, and no entry needs a result
+    uops.delete();
+    for (int n = 0; n < CFG.region_max; n++) begin
+      uops.push_back(eliminate(directed_uop(UC_ALU, n == CFG.region_max - 1)));
+    end
+    directed_fill(uops, "region of eliminated micro-ops");
+    expect_retire_run(cycle, CFG.region_max, "region of eliminated micro-ops");
+    directed_end("elim");
   endtask
 
   // A late completion, or an exception, inside a run of 96 completed entries
@@ -1587,6 +1642,7 @@ module tb_spk_rob;
     sys_pct = 2;
     branch_pct = 10;
     mark_pct = 3;
+    elim_pct = 8;
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1633,6 +1689,7 @@ module tb_spk_rob;
     directed_close(1'b0);
     directed_close(1'b1);
     directed_long_region();
+    directed_elim();
     directed_late_entry(1'b0);
     directed_late_entry(1'b1);
     directed_full_rob();
@@ -1670,6 +1727,10 @@ module tb_spk_rob;
     if (count_port_stalls == 0) fail("commit backpressure never held a retire");
     if (count_precise_retired == 0) fail("nothing retired in precise mode");
     if (count_full == 0) fail("ROB never filled");
+    $display("[%0t] eliminated micro-ops retired %0d, with a constant previous mapping %0d",
+             $time, count_elim_retired, count_elim_const_prev);
+    if (count_elim_retired == 0 || count_elim_const_prev == 0)
+      fail("no eliminated micro-op retired with a constant previous mapping");
     if (errors != 0) begin
       $display("TEST FAILED: %0d errors", errors);
       $fatal(1, "spk_rob unit test failed");
