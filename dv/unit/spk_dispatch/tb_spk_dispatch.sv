@@ -107,6 +107,11 @@ module tb_spk_dispatch;
   int partial_count;
   int ib_first_count;
   int tie_count;
+  int elim_percent;
+  int const_percent;
+  int elim_passed;
+  int const_written;
+  bit directed_elim[$];
 
   // Load-store model: allocation, retire and return counts per queue
   int entries[2];
@@ -140,6 +145,37 @@ module tb_spk_dispatch;
   localparam int Q_ENTRIES[NUM_Q] = '{32, 32, 32, 32, 16};
   localparam int Q_WRITES[NUM_Q] = '{4, 4, 4, 4, 2};
   localparam string Q_NAME[NUM_Q] = '{"IA", "IB", "LD", "FP", "ST"};
+
+  // Constant registers from the interface guide, whose tags lie just above each file's
+  // physical registers
+  localparam logic [XLEN-1:0] INT_CONSTANTS[3] = '{64'h0, 64'h1, 64'hFFFF_FFFF_FFFF_FFFF};
+  localparam logic [XLEN-1:0] FP_CONSTANTS[2] = '{64'h0, 64'hFFFF_FFFF_0000_0000};
+
+  function automatic int file_registers(rclass_e rclass);
+    return (rclass == RC_FP) ? int'(CFG.fp_pregs) : int'(CFG.int_pregs);
+  endfunction
+
+  function automatic int file_constants(rclass_e rclass);
+    return (rclass == RC_FP) ? 2 : 3;
+  endfunction
+
+  function automatic bit names_constant(ptag_t tag);
+    return tag.rclass != RC_NONE && int'(tag.idx) >= file_registers(tag.rclass);
+  endfunction
+
+  function automatic logic [XLEN-1:0] constant_of(ptag_t tag);
+    int k;
+    k = int'(tag.idx) - file_registers(tag.rclass);
+    return (tag.rclass == RC_FP) ? FP_CONSTANTS[k] : INT_CONSTANTS[k];
+  endfunction
+
+  function automatic ptag_t random_constant();
+    ptag_t tag;
+    tag.rclass = $urandom_range(0, 1) ? RC_FP : RC_INT;
+    tag.idx =
+        PREG_W'(file_registers(tag.rclass) + $urandom_range(0, file_constants(tag.rclass) - 1));
+    return tag;
+  endfunction
 
   // Queue of a class that has one, or -1 for ALU micro-ops and classes with no queue
   function automatic int class_queue(uclass_e uclass);
@@ -177,6 +213,14 @@ module tb_spk_dispatch;
             ldep: '0,
             value: '0
         };
+      end else if (names_constant(src.tag)) begin
+        entry.opnd[i] = '{
+            tag: '{rclass: RC_NONE, idx: '0},
+            ready: 1'b1,
+            captured: 1'b1,
+            ldep: '0,
+            value: constant_of(src.tag)
+        };
       end else if (src.ready) begin
         entry.opnd[i] = '{
             tag: src.tag,
@@ -211,7 +255,7 @@ module tb_spk_dispatch;
     for (int s = 0; s < DEC_WIDTH; s++) begin
       bit queued;
       bit fit;
-      queued = ds_valid[s] && !ds_uop[s].exc_valid && ds_uop[s].uclass != UC_NOP;
+      queued = ds_valid[s] && !ds_uop[s].exc_valid && !ds_uop[s].elim && ds_uop[s].uclass != UC_NOP;
       target[s] = -1;
       if (queued && ds_uop[s].uclass == UC_ALU) begin
         target[s] = (alu_seen % 2 == 0 || !alternate) ? emptier : 1 - emptier;
@@ -252,17 +296,36 @@ module tb_spk_dispatch;
         uop.uclass = uop.valid ? directed_group[s] : UC_NOP;
         uop.exc_valid = 1'b0;
       end
+
+      // Eliminate some micro-ops that decode could mark, never a load, store or checkpoint
+      if (directed) begin
+        uop.elim = s < directed_elim.size() && directed_elim[s];
+      end else begin
+        uop.elim = !uop.exc_valid && uop.uclass inside {UC_ALU, UC_FPU} &&
+            $urandom_range(0, 99) < elim_percent;
+      end
       uop.func = FUNC_W'($urandom());
       uop.imm = $urandom();
       uop.ftag = {$urandom(), $urandom()};
       uop.exc_cause = CAUSE_W'($urandom());
       for (int i = 0; i < NUM_SRC; i++) begin
         uop.src[i].tag.rclass = rclass_e'($urandom_range(0, 2));
-        uop.src[i].tag.idx = PREG_W'($urandom());
+        uop.src[i].tag.idx = PREG_W'($urandom_range(0, file_registers(uop.src[i].tag.rclass) - 1));
         uop.src[i].zero = $urandom_range(0, 99) < 10;
         uop.src[i].ready = $urandom_range(0, 99) < 50;
+
+        // A source renamed to a constant is ready at rename and reads no bank
+        if (!uop.src[i].zero && $urandom_range(0, 99) < const_percent) begin
+          uop.src[i].tag   = random_constant();
+          uop.src[i].ready = 1'b1;
+        end
       end
-      uop.dst = '{rclass: rclass_e'($urandom_range(0, 2)), idx: PREG_W'($urandom())};
+      uop.dst.rclass = rclass_e'($urandom_range(0, 2));
+      uop.dst.idx = PREG_W'($urandom_range(0, file_registers(uop.dst.rclass) - 1));
+      if (uop.elim) begin
+        uop.dst  = random_constant();
+        uop.prev = $urandom_range(0, 1) ? random_constant().idx : PREG_W'($urandom());
+      end
       uop.rob = '{wrap: 1'($urandom()), idx: ROB_W'($urandom_range(0, 223))};
       uop.lq = LQ_W'($urandom_range(0, 47));
       uop.sq = SQ_W'($urandom_range(0, 31));
@@ -285,7 +348,7 @@ module tb_spk_dispatch;
         prf_dsp_fp_value_rr[s][i] = '0;
         byp_dsp_value_rr[s][i] = '0;
         arb_dsp_load_rr[s][i] = uop.valid && uop.src[i].ready && !uop.src[i].zero &&
-            uop.src[i].tag.rclass != RC_NONE;
+            uop.src[i].tag.rclass != RC_NONE && !names_constant(uop.src[i].tag);
         if (arb_dsp_load_rr[s][i]) begin
           if (from_history) byp_dsp_value_rr[s][i] = value;
           else if (uop.src[i].tag.rclass == RC_FP) prf_dsp_fp_value_rr[s][i] = value;
@@ -296,6 +359,7 @@ module tb_spk_dispatch;
     end
     rr_new = 1;
     directed_group.delete();
+    directed_elim.delete();
   endfunction
 
   function automatic longint free_model(int q);
@@ -323,6 +387,7 @@ module tb_spk_dispatch;
       uop.bound = CKPT_W'(last_slot);
       roll = $urandom_range(0, 99);
       uop.uclass = roll < 30 ? UC_LOAD : roll < 50 ? UC_STORE : roll < 65 ? UC_BRANCH : UC_ALU;
+      uop.elim = uop.uclass == UC_ALU && $urandom_range(0, 99) < elim_percent;
       if (uop.uclass == UC_LOAD) begin
         if (room[0] == 0) uop.uclass = UC_ALU;
         else room[0]--;
@@ -561,7 +626,9 @@ module tb_spk_dispatch;
         end
         writes[target[s]]++;
         written_count++;
+        for (int i = 0; i < NUM_SRC; i++) const_written += names_constant(ds_uop[s].src[i].tag);
       end
+      if (moved && ds_uop[s].elim) elim_passed++;
     end
     for (int q = 0; q < NUM_Q; q++) begin
       for (int w = writes[q]; w < MAX_IQ_WRITES; w++) begin
@@ -826,6 +893,24 @@ module tb_spk_dispatch;
     step(1'b0);
     expect_cycle("ALU between NOPs", '{NONE, IB, NONE, IA, IB, NONE}, '{1, 1, 1, 1, 1, 1});
 
+    // Eliminated micro-ops take no queue either, and pass DS with their group
+    directed_elim = '{0, 1, 0, 1, 0, 1};
+    load_group('{UC_ALU, UC_ALU, UC_ALU, UC_FPU, UC_ALU, UC_ALU});
+    hold_counts(5, 3, 0, 32, 0);
+    step(1'b0);
+    expect_cycle("eliminated between ALU", '{IB, NONE, IA, NONE, IB, NONE}, '{1, 1, 1, 1, 1, 1});
+
+    directed_elim = '{1, 1, 0, 1, 0, 0};
+    load_group('{UC_ALU, UC_ALU, UC_ALU, UC_ALU, UC_NOP, UC_NOP});
+    hold_counts(32, 32, 0, 0, 0);
+    step(1'b0);
+    expect_cycle("eliminated ahead of a full IA", '{NONE, NONE, IA, NONE, NONE, NONE},
+                 '{1, 1, 0, 0, 0, 0});
+    hold_counts(31, 32, 0, 0, 0);
+    step(1'b0);
+    expect_cycle("eliminated behind the ALU", '{NONE, NONE, IA, NONE, NONE, NONE},
+                 '{0, 0, 1, 1, 1, 1});
+
     occupancy_frozen = 0;
     rr_off = 0;
     want_rr = 1;
@@ -861,6 +946,8 @@ module tb_spk_dispatch;
     occupancy_frozen = 0;
     alu_percent = 40;
     heavy_percent = 0;
+    elim_percent = 10;
+    const_percent = 8;
     jump_percent = 0;
     rr_off = 0;
     rat_all_group_rn2 = '0;
@@ -919,6 +1006,9 @@ module tb_spk_dispatch;
              full_writes[1], full_writes[2], full_writes[3], full_writes[4]);
     $display("ALU micro-ops to IB as the emptier queue %0d, on a tie %0d", ib_first_count,
              tie_count);
+    $display("eliminated micro-ops through DS %0d, constant operands written %0d", elim_passed,
+             const_written);
+    if (elim_passed == 0 || const_written == 0) fail("no eliminated micro-op or constant operand");
     if (written_count == 0 || restore_count == 0 || close_count == 0 || partial_count == 0 ||
         ib_first_count == 0 || tie_count == 0 || directed_count == 0) begin
       fail("run did not exercise writes, restores, closes, partial advances or both ALU choices");
