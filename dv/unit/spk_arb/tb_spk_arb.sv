@@ -9,6 +9,8 @@ module tb_spk_arb;
   localparam int HIST = CFG_SERVER.hist_depth;
   localparam int WRITE_DELAY = 2;
   localparam int RANDOM_WRITES = 2;
+  localparam int INT_CONSTS = 3;
+  localparam int FP_CONSTS = 2;
 
   typedef enum int {
     REGS_UNIFORM,
@@ -196,6 +198,7 @@ module tb_spk_arb;
   int stat_restores;
   int stat_forwards;
   int stat_aged;
+  int stat_consts;
 
   function automatic void fail(string what);
     errors++;
@@ -215,8 +218,26 @@ module tb_spk_arb;
     return (source.tag.rclass == RC_FP ? NUM_BANKS : 0) + int'(source.tag.idx % NUM_BANKS);
   endfunction
 
+  // A constant register lies above the physical registers of its file
+  function automatic bit is_constant(ren_src_t source);
+    if (source.tag.rclass == RC_INT) return int'(source.tag.idx) >= INT_REGS;
+    if (source.tag.rclass == RC_FP) return int'(source.tag.idx) >= FP_REGS;
+    return 0;
+  endfunction
+
+  function automatic ren_src_t constant_src(rclass_e rclass, int k);
+    ren_src_t source;
+    source = '0;
+    source.tag.rclass = rclass;
+    source.tag.idx = PREG_W'(((rclass == RC_FP) ? FP_REGS : INT_REGS) + k);
+    source.ready = 1'b1;
+    return source;
+  endfunction
+
+  // A constant, like x0, is ready and reads no bank
   function automatic bit wants_read(ren_src_t source);
-    return source.ready && !source.zero && source.tag.rclass inside {RC_INT, RC_FP};
+    return source.ready && !source.zero && source.tag.rclass inside {RC_INT, RC_FP} &&
+        !is_constant(source);
   endfunction
 
   // A source found in the history takes no bank port. Its result must have
@@ -353,6 +374,10 @@ module tb_spk_arb;
     source.ready = $urandom_range(99, 0) < ready_percent;
     if (write_busy.exists(reg_key(source)) && write_busy[reg_key(source)] > cycle)
       source.ready = 1'b0;
+    if (source.tag.rclass == RC_INT && !source.zero && $urandom_range(99, 0) < 8)
+      source = constant_src(RC_INT, $urandom_range(INT_CONSTS - 1, 0));
+    if (source.tag.rclass == RC_FP && $urandom_range(99, 0) < 8)
+      source = constant_src(RC_FP, $urandom_range(FP_CONSTS - 1, 0));
     return source;
   endfunction
 
@@ -577,6 +602,9 @@ module tb_spk_arb;
     for (int s = 0; s < DEC_WIDTH; s++) begin
       if (model_adv[s]) stat_slots_adv++;
       if (fire && group_rn2[s].valid) stat_slots_in++;
+      for (int i = 0; i < NUM_SRC; i++) begin
+        if (model_adv[s] && is_constant(model_ar[s].src[i])) stat_consts++;
+      end
     end
     for (int b = 0; b < NUM_BANKS; b++) begin
       for (int p = 0; p < BANK_READ_PORTS; p++) begin
@@ -710,6 +738,26 @@ module tb_spk_arb;
     drain();
   endtask
 
+  // Constants in banks whose two ports are taken: without their own port every slot advances
+  task automatic directed_constants();
+    next_group = '0;
+    next_group[0] =
+        uop_reading(ready_src(RC_INT, 8), ready_src(RC_INT, 16), constant_src(RC_INT, 0));
+    next_group[1] =
+        uop_reading(ready_src(RC_INT, 9), ready_src(RC_INT, 17), constant_src(RC_INT, 1));
+    next_group[2] =
+        uop_reading(ready_src(RC_INT, 10), ready_src(RC_INT, 18), constant_src(RC_INT, 2));
+    next_group[3] = uop_reading(ready_src(RC_FP, 8), ready_src(RC_FP, 16), constant_src(RC_FP, 0));
+    next_group[4] = uop_reading(ready_src(RC_FP, 9), ready_src(RC_FP, 17), constant_src(RC_FP, 1));
+    next_group[5] =
+        uop_reading(constant_src(RC_INT, 0), constant_src(RC_FP, 0), constant_src(RC_INT, 2));
+    group_pending = 1;
+    run_cycle(0, 0);
+    directed_cycle(6'b111111, "constants beside two reads of their bank");
+    if (conflict_ar) fail("constant sources counted in a bank conflict");
+    drain();
+  endtask
+
   // Restore while AR holds a stalled group and while an FMA is half read
   task automatic directed_restore();
     ren_src_t none = ready_src(RC_NONE, 0);
@@ -828,6 +876,8 @@ module tb_spk_arb;
     directed_fma();
     $display("directed: restore in mid-stall");
     directed_restore();
+    $display("directed: constant sources take no bank port");
+    directed_constants();
 
     $display("random: uniform registers, %0d writes a cycle in each file", RANDOM_WRITES);
     writes_per_cycle = RANDOM_WRITES;
@@ -877,6 +927,8 @@ module tb_spk_arb;
     if (stat_conflicts == 0) fail("no conflict exercised");
     if (stat_forwards == 0) fail("no history forward exercised");
     if (stat_aged == 0) fail("no history hit aged out in AR");
+    $display("%0d constant sources advanced without a read", stat_consts);
+    if (stat_consts == 0) fail("no constant source exercised");
     if (errors == 0) begin
       $display("TEST PASSED");
       $finish;
