@@ -41,8 +41,9 @@ module spk_rat
     input  ckpt_commit_t                 rob_all_commit_rt,
     output logic         [   CKPT_W-1:0] rat_rcv_committed_rt,
 
-    // Rename stall reason for the event counters
-    output perf_stall_t rat_perf_stall_rn2,
+    // Event counters
+    output perf_stall_t                 rat_perf_stall_rn2,
+    output logic        [DEC_WIDTH-1:0] rat_perf_const_rn1,
 
     // Restore
     input restore_t rcv_all_restore_rs
@@ -156,6 +157,8 @@ module spk_rat
   // RN1 decode
   logic         [         DEC_WIDTH-1:0]                head_valid_rn1;
   rclass_e      [         DEC_WIDTH-1:0]                head_dst_class_rn1;
+  logic         [         DEC_WIDTH-1:0]                elim_rn1;
+  logic         [         DEC_WIDTH-1:0][   PREG_W-1:0] const_preg_rn1;
   logic         [         DEC_WIDTH-1:0]                head_load_rn1;
   logic         [         DEC_WIDTH-1:0]                head_store_rn1;
   logic         [         DEC_WIDTH-1:0]                head_natural_rn1;
@@ -169,6 +172,7 @@ module spk_rat
   // RN1 rename
   logic         [         DEC_WIDTH-1:0][  NUM_SRC-1:0] src_zero_rn1;
   logic         [         DEC_WIDTH-1:0][  NUM_SRC-1:0] src_dep_rn1;
+  logic         [         DEC_WIDTH-1:0][  NUM_SRC-1:0] src_const_rn1;
   ptag_t        [         DEC_WIDTH-1:0][  NUM_SRC-1:0] src_tag_rn1;
   logic         [         DEC_WIDTH-1:0][   PREG_W-1:0] dst_prev_rn1;
 
@@ -269,7 +273,32 @@ module spk_rat
     end
   end
 
-  assign rat_fl_req_rn1 = head_dst_class_rn1;
+  // Complete constant marks and copies of x0 at rename. Any other mark is
+  // ignored and the micro-op executes.
+  always_comb begin
+    for (int s = 0; s < DEC_WIDTH; s++) begin
+      idiom_t                   idiom;
+      areg_t                    copied;
+      logic                     const_mark;
+      logic                     zero_move;
+      logic   [CONST_IDX_W-1:0] const_idx;
+      idiom = dq_rat_head_rn1[s].idiom;
+      copied = dq_rat_head_rn1[s].src[0];
+      const_mark = idiom.kind == ID_CONST &&
+          const_idx_valid(head_dst_class_rn1[s], idiom.const_idx);
+      zero_move = idiom.kind == ID_MOVE && copied.rclass == RC_INT && copied.idx == '0;
+      const_idx = const_mark ? idiom.const_idx : '0;
+      elim_rn1[s] = head_dst_class_rn1[s] != RC_NONE && (const_mark || zero_move);
+      const_preg_rn1[s] = const_preg(CFG, head_dst_class_rn1[s], const_idx);
+    end
+  end
+
+  // Request a register for every renamed destination that is not eliminated
+  always_comb begin
+    for (int s = 0; s < DEC_WIDTH; s++) begin
+      rat_fl_req_rn1[s] = elim_rn1[s] ? RC_NONE : head_dst_class_rn1[s];
+    end
+  end
 
   // Take a checkpoint by class, and on the micro-op ahead of a UC_SYS
   always_comb begin
@@ -319,7 +348,10 @@ module spk_rat
   // RN1 rename
 
   // Compare every source and destination with the older slots of the group and
-  // with the RN2 group in parallel, then pick the youngest match
+  // with the RN2 group in parallel, then pick the youngest match.
+  // The freelist offer arrives late, so it enters only through the last AND-OR
+  // level. Every other choice, the constant of an eliminated older slot among
+  // them, is settled ahead of it from early signals.
   always_comb begin
     for (int s = 0; s < DEC_WIDTH; s++) begin
       for (int i = 0; i < NUM_SRC; i++) begin
@@ -328,8 +360,13 @@ module spk_rat
         logic  [DEC_WIDTH-1:0] rn2_match;
         logic  [DEC_WIDTH-1:0] group_pick;
         logic  [DEC_WIDTH-1:0] rn2_pick;
-        logic  [   PREG_W-1:0] group_preg;
+        logic  [DEC_WIDTH-1:0] offer_pick;
+        logic  [   PREG_W-1:0] group_const;
         logic  [   PREG_W-1:0] rn2_preg;
+        logic  [   PREG_W-1:0] map_preg;
+        logic  [   PREG_W-1:0] early_preg;
+        logic  [   PREG_W-1:0] offer_preg;
+        logic                  rn2_elim;
         src = dq_rat_head_rn1[s].src[i];
         src_zero_rn1[s][i] = src.rclass == RC_NONE || (src.rclass == RC_INT && src.idx == '0);
 
@@ -340,33 +377,51 @@ module spk_rat
               rat_group_q[j].dst.rclass == src.rclass && rat_group_q[j].dst_lreg == src.idx;
         end
         group_pick = youngest(group_match);
-        rn2_pick   = youngest(rn2_match);
+        rn2_pick = youngest(rn2_match);
+        offer_pick = group_pick & ~elim_rn1;
 
-        group_preg = '0;
-        rn2_preg   = '0;
+        group_const = '0;
+        rn2_preg = '0;
+        rn2_elim = 1'b0;
         for (int j = 0; j < DEC_WIDTH; j++) begin
-          group_preg |= fl_rat_preg_rn1[j] & {PREG_W{group_pick[j]}};
+          group_const |= const_preg_rn1[j] & {PREG_W{group_pick[j] && elim_rn1[j]}};
           rn2_preg |= rat_group_q[j].dst.idx & {PREG_W{rn2_pick[j]}};
+          rn2_elim |= rat_group_q[j].elim && rn2_pick[j];
+        end
+        map_preg = map_read(rat_spec_q, src);
+
+        // Settle the early choice
+        if (src_zero_rn1[s][i]) begin
+          early_preg = '0;
+          src_const_rn1[s][i] = 1'b0;
+        end else if (|group_match) begin
+          early_preg = group_const;
+          src_const_rn1[s][i] = |(group_pick & elim_rn1);
+        end else if (|rn2_match) begin
+          early_preg = rn2_preg;
+          src_const_rn1[s][i] = rn2_elim;
+        end else begin
+          early_preg = map_preg;
+          src_const_rn1[s][i] = preg_is_const(CFG, src.rclass, map_preg);
         end
 
-        src_dep_rn1[s][i] = !src_zero_rn1[s][i] && (|group_match || |rn2_match);
-        src_tag_rn1[s][i].rclass = src_zero_rn1[s][i] ? RC_NONE : src.rclass;
-        if (src_zero_rn1[s][i]) begin
-          src_tag_rn1[s][i].idx = '0;
-        end else if (|group_match) begin
-          src_tag_rn1[s][i].idx = group_preg;
-        end else if (|rn2_match) begin
-          src_tag_rn1[s][i].idx = rn2_preg;
-        end else begin
-          src_tag_rn1[s][i].idx = map_read(rat_spec_q, src);
+        // Merge the offer of an allocating older slot
+        offer_preg = '0;
+        for (int j = 0; j < DEC_WIDTH; j++) begin
+          offer_preg |= fl_rat_preg_rn1[j] & {PREG_W{offer_pick[j]}};
         end
+
+        src_dep_rn1[s][i] = (|group_match || |rn2_match) && !src_const_rn1[s][i];
+        src_tag_rn1[s][i].rclass = src_zero_rn1[s][i] ? RC_NONE : src.rclass;
+        src_tag_rn1[s][i].idx = early_preg | offer_preg;
       end
     end
   end
 
   assign rat_rdy_src_rn1 = src_tag_rn1;
 
-  // Previous mapping: youngest older writer in the group, then RN2, then the map
+  // Previous mapping: youngest older writer in the group, then RN2, then the map,
+  // with the offer merged last as for the sources
   always_comb begin
     for (int s = 0; s < DEC_WIDTH; s++) begin
       areg_t                 dst;
@@ -374,8 +429,11 @@ module spk_rat
       logic  [DEC_WIDTH-1:0] rn2_match;
       logic  [DEC_WIDTH-1:0] group_pick;
       logic  [DEC_WIDTH-1:0] rn2_pick;
-      logic  [   PREG_W-1:0] group_preg;
+      logic  [DEC_WIDTH-1:0] offer_pick;
+      logic  [   PREG_W-1:0] group_const;
       logic  [   PREG_W-1:0] rn2_preg;
+      logic  [   PREG_W-1:0] early_preg;
+      logic  [   PREG_W-1:0] offer_preg;
       dst = '{rclass: head_dst_class_rn1[s], idx: dq_rat_head_rn1[s].dst.idx};
 
       for (int j = 0; j < DEC_WIDTH; j++) begin
@@ -385,24 +443,28 @@ module spk_rat
             rat_group_q[j].dst.rclass == dst.rclass && rat_group_q[j].dst_lreg == dst.idx;
       end
       group_pick = youngest(group_match);
-      rn2_pick   = youngest(rn2_match);
+      rn2_pick = youngest(rn2_match);
+      offer_pick = group_pick & ~elim_rn1;
 
-      group_preg = '0;
-      rn2_preg   = '0;
+      group_const = '0;
+      rn2_preg = '0;
+      offer_preg = '0;
       for (int j = 0; j < DEC_WIDTH; j++) begin
-        group_preg |= fl_rat_preg_rn1[j] & {PREG_W{group_pick[j]}};
+        group_const |= const_preg_rn1[j] & {PREG_W{group_pick[j] && elim_rn1[j]}};
         rn2_preg |= rat_group_q[j].dst.idx & {PREG_W{rn2_pick[j]}};
+        offer_preg |= fl_rat_preg_rn1[j] & {PREG_W{offer_pick[j]}};
       end
 
       if (dst.rclass == RC_NONE) begin
-        dst_prev_rn1[s] = '0;
+        early_preg = '0;
       end else if (|group_match) begin
-        dst_prev_rn1[s] = group_preg;
+        early_preg = group_const;
       end else if (|rn2_match) begin
-        dst_prev_rn1[s] = rn2_preg;
+        early_preg = rn2_preg;
       end else begin
-        dst_prev_rn1[s] = map_read(rat_spec_q, dst);
+        early_preg = map_read(rat_spec_q, dst);
       end
+      dst_prev_rn1[s] = early_preg | offer_preg;
     end
   end
 
@@ -562,6 +624,7 @@ module spk_rat
     for (int s = 0; s < DEC_WIDTH; s++) begin
       group_next_rn1[s] = '0;
       group_next_rn1[s].valid = take_rn1[s];
+      group_next_rn1[s].elim = elim_rn1[s];
       group_next_rn1[s].uclass = dq_rat_head_rn1[s].uclass;
       group_next_rn1[s].func = dq_rat_head_rn1[s].func;
       group_next_rn1[s].imm = dq_rat_head_rn1[s].imm;
@@ -571,11 +634,12 @@ module spk_rat
       for (int i = 0; i < NUM_SRC; i++) begin
         group_next_rn1[s].src[i].tag = src_tag_rn1[s][i];
         group_next_rn1[s].src[i].zero = src_zero_rn1[s][i];
-        group_next_rn1[s].src[i].ready = src_zero_rn1[s][i] ||
+        group_next_rn1[s].src[i].ready = src_zero_rn1[s][i] || src_const_rn1[s][i] ||
             (!src_dep_rn1[s][i] && rdy_rat_ready_rn1[s][i]);
       end
       group_next_rn1[s].dst.rclass = head_dst_class_rn1[s];
-      group_next_rn1[s].dst.idx = (head_dst_class_rn1[s] == RC_NONE) ? '0 : fl_rat_preg_rn1[s];
+      group_next_rn1[s].dst.idx = (fl_rat_preg_rn1[s] & {PREG_W{rat_fl_req_rn1[s] != RC_NONE}}) |
+          (const_preg_rn1[s] & {PREG_W{elim_rn1[s]}});
       group_next_rn1[s].dst_lreg = (head_dst_class_rn1[s] == RC_NONE) ? '0 : dq_rat_head_rn1[s].dst.idx;
       group_next_rn1[s].prev = dst_prev_rn1[s];
       group_next_rn1[s].ckpt_valid = take_ckpt_rn1[s];
@@ -965,5 +1029,7 @@ module spk_rat
   end
 
   assign rat_perf_stall_rn2 = rat_stall_q;
+
+  assign rat_perf_const_rn1 = take_rn1 & elim_rn1;
 
 endmodule
