@@ -5,31 +5,34 @@ module spk_rat_chk
 #(
     parameter cfg_t CFG = CFG_SERVER
 ) (
-    input logic                                                      clk,
-    input logic                                                      rst_n,
-    input dec_uop_t     [                             DEC_WIDTH-1:0] dq_rat_head_rn1,
-    input logic         [                               COUNT_W-1:0] rat_dq_take_rn1,
-    input logic         [                             DEC_WIDTH-1:0] rat_fl_take_rn1,
-    input logic         [                             DEC_WIDTH-1:0] take_ckpt_rn1,
-    input ren_uop_t     [                             DEC_WIDTH-1:0] group_next_rn1,
-    input ren_uop_t     [                             DEC_WIDTH-1:0] rat_all_group_rn2,
+    input logic                                                                  clk,
+    input logic                                                                  rst_n,
+    input dec_uop_t     [                             DEC_WIDTH-1:0]             dq_rat_head_rn1,
+    input logic         [                               COUNT_W-1:0]             rat_dq_take_rn1,
+    input logic         [                             DEC_WIDTH-1:0]             rat_fl_take_rn1,
+    input rclass_e      [                             DEC_WIDTH-1:0]             rat_fl_req_rn1,
+    input logic         [                             DEC_WIDTH-1:0][PREG_W-1:0] fl_rat_preg_rn1,
+    input logic         [                             DEC_WIDTH-1:0]             elim_rn1,
+    input logic         [                             DEC_WIDTH-1:0]             take_ckpt_rn1,
+    input ren_uop_t     [                             DEC_WIDTH-1:0]             group_next_rn1,
+    input ren_uop_t     [                             DEC_WIDTH-1:0]             rat_all_group_rn2,
     // Only some fields are checked
     /* verilator lint_off UNUSEDSIGNAL */
-    input close_t                                                    rat_rob_close_rn2,
+    input close_t                                                                rat_rob_close_rn2,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic                                                      close_rn1,
-    input ckpt_commit_t                                              rob_all_commit_rt,
+    input logic                                                                  close_rn1,
+    input ckpt_commit_t                                                          rob_all_commit_rt,
     // Only some fields are checked
     /* verilator lint_off UNUSEDSIGNAL */
-    input restore_t                                                  rcv_all_restore_rs,
+    input restore_t                                                              rcv_all_restore_rs,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic         [                                CKPT_W-1:0] rat_committed_q,
-    input logic         [                                CKPT_W-1:0] rat_young_q,
-    input logic         [                                CKPT_W-1:0] rat_tail_q,
-    input logic         [                                CKPT_W-1:0] rat_free_q,
-    input logic         [                                CKPT_W-1:0] committed_next_rt,
-    input logic         [$clog2(CFG.region_max + DEC_WIDTH + 1)-1:0] rat_region_q,
-    input logic                                                      rob_drained_rn1
+    input logic         [                                CKPT_W-1:0]             rat_committed_q,
+    input logic         [                                CKPT_W-1:0]             rat_young_q,
+    input logic         [                                CKPT_W-1:0]             rat_tail_q,
+    input logic         [                                CKPT_W-1:0]             rat_free_q,
+    input logic         [                                CKPT_W-1:0]             committed_next_rt,
+    input logic         [$clog2(CFG.region_max + DEC_WIDTH + 1)-1:0]             rat_region_q,
+    input logic                                                                  rob_drained_rn1
 );
 
   localparam int SLOTS = CFG.ckpt_slots;
@@ -52,6 +55,11 @@ module spk_rat_chk
   logic                 sys_alone;
   logic                 point_ok;
   logic                 branch_live;
+  logic [DEC_WIDTH-1:0] zero_move;
+  logic [DEC_WIDTH-1:0] marked;
+  logic [DEC_WIDTH-1:0] rn2_const_ok;
+  logic [DEC_WIDTH-1:0] request_ok;
+  logic [DEC_WIDTH-1:0] marked_plain;
 
   // Walk the taken group in slot order to check its allocations and UC_SYS regions
   always_comb begin
@@ -113,6 +121,37 @@ module spk_rat_chk
         branch_live &= !point.committed;
       end
       if (rn2_ckpt[s]) taker = s;
+    end
+  end
+
+  // Find the marks that rename must complete, from the decode fields alone
+  always_comb begin
+    for (int s = 0; s < DEC_WIDTH; s++) begin
+      areg_t  dst;
+      areg_t  copied;
+      idiom_t idiom;
+      logic   renamed;
+      dst = dq_rat_head_rn1[s].dst;
+      copied = dq_rat_head_rn1[s].src[0];
+      idiom = dq_rat_head_rn1[s].idiom;
+      renamed = dq_rat_head_rn1[s].valid &&
+          (dst.rclass == RC_FP || (dst.rclass == RC_INT && dst.idx != '0));
+      zero_move[s] = renamed && idiom.kind == ID_MOVE && copied.rclass == RC_INT &&
+          copied.idx == '0;
+      marked[s] = zero_move[s] ||
+          (renamed && idiom.kind == ID_CONST && const_idx_valid(dst.rclass, idiom.const_idx));
+      marked_plain[s] = !dq_rat_head_rn1[s].exc_valid &&
+          !class_takes_ckpt(dq_rat_head_rn1[s].uclass);
+    end
+  end
+
+  // Check the destination of every RN2 slot and every freelist request of a taken slot
+  always_comb begin
+    for (int s = 0; s < DEC_WIDTH; s++) begin
+      rn2_const_ok[s] = !rat_all_group_rn2[s].valid ||
+          rat_all_group_rn2[s].elim == tag_is_const(CFG, rat_all_group_rn2[s].dst);
+      request_ok[s] = !rat_fl_take_rn1[s] || (elim_rn1[s] ? rat_fl_req_rn1[s] == RC_NONE :
+          !preg_is_const(CFG, rat_fl_req_rn1[s], fl_rat_preg_rn1[s]));
     end
   end
 
@@ -215,6 +254,35 @@ module spk_rat_chk
   // therefore never binds to the committed checkpoint in RN1.
   a_bound_branch_live :
   assert property (@(posedge clk) disable iff (!rst_n) branch_live);
+
+  // A copy of x0 reaches RN2 as a constant 0, never as a move
+  for (genvar s = 0; s < DEC_WIDTH; s++) begin : g_slot
+    a_zero_move_const :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rat_fl_take_rn1[s] && zero_move[s] |=>
+        rat_all_group_rn2[s].valid && rat_all_group_rn2[s].elim &&
+        rat_all_group_rn2[s].dst.idx == const_preg(
+        CFG, rat_all_group_rn2[s].dst.rclass, '0
+    ));
+  end
+
+  // Every taken micro-op is eliminated exactly when its mark asks for it
+  a_elim_mark :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (rat_fl_take_rn1 & (elim_rn1 ^ marked)) == '0);
+
+  // An eliminated RN2 slot names a constant, and no other slot does
+  a_elim_dst :
+  assert property (@(posedge clk) disable iff (!rst_n) rn2_const_ok == '1);
+
+  // An eliminated slot requests no register, and the freelist never offers a constant
+  a_elim_request :
+  assert property (@(posedge clk) disable iff (!rst_n) request_ok == '1);
+
+  // Decode marks no micro-op with an exception or a checkpoint class of its own
+  a_elim_plain :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (rat_fl_take_rn1 & marked & ~marked_plain) == '0);
 
 endmodule
 
