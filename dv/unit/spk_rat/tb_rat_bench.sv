@@ -16,6 +16,10 @@ module tb_rat_bench
   localparam int ROB_CAP = CFG.rob_entries;
   localparam int PHASE_CYCLES = 1000;
 
+  // Constants of each file, whose tags follow its last physical register
+  localparam int INT_CONSTS = 3;
+  localparam int FP_CONSTS = 2;
+
   // Stream and environment modes
   typedef enum int {
     M_RANDOM,
@@ -28,7 +32,8 @@ module tb_rat_bench
     M_SYS,
     M_RESTORE,
     M_DRAIN,
-    M_BIND
+    M_BIND,
+    M_CONST
   } mode_e;
 
   typedef struct {
@@ -37,6 +42,7 @@ module tb_rat_bench
     int preg;
     int prev;
     bit writes;
+    bit elim;
     bit ckpt;
     int slot;
     bit sys;
@@ -76,6 +82,7 @@ module tb_rat_bench
   retire_t      [RET_WIDTH-1:0]              rob_all_retire_rt;
   ckpt_commit_t                              rob_all_commit_rt;
   logic         [   CKPT_W-1:0]              rat_rcv_committed_rt;
+  logic         [DEC_WIDTH-1:0]              rat_perf_const_rn1;
   restore_t                                  rcv_all_restore_rs;
 
   spk_rat #(
@@ -102,6 +109,7 @@ module tb_rat_bench
       .rob_all_retire_rt   (rob_all_retire_rt),
       .rob_all_commit_rt   (rob_all_commit_rt),
       .rat_rcv_committed_rt(rat_rcv_committed_rt),
+      .rat_perf_const_rn1  (rat_perf_const_rn1),
       .rcv_all_restore_rs  (rcv_all_restore_rs)
   );
 
@@ -111,12 +119,14 @@ module tb_rat_bench
   logic [DEC_WIDTH-1:0]             pick_int_ok;
   logic [DEC_WIDTH-1:0]             pick_fp_ok;
   logic [DEC_WIDTH-1:0]             pick_fail;
+  logic [DEC_WIDTH-1:0][PREG_W-1:0] pick_noise;
 
   always_comb begin
     logic ok;
     ok = 1'b1;
     for (int s = 0; s < DEC_WIDTH; s++) begin
-      fl_rat_preg_rn1[s] = (rat_fl_req_rn1[s] == RC_FP) ? pick_fp[s] : pick_int[s];
+      fl_rat_preg_rn1[s] = (rat_fl_req_rn1[s] == RC_FP) ? pick_fp[s] :
+          (rat_fl_req_rn1[s] == RC_INT) ? pick_int[s] : pick_noise[s];
       if (rat_fl_req_rn1[s] == RC_INT) ok &= pick_int_ok[s] && !pick_fail[s];
       if (rat_fl_req_rn1[s] == RC_FP) ok &= pick_fp_ok[s] && !pick_fail[s];
       fl_rat_avail_rn1[s] = (rat_fl_req_rn1[s] == RC_NONE) ? 1'b1 : ok;
@@ -210,6 +220,21 @@ module tb_rat_bench
   int       cov_pt_wait_later;
   int       cov_pt_retired;
   int       cov_pt_learned;
+  int       cov_const_kind               [        2] [INT_CONSTS];
+  int       cov_zero_move                [        2];
+  int       cov_ignored_index;
+  int       cov_ignored_dst;
+  int       cov_ignored_move;
+  int       cov_const_read_group;
+  int       cov_const_read_rn2;
+  int       cov_const_read_map;
+  int       cov_const_prev;
+  int       cov_const_prev_group;
+  int       cov_const_ckpt;
+  int       cov_const_restore_ckpt;
+  int       cov_const_restore_retire_map;
+  int       cov_const_retire_prev;
+  int       cov_const_flushed;
 
   // Checkpoint positions of three-taker groups, one pattern per block of six micro-ops
   int       patterns                     [        $];
@@ -240,6 +265,40 @@ module tb_rat_bench
   function automatic int cls_of(rclass_e rclass);
     return (rclass == RC_FP) ? 1 : 0;
   endfunction
+
+  function automatic int file_regs(int cls);
+    return (cls == 1) ? CFG.fp_pregs : CFG.int_pregs;
+  endfunction
+
+  function automatic bit is_const(int cls, int preg);
+    return preg >= file_regs(cls);
+  endfunction
+
+  // Constant tag that a micro-op's destination takes at rename, or -1 when it executes
+  function automatic int const_tag(dec_uop_t uop);
+    int cls;
+    int idx;
+    if (!uop.valid || !(uop.dst.rclass == RC_FP || (uop.dst.rclass == RC_INT && uop.dst.idx != 0)))
+      return -1;
+    cls = cls_of(uop.dst.rclass);
+    if (uop.idiom.kind == ID_CONST) begin
+      idx = int'(uop.idiom.const_idx);
+      if (idx >= ((cls == 1) ? FP_CONSTS : INT_CONSTS)) return -1;
+    end else if (uop.idiom.kind == ID_MOVE && uop.src[0].rclass == RC_INT &&
+                 uop.src[0].idx == 0) begin
+      idx = 0;
+    end else begin
+      return -1;
+    end
+    return file_regs(cls) + idx;
+  endfunction
+
+  // Return a register to the model freelist, which never takes a constant
+  task automatic free_preg(int cls, int preg);
+    if (is_const(cls, preg)) return;
+    if (cls == 1) m_free_fp.push_back(preg);
+    else m_free_int.push_back(preg);
+  endtask
 
   function automatic int slot_next(int slot);
     return (slot == SLOTS - 1) ? 0 : slot + 1;
@@ -383,7 +442,51 @@ module tb_rat_bench
     if (mode == M_TWO_WRITERS && uop.dst.rclass != RC_NONE) begin
       uop.dst.idx = LREG_W'($urandom_range(8, 7));
     end
+
+    // Mark some micro-ops as decode would, never one that takes its own checkpoint
+    if (!class_takes_ckpt(uop.uclass) && $urandom_range(99, 0) < ((mode == M_CONST) ? 50 : 8)) begin
+      add_mark(uop, narrow);
+    end
     return uop;
+  endfunction
+
+  function automatic void add_mark(ref dec_uop_t uop, input bit narrow);
+    int roll;
+    bit fp;
+    roll = $urandom_range(99, 0);
+    fp = $urandom_range(2, 0) == 0;
+    uop.exc_valid = 1'b0;
+    uop.idiom.const_idx = CONST_IDX_W'($urandom);
+    if (roll < 80) begin
+      uop.uclass = fp ? UC_FPU : UC_ALU;
+      uop.dst = '{fp ? RC_FP : RC_INT, LREG_W'(pick_lreg(narrow))};
+      if (uop.dst.idx == 0 && !fp && $urandom_range(3, 0) != 0) uop.dst.idx = 1;
+    end
+    if (roll < 55) begin
+      // Constant of the destination's file, now and then an index the file lacks
+      uop.idiom.kind = ID_CONST;
+      if ($urandom_range(9, 0) != 0) begin
+        uop.idiom.const_idx = CONST_IDX_W'($urandom_range(fp ? FP_CONSTS - 1 : INT_CONSTS - 1, 0));
+      end else begin
+        uop.idiom.const_idx = CONST_IDX_W'($urandom_range(3, fp ? FP_CONSTS : INT_CONSTS));
+      end
+    end else if (roll < 70) begin
+      // Copy of x0, which rename completes as constant 0
+      uop.idiom.kind = ID_MOVE;
+      uop.src[0] = '{RC_INT, '0};
+    end else if (roll < 80) begin
+      // Copy of a register, which executes until moves are eliminated
+      uop.idiom.kind = ID_MOVE;
+      uop.src[0] = '{fp ? RC_FP : RC_INT, LREG_W'($urandom_range(fp ? LREGS - 1 : 7, fp ? 0 : 1))};
+      if (uop.src[0].rclass == RC_INT && uop.src[0].idx == 0) uop.src[0].idx = 1;
+    end else begin
+      // Mark on a micro-op whose destination is x0 or absent
+      uop.idiom.kind = ($urandom_range(1, 0) == 0) ? ID_CONST : ID_MOVE;
+      uop.uclass = UC_ALU;
+      uop.dst = '{RC_NONE, '0};
+      if ($urandom_range(1, 0) == 0) uop.dst.rclass = RC_INT;
+      if (uop.idiom.kind == ID_MOVE) uop.src[0] = '{RC_INT, '0};
+    end
   endfunction
 
   // Retire plan from the ROB model
@@ -608,6 +711,7 @@ module tb_rat_bench
       pick_int[s] = pick_int_ok[s] ? PREG_W'(m_free_int[s]) : '0;
       pick_fp[s] = pick_fp_ok[s] ? PREG_W'(m_free_fp[s]) : '0;
       pick_fail[s] = $urandom_range(99, 0) < fail_pct && !first_after_reset;
+      pick_noise[s] = PREG_W'($urandom);
     end
 
     // Present the oldest six of the stream, sometimes fewer
@@ -640,6 +744,7 @@ module tb_rat_bench
     pick_int_ok = '0;
     pick_fp_ok = '0;
     pick_fail = '0;
+    pick_noise = '0;
     rdy_rat_ready_rn1 = '0;
     rob_rat_free_rn1 = '0;
     dsp_rat_lq_free_rn1 = '0;
@@ -671,6 +776,8 @@ module tb_rat_bench
     if (got.valid != exp.valid)
       fail($sformatf("%s valid %0b, expected %0b", where, got.valid, exp.valid));
     if (!exp.valid) return;
+    if (got.elim != exp.elim)
+      fail($sformatf("%s elim %0b, expected %0b", where, got.elim, exp.elim));
     if (got.uclass != exp.uclass || got.func != exp.func || got.imm != exp.imm ||
         got.ftag != exp.ftag || got.exc_valid != exp.exc_valid || got.exc_cause != exp.exc_cause)
       fail($sformatf("%s payload differs", where));
@@ -784,6 +891,7 @@ module tb_rat_bench
       req[s] = RC_NONE;
       if (uop.valid && uop.dst.rclass == RC_FP) req[s] = RC_FP;
       if (uop.valid && uop.dst.rclass == RC_INT && uop.dst.idx != 0) req[s] = RC_INT;
+      if (const_tag(uop) >= 0) req[s] = RC_NONE;
       if (rat_fl_req_rn1[s] != req[s]) begin
         fail($sformatf("slot %0d request class %0d, expected %0d", s, rat_fl_req_rn1[s], req[s]));
       end
@@ -891,6 +999,9 @@ module tb_rat_bench
     if (take > int'(rob_rat_free_rn1)) cov_rob_reuse++;
     for (int s = 0; s < DEC_WIDTH; s++) begin
       if (rat_fl_take_rn1[s] != (s < take)) fail($sformatf("freelist take slot %0d", s));
+      if (rat_perf_const_rn1[s] != (s < take && const_tag(dq_rat_head_rn1[s]) >= 0)) begin
+        fail($sformatf("slot %0d constant count %0b", s, rat_perf_const_rn1[s]));
+      end
     end
 
     close = !r_valid && !rn2_busy && take == 0 && region != 0 && ckpt_free > 0 &&
@@ -902,8 +1013,8 @@ module tb_rat_bench
       ent = m_rob.pop_front();
       if (ent.writes) begin
         m_ret[ent.cls][ent.lreg] = ent.preg;
-        if (ent.cls == 1) m_free_fp.push_back(ent.prev);
-        else m_free_int.push_back(ent.prev);
+        if (is_const(ent.cls, ent.prev)) cov_const_retire_prev++;
+        free_preg(ent.cls, ent.prev);
       end
       if (ent.ckpt) begin
         if (m_slots.size() < 2 || m_slots[1] != ent.slot) fail("commit out of ring order");
@@ -969,6 +1080,13 @@ module tb_rat_bench
     end
   endtask
 
+  function automatic bit map_names_const(map_t map);
+    for (int c = 0; c < 2; c++) begin
+      for (int l = 0; l < LREGS; l++) if (is_const(c, map[c][l])) return 1;
+    end
+    return 0;
+  endfunction
+
   task automatic apply_restore(bit rn2_busy);
     if (rn2_busy && !arb_rat_stall_rn2) cov_restore_fire++;
     m_tail = rcv_all_restore_rs.flush_rob;
@@ -980,6 +1098,7 @@ module tb_rat_bench
     end
     if (r_retire_map) begin
       cov_restore_retire_map++;
+      if (map_names_const(m_ret)) cov_const_restore_retire_map++;
       m_map = m_ret;
       m_ckpt[m_slots[0]] = m_ret;
       m_ckpt_from_ret[m_slots[0]] = 1;
@@ -990,6 +1109,7 @@ module tb_rat_bench
       end else begin
         cov_restore_live++;
       end
+      if (map_names_const(m_ckpt[r_slot])) cov_const_restore_ckpt++;
       m_map = m_ckpt[r_slot];
     end
 
@@ -997,12 +1117,12 @@ module tb_rat_bench
     while (m_rob.size() > r_rob_keep) begin
       rob_ent_t ent;
       ent = m_rob.pop_back();
-      if (ent.writes && ent.cls == 1) m_free_fp.push_back(ent.preg);
-      if (ent.writes && ent.cls == 0) m_free_int.push_back(ent.preg);
+      if (ent.elim) cov_const_flushed++;
+      if (ent.writes) free_preg(ent.cls, ent.preg);
     end
     foreach (m_rn2[k]) begin
-      if (m_rn2[k].writes && m_rn2[k].cls == 1) m_free_fp.push_back(m_rn2[k].preg);
-      if (m_rn2[k].writes && m_rn2[k].cls == 0) m_free_int.push_back(m_rn2[k].preg);
+      if (m_rn2[k].elim) cov_const_flushed++;
+      if (m_rn2[k].writes) free_preg(m_rn2[k].cls, m_rn2[k].preg);
     end
     m_rn2.delete();
     for (int s = 0; s < DEC_WIDTH; s++) m_rn2_exp[s] = '0;
@@ -1055,11 +1175,20 @@ module tb_rat_bench
           exp.src[i] = '{tag: '{RC_NONE, '0}, zero: 1'b1, ready: 1'b1};
         end else begin
           bit dep;
-          dep = m_writer[c][src.idx] == seq || (rn2_seq != 0 && m_writer[c][src.idx] == rn2_seq);
-          if (rn2_seq != 0 && m_writer[c][src.idx] == rn2_seq) cov_same_reg_rn2++;
+          bit in_group;
+          bit in_rn2;
+          bit named_const;
+          in_group = m_writer[c][src.idx] == seq;
+          in_rn2 = !in_group && rn2_seq != 0 && m_writer[c][src.idx] == rn2_seq;
+          named_const = is_const(c, m_map[c][src.idx]);
+          dep = (in_group || in_rn2) && !named_const;
+          if (in_rn2) cov_same_reg_rn2++;
+          if (named_const && in_group) cov_const_read_group++;
+          else if (named_const && in_rn2) cov_const_read_rn2++;
+          else if (named_const) cov_const_read_map++;
           exp.src[i].tag   = '{src.rclass, PREG_W'(m_map[c][src.idx])};
           exp.src[i].zero  = 1'b0;
-          exp.src[i].ready = !dep && rdy_rat_ready_rn1[s][i];
+          exp.src[i].ready = named_const || (!dep && rdy_rat_ready_rn1[s][i]);
         end
         if (rat_rdy_src_rn1[s][i] != exp.src[i].tag) begin
           fail($sformatf(
@@ -1078,6 +1207,7 @@ module tb_rat_bench
       ent = '{default: 0};
       ent.sys = uop.uclass == UC_SYS;
       ent.ftag = uop.ftag;
+      note_mark(uop);
       if (uop.dst.rclass == RC_FP || (uop.dst.rclass == RC_INT && uop.dst.idx != 0)) begin
         int c;
         c = cls_of(uop.dst.rclass);
@@ -1085,13 +1215,20 @@ module tb_rat_bench
         ent.cls = c;
         ent.lreg = uop.dst.idx;
         ent.prev = m_map[c][uop.dst.idx];
-        ent.preg = (c == 1) ? int'(pick_fp[s]) : int'(pick_int[s]);
+        ent.elim = const_tag(uop) >= 0;
+        if (ent.elim) ent.preg = const_tag(uop);
+        else ent.preg = (c == 1) ? int'(pick_fp[s]) : int'(pick_int[s]);
+        if (is_const(c, ent.prev)) begin
+          cov_const_prev++;
+          if (m_writer[c][uop.dst.idx] == seq) cov_const_prev_group++;
+        end
         if (written[c][uop.dst.idx]) two_writers = 1;
         written[c][uop.dst.idx] = 1;
         m_map[c][uop.dst.idx] = ent.preg;
         m_writer[c][uop.dst.idx] = seq;
-        if (c == 1) remove_free(m_free_fp, ent.preg);
-        else remove_free(m_free_int, ent.preg);
+        if (!ent.elim && c == 1) remove_free(m_free_fp, ent.preg);
+        if (!ent.elim && c == 0) remove_free(m_free_int, ent.preg);
+        exp.elim = ent.elim;
         exp.dst = '{uop.dst.rclass, PREG_W'(ent.preg)};
         exp.dst_lreg = uop.dst.idx;
         exp.prev = PREG_W'(ent.prev);
@@ -1120,6 +1257,7 @@ module tb_rat_bench
         ckpt_mask |= 1 << s;
         ckpt_slots.push_back(ent.slot);
         if (forced[s]) cov_forced++;
+        if (ent.elim) cov_const_ckpt++;
       end
       if (ent.sys) begin
         if (s > 0) cov_sys_after_ckpt++;
@@ -1158,6 +1296,19 @@ module tb_rat_bench
     end
     if (two_writers) cov_two_writers++;
     m_rn2_seq = seq;
+  endtask
+
+  // Count the marks that a taken micro-op carries
+  task automatic note_mark(dec_uop_t uop);
+    bit renamed;
+    renamed = uop.dst.rclass == RC_FP || (uop.dst.rclass == RC_INT && uop.dst.idx != 0);
+    if (uop.idiom.kind == ID_NONE) return;
+    if (!renamed) cov_ignored_dst++;
+    else if (uop.idiom.kind == ID_MOVE && uop.src[0].rclass == RC_INT && uop.src[0].idx == 0)
+      cov_zero_move[cls_of(uop.dst.rclass)]++;
+    else if (uop.idiom.kind == ID_MOVE) cov_ignored_move++;
+    else if (const_tag(uop) < 0) cov_ignored_index++;
+    else cov_const_kind[cls_of(uop.dst.rclass)][uop.idiom.const_idx]++;
   endtask
 
   // The committed checkpoint takes the restart point of the slot that retired
@@ -1261,6 +1412,10 @@ module tb_rat_bench
         retire_pct = 25;
         fail_pct = 0;
       end
+      M_CONST: begin
+        stall_pct = 30;
+        restore_pct = 20;
+      end
       default: ;
     endcase
     if (precise) $display("[rename] cycle %0d: phase %s with precise retire", cycle, mode.name());
@@ -1291,7 +1446,8 @@ module tb_rat_bench
         M_SYS,
         M_RESTORE,
         M_DRAIN,
-        M_BIND
+        M_BIND,
+        M_CONST
     };
     while (cycle < CYCLES) begin
       @(negedge clk);
@@ -1308,7 +1464,7 @@ module tb_rat_bench
       in_reset = 0;
       if (cycle % PHASE_CYCLES == 0) begin
         if (cycle / PHASE_CYCLES < order.size()) set_mode(order[cycle/PHASE_CYCLES]);
-        else set_mode(mode_e'($urandom_range(M_BIND, 0)));
+        else set_mode(mode_e'($urandom_range(M_CONST, 0)));
       end
       drive_inputs();
       #1;
@@ -1390,6 +1546,31 @@ module tb_rat_bench
     $display("  forwarded to a later slot of the first group:           %0d", cov_pt_wait_later);
     $display("  committed restart point learned by an earlier group:    %0d", cov_pt_learned);
     $display("  committed restart point taken from a retired slot:      %0d", cov_pt_retired);
+    for (int c = 0; c < 2; c++) begin
+      for (int k = 0; k < ((c == 1) ? FP_CONSTS : INT_CONSTS); k++) begin
+        $display("  %s constant %0d renamed from a mark:                     %0d",
+                 c ? "FP " : "int", k, cov_const_kind[c][k]);
+        if (cov_const_kind[c][k] == 0) missing = {missing, $sformatf(" constant-%0d-%0d", c, k)};
+      end
+      $display("  %s copy of x0 renamed to constant 0:                    %0d", c ? "FP " : "int",
+               cov_zero_move[c]);
+    end
+    $display("  constant mark ignored for an index the file lacks:      %0d", cov_ignored_index);
+    $display("  mark ignored for a destination x0 or none:              %0d", cov_ignored_dst);
+    $display("  move of a register left to execute:                     %0d", cov_ignored_move);
+    $display("  constant read from an older slot of the group:          %0d", cov_const_read_group);
+    $display("  constant read from the RN2 group:                       %0d", cov_const_read_rn2);
+    $display("  constant read from the map:                             %0d", cov_const_read_map);
+    $display("  constant previous mapping:                              %0d", cov_const_prev);
+    $display("  constant previous mapping from the same group:          %0d", cov_const_prev_group);
+    $display("  constant previous mapping retired:                      %0d",
+             cov_const_retire_prev);
+    $display("  checkpoint taken on an eliminated micro-op:             %0d", cov_const_ckpt);
+    $display("  eliminated micro-op flushed:                            %0d", cov_const_flushed);
+    $display("  checkpoint restore of a map naming a constant:          %0d",
+             cov_const_restore_ckpt);
+    $display("  retirement-map restore of a map naming a constant:      %0d",
+             cov_const_restore_retire_map);
     $display("  reset in mid-traffic:                                   %0d", cov_reset_mid);
     $display("  group taken in the first cycle after reset:             %0d",
              cov_first_after_reset);
@@ -1424,6 +1605,20 @@ module tb_rat_bench
       missing = {missing, " bound-restore"};
     end
     if (cov_reset_mid == 0 || cov_first_after_reset == 0) missing = {missing, " reset"};
+    if (cov_zero_move[0] == 0 || cov_zero_move[1] == 0) missing = {missing, " copy-of-x0"};
+    if (cov_ignored_index == 0 || cov_ignored_dst == 0 || cov_ignored_move == 0) begin
+      missing = {missing, " ignored-mark"};
+    end
+    if (cov_const_read_group == 0 || cov_const_read_rn2 == 0 || cov_const_read_map == 0) begin
+      missing = {missing, " constant-read"};
+    end
+    if (cov_const_prev == 0 || cov_const_prev_group == 0 || cov_const_retire_prev == 0) begin
+      missing = {missing, " constant-previous"};
+    end
+    if (cov_const_ckpt == 0 || cov_const_flushed == 0) missing = {missing, " constant-checkpoint"};
+    if (cov_const_restore_ckpt == 0 || cov_const_restore_retire_map == 0) begin
+      missing = {missing, " constant-restore"};
+    end
     if (cov_pt_branch_older == 0 || cov_pt_branch_group == 0) missing = {missing, " branch-point"};
     if (cov_pt_wait.num() != 3 || cov_pt_wait_later == 0) missing = {missing, " committed-forward"};
     if (cov_pt_learned == 0 || cov_pt_retired == 0) missing = {missing, " committed-point"};
