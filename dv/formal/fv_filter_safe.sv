@@ -80,7 +80,10 @@ module fv_filter_safe
       .ring_young          (),
       .ring_free           (),
       .ckpt_written        (ckpt_written),
-      .free_regs           ()
+      .free_regs           (),
+      .mapped_counts       (),
+      .elim_expect_rn2     (),
+      .const_expect_rn2    ()
   );
 
   // Unit under proof

@@ -47,6 +47,14 @@ module fv_fl_conserve
     return (int'(any) < SLOTS) ? any : CKPT_W'(int'(any) % SLOTS);
   endfunction
 
+  // Name a register, or one of the file's constants when the bit above the
+  // register number is set
+  function automatic logic [PREG_W-1:0] name_of(logic [PREG_W-1:0] any);
+    logic [CONST_IDX_W-1:0] idx;
+    idx = const_idx_valid(FILE_CLASS, any[CONST_IDX_W-1:0]) ? any[CONST_IDX_W-1:0] : '0;
+    return any[REG_W] ? const_preg(CFG, FILE_CLASS, idx) : PREG_W'(any[REG_W-1:0]);
+  endfunction
+
   function automatic logic in_span(input logic [CKPT_W-1:0] head, input logic [CKPT_W-1:0] tail,
                                    input logic [CKPT_W-1:0] slot);
     if (head <= tail) return (slot >= head) && (slot < tail);
@@ -71,8 +79,9 @@ module fv_fl_conserve
       group_rn2[s] = '0;
       group_rn2[s].valid = any_map_rn2[s];
       group_rn2[s].dst.rclass = FILE_CLASS;
-      group_rn2[s].dst.idx = PREG_W'(any_dst_rn2[s][REG_W-1:0]);
-      group_rn2[s].prev = PREG_W'(any_prev_rn2[s][REG_W-1:0]);
+      group_rn2[s].dst.idx = name_of(any_dst_rn2[s]);
+      group_rn2[s].elim = preg_is_const(CFG, FILE_CLASS, group_rn2[s].dst.idx);
+      group_rn2[s].prev = name_of(any_prev_rn2[s]);
     end
     for (int k = 0; k < MAX_CKPT_PER_GROUP; k++) begin
       pick_slot_rn2[k] = slot_of(any_pick_slot_rn2[k]);
@@ -83,8 +92,8 @@ module fv_fl_conserve
       retire_rt[k] = '0;
       retire_rt[k].valid = any_retire_valid_rt[k];
       retire_rt[k].dst.rclass = any_retire_file_rt[k] ? FILE_CLASS : RC_NONE;
-      retire_rt[k].dst.idx = PREG_W'(any_retire_dst_rt[k][REG_W-1:0]);
-      retire_rt[k].prev = PREG_W'(any_retire_prev_rt[k][REG_W-1:0]);
+      retire_rt[k].dst.idx = name_of(any_retire_dst_rt[k]);
+      retire_rt[k].prev = name_of(any_retire_prev_rt[k]);
     end
     commit_rt.valid = any_commit_valid_rt;
     commit_rt.slot[0] = slot_of(any_commit_slot_rt);
@@ -154,7 +163,8 @@ module fv_fl_conserve
       logic returned;
       logic dropped;
 
-      // Decode retire for this register
+      // Decode retire for this register. A constant is none of the registers,
+      // so a constant previous mapping returns nothing.
       retired = 1'b0;
       named   = 1'b0;
       for (int k = 0; k < RET_WIDTH; k++) begin
@@ -336,7 +346,24 @@ module fv_fl_conserve
     end
   end
 
+  // Find a constant previous mapping at retire
+  logic const_prev_retired;
+
+  always_comb begin
+    const_prev_retired = 1'b0;
+    for (int k = 0; k < RET_WIDTH; k++) begin
+      logic const_prev;
+      const_prev = preg_is_const(CFG, FILE_CLASS, retire_rt[k].prev);
+      if (retire_rt[k].valid && retire_rt[k].dst.rclass == FILE_CLASS && const_prev) begin
+        const_prev_retired = 1'b1;
+      end
+    end
+  end
+
   // States that the cover task must reach
+  c_const_prev_retired :
+  cover property (@(posedge clk) rst_n && const_prev_retired);
+
   c_three_vectors_opened :
   cover property (@(posedge clk) rst_n && three_fired_rn2);
 

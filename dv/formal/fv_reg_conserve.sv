@@ -31,10 +31,14 @@ module fv_reg_conserve
   rclass_e  [ROB_ENTRIES-1:0]                                        rob_class;
   logic     [ROB_ENTRIES-1:0][   PREG_W-1:0]                         rob_prev;
   logic     [            1:0][    LREGS-1:0][PREG_W-1:0]             spec_maps;
+  logic     [            1:0][    LREGS-1:0][PREG_W-1:0]             retire_maps;
   logic     [      SLOTS-1:0][          1:0][ LREGS-1:0][PREG_W-1:0] ckpt_maps;
   logic     [     CKPT_W-1:0]                                        ring_committed;
   logic     [      SLOTS-1:0]                                        ckpt_written;
   logic     [      FILES-1:0][MAX_PREGS-1:0]                         free_view;
+  logic     [      FILES-1:0][NUM_BANKS-1:0][       3:0]             mapped_counts;
+  logic     [  DEC_WIDTH-1:0]                                        elim_expect;
+  ptag_t    [  DEC_WIDTH-1:0]                                        const_expect;
   logic                                                              check_en;
 
   // Environment and units under proof
@@ -66,13 +70,16 @@ module fv_reg_conserve
       .rob_class           (rob_class),
       .rob_prev            (rob_prev),
       .spec_maps           (spec_maps),
-      .retire_maps         (),
+      .retire_maps         (retire_maps),
       .ckpt_maps           (ckpt_maps),
       .ring_committed      (ring_committed),
       .ring_young          (),
       .ring_free           (),
       .ckpt_written        (ckpt_written),
-      .free_regs           (free_view)
+      .free_regs           (free_view),
+      .mapped_counts       (mapped_counts),
+      .elim_expect_rn2     (elim_expect),
+      .const_expect_rn2    (const_expect)
   );
 
   // Collect the owners of every register, one bit each
@@ -88,14 +95,18 @@ module fv_reg_conserve
     return (file == 0) ? RC_INT : RC_FP;
   endfunction
 
+  // A name is a register of its file or one of the file's constants
+  function automatic logic name_valid(int file, logic [PREG_W-1:0] name);
+    return int'(name) - file_regs(file) < ((file == 0) ? NUM_INT_CONSTS : NUM_FP_CONSTS);
+  endfunction
+
   logic [FILES-1:0] owned_once;
-  logic [FILES-1:0] names_in_range;
+  logic [FILES-1:0] names_valid;
   logic [FILES-1:0] ckpt_held;
 
   always_comb begin
     for (int f = 0; f < FILES; f++) begin
       owned_once[f] = 1'b1;
-      names_in_range[f] = 1'b1;
       for (int p = 0; p < file_regs(f); p++) begin
         owners_t owners;
         owners[0] = free_view[f][p];
@@ -112,18 +123,68 @@ module fv_reg_conserve
         end
         if (owners == '0 || (owners & (owners - 1'b1)) != '0) owned_once[f] = 1'b0;
       end
+    end
+  end
+
+  // Every map, checkpoint and previous mapping names a register or a
+  // constant, and an RN2 destination that is not eliminated is a register
+  always_comb begin
+    for (int f = 0; f < FILES; f++) begin
+      names_valid[f] = 1'b1;
       for (int l = 0; l < LREGS; l++) begin
-        if (int'(spec_maps[f][l]) >= file_regs(f)) names_in_range[f] = 1'b0;
+        if (!name_valid(f, spec_maps[f][l]) || !name_valid(f, retire_maps[f][l])) begin
+          names_valid[f] = 1'b0;
+        end
+        for (int j = 0; j < SLOTS; j++) begin
+          if (ckpt_written[j] && !name_valid(f, ckpt_maps[j][f][l])) names_valid[f] = 1'b0;
+        end
       end
       for (int s = 0; s < DEC_WIDTH; s++) begin
-        if (group_rn2[s].valid && group_rn2[s].dst.rclass == file_class(
-                f
-            ) && (int'(group_rn2[s].dst.idx) >= file_regs(
-                f
-            ) || int'(group_rn2[s].prev) >= file_regs(
-                f
-            )))
-          names_in_range[f] = 1'b0;
+        if (group_rn2[s].valid && group_rn2[s].dst.rclass == file_class(f)) begin
+          if (!name_valid(f, group_rn2[s].prev)) names_valid[f] = 1'b0;
+          if (!group_rn2[s].elim && int'(group_rn2[s].dst.idx) >= file_regs(f)) begin
+            names_valid[f] = 1'b0;
+          end
+        end
+      end
+      for (int e = 0; e < ROB_ENTRIES; e++) begin
+        if (rob_live[e] && rob_class[e] == file_class(f) && !name_valid(f, rob_prev[e])) begin
+          names_valid[f] = 1'b0;
+        end
+      end
+    end
+  end
+
+  // An RN2 slot is eliminated exactly when its marks call for it, and then
+  // names the constant of its mark
+  logic elim_as_marked;
+
+  always_comb begin
+    elim_as_marked = 1'b1;
+    for (int s = 0; s < DEC_WIDTH; s++) begin
+      if (group_rn2[s].valid && (group_rn2[s].elim != elim_expect[s] ||
+                                 (elim_expect[s] && group_rn2[s].dst != const_expect[s]))) begin
+        elim_as_marked = 1'b0;
+      end
+    end
+  end
+
+  // The mapped count of each bank is the number of registers of that bank
+  // that the speculative map names, which leaves out every constant
+  logic [FILES-1:0] counts_mapped;
+
+  always_comb begin
+    for (int f = 0; f < FILES; f++) begin
+      counts_mapped[f] = 1'b1;
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        logic [3:0] named;
+        named = '0;
+        for (int l = 0; l < LREGS; l++) begin
+          logic in_bank;
+          in_bank = preg_bank(spec_maps[f][l]) == BANK_W'(b);
+          if (in_bank && int'(spec_maps[f][l]) < file_regs(f)) named = named + 1'b1;
+        end
+        if (mapped_counts[f][b] != named) counts_mapped[f] = 1'b0;
       end
     end
   end
@@ -149,11 +210,17 @@ module fv_reg_conserve
     a_owned_once :
     assert property (@(posedge clk) !check_en || owned_once[f]);
 
-    a_names_in_range :
-    assert property (@(posedge clk) !check_en || names_in_range[f]);
+    a_names_valid :
+    assert property (@(posedge clk) !check_en || names_valid[f]);
+
+    a_counts_mapped :
+    assert property (@(posedge clk) !check_en || counts_mapped[f]);
 
     a_ckpt_not_free :
     assert property (@(posedge clk) !check_en || ckpt_held[f]);
   end
+
+  a_elim_as_marked :
+  assert property (@(posedge clk) !check_en || elim_as_marked);
 
 endmodule

@@ -129,6 +129,17 @@ module spk_formal_env
       for (int i = 0; i < NUM_SRC; i++) begin
         env_rat_head_rn1[s].src[i].rclass = RC_NONE;
       end
+
+      // Name source 0, which a move mark copies and which may be x0
+      env_rat_head_rn1[s].src[0].rclass = (any_head_rn1[s].src[0].rclass == RC_FP) ? RC_FP :
+          (any_head_rn1[s].src[0].rclass == RC_INT) ? RC_INT : RC_NONE;
+      env_rat_head_rn1[s].src[0].idx = LREG_W'(any_head_rn1[s].src[0].idx[LIDX_W-1:0]);
+
+      // Mark any micro-op except one of a class that takes a checkpoint, with
+      // any constant index. No micro-op here has a decode-time exception.
+      env_rat_head_rn1[s].idiom.const_idx = any_head_rn1[s].idiom.const_idx;
+      env_rat_head_rn1[s].idiom.kind = (any_head_rn1[s].idiom.kind inside {ID_CONST, ID_MOVE} &&
+          !class_takes_ckpt(env_rat_head_rn1[s].uclass)) ? any_head_rn1[s].idiom.kind : ID_NONE;
     end
   end
 
@@ -343,13 +354,16 @@ module spk_formal_env
     end
   end
 
-  // Export the retirement map and the live entries
+  // Export the retirement map and the live entries. A constant has no column
+  // in spk_live, so a map entry naming one sets no bit.
   always_comb begin
     env_int_retire_map_rt = '0;
     env_fp_retire_map_rt  = '0;
     for (int l = 0; l < LREGS; l++) begin
-      env_int_retire_map_rt[retire_map_q[0][l]] = 1'b1;
-      env_fp_retire_map_rt[retire_map_q[1][l]]  = 1'b1;
+      if (!preg_is_const(CFG, RC_INT, retire_map_q[0][l]))
+        env_int_retire_map_rt[retire_map_q[0][l]] = 1'b1;
+      if (!preg_is_const(CFG, RC_FP, retire_map_q[1][l]))
+        env_fp_retire_map_rt[retire_map_q[1][l]] = 1'b1;
     end
     for (int e = 0; e < ENTRIES; e++) begin
       env_live[e] = ENTRY_W'(ENTRY_W'(e) - head_q) < ENTRY_W'(count_q) || count_q == (ENTRY_W + 1)'(ENTRIES);

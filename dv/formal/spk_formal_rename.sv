@@ -44,7 +44,12 @@ module spk_formal_rename
     output logic [        CKPT_W-1:0]                                           ring_young,
     output logic [        CKPT_W-1:0]                                           ring_free,
     output logic [CFG.ckpt_slots-1:0]                                           ckpt_written,
-    output logic [               1:0][MAX_PREGS-1:0]                            free_regs
+    output logic [               1:0][MAX_PREGS-1:0]                            free_regs,
+    output logic [               1:0][NUM_BANKS-1:0][          3:0]             mapped_counts,
+
+    // Elimination that the marks of the RN2 group call for
+    output logic  [DEC_WIDTH-1:0] elim_expect_rn2,
+    output ptag_t [DEC_WIDTH-1:0] const_expect_rn2
 );
 
   localparam int LREGS = CFG.lregs;
@@ -169,6 +174,13 @@ module spk_formal_rename
   assign free_regs[1]   = MAX_PREGS'(u_freelist.u_fp.free_q);
 
   always_comb begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      mapped_counts[0][b] = 4'(u_freelist.u_int.count_q[b]);
+      mapped_counts[1][b] = 4'(u_freelist.u_fp.count_q[b]);
+    end
+  end
+
+  always_comb begin
     for (int j = 0; j < SLOTS; j++) begin
       for (int f = 0; f < 2; f++) begin
         for (int l = 0; l < LREGS; l++) begin
@@ -236,6 +248,98 @@ module spk_formal_rename
         end
       end
     end
+  end
+
+  // Decide from the marks alone which slots rename to a constant. A copy of
+  // x0 marked as a move is constant 0 of the destination's file.
+  logic  [DEC_WIDTH-1:0] elim_mark_rn1;
+  logic  [DEC_WIDTH-1:0] move_mark_rn1;
+  ptag_t [DEC_WIDTH-1:0] const_mark_rn1;
+  logic  [DEC_WIDTH-1:0] elim_expect_q;
+  logic  [DEC_WIDTH-1:0] move_expect_q;
+  ptag_t [DEC_WIDTH-1:0] const_expect_q;
+
+  always_comb begin
+    for (int s = 0; s < DEC_WIDTH; s++) begin
+      rclass_e file;
+      logic    renamed;
+      logic    const_ok;
+      file = head_rn1[s].dst.rclass;
+      renamed = file == RC_FP || (file == RC_INT && head_rn1[s].dst.idx != '0);
+      const_ok = head_rn1[s].idiom.kind == ID_CONST &&
+          const_idx_valid(file, head_rn1[s].idiom.const_idx);
+      move_mark_rn1[s] = renamed && head_rn1[s].idiom.kind == ID_MOVE &&
+          head_rn1[s].src[0].rclass == RC_INT && head_rn1[s].src[0].idx == '0;
+      elim_mark_rn1[s] = renamed && (const_ok || move_mark_rn1[s]);
+      const_mark_rn1[s].rclass = file;
+      const_mark_rn1[s].idx = const_preg(CFG, file, const_ok ? head_rn1[s].idiom.const_idx : '0);
+    end
+  end
+
+  // Load the model with every take, as RN2 loads its group
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      elim_expect_q  <= '0;
+      move_expect_q  <= '0;
+      const_expect_q <= '0;
+    end else if (take_rn1 != '0 && !restore_rs.valid) begin
+      elim_expect_q  <= elim_mark_rn1;
+      move_expect_q  <= move_mark_rn1;
+      const_expect_q <= const_mark_rn1;
+    end
+  end
+
+  assign elim_expect_rn2  = elim_expect_q;
+  assign const_expect_rn2 = const_expect_q;
+
+  // Find a constant renamed, one retired as a previous mapping, and a restore
+  // of a checkpoint whose map names one. The restored map is checked in the
+  // cycle after the restore, which is the cycle marked.
+  logic [1:0] const_renamed_rn2;
+  logic       move_renamed_rn2;
+  logic       const_prev_retired_rt;
+  logic       const_restore_rs;
+  logic       const_restored_q;
+
+  always_comb begin
+    const_renamed_rn2 = '0;
+    move_renamed_rn2  = 1'b0;
+    for (int s = 0; s < DEC_WIDTH; s++) begin
+      if (fire_rn2 && group_rn2[s].valid && tag_is_const(CFG, group_rn2[s].dst)) begin
+        const_renamed_rn2[group_rn2[s].dst.rclass==RC_FP] = 1'b1;
+        if (move_expect_q[s]) move_renamed_rn2 = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    const_prev_retired_rt = 1'b0;
+    for (int k = 0; k < RET_WIDTH; k++) begin
+      logic const_prev;
+      const_prev = preg_is_const(CFG, retire_rt[k].dst.rclass, retire_rt[k].prev);
+      if (retire_rt[k].valid && const_prev) const_prev_retired_rt = 1'b1;
+    end
+  end
+
+  always_comb begin
+    const_restore_rs = 1'b0;
+    for (int j = 0; j < SLOTS; j++) begin
+      logic names_const;
+      names_const = 1'b0;
+      for (int l = 0; l < LREGS; l++) begin
+        names_const |= preg_is_const(CFG, RC_INT, ckpt_maps[j][0][l]);
+        names_const |= preg_is_const(CFG, RC_FP, ckpt_maps[j][1][l]);
+      end
+      if (restore_rs.valid && !restore_rs.retire_map && restore_rs.slot == CKPT_W'(j) &&
+          names_const) begin
+        const_restore_rs = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) const_restored_q <= 1'b0;
+    else const_restored_q <= const_restore_rs;
   end
 
   // Hold reset in the first cycle only
@@ -331,6 +435,22 @@ module spk_formal_rename
   c_three_ckpts_restored :
   cover property (@(posedge clk) check_en && three_restored_q);
 `endif
+
+  // Constants renamed, returned at retire and restored
+  c_int_const_renamed :
+  cover property (@(posedge clk) check_en && const_renamed_rn2[0]);
+
+  c_fp_const_renamed :
+  cover property (@(posedge clk) check_en && const_renamed_rn2[1]);
+
+  c_move_x0_renamed :
+  cover property (@(posedge clk) check_en && move_renamed_rn2);
+
+  c_const_prev_retired :
+  cover property (@(posedge clk) check_en && const_prev_retired_rt);
+
+  c_const_ckpt_restored :
+  cover property (@(posedge clk) check_en && const_restored_q);
 
   // Full groups stop one step short of a retired register coming back, which
   // the narrow task reaches, so the wide task leaves this cover out

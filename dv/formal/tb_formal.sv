@@ -138,6 +138,13 @@ module tb_formal;
     return src;
   endfunction
 
+  // Draw a register, or a constant one time in five, as the freelist
+  // harness reads bit 4
+  function automatic logic [PREG_W-1:0] draw_name();
+    if ($urandom_range(99, 0) < 20) return PREG_W'(16 + $urandom_range(3, 0));
+    return PREG_W'($urandom_range(15, 0));
+  endfunction
+
   // Draw every choice of the cycle
   task automatic draw();
     for (int s = 0; s < DEC_WIDTH; s++) begin
@@ -145,6 +152,12 @@ module tb_formal;
       head_rn1[s].valid = $urandom_range(99, 0) < 85;
       head_rn1[s].uclass = uclass_e
           '($urandom_range(99, 0) < 20 ? UC_BRANCH : $urandom_range(99, 0) < 5 ? UC_SYS : UC_ALU);
+
+      // Mark about half of the micro-ops, and let half of the moves copy x0
+      head_rn1[s].idiom.kind = idiom_e
+          '($urandom_range(99, 0) < 50 ? ID_NONE : $urandom_range(99, 0) < 70 ? ID_CONST : ID_MOVE);
+      head_rn1[s].idiom.const_idx = CONST_IDX_W'($urandom_range(3, 0));
+      if ($urandom_range(1, 0) == 1) head_rn1[s].src[0] = '{rclass: RC_INT, idx: '0};
       arb_valid_rn2[s] = $urandom_range(99, 0) < 85;
       for (int i = 0; i < NUM_SRC; i++) begin
         ready_rn1[s][i]   = $urandom_range(1, 0);
@@ -166,14 +179,14 @@ module tb_formal;
       fl_take_rn1[s]  = $urandom_range(99, 0) < 70;
       fl_bound_rn1[s] = CKPT_W'($urandom_range(7, 0));
       fl_map_rn2[s]   = $urandom_range(1, 0);
-      fl_dst_rn2[s]   = PREG_W'($urandom_range(15, 0));
-      fl_prev_rn2[s]  = PREG_W'($urandom_range(15, 0));
+      fl_dst_rn2[s]   = draw_name();
+      fl_prev_rn2[s]  = draw_name();
     end
     for (int k = 0; k < RET_WIDTH; k++) begin
       fl_retire_valid_rt[k] = $urandom_range(99, 0) < 40;
       fl_retire_file_rt[k]  = $urandom_range(99, 0) < 70;
-      fl_retire_dst_rt[k]   = PREG_W'($urandom_range(15, 0));
-      fl_retire_prev_rt[k]  = PREG_W'($urandom_range(15, 0));
+      fl_retire_dst_rt[k]   = draw_name();
+      fl_retire_prev_rt[k]  = draw_name();
     end
     for (int k = 0; k < MAX_CKPT_PER_GROUP; k++) begin
       fl_pick_valid_rn2[k] = $urandom_range(1, 0);
@@ -239,6 +252,12 @@ module tb_formal;
   int unsigned dropped_at_ckpt = 0;
   int unsigned three_reads = 0;
   int unsigned partial_advances = 0;
+  int unsigned int_consts = 0;
+  int unsigned fp_consts = 0;
+  int unsigned x0_moves = 0;
+  int unsigned const_prevs = 0;
+  int unsigned const_restores = 0;
+  int unsigned fl_const_prevs = 0;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -265,6 +284,12 @@ module tb_formal;
       dropped_at_ckpt += 32'(u_filter_safe.write_dropped_at_ckpt);
       three_reads += 32'(|u_arb_order.bank_reads);
       partial_advances += 32'(|u_arb_order.adv_ar && |(u_arb_order.ref_valid_q & ~u_arb_order.adv_ar));
+      int_consts += 32'(u_reg_conserve.u_rename.const_renamed_rn2[0]);
+      fp_consts += 32'(u_reg_conserve.u_rename.const_renamed_rn2[1]);
+      x0_moves += 32'(u_reg_conserve.u_rename.move_renamed_rn2);
+      const_prevs += 32'(u_reg_conserve.u_rename.const_prev_retired_rt);
+      const_restores += 32'(u_reg_conserve.u_rename.const_restore_rs);
+      fl_const_prevs += 32'(g_fl[0].u_fl.const_prev_retired);
       for (int i = 0; i < NUM_INT_BUSES; i++) begin
         kept += 32'(u_filter_safe.int_wb[i].valid && u_filter_safe.int_keep_wb[i]);
         filtered += 32'(u_filter_safe.int_wb[i].valid && !u_filter_safe.int_keep_wb[i]);
@@ -318,6 +343,17 @@ module tb_formal;
                named_by_ckpt, dropped_at_ckpt);
       $display("tb_formal: %0d groups with three reads of a bank, %0d partial advances",
                three_reads, partial_advances);
+      $display("tb_formal: %0d integer constants renamed, %0d FP, %0d copies of x0", int_consts,
+               fp_consts, x0_moves);
+      $display("tb_formal: %0d constant previous mappings retired, %0d restores naming one",
+               const_prevs, const_restores);
+      $display("tb_formal: %0d constant previous mappings retired in the freelist harness",
+               fl_const_prevs);
+      if (int_consts == 0 || fp_consts == 0 || x0_moves == 0 || const_prevs == 0 ||
+          const_restores == 0 || fl_const_prevs == 0) begin
+        $display("TEST FAILED: a constant register case was never reached");
+        $fatal(1);
+      end
       if (kept == 0 || filtered == 0 || fired == 0 || retired == 0 || committed_restores == 0 || map_restores == 0 ||
           closes == 0 || arb_stalls == 0 || arb_splits == 0 || fl_grants == 0 || fl_returns == 0 ||
           all_used == 0 || all_used_restores == 0 || reused == 0 || three_ckpts == 0 || three_restores == 0 || int_empty == 0 ||
