@@ -36,7 +36,8 @@ module spk_cover_chk
     input result_t     [ NUM_INT_BUSES-1:0]              byp_all_int_wb,
     input result_t     [  NUM_FP_BUSES-1:0]              byp_all_fp_wb,
     input logic        [ NUM_INT_BUSES-1:0]              live_prf_int_keep_wb,
-    input logic        [  NUM_FP_BUSES-1:0]              live_prf_fp_keep_wb
+    input logic        [  NUM_FP_BUSES-1:0]              live_prf_fp_keep_wb,
+    input retire_t     [     RET_WIDTH-1:0]              rob_all_retire_rt
 );
 
   localparam int STAGES = 5;
@@ -169,6 +170,69 @@ module spk_cover_chk
         end
       end
     end
+  end
+
+  // Constants renamed in a firing group, by file and index
+  logic [NUM_INT_CONSTS-1:0] int_const_rn2;
+  logic [ NUM_FP_CONSTS-1:0] fp_const_rn2;
+
+  always_comb begin
+    int_const_rn2 = '0;
+    fp_const_rn2  = '0;
+    for (int s = 0; s < DEC_WIDTH; s++) begin
+      ptag_t              dst;
+      logic               renamed;
+      logic  [PREG_W-1:0] offset;
+      dst = rat_all_group_rn2[s].dst;
+      renamed = group_fire_rn2 && rat_all_group_rn2[s].valid && tag_is_const(CFG, dst);
+      offset = dst.idx - PREG_W'(file_pregs(CFG, dst.rclass));
+      for (int c = 0; c < NUM_INT_CONSTS; c++) begin
+        if (renamed && dst.rclass == RC_INT && offset == PREG_W'(c)) int_const_rn2[c] = 1'b1;
+      end
+      for (int c = 0; c < NUM_FP_CONSTS; c++) begin
+        if (renamed && dst.rclass == RC_FP && offset == PREG_W'(c)) fp_const_rn2[c] = 1'b1;
+      end
+    end
+  end
+
+  // Constant source of a slot in RR, constant previous mapping at retire, and
+  // a restore of a checkpoint whose map names a constant
+  logic                                  const_src_rr;
+  logic                                  const_prev_rt;
+  logic                                  const_restore_rs;
+  logic [1:0][CFG.lregs-1:0][PREG_W-1:0] restore_maps_view;
+
+  assign restore_maps_view = u_rat.u_ckpt.ckpt_rat_maps_rs;
+
+  always_comb begin
+    const_src_rr = 1'b0;
+    for (int s = 0; s < DEC_WIDTH; s++) begin
+      for (int i = 0; i < NUM_SRC; i++) begin
+        logic const_src;
+        const_src = tag_is_const(CFG, arb_dsp_group_rr[s].src[i].tag);
+        if (arb_dsp_group_rr[s].valid && !arb_dsp_group_rr[s].elim && const_src)
+          const_src_rr = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    const_prev_rt = 1'b0;
+    for (int k = 0; k < RET_WIDTH; k++) begin
+      logic const_prev;
+      const_prev = preg_is_const(CFG, rob_all_retire_rt[k].dst.rclass, rob_all_retire_rt[k].prev);
+      if (rob_all_retire_rt[k].valid && const_prev) const_prev_rt = 1'b1;
+    end
+  end
+
+  always_comb begin
+    logic names_const;
+    names_const = 1'b0;
+    for (int l = 0; l < int'(CFG.lregs); l++) begin
+      names_const |= preg_is_const(CFG, RC_INT, restore_maps_view[0][l]);
+      names_const |= preg_is_const(CFG, RC_FP, restore_maps_view[1][l]);
+    end
+    const_restore_rs = rcv_all_restore_rs.valid && !rcv_all_restore_rs.retire_map && names_const;
   end
 
   // Recovery requests and the one chosen
@@ -324,6 +388,31 @@ module spk_cover_chk
   // Write filter
   c_write_filtered :
   cover property (@(posedge clk) disable iff (!checking) write_filtered_wb);
+
+  // Constant registers
+  c_const_int_zero :
+  cover property (@(posedge clk) disable iff (!checking) int_const_rn2[0]);
+
+  c_const_int_one :
+  cover property (@(posedge clk) disable iff (!checking) int_const_rn2[1]);
+
+  c_const_int_minus_one :
+  cover property (@(posedge clk) disable iff (!checking) int_const_rn2[2]);
+
+  c_const_fp_zero :
+  cover property (@(posedge clk) disable iff (!checking) fp_const_rn2[0]);
+
+  c_const_fp_single_zero :
+  cover property (@(posedge clk) disable iff (!checking) fp_const_rn2[1]);
+
+  c_const_src_rr :
+  cover property (@(posedge clk) disable iff (!checking) const_src_rr);
+
+  c_const_prev_retired :
+  cover property (@(posedge clk) disable iff (!checking) const_prev_rt);
+
+  c_const_ckpt_restored :
+  cover property (@(posedge clk) disable iff (!checking) const_restore_rs);
 
   // Recovery kind winning against another kind in one cycle
   // Trap and exception never meet, because one needs precise mode and the
