@@ -137,6 +137,7 @@ module spk_formal_rename
       .rob_all_commit_rt   (commit_rt),
       .rat_rcv_committed_rt(committed_rt),
       .rat_perf_stall_rn2  (stall_reason_rn2),
+      .rat_perf_const_rn1  (),
       .rcv_all_restore_rs  (restore_rs)
   );
 
