@@ -237,7 +237,7 @@ module spk_freelist_file
     consumed_bound = '0;
     for (int s = 0; s < DEC_WIDTH; s++) begin
       offered[s] = rat_fl_req_rn1[s] && slot_has_pick[s];
-      grant[s] = offered[s] && rat_fl_take_rn1[s] && !rcv_all_restore_rs.valid;
+      grant[s]   = offered[s] && rat_fl_take_rn1[s] && !rcv_all_restore_rs.valid;
       for (int b = 0; b < NUM_BANKS; b++) begin
         if (offered[s] && (slot_bank[s] == BANK_W'(b))) begin
           consumed[b] = consumed[b] || grant[s];
@@ -274,6 +274,8 @@ module spk_freelist_file
     end
   end
 
+  // A constant tag lies at or above ENTRIES and decodes to no bit, so a constant
+  // previous mapping returns nothing without a separate test on the free path.
   always_comb begin
     retire_free = '0;
     retire_dst  = '0;
@@ -362,13 +364,19 @@ module spk_freelist_file
   end
 
   // Mark the bank that each slot maps and unmaps
+  // A constant has no bank, but the low bits of its tag look like one (224 like
+  // bank 0), so a constant destination or previous mapping changes no count.
   always_comb begin
     for (int s = 0; s < DEC_WIDTH; s++) begin
       logic maps;
-      maps = rat_all_group_rn2[s].valid && (rat_all_group_rn2[s].dst.rclass == FILE_CLASS);
+      logic gains;
+      logic loses;
+      maps  = rat_all_group_rn2[s].valid && (rat_all_group_rn2[s].dst.rclass == FILE_CLASS);
+      gains = maps && !preg_is_const(CFG, FILE_CLASS, rat_all_group_rn2[s].dst.idx);
+      loses = maps && !preg_is_const(CFG, FILE_CLASS, rat_all_group_rn2[s].prev);
       for (int b = 0; b < NUM_BANKS; b++) begin
-        gain_rn2[s][b] = maps && (preg_bank(rat_all_group_rn2[s].dst.idx) == BANK_W'(b));
-        loss_rn2[s][b] = maps && (preg_bank(rat_all_group_rn2[s].prev) == BANK_W'(b));
+        gain_rn2[s][b] = gains && (preg_bank(rat_all_group_rn2[s].dst.idx) == BANK_W'(b));
+        loss_rn2[s][b] = loses && (preg_bank(rat_all_group_rn2[s].prev) == BANK_W'(b));
       end
     end
   end

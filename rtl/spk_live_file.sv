@@ -72,6 +72,8 @@ module spk_live_file
   assign restore_retire_map = rcv_all_restore_rs.valid && rcv_all_restore_rs.retire_map;
 
   // Decode the destinations and previous mappings of the group
+  // A constant tag lies at or above ENTRIES, so a constant destination or previous
+  // mapping decodes to no row and leaves every column alone, checkpoint copies included.
   always_comb begin
     for (int s = 0; s < DEC_WIDTH; s++) begin
       for (int p = 0; p < ENTRIES; p++) begin
@@ -125,7 +127,7 @@ module spk_live_file
     end
   end
 
-  // Update the retirement column in retire order
+  // Update the retirement column in retire order, where constants decode to no row too
   always_comb begin
     retire_set   = '0;
     retire_clear = '0;
