@@ -38,6 +38,17 @@ module spk_conserve_chk
     return (file == FILE_INT) ? RC_INT : RC_FP;
   endfunction
 
+  // Constants sit above the registers of a file and are owned by nobody
+  function automatic logic is_const(int file, preg_t preg);
+    return preg_is_const(CFG, file_class(file), preg);
+  endfunction
+
+  function automatic logic name_valid(int file, preg_t preg);
+    int consts;
+    consts = (file == FILE_INT) ? NUM_INT_CONSTS : NUM_FP_CONSTS;
+    return int'(preg) < file_regs(file) + consts;
+  endfunction
+
   // Distance from an older ROB id to a younger one
   function automatic int rob_dist(rob_id_t from, rob_id_t to);
     int diff;
@@ -123,13 +134,16 @@ module spk_conserve_chk
       end
 
       for (int l = 0; l < LREGS; l++) begin
-        if (int'(spec_view[f][l]) >= file_regs(f)) range_bad[f] = 1'b1;
-        owners_map[f][spec_view[f][l]] += 1'b1;
+        if (!name_valid(f, spec_view[f][l])) range_bad[f] = 1'b1;
+        else if (!is_const(f, spec_view[f][l])) owners_map[f][spec_view[f][l]] += 1'b1;
       end
 
       for (int s = 0; s < DEC_WIDTH; s++) begin
         if (rat_all_group_rn2[s].valid && rat_all_group_rn2[s].dst.rclass == file_class(f)) begin
-          owners_rn2[f][rat_all_group_rn2[s].dst.idx] += 1'b1;
+          if (!name_valid(f, rat_all_group_rn2[s].dst.idx)) range_bad[f] = 1'b1;
+          else if (!is_const(f, rat_all_group_rn2[s].dst.idx)) begin
+            owners_rn2[f][rat_all_group_rn2[s].dst.idx] += 1'b1;
+          end
         end
       end
 
@@ -138,8 +152,8 @@ module spk_conserve_chk
         index = int'(rob_all_head_rt.idx) + k;
         if (index >= ROB_ENTRIES) index = index - ROB_ENTRIES;
         if (k < occupancy && rob_dst_view[index].rclass == file_class(f)) begin
-          if (int'(rob_prev_view[index]) >= file_regs(f)) range_bad[f] = 1'b1;
-          owners_rob[f][rob_prev_view[index]] += 1'b1;
+          if (!name_valid(f, rob_prev_view[index])) range_bad[f] = 1'b1;
+          else if (!is_const(f, rob_prev_view[index])) owners_rob[f][rob_prev_view[index]] += 1'b1;
         end
       end
     end
@@ -190,7 +204,9 @@ module spk_conserve_chk
     for (int j = 0; j < SLOTS; j++) begin
       for (int f = 0; f < FILES; f++) begin
         for (int l = 0; l < LREGS; l++) begin
-          if (slot_checked[j] && free_view[f][ckpt_view[j][f*LREGS+l]]) begin
+          preg_t name;
+          name = ckpt_view[j][f*LREGS+l];
+          if (slot_checked[j] && !is_const(f, name) && free_view[f][name]) begin
             ckpt_bad[f]   = 1'b1;
             ckpt_bad_slot = CKPT_W'(j);
           end

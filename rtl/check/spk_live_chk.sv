@@ -8,20 +8,33 @@ module spk_live_chk
     parameter int      ENTRIES    = 224,
     parameter int      WRITERS    = NUM_INT_BUSES
 ) (
-    input logic                                           clk,
-    input logic                                           rst_n,
+    input logic clk,
+    input logic rst_n,
+
+    // State
+    input logic [       ENTRIES-1:0]              spec_q,
+    input logic [       ENTRIES-1:0]              retire_q,
+    input logic [CFG.ckpt_slots-1:0][ENTRIES-1:0] slot_q,
+    input logic [       ENTRIES-1:0]              named_q,
+    input logic [     MAX_SLOTS-1:0]              ring_idle_rs,
+    input logic [     MAX_PREGS-1:0]              live_fl_retire_map_rt,
+
+    // Group in RN2
     input logic                                           group_fire_rn2,
     input ren_uop_t [         DEC_WIDTH-1:0]              rat_all_group_rn2,
-    input retire_t  [         RET_WIDTH-1:0]              rob_all_retire_rt,
-    input logic     [           ENTRIES-1:0]              spec_q,
-    input logic     [           ENTRIES-1:0]              retire_q,
-    input logic     [    CFG.ckpt_slots-1:0][ENTRIES-1:0] slot_q,
-    input logic     [           ENTRIES-1:0]              named_q,
-    input logic     [         MAX_SLOTS-1:0]              ring_idle_rs,
+    input logic     [         DEC_WIDTH-1:0][ENTRIES-1:0] group_set,
+    input logic     [         DEC_WIDTH-1:0][ENTRIES-1:0] group_clear,
     input logic     [MAX_CKPT_PER_GROUP-1:0]              pick_valid_rn2,
     input logic     [MAX_CKPT_PER_GROUP-1:0][ CKPT_W-1:0] pick_slot_rn2,
-    input result_t  [           WRITERS-1:0]              byp_all_result_wb,
-    input logic     [           WRITERS-1:0]              live_prf_keep_wb
+
+    // Retire
+    input retire_t [RET_WIDTH-1:0] rob_all_retire_rt,
+    input logic    [  ENTRIES-1:0] retire_set,
+    input logic    [  ENTRIES-1:0] retire_clear,
+
+    // Write filter
+    input result_t [WRITERS-1:0] byp_all_result_wb,
+    input logic    [WRITERS-1:0] live_prf_keep_wb
 );
 
   localparam int SLOTS = CFG.ckpt_slots;
@@ -92,6 +105,46 @@ module spk_live_chk
     end
   end
 
+  // Find a constant that reaches a row, and a result that names a constant
+  logic [RET_WIDTH-1:0] retire_reg_dst;
+  logic [RET_WIDTH-1:0] retire_reg_prev;
+  logic                 const_row;
+  logic                 const_result;
+  logic                 set_match;
+  logic                 clear_match;
+
+  always_comb begin
+    const_row = 1'b0;
+    for (int s = 0; s < DEC_WIDTH; s++) begin
+      logic maps;
+      logic const_dst;
+      logic const_prev;
+      maps = rat_all_group_rn2[s].valid && (rat_all_group_rn2[s].dst.rclass == FILE_CLASS);
+      const_dst = preg_is_const(CFG, FILE_CLASS, rat_all_group_rn2[s].dst.idx);
+      const_prev = preg_is_const(CFG, FILE_CLASS, rat_all_group_rn2[s].prev);
+      if (maps && const_dst && (group_set[s] != '0)) const_row = 1'b1;
+      if (maps && const_prev && (group_clear[s] != '0)) const_row = 1'b1;
+    end
+    for (int k = 0; k < RET_WIDTH; k++) begin
+      logic retires;
+      retires = rob_all_retire_rt[k].valid && (rob_all_retire_rt[k].dst.rclass == FILE_CLASS);
+      retire_reg_dst[k] = retires && !preg_is_const(CFG, FILE_CLASS, rob_all_retire_rt[k].dst.idx);
+      retire_reg_prev[k] = retires && !preg_is_const(CFG, FILE_CLASS, rob_all_retire_rt[k].prev);
+    end
+    const_result = 1'b0;
+    for (int i = 0; i < WRITERS; i++) begin
+      logic writes;
+      writes = byp_all_result_wb[i].valid && (byp_all_result_wb[i].dst.rclass == FILE_CLASS);
+      if (writes && preg_is_const(CFG, FILE_CLASS, byp_all_result_wb[i].dst.idx)) begin
+        const_result = 1'b1;
+      end
+    end
+  end
+
+  // Compare the rows that retire decodes with the slots that name a register
+  assign set_match   = $countones(retire_set) == $countones(retire_reg_dst);
+  assign clear_match = $countones(retire_clear) == $countones(retire_reg_prev);
+
   // The registered named vector is the OR of the columns in use
   a_named_merge :
   assert property (@(posedge clk) disable iff (!rst_n) named_q == named_all);
@@ -110,6 +163,19 @@ module spk_live_chk
   // The checkpoints of one group name distinct slots
   a_picks_distinct :
   assert property (@(posedge clk) disable iff (!rst_n) !group_fire_rn2 || picks_distinct);
+
+  // A constant has no row, and no result names one
+  a_const_no_row :
+  assert property (@(posedge clk) disable iff (!rst_n) !const_row);
+
+  a_const_retire_no_row :
+  assert property (@(posedge clk) disable iff (!rst_n) set_match && clear_match);
+
+  a_const_no_result :
+  assert property (@(posedge clk) disable iff (!rst_n) !const_result);
+
+  a_retire_map_in_file :
+  assert property (@(posedge clk) disable iff (!rst_n) (live_fl_retire_map_rt >> ENTRIES) == '0);
 
 endmodule
 
