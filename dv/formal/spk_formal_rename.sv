@@ -294,8 +294,8 @@ module spk_formal_rename
   assign const_expect_rn2 = const_expect_q;
 
   // Find a constant renamed, one retired as a previous mapping, and a restore
-  // of a checkpoint whose map names one. The restored map is checked in the
-  // cycle after the restore, which is the cycle marked.
+  // of a checkpoint whose map names one, with the cycle after it, in which the
+  // restored map is checked
   logic [1:0] const_renamed_rn2;
   logic       move_renamed_rn2;
   logic       const_prev_retired_rt;
@@ -450,8 +450,15 @@ module spk_formal_rename
   c_const_prev_retired :
   cover property (@(posedge clk) check_en && const_prev_retired_rt);
 
+  c_const_ckpt_restore :
+  cover property (@(posedge clk) check_en && const_restore_rs);
+
+  // Full groups reach that restore one step short of the cycle in which the
+  // restored map is checked, which the narrow and triple tasks reach
+`ifndef FORMAL_WIDE
   c_const_ckpt_restored :
   cover property (@(posedge clk) check_en && const_restored_q);
+`endif
 
   // Full groups stop one step short of a retired register coming back, which
   // the narrow task reaches, so the wide task leaves this cover out

@@ -153,9 +153,10 @@ module tb_formal;
       head_rn1[s].uclass = uclass_e
           '($urandom_range(99, 0) < 20 ? UC_BRANCH : $urandom_range(99, 0) < 5 ? UC_SYS : UC_ALU);
 
-      // Mark about half of the micro-ops, and let half of the moves copy x0
+      // Mark one micro-op in five, and let half of the moves copy x0. More
+      // marks leave too few allocations to empty the integer freelist.
       head_rn1[s].idiom.kind = idiom_e
-          '($urandom_range(99, 0) < 50 ? ID_NONE : $urandom_range(99, 0) < 70 ? ID_CONST : ID_MOVE);
+          '($urandom_range(99, 0) < 80 ? ID_NONE : $urandom_range(99, 0) < 70 ? ID_CONST : ID_MOVE);
       head_rn1[s].idiom.const_idx = CONST_IDX_W'($urandom_range(3, 0));
       if ($urandom_range(1, 0) == 1) head_rn1[s].src[0] = '{rclass: RC_INT, idx: '0};
       arb_valid_rn2[s] = $urandom_range(99, 0) < 85;
