@@ -236,6 +236,7 @@ module spk_rat
   logic         [            FTAG_W-1:0]                restore_ftag_rs;
   logic                                                 committed_rewrite_rs;
   logic         [            FTAG_W-1:0]                commit_ftag_rt;
+  logic         [            FTAG_W-1:0]                committed_ftag_next_rt;
 
   // Retire
   maps_t                                                retire_next_rt;
@@ -953,6 +954,12 @@ module spk_rat
     end
   end
 
+  // Take the restart point of a close from its write port when the ROB commits the
+  // closed slot in the same cycle, because the store still holds the slot's last user
+  assign committed_ftag_next_rt = (!restore_rs && rat_close_q.valid &&
+                                   committed_next_rt == rat_close_q.slot) ?
+      rat_last_ftag_q : commit_ftag_rt;
+
   // Committed restart point: rewritten with the committed checkpoint, and
   // learned from the next group after a restart from the trap handler or the
   // retirement map
@@ -969,7 +976,7 @@ module spk_rat
     end else if (commit_count_rt != '0) begin
       rat_committed_wait_q <= 1'b0;
       rat_committed_at_q   <= 1'b0;
-      rat_committed_ftag_q <= commit_ftag_rt;
+      rat_committed_ftag_q <= committed_ftag_next_rt;
     end else if (rat_committed_wait_q && fire_rn2) begin
       rat_committed_wait_q <= 1'b0;
       rat_committed_at_q   <= 1'b1;
