@@ -1004,8 +1004,9 @@ module tb_rat_bench
       end
     end
 
+    // No close while the ROB reports that this cycle retires its last micro-op
     close = !r_valid && !rn2_busy && take == 0 && region != 0 && ckpt_free > 0 &&
-        (rob_rat_close_req_rt || sys_wait);
+        (rob_rat_close_req_rt || sys_wait) && int'(rob_rat_free_rn1) + ret_count != ROB_CAP;
 
     // Retire in this cycle
     for (int k = 0; k < ret_count; k++) begin
