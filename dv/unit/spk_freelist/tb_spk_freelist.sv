@@ -20,6 +20,7 @@ module tb_spk_freelist;
     int     lreg;
     int     dst;
     int     prev;
+    bit     elim;
     int     bound;
     bit     ckpt_valid;
     int     ckpt;
@@ -30,6 +31,8 @@ module tb_spk_freelist;
     int file;
     int lreg;
     bit ckpt;
+    bit elim;
+    int const_idx;
   } pending_t;
 
   typedef int map_t[2][32];
@@ -77,22 +80,22 @@ module tb_spk_freelist;
   always #5 clk = ~clk;
 
   // Model state
-  int       file_size             [    2];
-  bit       free_m                [    2] [MAX_PREGS];
+  int       file_size               [    2];
+  bit       free_m                  [    2] [MAX_PREGS];
   map_t     map_rename;
   map_t     map_fired;
   map_t     map_retire;
-  map_t     saved_map             [SLOTS];
-  longint   slot_seq              [SLOTS];
+  map_t     saved_map               [SLOTS];
+  longint   slot_seq                [SLOTS];
   int       committed;
   int       tail;
   bit       region_retired;
-  op_t      rob                   [    $];
-  op_t      rn2                   [    $];
-  pending_t pending               [    $];
+  op_t      rob                     [    $];
+  op_t      rn2                     [    $];
+  pending_t pending                 [    $];
   longint   next_seq;
   counts_t  counts_prev;
-  bit       alloc_m               [    2] [    SLOTS] [MAX_PREGS];
+  bit       alloc_m                 [    2] [    SLOTS] [MAX_PREGS];
 
   // Knobs for the directed phases
   bit       knob_restore;
@@ -103,6 +106,7 @@ module tb_spk_freelist;
   int       knob_restore_permille;
   int       knob_int_pct;
   int       knob_fp_pct;
+  int       knob_const_pct;
   bit       knob_full;
   int       knob_force_slot;
 
@@ -114,7 +118,7 @@ module tb_spk_freelist;
   int       plan_commits;
   bit       plan_fire;
   bit       plan_close;
-  op_t      plan_taken            [    $];
+  op_t      plan_taken              [    $];
   counts_t  counts_start;
 
   // Statistics
@@ -129,6 +133,11 @@ module tb_spk_freelist;
   int       stat_three;
   int       stat_three_reuse;
   int       stat_three_restores;
+  int       stat_const_renamed;
+  int       stat_const_dst_retired;
+  int       stat_const_prev_retired;
+  int       stat_const_over_const;
+  int       stat_retire_map_consts;
   int       cycle;
 
   function automatic void fail(input string message);
@@ -146,6 +155,26 @@ module tb_spk_freelist;
     return RC_NONE;
   endfunction
 
+  // Constants sit just above the registers of each file
+  function automatic bit is_const(input int file, input int preg);
+    return (file == FILE_INT || file == FILE_FP) && preg >= file_size[file];
+  endfunction
+
+  function automatic int const_count(input int file);
+    return (file == FILE_INT) ? NUM_INT_CONSTS : NUM_FP_CONSTS;
+  endfunction
+
+  function automatic int map_consts(input map_t map, input int file);
+    int names;
+    names = 0;
+    for (int l = 0; l < LREGS; l++) names += is_const(file, map[file][l]);
+    return names;
+  endfunction
+
+  function automatic bit consts_reach(input map_t map, input int int_names, input int fp_names);
+    return map_consts(map, FILE_INT) >= int_names && map_consts(map, FILE_FP) >= fp_names;
+  endfunction
+
   function automatic int slot_after(input int slot);
     return (slot == SLOTS - 1) ? 0 : slot + 1;
   endfunction
@@ -158,7 +187,9 @@ module tb_spk_freelist;
     counts_t counts;
     for (int f = 0; f < 2; f++) begin
       for (int b = 0; b < NUM_BANKS; b++) counts[f][b] = 0;
-      for (int l = 0; l < LREGS; l++) counts[f][map[f][l]%NUM_BANKS]++;
+      for (int l = 0; l < LREGS; l++) begin
+        if (!is_const(f, map[f][l])) counts[f][map[f][l]%NUM_BANKS]++;
+      end
     end
     return counts;
   endfunction
@@ -202,9 +233,18 @@ module tb_spk_freelist;
           (pick < knob_int_pct + knob_fp_pct) ? FILE_FP : 2;
       entry.lreg = (entry.file == FILE_INT) ? urange(1, LREGS - 1) : urange(0, LREGS - 1);
       entry.ckpt = (urange(0, 99) < knob_ckpt_pct);
+      // Eliminated micro-ops never take a checkpoint of their own
+      entry.elim = (entry.file != 2) && !entry.ckpt && (urange(0, 99) < knob_const_pct);
+      entry.const_idx = (entry.file != 2) ? urange(0, const_count(entry.file) - 1) : 0;
       pending.push_back(entry);
     end
   endtask
+
+  // Rename slot that asks the freelist for a register
+  function automatic int request_file(input int s, input int present);
+    if (s >= present || pending[s].elim) return 2;
+    return pending[s].file;
+  endfunction
 
   // Check the offers of RN1 against the model and return the number of slots that can go
   function automatic int check_offers(input int present);
@@ -228,7 +268,7 @@ module tb_spk_freelist;
     for (int s = 0; s < DEC_WIDTH; s++) begin
       int f;
       bit expect_avail;
-      f = (s < present) ? pending[s].file : 2;
+      f = request_file(s, present);
       if (f == 2) begin
         if (!fl_rat_avail_rn1[s])
           fail($sformatf("slot %0d requests nothing but is not available", s));
@@ -369,9 +409,14 @@ module tb_spk_freelist;
       live_fl_int_retire_map_rt[p] = 1'b0;
       live_fl_fp_retire_map_rt[p]  = 1'b0;
     end
+    // The live masks have no row for a constant
     for (int l = 0; l < LREGS; l++) begin
-      live_fl_int_retire_map_rt[map_retire[FILE_INT][l]] = 1'b1;
-      live_fl_fp_retire_map_rt[map_retire[FILE_FP][l]]   = 1'b1;
+      if (!is_const(FILE_INT, map_retire[FILE_INT][l])) begin
+        live_fl_int_retire_map_rt[map_retire[FILE_INT][l]] = 1'b1;
+      end
+      if (!is_const(FILE_FP, map_retire[FILE_FP][l])) begin
+        live_fl_fp_retire_map_rt[map_retire[FILE_FP][l]] = 1'b1;
+      end
     end
     rcv_all_restore_rs = restore_t'($urandom);
     rcv_all_restore_rs.valid = (plan_restore != 0);
@@ -383,6 +428,7 @@ module tb_spk_freelist;
       rat_all_group_rn2[s] = '0;
       if (s < rn2.size()) begin
         rat_all_group_rn2[s].valid = 1'b1;
+        rat_all_group_rn2[s].elim = rn2[s].elim;
         rat_all_group_rn2[s].dst.rclass = file_class(rn2[s].file);
         rat_all_group_rn2[s].dst.idx = PREG_W'(rn2[s].dst);
         rat_all_group_rn2[s].dst_lreg = LREG_W'(rn2[s].lreg);
@@ -396,7 +442,7 @@ module tb_spk_freelist;
     // Present the decode-queue head and read the offers
     present = (knob_full || urange(0, 99) < 80) ? DEC_WIDTH : urange(0, DEC_WIDTH);
     for (int s = 0; s < DEC_WIDTH; s++) begin
-      rat_fl_req_rn1[s]   = (s < present) ? file_class(pending[s].file) : RC_NONE;
+      rat_fl_req_rn1[s]   = file_class(request_file(s, present));
       rat_fl_take_rn1[s]  = 1'b0;
       rat_fl_bound_rn1[s] = CKPT_W'($urandom);
     end
@@ -422,7 +468,9 @@ module tb_spk_freelist;
         op.seq = next_seq + s;
         op.file = pending[s].file;
         op.lreg = pending[s].lreg;
-        op.dst = (op.file == 2) ? 0 : int'(fl_rat_preg_rn1[s]);
+        op.elim = pending[s].elim;
+        op.dst = (op.file == 2) ? 0 :
+            op.elim ? file_size[op.file] + pending[s].const_idx : int'(fl_rat_preg_rn1[s]);
         op.prev = 0;
         op.bound = young;
         op.ckpt_valid = pending[s].ckpt;
@@ -451,9 +499,10 @@ module tb_spk_freelist;
     rat_fl_close_rn2.slot = plan_close ? CKPT_W'(tail) : CKPT_W'($urandom);
   endtask
 
-  // Free a register in the model, which must not be free already
+  // Free a register in the model, which must not be free already. A constant
+  // is never freed.
   task automatic model_free(input int file, input int preg, input string why);
-    if (file == 2) return;
+    if (file == 2 || is_const(file, preg)) return;
     if (free_m[file][preg])
       fail($sformatf("%s frees file %0d register %0d twice", why, file, preg));
     free_m[file][preg] = 1'b1;
@@ -487,7 +536,11 @@ module tb_spk_freelist;
       if (op.file != 2) begin
         model_free(op.file, op.prev, "retire");
         map_retire[op.file][op.lreg] = op.dst;
-        for (int j = 0; j < SLOTS; j++) alloc_m[op.file][j][op.prev] = 1'b0;
+        if (!is_const(op.file, op.prev)) begin
+          for (int j = 0; j < SLOTS; j++) alloc_m[op.file][j][op.prev] = 1'b0;
+        end
+        stat_const_dst_retired += is_const(op.file, op.dst);
+        stat_const_prev_retired += is_const(op.file, op.prev);
       end
       if (op.ckpt_valid) begin
         // The slot that stops being the committed one drops its vector
@@ -506,6 +559,7 @@ module tb_spk_freelist;
     if (plan_fire) begin
       foreach (rn2[s]) begin
         if (rn2[s].file != 2) map_fired[rn2[s].file][rn2[s].lreg] = rn2[s].dst;
+        stat_const_over_const += rn2[s].elim && is_const(rn2[s].file, rn2[s].prev);
         rob.push_back(rn2[s]);
       end
       rn2.delete();
@@ -515,13 +569,16 @@ module tb_spk_freelist;
     for (int s = 0; s < plan_take; s++) begin
       op_t op;
       op = plan_taken[s];
-      if (op.file != 2) begin
+      if (op.file != 2 && !op.elim) begin
         if (!free_m[op.file][op.dst]) fail($sformatf("allocated register %0d is not free", op.dst));
         free_m[op.file][op.dst] = 1'b0;
         alloc_m[op.file][op.bound][op.dst] = 1'b1;
+      end
+      if (op.file != 2) begin
         op.prev = map_rename[op.file][op.lreg];
         map_rename[op.file][op.lreg] = op.dst;
       end
+      stat_const_renamed += op.elim;
       if (op.ckpt_valid) begin
         saved_map[op.ckpt] = map_rename;
         slot_seq[op.ckpt] = op.seq;
@@ -573,6 +630,9 @@ module tb_spk_freelist;
       tail = slot_after(committed);
       region_retired = 1'b0;
       stat_retire_map++;
+      if (map_consts(map_retire, FILE_INT) != 0 && map_consts(map_retire, FILE_FP) != 0) begin
+        stat_retire_map_consts++;
+      end
     end
 
     counts_prev = counts_start;
@@ -744,6 +804,71 @@ module tb_spk_freelist;
     knob_restore = 1'b1;
   endtask
 
+  // Fill the retirement map with constants, restore it, and rename on from there
+  task automatic run_const_maps();
+    int saved_pct;
+    int limit;
+    counts_t expected;
+    $display("constant maps: start at cycle %0d", cycle);
+    saved_pct = knob_const_pct;
+    knob_restore = 1'b0;
+    knob_take = 1'b1;
+    knob_retire_max = 6;
+    knob_ckpt_pct = 10;
+    knob_const_pct = 70;
+
+    // Retire until half of each retirement map names constants, then restore it while a
+    // group retires in the same cycle
+    limit = cycle + 3000;
+    forever begin
+      if (consts_reach(map_retire, LREGS / 2, LREGS / 2)) break;
+      if (cycle > limit) fail("constant maps: the retirement map did not fill with constants");
+      run_cycle();
+    end
+    while (rob.size() < 12) run_cycle();
+    knob_force_restore = 2;
+    run_cycle();
+    check_retire_map_free();
+    expected = counts_of(map_retire);
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      if (int'(dut.u_int.saved_q[committed][b]) != expected[FILE_INT][b] ||
+          int'(dut.u_fp.saved_q[committed][b]) != expected[FILE_FP][b]) begin
+        fail("constant maps: committed slot counts differ from the retirement map");
+      end
+    end
+    $display("constant maps: retirement map restored with %0d integer and %0d FP constants",
+             map_consts(map_retire, FILE_INT), map_consts(map_retire, FILE_FP));
+
+    // Rename every logical register to a constant and retire it all, so that no map
+    // names a register but x0's
+    knob_ckpt_pct = 0;
+    knob_const_pct = 100;
+    limit = cycle + 3000;
+    forever begin
+      if (consts_reach(map_rename, LREGS - 1, LREGS)) break;
+      if (cycle > limit) fail("constant maps: some logical register still names a register");
+      run_cycle();
+    end
+    knob_take = 1'b0;
+    while (rob.size() != 0 || rn2.size() != 0) run_cycle();
+    // The counts were compared with the model every cycle, so only the model is checked here
+    if (!consts_reach(map_retire, LREGS - 1, LREGS)) begin
+      fail("constant maps: the retirement map still names a register");
+    end
+    knob_force_restore = 2;
+    run_cycle();
+    check_retire_map_free();
+    $display("constant maps: every name a constant, all registers but x0's free at cycle %0d",
+             cycle);
+
+    // Rename registers again from the empty banks
+    knob_take = 1'b1;
+    knob_ckpt_pct = 15;
+    knob_const_pct = saved_pct;
+    repeat (50) run_cycle();
+    knob_restore = 1'b1;
+  endtask
+
   // Groups of six with three checkpoints at every pattern of positions, each followed by a
   // restore of its first, second or third checkpoint
   task automatic run_three_ckpts();
@@ -776,6 +901,8 @@ module tb_spk_freelist;
           entry.file = urange(0, 2);
           entry.lreg = (entry.file == FILE_INT) ? urange(1, LREGS - 1) : urange(0, LREGS - 1);
           entry.ckpt = mask[s];
+          entry.elim = !entry.ckpt && (entry.file != 2) && (urange(0, 99) < knob_const_pct);
+          entry.const_idx = (entry.file != 2) ? urange(0, const_count(entry.file) - 1) : 0;
           pending.push_back(entry);
         end
         knob_take = 1'b1;
@@ -822,6 +949,7 @@ module tb_spk_freelist;
     knob_restore_permille = 20;
     knob_int_pct = 45;
     knob_fp_pct = 30;
+    knob_const_pct = 12;
     rst_n = 1'b0;
     for (int s = 0; s < DEC_WIDTH; s++) rat_fl_req_rn1[s] = RC_NONE;
     rat_fl_take_rn1 = '0;
@@ -843,6 +971,7 @@ module tb_spk_freelist;
 
     run_precise_trap();
     run_three_ckpts();
+    run_const_maps();
 
     while (cycle < CYCLES) begin
       // Alternate phases that drain the registers with phases that fill one file
@@ -880,6 +1009,14 @@ module tb_spk_freelist;
     // A test that saw none of these did not test much
     $display("%0d groups with three checkpoints, %0d of them on a slot freed in the same cycle",
              stat_three, stat_three_reuse);
+    $display(
+        "%0d renamed to constants, %0d over a constant, %0d constant destinations and %0d constant previous mappings retired, %0d retirement-map restores with constants in both files",
+        stat_const_renamed, stat_const_over_const, stat_const_dst_retired, stat_const_prev_retired,
+        stat_retire_map_consts);
+    if (stat_const_renamed < 1000 || stat_const_over_const < 100 ||
+        stat_const_prev_retired < 100 || stat_retire_map_consts < 5) begin
+      fail("too few constant renames, constant previous mappings or restores with constants");
+    end
     if (stat_restores < 50 || stat_retire_map < 10 || stat_closes < 20 || stat_short < 100 ||
         stat_commits < 100 || stat_three_reuse == 0) begin
       fail("too few restores, closes, commits, short offers or three-checkpoint slot reuses");
