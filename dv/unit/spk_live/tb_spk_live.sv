@@ -48,13 +48,315 @@ module tb_spk_live;
   initial clk = 1'b0;
   always #5 clk = ~clk;
 
-  int checks;
-  int step;
+  localparam int SLOTS = CFG.ckpt_slots;
+  localparam int LREGS = CFG.lregs;
+  localparam int FILE_INT = 0;
+  localparam int FILE_FP = 1;
+  localparam int RANDOM_CYCLES = 20000;
+
+  typedef int map_t[2][32];
+
+  // Micro-op of the random phase
+  typedef struct {
+    longint seq;
+    int     file;
+    int     lreg;
+    int     dst;
+    int     prev;
+    bit     elim;
+    bit     ckpt_valid;
+    int     ckpt;
+  } op_t;
+
+  int     checks;
+  int     model_checks;
+  int     step;
+
+  // Reference model: the maps by logical register and the live checkpoint slots
+  int     file_size               [    2];
+  map_t   spec_m;
+  map_t   retire_m;
+  map_t   saved_m                 [SLOTS];
+  int     committed_m;
+  int     young_m;
+  bit     named_m                 [    2] [MAX_PREGS];
+
+  // Random phase: micro-ops in flight and free registers
+  op_t    rob_r                   [    $];
+  op_t    rn2_r                   [    $];
+  bit     free_r                  [    2] [MAX_PREGS];
+  longint slot_seq                [SLOTS];
+  longint next_seq;
+  bit     region_retired;
+
+  // Statistics
+  int     stat_const_fired;
+  int     stat_const_prev_fired;
+  int     stat_const_retired;
+  int     stat_const_prev_retired;
+  int     stat_const_ckpts;
+  int     stat_retire_map_consts;
+  int     stat_kept;
+  int     stat_filtered;
+  int     stat_restores;
 
   function automatic void fail(input string message);
     $display("TEST FAILED: %s (step %0d)", message, step);
     $fatal(1, message);
   endfunction
+
+  function automatic int urange(input int low, input int high);
+    return low + int'($urandom % (high - low + 1));
+  endfunction
+
+  function automatic int file_of(input rclass_e rclass);
+    if (rclass == RC_INT) return FILE_INT;
+    if (rclass == RC_FP) return FILE_FP;
+    return -1;
+  endfunction
+
+  function automatic rclass_e file_class(input int file);
+    if (file == FILE_INT) return RC_INT;
+    if (file == FILE_FP) return RC_FP;
+    return RC_NONE;
+  endfunction
+
+  // Constants sit just above the registers of each file and have no row
+  function automatic bit is_const(input int file, input int preg);
+    return preg >= file_size[file];
+  endfunction
+
+  function automatic int const_tag(input int file, input int index);
+    return file_size[file] + index;
+  endfunction
+
+  function automatic int const_count(input int file);
+    return (file == FILE_INT) ? NUM_INT_CONSTS : NUM_FP_CONSTS;
+  endfunction
+
+  function automatic int slot_after(input int slot);
+    return (slot == SLOTS - 1) ? 0 : slot + 1;
+  endfunction
+
+  function automatic int ring_used();
+    return ((young_m - committed_m + SLOTS) % SLOTS) + 1;
+  endfunction
+
+  function automatic bit in_ring(input int slot);
+    return ((slot - committed_m + SLOTS) % SLOTS) < ring_used();
+  endfunction
+
+  function automatic int map_consts(input map_t map);
+    int names;
+    names = 0;
+    for (int f = 0; f < 2; f++) for (int l = 0; l < LREGS; l++) names += is_const(f, map[f][l]);
+    return names;
+  endfunction
+
+  // Reset state of the model
+  task automatic model_reset();
+    file_size[FILE_INT] = CFG.int_pregs;
+    file_size[FILE_FP]  = CFG.fp_pregs;
+    for (int f = 0; f < 2; f++) begin
+      for (int l = 0; l < LREGS; l++) begin
+        spec_m[f][l]   = l;
+        retire_m[f][l] = l;
+      end
+    end
+    for (int j = 0; j < SLOTS; j++) saved_m[j] = spec_m;
+    committed_m = 0;
+    young_m = 0;
+  endtask
+
+  // A register is named while the speculative map, the retirement map or a live
+  // checkpoint names it
+  task automatic model_named();
+    for (int f = 0; f < 2; f++) begin
+      for (int p = 0; p < MAX_PREGS; p++) named_m[f][p] = 1'b0;
+      for (int l = 0; l < LREGS; l++) begin
+        named_m[f][spec_m[f][l]]   = 1'b1;
+        named_m[f][retire_m[f][l]] = 1'b1;
+        for (int j = 0; j < SLOTS; j++) if (in_ring(j)) named_m[f][saved_m[j][f][l]] = 1'b1;
+      end
+      for (int p = file_size[f]; p < MAX_PREGS; p++) named_m[f][p] = 1'b0;
+    end
+  endtask
+
+  // Compare the filter outputs with the model on the masks at the start of the cycle
+  task automatic check_filter();
+    model_named();
+    for (int i = 0; i < NUM_INT_BUSES + NUM_FP_BUSES; i++) begin
+      result_t result;
+      logic keep;
+      bit expected;
+      int f;
+      result = (i < NUM_INT_BUSES) ? byp_all_int_wb[i] : byp_all_fp_wb[i-NUM_INT_BUSES];
+      keep = (i < NUM_INT_BUSES) ? live_prf_int_keep_wb[i] : live_prf_fp_keep_wb[i-NUM_INT_BUSES];
+      f = (i < NUM_INT_BUSES) ? FILE_INT : FILE_FP;
+      expected = result.valid && (file_of(result.dst.rclass) == f) &&
+          (rcv_all_precise_rt || named_m[f][result.dst.idx]);
+      if (keep !== expected) begin
+        fail($sformatf(
+             "bus %0d register %0d: keep %0b, model %0b", i, result.dst.idx, keep, expected));
+      end
+      if (result.valid) begin
+        if (expected) stat_kept++;
+        else stat_filtered++;
+        model_checks++;
+      end
+    end
+  endtask
+
+  // Apply the inputs of this cycle to the model
+  task automatic model_step();
+    bit restore;
+    bit fire;
+    restore = rcv_all_restore_rs.valid;
+    fire = 1'b0;
+    for (int s = 0; s < DEC_WIDTH; s++) fire |= rat_all_group_rn2[s].valid;
+    fire = fire && !arb_rat_stall_rn2 && !restore;
+
+    // Retire in order, then commit
+    for (int k = 0; k < RET_WIDTH; k++) begin
+      int f;
+      f = file_of(rob_all_retire_rt[k].dst.rclass);
+      if (!rob_all_retire_rt[k].valid || f < 0) continue;
+      if (int'(rob_all_retire_rt[k].prev) != retire_m[f][rob_all_retire_rt[k].dst_lreg]) begin
+        fail($sformatf(
+             "stimulus: retire slot %0d previous mapping %0d, retirement map has %0d",
+             k,
+             rob_all_retire_rt[k].prev,
+             retire_m[f][rob_all_retire_rt[k].dst_lreg]
+             ));
+      end
+      retire_m[f][rob_all_retire_rt[k].dst_lreg] = int'(rob_all_retire_rt[k].dst.idx);
+      stat_const_retired += is_const(f, int'(rob_all_retire_rt[k].dst.idx));
+      stat_const_prev_retired += is_const(f, int'(rob_all_retire_rt[k].prev));
+    end
+    for (int c = 0; c < MAX_REGION_ENDS; c++) begin
+      if (rob_all_commit_rt.valid[c]) committed_m = int'(rob_all_commit_rt.slot[c]);
+    end
+
+    if (restore && rcv_all_restore_rs.retire_map) begin
+      spec_m = retire_m;
+      saved_m[committed_m] = retire_m;
+      young_m = committed_m;
+      if (map_consts(retire_m) != 0) stat_retire_map_consts++;
+      stat_restores++;
+    end else if (restore) begin
+      spec_m  = saved_m[rcv_all_restore_rs.slot];
+      young_m = int'(rcv_all_restore_rs.slot);
+      stat_restores++;
+    end else if (fire) begin
+      for (int s = 0; s < DEC_WIDTH; s++) begin
+        int f;
+        int lreg;
+        if (!rat_all_group_rn2[s].valid) continue;
+        f = file_of(rat_all_group_rn2[s].dst.rclass);
+        lreg = int'(rat_all_group_rn2[s].dst_lreg);
+        if (f >= 0) begin
+          if (int'(rat_all_group_rn2[s].prev) != spec_m[f][lreg]) begin
+            fail($sformatf(
+                 "stimulus: RN2 slot %0d previous mapping %0d, map has %0d",
+                 s,
+                 rat_all_group_rn2[s].prev,
+                 spec_m[f][lreg]
+                 ));
+          end
+          spec_m[f][lreg] = int'(rat_all_group_rn2[s].dst.idx);
+          stat_const_fired += is_const(f, int'(rat_all_group_rn2[s].dst.idx));
+          stat_const_prev_fired += is_const(f, int'(rat_all_group_rn2[s].prev));
+        end
+        if (rat_all_group_rn2[s].ckpt_valid) begin
+          saved_m[rat_all_group_rn2[s].ckpt] = spec_m;
+          young_m = int'(rat_all_group_rn2[s].ckpt);
+          if (map_consts(spec_m) != 0) stat_const_ckpts++;
+        end
+      end
+    end else if (rat_live_close_rn2.valid) begin
+      saved_m[rat_live_close_rn2.slot] = spec_m;
+      young_m = int'(rat_live_close_rn2.slot);
+    end
+  endtask
+
+  // Compare the columns and the retirement map output with the model
+  task automatic compare_state();
+    for (int f = 0; f < 2; f++) begin
+      bit spec_named[MAX_PREGS];
+      bit retire_named[MAX_PREGS];
+      logic [MAX_PREGS-1:0] retire_out;
+      for (int p = 0; p < MAX_PREGS; p++) begin
+        spec_named[p]   = 1'b0;
+        retire_named[p] = 1'b0;
+      end
+      for (int l = 0; l < LREGS; l++) begin
+        if (!is_const(f, spec_m[f][l])) spec_named[spec_m[f][l]] = 1'b1;
+        if (!is_const(f, retire_m[f][l])) retire_named[retire_m[f][l]] = 1'b1;
+      end
+      retire_out = (f == FILE_INT) ? live_fl_int_retire_map_rt : live_fl_fp_retire_map_rt;
+      for (int p = 0; p < MAX_PREGS; p++) begin
+        if (retire_out[p] !== retire_named[p]) begin
+          fail($sformatf(
+               "file %0d retirement map output bit %0d is %0b, model %0b",
+               f,
+               p,
+               retire_out[p],
+               retire_named[p]
+               ));
+        end
+      end
+      for (int p = 0; p < file_size[f]; p++) begin
+        logic spec_bit;
+        logic retire_bit;
+        spec_bit   = (f == FILE_INT) ? dut.u_int.spec_q[p] : dut.u_fp.spec_q[p];
+        retire_bit = (f == FILE_INT) ? dut.u_int.retire_q[p] : dut.u_fp.retire_q[p];
+        if (spec_bit !== spec_named[p] || retire_bit !== retire_named[p]) begin
+          fail($sformatf(
+               "file %0d register %0d: speculative %0b retirement %0b, model %0b %0b",
+               f,
+               p,
+               spec_bit,
+               retire_bit,
+               spec_named[p],
+               retire_named[p]
+               ));
+        end
+      end
+      for (int j = 0; j < SLOTS; j++) begin
+        bit slot_named[MAX_PREGS];
+        if (!in_ring(j)) continue;
+        for (int p = 0; p < MAX_PREGS; p++) slot_named[p] = 1'b0;
+        for (int l = 0; l < LREGS; l++) begin
+          if (!is_const(f, saved_m[j][f][l])) slot_named[saved_m[j][f][l]] = 1'b1;
+        end
+        for (int p = 0; p < file_size[f]; p++) begin
+          logic slot_bit;
+          slot_bit = (f == FILE_INT) ? dut.u_int.slot_q[j][p] : dut.u_fp.slot_q[j][p];
+          if (slot_bit !== slot_named[p]) begin
+            fail($sformatf(
+                 "file %0d slot %0d register %0d: column %0b, model %0b",
+                 f,
+                 j,
+                 p,
+                 slot_bit,
+                 slot_named[p]
+                 ));
+          end
+        end
+      end
+    end
+  endtask
+
+  // Check that a directed step reaches the case it was written for
+  task automatic require_named(input int file, input int preg, input bit named, input string what);
+    model_named();
+    if (named_m[file][preg] != named) begin
+      fail(
+          $sformatf(
+          "%s: the model has file %0d register %0d named %0b", what, file, preg, named_m[file][preg]
+          ));
+    end
+  endtask
 
   // Return every input to idle at the start of a cycle
   task automatic idle();
@@ -69,20 +371,29 @@ module tb_spk_live;
     byp_all_fp_wb = '0;
   endtask
 
-  task automatic group_op(input int s, input rclass_e rclass, input int dst, input int prev,
-                          input int bound, input bit ckpt_valid, input int ckpt);
+  task automatic group_op(input int s, input rclass_e rclass, input int lreg, input int dst,
+                          input int prev, input int bound, input bit ckpt_valid, input int ckpt);
     rat_all_group_rn2[s].valid = 1'b1;
     rat_all_group_rn2[s].dst.rclass = rclass;
     rat_all_group_rn2[s].dst.idx = PREG_W'(dst);
+    rat_all_group_rn2[s].dst_lreg = LREG_W'(lreg);
     rat_all_group_rn2[s].prev = PREG_W'(prev);
     rat_all_group_rn2[s].bound = CKPT_W'(bound);
     rat_all_group_rn2[s].ckpt_valid = ckpt_valid;
     rat_all_group_rn2[s].ckpt = CKPT_W'(ckpt);
   endtask
 
-  task automatic retire_op(input int k, input int dst, input int lreg, input int prev);
+  // Eliminated micro-op renamed to a constant
+  task automatic group_const(input int s, input rclass_e rclass, input int lreg, input int index,
+                             input int prev, input int bound);
+    group_op(s, rclass, lreg, const_tag(file_of(rclass), index), prev, bound, 1'b0, 0);
+    rat_all_group_rn2[s].elim = 1'b1;
+  endtask
+
+  task automatic retire_op(input int k, input rclass_e rclass, input int dst, input int lreg,
+                           input int prev);
     rob_all_retire_rt[k].valid = 1'b1;
-    rob_all_retire_rt[k].dst.rclass = RC_INT;
+    rob_all_retire_rt[k].dst.rclass = rclass;
     rob_all_retire_rt[k].dst.idx = PREG_W'(dst);
     rob_all_retire_rt[k].dst_lreg = LREG_W'(lreg);
     rob_all_retire_rt[k].prev = PREG_W'(prev);
@@ -120,11 +431,224 @@ module tb_spk_live;
     $display("step %0d: %s", step, what);
   endtask
 
+  // Check the filter against the model, clock the cycle into the model and the design,
+  // and compare their state
   task automatic next_cycle();
+    #1;
+    check_filter();
+    model_step();
     @(posedge clk);
+    #1;
+    compare_state();
     @(negedge clk);
     idle();
     step++;
+  endtask
+
+  // Start the random phase from the retirement map, with nothing in flight
+  task automatic random_start();
+    rcv_all_restore_rs.valid = 1'b1;
+    rcv_all_restore_rs.retire_map = 1'b1;
+    next_cycle();
+    for (int f = 0; f < 2; f++) begin
+      for (int p = 0; p < MAX_PREGS; p++) free_r[f][p] = (p < file_size[f]);
+      for (int l = 0; l < LREGS; l++) free_r[f][retire_m[f][l]] = 1'b0;
+    end
+    for (int j = 0; j < SLOTS; j++) slot_seq[j] = -1;
+    rob_r.delete();
+    rn2_r.delete();
+    next_seq = 0;
+    region_retired = 1'b0;
+  endtask
+
+  // Pick a free register of a file, or -1 when there is none
+  function automatic int pick_free(input int file);
+    int start;
+    start = urange(0, file_size[file] - 1);
+    for (int n = 0; n < file_size[file]; n++) begin
+      int p;
+      p = (start + n) % file_size[file];
+      if (free_r[file][p]) return p;
+    end
+    return -1;
+  endfunction
+
+  task automatic release_reg(input int file, input int preg);
+    if (file < 0 || is_const(file, preg)) return;
+    if (free_r[file][preg])
+      fail($sformatf("random phase frees file %0d register %0d twice", file, preg));
+    free_r[file][preg] = 1'b1;
+  endtask
+
+  // Build a rename group for RN2 from the model's speculative map
+  task automatic build_group(input int const_pct);
+    map_t rename;
+    int   ckpts;
+    int   bound;
+    rename = spec_m;
+    ckpts  = 0;
+    bound  = young_m;
+    repeat (urange(
+        1, DEC_WIDTH
+    )) begin
+      op_t op;
+      int  pick;
+      if (rob_r.size() + rn2_r.size() >= 200) break;
+      pick = urange(0, 99);
+      op.file = (pick < 45) ? FILE_INT : (pick < 80) ? FILE_FP : -1;
+      op.lreg = (op.file == FILE_INT) ? urange(1, LREGS - 1) : urange(0, LREGS - 1);
+      op.ckpt_valid = (urange(0, 99) < 12) && (ckpts < MAX_CKPT_PER_GROUP) &&
+          (ring_used() + ckpts < SLOTS);
+      op.elim = (op.file >= 0) && !op.ckpt_valid && (urange(0, 99) < const_pct);
+      op.dst = 0;
+      op.prev = 0;
+      if (op.elim) begin
+        op.dst = const_tag(op.file, urange(0, const_count(op.file) - 1));
+      end else if (op.file >= 0) begin
+        op.dst = pick_free(op.file);
+        if (op.dst < 0) break;
+        free_r[op.file][op.dst] = 1'b0;
+      end
+      if (op.file >= 0) begin
+        op.prev = rename[op.file][op.lreg];
+        rename[op.file][op.lreg] = op.dst;
+      end
+      op.ckpt = 0;
+      if (op.ckpt_valid) begin
+        op.ckpt = slot_after(bound);
+        bound   = op.ckpt;
+        ckpts++;
+      end
+      op.seq = next_seq++;
+      rn2_r.push_back(op);
+    end
+  endtask
+
+  // Pick a written register: one in flight, one the speculative map names, or any
+  function automatic int pick_written(input int file);
+    int pick;
+    pick = urange(0, 99);
+    if (pick < 40) begin
+      int index;
+      index = urange(0, rob_r.size() + rn2_r.size());
+      if (index < rob_r.size() && rob_r[index].file == file && !rob_r[index].elim) begin
+        return rob_r[index].dst;
+      end
+      index -= rob_r.size();
+      if (index >= 0 && index < rn2_r.size() && rn2_r[index].file == file && !rn2_r[index].elim) begin
+        return rn2_r[index].dst;
+      end
+    end
+    if (pick < 70) begin
+      int lreg;
+      lreg = urange(0, LREGS - 1);
+      if (!is_const(file, spec_m[file][lreg])) return spec_m[file][lreg];
+    end
+    return urange(0, file_size[file] - 1);
+  endfunction
+
+  // One cycle of random traffic with restores, retire, commits, closes and writes
+  task automatic random_cycle(input int restore_permille, input int const_pct);
+    int plan_restore;
+    int plan_slot;
+    int plan_retire;
+    int limit;
+    int ckpts;
+    bit plan_fire;
+    bit plan_close;
+
+    rat_rcv_committed_rt = CKPT_W'(committed_m);
+
+    // Restore
+    plan_restore = 0;
+    plan_slot = 0;
+    if (urange(0, 999) < restore_permille) begin
+      if (urange(0, 99) < 75) begin
+        plan_restore = 1;
+        plan_slot = (committed_m + urange(0, ring_used() - 1)) % SLOTS;
+        if (plan_slot == committed_m && region_retired) plan_restore = 2;
+      end else begin
+        plan_restore = 2;
+      end
+    end
+    rcv_all_restore_rs.valid = (plan_restore != 0);
+    rcv_all_restore_rs.retire_map = (plan_restore == 2);
+    rcv_all_restore_rs.slot = CKPT_W'(plan_slot);
+
+    // Retire a prefix older than the restored checkpoint, with at most two region ends
+    plan_retire = 0;
+    ckpts = 0;
+    limit = urange(0, RET_WIDTH);
+    for (int k = 0; k < limit && k < rob_r.size(); k++) begin
+      if (plan_restore == 1 && (plan_slot == committed_m || rob_r[k].seq >= slot_seq[plan_slot]))
+        break;
+      if (rob_r[k].ckpt_valid && ckpts == MAX_REGION_ENDS) break;
+      retire_op(k, file_class(rob_r[k].file), rob_r[k].dst, rob_r[k].lreg, rob_r[k].prev);
+      if (rob_r[k].ckpt_valid) begin
+        rob_all_commit_rt.valid[ckpts] = 1'b1;
+        rob_all_commit_rt.slot[ckpts]  = CKPT_W'(rob_r[k].ckpt);
+        ckpts++;
+      end
+      plan_retire++;
+    end
+
+    // Rename group in RN2, held while the arbiter stalls
+    if (plan_restore == 0 && rn2_r.size() == 0 && urange(0, 99) < 85) build_group(const_pct);
+    foreach (rn2_r[s]) begin
+      int bound;
+      bound = young_m;
+      for (int t = 0; t < s; t++) if (rn2_r[t].ckpt_valid) bound = rn2_r[t].ckpt;
+      group_op(s, file_class(rn2_r[s].file), rn2_r[s].lreg, rn2_r[s].dst, rn2_r[s].prev, bound,
+               rn2_r[s].ckpt_valid, rn2_r[s].ckpt);
+      rat_all_group_rn2[s].elim = rn2_r[s].elim;
+    end
+    arb_rat_stall_rn2 = (rn2_r.size() != 0) && (urange(0, 99) < 20);
+    plan_fire = (rn2_r.size() != 0) && !arb_rat_stall_rn2 && (plan_restore == 0);
+
+    // Close the open region while rename is idle
+    plan_close = (plan_restore == 0) && (rn2_r.size() == 0) && (rob_r.size() > plan_retire) &&
+        !rob_r[rob_r.size()-1].ckpt_valid && (ring_used() < SLOTS) && (urange(0, 99) < 5);
+    rat_live_close_rn2.valid = plan_close;
+    rat_live_close_rn2.slot = plan_close ? CKPT_W'(slot_after(young_m)) : CKPT_W'($urandom);
+
+    // Results, and precise mode now and then
+    for (int i = 0; i < NUM_INT_BUSES; i++)
+      if (urange(0, 99) < 60) write_int(i, pick_written(FILE_INT));
+    for (int i = 0; i < NUM_FP_BUSES; i++)
+      if (urange(0, 99) < 60) write_fp(i, pick_written(FILE_FP));
+    rcv_all_precise_rt = (urange(0, 99) < 10);
+
+    // Move the micro-ops in flight as the design will at the clock edge
+    for (int k = 0; k < plan_retire; k++) begin
+      op_t op;
+      op = rob_r.pop_front();
+      release_reg(op.file, op.prev);
+      region_retired = !op.ckpt_valid;
+    end
+    if (plan_close) begin
+      rob_r[rob_r.size()-1].ckpt_valid = 1'b1;
+      rob_r[rob_r.size()-1].ckpt = slot_after(young_m);
+      slot_seq[slot_after(young_m)] = rob_r[rob_r.size()-1].seq;
+    end
+    if (plan_fire) begin
+      foreach (rn2_r[s]) begin
+        if (rn2_r[s].ckpt_valid) slot_seq[rn2_r[s].ckpt] = rn2_r[s].seq;
+        rob_r.push_back(rn2_r[s]);
+      end
+      rn2_r.delete();
+    end
+    if (plan_restore != 0) begin
+      foreach (rn2_r[s]) if (!rn2_r[s].elim) release_reg(rn2_r[s].file, rn2_r[s].dst);
+      rn2_r.delete();
+      while (rob_r.size() != 0 &&
+             (plan_restore == 2 || rob_r[rob_r.size()-1].seq > slot_seq[plan_slot])) begin
+        op_t op;
+        op = rob_r.pop_back();
+        if (!op.elim) release_reg(op.file, op.dst);
+      end
+      if (plan_restore == 2) region_retired = 1'b0;
+    end
+    next_cycle();
   endtask
 
   initial begin
@@ -133,13 +657,16 @@ module tb_spk_live;
     void'($urandom(seed));
     $display("tb_spk_live: seed %0d", seed);
     checks = 0;
+    model_checks = 0;
     step = 0;
+    model_reset();
     rat_rcv_committed_rt = '0;
     idle();
     rst_n = 1'b0;
     repeat (3) @(posedge clk);
     @(negedge clk);
     rst_n = 1'b1;
+    compare_state();
 
     // Reset names the architectural registers only
     write_int(0, 5);
@@ -156,7 +683,7 @@ module tb_spk_live;
     next_cycle();
 
     // x5 moves to p40, which the speculative map then names
-    group_op(0, RC_INT, 40, 5, 0, 1'b0, 0);
+    group_op(0, RC_INT, 5, 40, 5, 0, 1'b0, 0);
     write_int(3, 5);
     expect_keep(6'b001000, 4'b0000, "write to the old x5 in the cycle x5 is renamed is kept");
     next_cycle();
@@ -167,11 +694,11 @@ module tb_spk_live;
 
     // Rename and retire x13, so the committed slot alone names p13, then fire a group
     // without a checkpoint, which must leave the committed column alone
-    group_op(0, RC_INT, 46, 13, 0, 1'b0, 0);
+    group_op(0, RC_INT, 13, 46, 13, 0, 1'b0, 0);
     next_cycle();
-    retire_op(0, 46, 13, 13);
+    retire_op(0, RC_INT, 46, 13, 13);
     next_cycle();
-    group_op(0, RC_INT, 47, 14, 0, 1'b0, 0);
+    group_op(0, RC_INT, 14, 47, 14, 0, 1'b0, 0);
     next_cycle();
     write_int(0, 13);
     write_int(1, 46);
@@ -179,8 +706,8 @@ module tb_spk_live;
     next_cycle();
 
     // Branch with a checkpoint in slot 0 and a rewrite of x5 in slot 1 of one group
-    group_op(0, RC_NONE, 0, 0, 0, 1'b1, 1);
-    group_op(1, RC_INT, 41, 40, 1, 1'b0, 0);
+    group_op(0, RC_NONE, 0, 0, 0, 0, 1'b1, 1);
+    group_op(1, RC_INT, 5, 41, 40, 1, 1'b0, 0);
     write_int(2, 40);
     expect_keep(6'b000100, 4'b0000, "write to a register copied by a checkpoint taken this cycle");
     next_cycle();
@@ -190,7 +717,7 @@ module tb_spk_live;
     next_cycle();
 
     // Rewrite x5 again with no checkpoint, so p41 ends up named by nothing
-    group_op(0, RC_INT, 42, 41, 1, 1'b0, 0);
+    group_op(0, RC_INT, 5, 42, 41, 1, 1'b0, 0);
     write_int(5, 41);
     expect_keep(6'b100000, 4'b0000, "write in the renaming cycle uses the start-of-cycle masks");
     next_cycle();
@@ -209,7 +736,7 @@ module tb_spk_live;
     // Restore slot 1: x5 is p40 again and p42 is named by nothing
     rcv_all_restore_rs.valid = 1'b1;
     rcv_all_restore_rs.slot  = CKPT_W'(1);
-    group_op(0, RC_INT, 43, 40, 1, 1'b0, 0);
+    group_op(0, RC_INT, 5, 43, 40, 1, 1'b0, 0);
     write_int(1, 42);
     expect_keep(6'b000010, 4'b0000, "restore cycle filters on the start-of-cycle masks");
     next_cycle();
@@ -223,11 +750,11 @@ module tb_spk_live;
     // and the next group is bound to it
     rat_live_close_rn2 = '{valid: 1'b1, slot: CKPT_W'(2)};
     next_cycle();
-    group_op(0, RC_INT, 44, 40, 2, 1'b0, 0);
+    group_op(0, RC_INT, 5, 44, 40, 2, 1'b0, 0);
     write_int(0, 44);
     expect_keep(6'b000000, 4'b0000, "register allocated this cycle is not named yet");
     next_cycle();
-    group_op(0, RC_INT, 45, 44, 2, 1'b0, 0);
+    group_op(0, RC_INT, 5, 45, 44, 2, 1'b0, 0);
     next_cycle();
     rcv_all_restore_rs.valid = 1'b1;
     rcv_all_restore_rs.slot  = CKPT_W'(2);
@@ -239,7 +766,7 @@ module tb_spk_live;
     next_cycle();
 
     // Retire the x5 rewrites, commit slot 1, then restore the retirement map
-    retire_op(0, 40, 5, 5);
+    retire_op(0, RC_INT, 40, 5, 5);
     rob_all_retire_rt[1].valid = 1'b1;
     rob_all_commit_rt.valid[0] = 1'b1;
     rob_all_commit_rt.slot[0]  = CKPT_W'(1);
@@ -271,10 +798,10 @@ module tb_spk_live;
 
     // Rename x6 and take a checkpoint in slot 2, rename x6 again, then squash slot 2.
     // The old column of slot 2 must not keep p50 named.
-    group_op(0, RC_INT, 50, 6, 1, 1'b0, 0);
-    group_op(1, RC_NONE, 0, 0, 1, 1'b1, 2);
+    group_op(0, RC_INT, 6, 50, 6, 1, 1'b0, 0);
+    group_op(1, RC_NONE, 0, 0, 0, 1, 1'b1, 2);
     next_cycle();
-    group_op(0, RC_INT, 51, 50, 2, 1'b0, 0);
+    group_op(0, RC_INT, 6, 51, 50, 2, 1'b0, 0);
     next_cycle();
     write_int(0, 50);
     expect_keep(6'b000001, 4'b0000, "register named only by checkpoint slot 2 is kept");
@@ -290,12 +817,12 @@ module tb_spk_live;
 
     // One group takes checkpoints in slots 2, 3 and 4 at positions 0, 2 and 4, and renames
     // between and after them, so each column differs. p64 is named by the third column alone.
-    group_op(0, RC_INT, 60, 7, 1, 1'b1, 2);
-    group_op(1, RC_INT, 61, 8, 2, 1'b0, 0);
-    group_op(2, RC_INT, 62, 9, 2, 1'b1, 3);
-    group_op(3, RC_INT, 63, 60, 3, 1'b0, 0);
-    group_op(4, RC_INT, 64, 10, 3, 1'b1, 4);
-    group_op(5, RC_INT, 65, 64, 4, 1'b0, 0);
+    group_op(0, RC_INT, 7, 60, 7, 1, 1'b1, 2);
+    group_op(1, RC_INT, 8, 61, 8, 2, 1'b0, 0);
+    group_op(2, RC_INT, 9, 62, 9, 2, 1'b1, 3);
+    group_op(3, RC_INT, 7, 63, 60, 3, 1'b0, 0);
+    group_op(4, RC_INT, 10, 64, 10, 3, 1'b1, 4);
+    group_op(5, RC_INT, 10, 65, 64, 4, 1'b0, 0);
     write_int(0, 64);
     write_int(1, 60);
     write_int(2, 7);
@@ -340,7 +867,112 @@ module tb_spk_live;
     expect_keep(6'b000100, 4'b0000, "first column holds the map after its own micro-op");
     next_cycle();
 
-    $display("%0d filter checks", checks);
+    // x11 goes to p70 and then to constant 0, and f3 to the NaN-boxed single +0.0, in one
+    // group. p70 is then named by nothing.
+    group_op(0, RC_INT, 11, 70, 11, 2, 1'b0, 0);
+    group_const(1, RC_INT, 11, 0, 70, 2);
+    group_const(2, RC_FP, 3, 1, 3, 2);
+    write_int(0, 70);
+    write_int(1, 11);
+    next_cycle();
+    write_int(0, 70);
+    write_int(1, 11);
+    write_fp(0, 3);
+    require_named(FILE_INT, 70, 1'b0, "x11 renamed over p70 to a constant");
+    require_named(FILE_FP, 3, 1'b1, "f3 renamed to a constant");
+    $display("step %0d: constant destinations in a group set no row", step);
+    next_cycle();
+
+    // A checkpoint in slot 3 inside a group copies f4 as constant +0.0, and a younger slot
+    // renames f4 from the constant to p80. x12 becomes constant -1 after the checkpoint.
+    group_const(0, RC_FP, 4, 0, 4, 2);
+    group_op(1, RC_NONE, 0, 0, 0, 2, 1'b1, 3);
+    group_op(2, RC_FP, 4, 80, const_tag(FILE_FP, 0), 3, 1'b0, 0);
+    group_const(3, RC_INT, 12, 2, 12, 3);
+    write_fp(1, 80);
+    next_cycle();
+    write_fp(1, 80);
+    write_fp(2, 4);
+    write_int(2, 12);
+    require_named(FILE_FP, 80, 1'b1, "f4 renamed from a constant to p80");
+    next_cycle();
+    rcv_all_restore_rs.valid = 1'b1;
+    rcv_all_restore_rs.slot  = CKPT_W'(3);
+    next_cycle();
+    write_fp(1, 80);
+    write_fp(2, 4);
+    require_named(FILE_FP, 80, 1'b0, "restore of a checkpoint that holds a constant");
+    $display("step %0d: checkpoint column of a map with constants", step);
+    next_cycle();
+
+    // Retire x11 to p70 and then to constant 0, and f3 to its constant. The committed
+    // slot still names p11 and f3's p3.
+    retire_op(0, RC_INT, 70, 11, 11);
+    retire_op(1, RC_INT, const_tag(FILE_INT, 0), 11, 70);
+    retire_op(2, RC_FP, const_tag(FILE_FP, 1), 3, 3);
+    write_int(0, 11);
+    next_cycle();
+    write_int(0, 11);
+    write_int(1, 70);
+    write_fp(0, 3);
+    require_named(FILE_INT, 11, 1'b1, "committed slot names p11 after x11 retired to a constant");
+    next_cycle();
+
+    // Restore the retirement map while f4's constant retires in the same cycle
+    rcv_all_restore_rs.valid = 1'b1;
+    rcv_all_restore_rs.retire_map = 1'b1;
+    retire_op(0, RC_FP, const_tag(FILE_FP, 0), 4, 4);
+    next_cycle();
+    write_int(0, 11);
+    write_int(1, 70);
+    write_fp(0, 3);
+    write_fp(1, 4);
+    require_named(FILE_FP, 4, 1'b0, "retirement-map restore over constants");
+    $display("step %0d: retirement-map restore with constants in the map", step);
+    next_cycle();
+
+    // Rename x11 from constant 0 to p71 and retire it, a constant previous mapping
+    group_op(0, RC_INT, 11, 71, const_tag(FILE_INT, 0), 1, 1'b0, 0);
+    next_cycle();
+    retire_op(0, RC_INT, 71, 11, const_tag(FILE_INT, 0));
+    write_int(0, 71);
+    next_cycle();
+    rcv_all_restore_rs.valid = 1'b1;
+    rcv_all_restore_rs.retire_map = 1'b1;
+    next_cycle();
+    write_int(0, 71);
+    require_named(FILE_INT, 71, 1'b1, "retire over a constant previous mapping");
+    $display("step %0d: constant previous mapping retired", step);
+    next_cycle();
+    $display("%0d directed filter checks, %0d model checks at step %0d", checks, model_checks,
+             step);
+
+    // Random traffic against the model, in phases with few and with many constants
+    random_start();
+    for (int n = 0; n < RANDOM_CYCLES; n++) begin
+      case ((n / 2000) % 3)
+        0: random_cycle(20, 20);
+        1: random_cycle(20, 60);
+        default: random_cycle(5, 5);
+      endcase
+      if ((n + 1) % 5000 == 0) begin
+        $display(
+            "random cycle %0d: %0d model checks, %0d kept, %0d filtered, %0d restores, %0d constant destinations fired",
+            n + 1, model_checks, stat_kept, stat_filtered, stat_restores, stat_const_fired);
+      end
+    end
+
+    // A run that saw too few of these did not test much
+    $display(
+        "constants: %0d destinations and %0d previous mappings fired, %0d and %0d retired, %0d checkpoints and %0d retirement-map restores over maps with constants",
+        stat_const_fired, stat_const_prev_fired, stat_const_retired, stat_const_prev_retired,
+        stat_const_ckpts, stat_retire_map_consts);
+    if (stat_const_fired < 1000 || stat_const_prev_fired < 500 || stat_const_retired < 1000 ||
+        stat_const_prev_retired < 500 || stat_const_ckpts < 500 || stat_retire_map_consts < 20 ||
+        stat_filtered < 1000 || stat_restores < 100) begin
+      fail("too few constants, restores or filtered writes in the random phase");
+    end
+    $display("%0d filter checks, %0d model checks", checks, model_checks);
     $display("TEST PASSED");
     $finish;
   end
