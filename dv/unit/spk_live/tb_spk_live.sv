@@ -1,4 +1,4 @@
-// Write filter directed testbench
+// Reference mask testbench
 
 `timescale 1ns / 1ps
 
@@ -6,6 +6,11 @@ module tb_spk_live;
   import spk_pkg::*;
 
   localparam cfg_t CFG = CFG_SERVER;
+  localparam int SLOTS = CFG.ckpt_slots;
+  localparam int LREGS = CFG.lregs;
+  localparam int FILE_INT = 0;
+  localparam int FILE_FP = 1;
+  localparam int RANDOM_CYCLES = 20000;
 
   logic                             clk;
   logic                             rst_n;
@@ -47,12 +52,6 @@ module tb_spk_live;
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
-
-  localparam int SLOTS = CFG.ckpt_slots;
-  localparam int LREGS = CFG.lregs;
-  localparam int FILE_INT = 0;
-  localparam int FILE_FP = 1;
-  localparam int RANDOM_CYCLES = 20000;
 
   typedef int map_t[2][32];
 
