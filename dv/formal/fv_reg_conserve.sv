@@ -101,7 +101,7 @@ module fv_reg_conserve
   endfunction
 
   logic [FILES-1:0] owned_once;
-  logic [FILES-1:0] names_valid;
+  logic [FILES-1:0] names_in_range;
   logic [FILES-1:0] ckpt_held;
 
   always_comb begin
@@ -130,26 +130,26 @@ module fv_reg_conserve
   // constant, and an RN2 destination that is not eliminated is a register
   always_comb begin
     for (int f = 0; f < FILES; f++) begin
-      names_valid[f] = 1'b1;
+      names_in_range[f] = 1'b1;
       for (int l = 0; l < LREGS; l++) begin
         if (!name_valid(f, spec_maps[f][l]) || !name_valid(f, retire_maps[f][l])) begin
-          names_valid[f] = 1'b0;
+          names_in_range[f] = 1'b0;
         end
         for (int j = 0; j < SLOTS; j++) begin
-          if (ckpt_written[j] && !name_valid(f, ckpt_maps[j][f][l])) names_valid[f] = 1'b0;
+          if (ckpt_written[j] && !name_valid(f, ckpt_maps[j][f][l])) names_in_range[f] = 1'b0;
         end
       end
       for (int s = 0; s < DEC_WIDTH; s++) begin
         if (group_rn2[s].valid && group_rn2[s].dst.rclass == file_class(f)) begin
-          if (!name_valid(f, group_rn2[s].prev)) names_valid[f] = 1'b0;
+          if (!name_valid(f, group_rn2[s].prev)) names_in_range[f] = 1'b0;
           if (!group_rn2[s].elim && int'(group_rn2[s].dst.idx) >= file_regs(f)) begin
-            names_valid[f] = 1'b0;
+            names_in_range[f] = 1'b0;
           end
         end
       end
       for (int e = 0; e < ROB_ENTRIES; e++) begin
         if (rob_live[e] && rob_class[e] == file_class(f) && !name_valid(f, rob_prev[e])) begin
-          names_valid[f] = 1'b0;
+          names_in_range[f] = 1'b0;
         end
       end
     end
@@ -210,8 +210,8 @@ module fv_reg_conserve
     a_owned_once :
     assert property (@(posedge clk) !check_en || owned_once[f]);
 
-    a_names_valid :
-    assert property (@(posedge clk) !check_en || names_valid[f]);
+    a_names_in_range :
+    assert property (@(posedge clk) !check_en || names_in_range[f]);
 
     a_counts_mapped :
     assert property (@(posedge clk) !check_en || counts_mapped[f]);
