@@ -302,29 +302,38 @@ For RV64GC decode marks these instructions:
    * - FMV.W.X from x0
      - ``ID_CONST``, FP 1
    * - ADDI of a register other than x0 with 0, ADD or OR of such a register
-       with x0 (the copied register in source 0)
+       with x0
      - ``ID_MOVE``
    * - FSGNJ.D with equal sources
      - ``ID_MOVE``
 
-A copy of x0 is always a constant, never a move. FCVT from x0 is never
+Decode puts the copied register of a move in source 0. For ADD or OR with
+rs1 = x0 (C.MV among them) that means rs2 in source 0 and x0 in source 1,
+the reverse of the decoding table above. A copy of x0 is always a constant,
+never a move. FCVT from x0 is never
 marked, because an invalid dynamic rounding mode must still trap, and
 neither is FSGNJ.S, because an input that is not properly NaN-boxed gives
 the canonical NaN.
 
-Rename completes a micro-op with an ``ID_CONST`` mark and a renamed
-destination (not x0) whose ``const_idx`` is in its file's table: the
-destination is renamed to that constant, and the micro-op allocates no
-register and takes no issue-queue entry, port or result bus. It still takes
+Rename completes a ``UC_ALU`` or ``UC_FPU`` micro-op with an ``ID_CONST``
+mark and a renamed destination (not x0) whose ``const_idx`` is in its file's
+table: the destination is renamed to that constant, and the micro-op
+allocates no register, reads none of its sources and takes no bank port,
+issue-queue entry, port or result bus. It still takes
 a ROB entry, retires in order and counts in ``retired`` of the commit port.
 Any later reader of the destination receives the constant's value on its
 issue port, exactly as if the micro-op had executed. Rename ignores a mark
-on a micro-op without a renamed destination, and an index that its file's
-table does not hold, and such a micro-op executes as its class.
+on a micro-op of another class or without a renamed destination, and an
+index that its file's table does not hold, and such a micro-op executes as
+its class.
 
 Move elimination is not built yet. A micro-op with an ``ID_MOVE`` mark
 executes as the class it carries, which the mark allows, unless its source 0
-is x0: rename then completes it as a constant 0 of its destination's file.
+is x0 and its other sources are x0 or unused: rename then completes it as a
+constant 0 of its destination's file, under the same conditions as an
+``ID_CONST`` mark. A move mark whose source 0 is x0 and whose source 1 names
+another register is ignored, so that a copy decoded with the sources in
+their table order still executes correctly.
 
 Recovery and the decode queue
 -----------------------------

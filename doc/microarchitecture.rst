@@ -667,12 +667,15 @@ and 193 hold +0.0 and the NaN-boxed single +0.0. The values are one table in
 is never allocated, freed, written, filtered or counted. It has no bank, free
 bit, live-mask row, ready bit or allocation-vector bit.
 
-``spk_rat`` decides the elimination in RN1 from the mark alone. A micro-op
-with an ``ID_CONST`` mark, a renamed destination and an index that its file
-holds, or an ``ID_MOVE`` mark whose source 0 is x0 (constant 0), requests
-no register from the freelist, so its group's register demand, bank pick and
+``spk_rat`` decides the elimination in RN1 from the decode fields alone. A
+``UC_ALU`` or ``UC_FPU`` micro-op with a renamed destination and either an
+``ID_CONST`` mark with an index that its file holds, or an ``ID_MOVE`` mark
+whose sources are x0 or unused with x0 in source 0 (constant 0), requests no
+register from the freelist, so its group's register demand, bank pick and
 prefix take are decided ahead of the offer as before. Its destination is
-renamed to the constant tag and ``elim`` is set in its ``ren_uop_t``. The
+renamed to the constant tag and ``elim`` is set in its ``ren_uop_t``. Its
+sources leave RN1 as unused sources (class ``RC_NONE``, ready), so it takes
+no bank port for a value that nothing reads. The
 map, every checkpoint and the retirement map can therefore name a constant,
 and a restore of any of them brings the constant back.
 
@@ -688,8 +691,11 @@ to no queue. At retire its previous mapping is returned as for any
 micro-op, except that a constant previous mapping returns nothing.
 ``spk_freelist`` leaves constants out of the per-bank mapped counts, which
 steer bank balancing, and out of the recount of a retirement-map restore.
-``spk_live`` skips constants in every map-column update, so a map that names
-a constant sets no bit. ``spk_perf`` counts the eliminated micro-ops that
+``spk_live`` has no row for a constant, so a map entry that names a constant
+sets no bit. Only the constant's own part of an update is skipped: when a
+constant replaces register P in a map, P's bit is cleared and its bank count
+lowered as for any other new mapping, and when a register replaces a
+constant, the register's bit is set and counted. ``spk_perf`` counts the eliminated micro-ops that
 RN1 takes in ``ELIM_CONST``.
 
 Banked read
@@ -785,8 +791,9 @@ either queue can take no write this cycle, every ALU micro-op goes to the
 emptier one instead, so that a full queue never holds up every other ALU
 micro-op of the group. The count is the occupancy at the start of the cycle,
 so the choice does not see the entries that issue or are written in the same
-cycle. Micro-ops without a queue (``UC_NOP`` and those with a decode-time
-exception) take no write and do not count in the alternation.
+cycle. Micro-ops without a queue (``UC_NOP``, eliminated micro-ops and those
+with a decode-time exception) take no write and do not count in the
+alternation.
 
 A queue takes its arrivals in slot order, up to its writes a cycle and never
 past its free entries. The first micro-op that does not fit waits in DS with

@@ -99,6 +99,10 @@ module spk_rat
         maps[CLASS_INT][lidx(areg.idx)];
   endfunction
 
+  function automatic logic zero_or_none(areg_t areg);
+    return areg.rclass == RC_NONE || (areg.rclass == RC_INT && areg.idx == '0);
+  endfunction
+
   // Keep the highest set bit of a slot vector
   function automatic logic [DEC_WIDTH-1:0] youngest(logic [DEC_WIDTH-1:0] match);
     logic [DEC_WIDTH-1:0] result;
@@ -275,21 +279,25 @@ module spk_rat
   end
 
   // Complete constant marks and copies of x0 at rename. Any other mark is
-  // ignored and the micro-op executes.
+  // ignored and the micro-op executes. A move mark becomes constant 0 only when
+  // every source is x0 or unused, so that a decoder that leaves x0 in source 0
+  // of an ADD or OR copy still gets the copy executed.
   always_comb begin
     for (int s = 0; s < DEC_WIDTH; s++) begin
       idiom_t                   idiom;
-      areg_t                    copied;
+      logic                     arith;
       logic                     const_mark;
       logic                     zero_move;
       logic   [CONST_IDX_W-1:0] const_idx;
       idiom = dq_rat_head_rn1[s].idiom;
-      copied = dq_rat_head_rn1[s].src[0];
+      arith = dq_rat_head_rn1[s].uclass inside {UC_ALU, UC_FPU};
       const_mark = idiom.kind == ID_CONST &&
           const_idx_valid(head_dst_class_rn1[s], idiom.const_idx);
-      zero_move = idiom.kind == ID_MOVE && copied.rclass == RC_INT && copied.idx == '0;
+      zero_move = idiom.kind == ID_MOVE && dq_rat_head_rn1[s].src[0].rclass == RC_INT &&
+          zero_or_none(dq_rat_head_rn1[s].src[0]) && zero_or_none(dq_rat_head_rn1[s].src[1]) &&
+          zero_or_none(dq_rat_head_rn1[s].src[2]);
       const_idx = const_mark ? idiom.const_idx : '0;
-      elim_rn1[s] = head_dst_class_rn1[s] != RC_NONE && (const_mark || zero_move);
+      elim_rn1[s] = arith && head_dst_class_rn1[s] != RC_NONE && (const_mark || zero_move);
       const_preg_rn1[s] = const_preg(CFG, head_dst_class_rn1[s], const_idx);
     end
   end
@@ -633,9 +641,9 @@ module spk_rat
       group_next_rn1[s].exc_valid = dq_rat_head_rn1[s].exc_valid;
       group_next_rn1[s].exc_cause = dq_rat_head_rn1[s].exc_cause;
       for (int i = 0; i < NUM_SRC; i++) begin
-        group_next_rn1[s].src[i].tag = src_tag_rn1[s][i];
-        group_next_rn1[s].src[i].zero = src_zero_rn1[s][i];
-        group_next_rn1[s].src[i].ready = src_zero_rn1[s][i] || src_const_rn1[s][i] ||
+        group_next_rn1[s].src[i].tag = elim_rn1[s] ? '0 : src_tag_rn1[s][i];
+        group_next_rn1[s].src[i].zero = src_zero_rn1[s][i] || elim_rn1[s];
+        group_next_rn1[s].src[i].ready = src_zero_rn1[s][i] || src_const_rn1[s][i] || elim_rn1[s] ||
             (!src_dep_rn1[s][i] && rdy_rat_ready_rn1[s][i]);
       end
       group_next_rn1[s].dst.rclass = head_dst_class_rn1[s];
@@ -754,7 +762,7 @@ module spk_rat
   // Until the first group after a reset, trap, interrupt or retirement-map
   // restore fires, the committed checkpoint restarts at that group's first
   // micro-op, so the group itself reads it from slot 0
-  assign committed_at_rn2   = rat_committed_wait_q || rat_committed_at_q;
+  assign committed_at_rn2 = rat_committed_wait_q || rat_committed_at_q;
   assign committed_ftag_rn2 = rat_committed_wait_q ? rat_group_q[0].ftag : rat_committed_ftag_q;
 
   // A slot with no older checkpoint in its group binds where slot 0 does

@@ -252,7 +252,8 @@ module spk_formal_rename
   end
 
   // Decide from the marks alone which slots rename to a constant. A copy of
-  // x0 marked as a move is constant 0 of the destination's file.
+  // x0 marked as a move, with no other source register, is constant 0 of the
+  // destination's file. Marks count only on ALU and FP arithmetic micro-ops.
   logic  [DEC_WIDTH-1:0] elim_mark_rn1;
   logic  [DEC_WIDTH-1:0] move_mark_rn1;
   ptag_t [DEC_WIDTH-1:0] const_mark_rn1;
@@ -266,11 +267,18 @@ module spk_formal_rename
       logic    renamed;
       logic    const_ok;
       file = head_rn1[s].dst.rclass;
-      renamed = file == RC_FP || (file == RC_INT && head_rn1[s].dst.idx != '0);
+      renamed = (file == RC_FP || (file == RC_INT && head_rn1[s].dst.idx != '0)) &&
+          head_rn1[s].uclass inside {UC_ALU, UC_FPU};
       const_ok = head_rn1[s].idiom.kind == ID_CONST &&
           const_idx_valid(file, head_rn1[s].idiom.const_idx);
       move_mark_rn1[s] = renamed && head_rn1[s].idiom.kind == ID_MOVE &&
           head_rn1[s].src[0].rclass == RC_INT && head_rn1[s].src[0].idx == '0;
+      for (int i = 1; i < NUM_SRC; i++) begin
+        if (!(head_rn1[s].src[i].rclass == RC_NONE ||
+              (head_rn1[s].src[i].rclass == RC_INT && head_rn1[s].src[i].idx == '0))) begin
+          move_mark_rn1[s] = 1'b0;
+        end
+      end
       elim_mark_rn1[s] = renamed && (const_ok || move_mark_rn1[s]);
       const_mark_rn1[s].rclass = file;
       const_mark_rn1[s].idx = const_preg(CFG, file, const_ok ? head_rn1[s].idiom.const_idx : '0);

@@ -134,10 +134,15 @@ module spk_rat_chk
       dst = dq_rat_head_rn1[s].dst;
       copied = dq_rat_head_rn1[s].src[0];
       idiom = dq_rat_head_rn1[s].idiom;
-      renamed = dq_rat_head_rn1[s].valid &&
+      renamed = dq_rat_head_rn1[s].valid && dq_rat_head_rn1[s].uclass inside {UC_ALU, UC_FPU} &&
           (dst.rclass == RC_FP || (dst.rclass == RC_INT && dst.idx != '0));
       zero_move[s] = renamed && idiom.kind == ID_MOVE && copied.rclass == RC_INT &&
           copied.idx == '0;
+      for (int i = 1; i < NUM_SRC; i++) begin
+        if (!(dq_rat_head_rn1[s].src[i].rclass == RC_NONE ||
+              (dq_rat_head_rn1[s].src[i].rclass == RC_INT && dq_rat_head_rn1[s].src[i].idx == '0)))
+          zero_move[s] = 1'b0;
+      end
       marked[s] = zero_move[s] ||
           (renamed && idiom.kind == ID_CONST && const_idx_valid(dst.rclass, idiom.const_idx));
       marked_plain[s] = !dq_rat_head_rn1[s].exc_valid &&
@@ -278,6 +283,17 @@ module spk_rat_chk
   // An eliminated slot requests no register, and the freelist never offers a constant
   a_elim_request :
   assert property (@(posedge clk) disable iff (!rst_n) request_ok == '1);
+
+  // An eliminated micro-op reads none of its sources
+  for (genvar s = 0; s < DEC_WIDTH; s++) begin : g_elim_src
+    for (genvar i = 0; i < NUM_SRC; i++) begin : g_src
+      a_elim_no_read :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          rat_all_group_rn2[s].valid && rat_all_group_rn2[s].elim |->
+          rat_all_group_rn2[s].src[i].zero && rat_all_group_rn2[s].src[i].ready &&
+          rat_all_group_rn2[s].src[i].tag.rclass == RC_NONE);
+    end
+  end
 
   // Decode marks no micro-op with an exception or a checkpoint class of its own
   a_elim_plain :

@@ -280,17 +280,22 @@ module tb_rat_bench
     int idx;
     if (!uop.valid || !(uop.dst.rclass == RC_FP || (uop.dst.rclass == RC_INT && uop.dst.idx != 0)))
       return -1;
+    if (!(uop.uclass inside {UC_ALU, UC_FPU})) return -1;
     cls = cls_of(uop.dst.rclass);
     if (uop.idiom.kind == ID_CONST) begin
       idx = int'(uop.idiom.const_idx);
       if (idx >= ((cls == 1) ? FP_CONSTS : INT_CONSTS)) return -1;
     end else if (uop.idiom.kind == ID_MOVE && uop.src[0].rclass == RC_INT &&
-                 uop.src[0].idx == 0) begin
+                 uop.src[0].idx == 0 && zero_or_none(uop.src[1]) && zero_or_none(uop.src[2])) begin
       idx = 0;
     end else begin
       return -1;
     end
     return file_regs(cls) + idx;
+  endfunction
+
+  function automatic bit zero_or_none(areg_t areg);
+    return areg.rclass == RC_NONE || (areg.rclass == RC_INT && areg.idx == 0);
   endfunction
 
   // Return a register to the model freelist, which never takes a constant
@@ -471,9 +476,16 @@ module tb_rat_bench
         uop.idiom.const_idx = CONST_IDX_W'($urandom_range(3, fp ? FP_CONSTS : INT_CONSTS));
       end
     end else if (roll < 70) begin
-      // Copy of x0, which rename completes as constant 0
+      // Copy of x0, which rename completes as constant 0 unless a later source
+      // names a register, as when a decoder leaves x0 in source 0 of an ADD copy
       uop.idiom.kind = ID_MOVE;
       uop.src[0] = '{RC_INT, '0};
+      if ($urandom_range(3, 0) != 0) begin
+        uop.src[1] = ($urandom_range(1, 0) == 0) ? '{RC_INT, '0} : '{RC_NONE, '0};
+        uop.src[2] = '{RC_NONE, '0};
+      end else begin
+        uop.src[1] = '{RC_INT, LREG_W'($urandom_range(LREGS - 1, 1))};
+      end
     end else if (roll < 80) begin
       // Copy of a register, which executes until moves are eliminated
       uop.idiom.kind = ID_MOVE;
@@ -1218,6 +1230,11 @@ module tb_rat_bench
         ent.prev = m_map[c][uop.dst.idx];
         ent.elim = const_tag(uop) >= 0;
         if (ent.elim) ent.preg = const_tag(uop);
+        if (ent.elim) begin
+          for (int i = 0; i < NUM_SRC; i++) begin
+            exp.src[i] = '{tag: '{RC_NONE, '0}, zero: 1'b1, ready: 1'b1};
+          end
+        end
         else ent.preg = (c == 1) ? int'(pick_fp[s]) : int'(pick_int[s]);
         if (is_const(c, ent.prev)) begin
           cov_const_prev++;
@@ -1305,7 +1322,7 @@ module tb_rat_bench
     renamed = uop.dst.rclass == RC_FP || (uop.dst.rclass == RC_INT && uop.dst.idx != 0);
     if (uop.idiom.kind == ID_NONE) return;
     if (!renamed) cov_ignored_dst++;
-    else if (uop.idiom.kind == ID_MOVE && uop.src[0].rclass == RC_INT && uop.src[0].idx == 0)
+    else if (uop.idiom.kind == ID_MOVE && const_tag(uop) >= 0)
       cov_zero_move[cls_of(uop.dst.rclass)]++;
     else if (uop.idiom.kind == ID_MOVE) cov_ignored_move++;
     else if (const_tag(uop) < 0) cov_ignored_index++;
