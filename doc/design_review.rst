@@ -24,7 +24,12 @@ whole-ROB retire limit, the restart of branches without a checkpoint and
 non-repeatable accesses, which worked from the requirements and the changed
 text alone. Findings 54 to 59 came from a fresh review of the rule that a
 violation report with ``precise`` set marks its load, which worked from the
-requirements, the architecture and the changed text alone.
+requirements, the architecture and the changed text alone. Finding 60 was
+found in the plan for zero idioms and constant registers before design
+began, finding 61 by the ``spk_rat`` unit test while that feature was built,
+and findings 62 to 66 by a fresh review of the constant-register text of
+the interface and microarchitecture guides, which worked from the
+requirements, the architecture and that text alone.
 
 A finding is closed when the test or run in the last column passes. Where
 that column says "not built yet", no test covers the case so far, and the
@@ -807,3 +812,83 @@ performance target or timing budget, and minor otherwise.
        unreachable with its reason.
      - ``redirect_storm`` at the seeds of ``dv/top/tests.txt`` and
        ``make coverage``
+   * - 60
+     - ``ADD x5, x0, x0`` is marked a move with source 0 = x0. x0 has no map
+       entry, so x5 would be renamed to physical register 0, a free rename
+       register, and ``ADD x6, x5, x5`` would read a stale or foreign value.
+     - critical
+     - Every copy of x0 is constant 0, never a move. Rename completes a move
+       mark whose sources are all x0 or unused as constant 0.
+       ``a_zero_move_const`` of ``spk_rat_chk`` asserts that such a move
+       reaches RN2 as constant 0.
+     - ``idiom_copy`` (ADD, OR and ADDI copies of x0 marked as constants and
+       as moves, each with readers checked by the reference model), the
+       ``spk_rat`` unit test and the assertion in every top-level test
+   * - 61
+     - The ROB commits the checkpoint slot of an idle close in the cycle in
+       which the close writes it. The committed restart point is read from
+       the slot before the write lands, so it takes the restart point of the
+       slot's previous user, and a later restore of the committed checkpoint
+       restarts decode at the wrong micro-op.
+     - critical
+     - ``spk_rat`` takes the restart point from the close itself when the
+       committed slot is the slot that the close writes in that cycle.
+     - the ``spk_rat`` unit test, which failed on it at 4 of 200 seeds before
+       the fix and at none after it, and mutant m58
+   * - 62
+     - ``c.mv x5, x6`` expands to ``add x5, x0, x6``. A decoder that keeps the
+       table order of the sources marks a move with x0 in source 0 and x6 in
+       source 1, rename completes it as constant 0, and every reader of x5
+       gets 0 instead of 7.
+     - critical
+     - The interface guide says that decode puts rs2 in source 0 for a move
+       of ADD or OR with rs1 = x0. Rename also turns a move mark into
+       constant 0 only when no source names a register, and otherwise lets
+       the micro-op execute.
+     - the ``spk_rat`` unit test (moves with x0 in source 0 and a register in
+       source 1, expected to execute), ``a_zero_move_const`` and ``a_elim_mark``
+       of ``spk_rat_chk``, and ``cosim`` of ``sw/bsearch.S`` and
+       ``dv/tests/cases/cosim_idiom.S``, whose decoder swaps the sources
+   * - 63
+     - ``sub x5, x8, x8`` marked constant 0 and ``add x9, x16, x24`` share a
+       group, with all three registers ready in bank 0. The eliminated
+       micro-op takes a bank-0 port for a value that nothing reads, so the
+       add waits a cycle and ``BANK_CONFLICT`` counts a stall.
+     - minor
+     - The sources of an eliminated micro-op leave RN1 as unused sources and
+       take no bank port. ``a_elim_no_read`` of ``spk_rat_chk`` asserts it.
+     - the ``spk_rat`` unit test, which expects unused sources on every
+       eliminated slot, and the assertion in every top-level test
+   * - 64
+     - "Skips constants in every map-column update" can be read as skipping
+       the whole update. A constant then replaces P in the retirement map in
+       precise mode, P's bit stays set, P is not freed by a later
+       retirement-map restore and leaks.
+     - major
+     - The microarchitecture guide says that only the constant's own part of
+       an update is skipped, and that the register it replaces is cleared
+       and uncounted as for any other new mapping. The design already did
+       this.
+     - the ``spk_live`` unit test (a model of the maps by logical register,
+       with constant destinations and previous mappings and retirement-map
+       restores), the ``spk_freelist`` unit test and ``reg_conserve``
+   * - 65
+     - The steering rule listed only ``UC_NOP`` and micro-ops with a
+       decode-time exception as taking no queue write. For a DS group of an
+       ALU micro-op, an eliminated ALU micro-op and another ALU micro-op, the
+       queue of the third could not be decided.
+     - minor
+     - Eliminated micro-ops are listed with those that take no write and do
+       not count in the alternation, as ``spk_dispatch`` already did.
+     - not built yet. No test checks the queue choice around an eliminated
+       micro-op. The top-level tests with idioms check only the operands and
+       that no eliminated micro-op reaches a queue (``spk_dispatch_chk``)
+   * - 66
+     - The guides gave no outcome for a constant mark on a load or a store,
+       which would take an LQ or SQ entry and never execute.
+     - minor
+     - Rename ignores a mark on any class other than ``UC_ALU`` and
+       ``UC_FPU``, and the micro-op executes.
+     - ``reg_conserve`` and ``filter_safe``, whose decode stimulus puts marks
+       on every class that takes no checkpoint and whose
+       ``a_elim_as_marked`` expects the class rule
