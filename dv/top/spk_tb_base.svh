@@ -72,6 +72,11 @@ class spk_tb_knobs;
   int nonrep_viol_pct = 0;
   int store_lat_max = 4;
   bit device_store_wait = 0;
+
+  // Idiom marks in the random stream, per mille of micro-ops, and idioms added between the
+  // items of a directed script
+  int idiom_pm = 0;
+  bit idiom_insert = 0;
 endclass
 
 // Static micro-op at one fetch position
@@ -121,6 +126,7 @@ class spk_tb_uop;
   bit bound;
   bit rtl_retired;
   bit ran;
+  bit elim;
   longint ask_cycle;
   longint accept_cycle;
   longint issue_cycle;

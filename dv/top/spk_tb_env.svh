@@ -339,6 +339,14 @@ class spk_tb_env;
       end
       default:                                                          return 0;
     endcase
+
+    // Give the recovery tests and the wrong paths of cosim a share of idiom marks
+    if (test inside {"redirect_storm", "redirect_replay", "redirect_exc", "nonrep_random",
+                     "load_miss", "cosim"})
+      k.idiom_pm = IDIOM_PM;
+    k.idiom_insert = test == "load_miss";
+    if ($value$plusargs("IDIOM_PM=%d", k.idiom_pm))
+      log.note($sformatf("idiom marks on %0d per mille of random micro-ops", k.idiom_pm));
     return 1;
   endfunction
 
@@ -582,6 +590,7 @@ class spk_tb_env;
       if (u.rn2_cycle < 0) begin
         u.rn2_cycle  = cycle;
         u.region_end = vif.probe_group_rn2[s].ckpt_valid;
+        check_elim(u, vif.probe_group_rn2[s]);
         if (u.takes_ckpt() && !u.region_end && !u.squashed) note_bound(u, s);
         if (measure) m_entered_rn2++;
         count_ready(u, vif.probe_group_rn2[s], measure);
@@ -603,6 +612,27 @@ class spk_tb_env;
         model.kept[i].region_end = 1'b1;
         break;
       end
+  endfunction
+
+  // Check the elimination that RN1 decided, and the constant that it gave the destination
+  function void check_elim(spk_tb_uop u, ren_uop_t ren);
+    if (ren.elim !== u.elim)
+      log.fail($sformatf(
+               "%s entered RN2 with elim %b, the model %s it (idiom %s, index %0d)",
+               u.name(),
+               ren.elim,
+               u.elim ? string'("eliminates") : string'("executes"),
+               u.dec.idiom.kind.name(),
+               u.dec.idiom.const_idx
+               ));
+    else if (u.elim && ren.dst !== u.ptag)
+      log.fail($sformatf(
+               "%s entered RN2 with destination %s p%0d, expected constant p%0d",
+               u.name(),
+               ren.dst.rclass.name(),
+               ren.dst.idx,
+               u.ptag.idx
+               ));
   endfunction
 
   // Only a branch may go without its checkpoint, and only when its group has taken three or
@@ -1196,6 +1226,7 @@ class spk_tb_env;
     if (keep) begin
       foreach (pend_uops[i]) begin
         model.enter(pend_uops[i], pend_cycle, measure);
+        if (pend_uops[i].elim && exec.cosim != null) exec.cosim.eliminated(pend_uops[i]);
         if (pend_uops[i].mark != 0) marked.push_back(pend_uops[i]);
       end
       if (measure) m_renamed += longint'(pend_uops.size());
@@ -1301,6 +1332,13 @@ class spk_tb_env;
     it.uop.src[1] = s1;
     it.uop.dst = dst;
     it.mark = mark;
+    return it;
+  endfunction
+
+  // Put an idiom mark on a script item
+  function spk_tb_item idiom(spk_tb_item it, idiom_e kind, int const_idx = 0);
+    it.uop.idiom.kind = kind;
+    it.uop.idiom.const_idx = CONST_IDX_W'(const_idx);
     return it;
   endfunction
 
@@ -1420,6 +1458,8 @@ class spk_tb_env;
              uniform_cycles);
     $display("RESULT filtered writes            %0.2f%% of %0d writes with a destination",
              filtered, m_writes);
+    $display("RESULT eliminated micro-ops       %0d renamed to a constant (the stream carries no idiom marks)",
+             model.elim_count);
     $display(
         "RESULT decode port                %0.3f micro-ops taken per cycle, ready low in %0.2f%% of cycles",
         real'(m_renamed) / real'(m_cycles), 100.0 * real'(m_dec_ready_low) / real'(m_cycles));
@@ -2331,6 +2371,19 @@ class spk_tb_env;
     if (count == 0) log.fail($sformatf("coverage: no %s in this run", what));
   endfunction
 
+  // Print the idiom figures, and require every kind in a test with idiom marks in its stream
+  function void report_idioms();
+    $display(
+        "RESULT idioms: %0d micro-ops renamed to a constant (%0d retired), %0d operands issued from a constant, %0d marked micro-ops executed (%0d moves)",
+        model.elim_count, model.elim_retired, model.const_operands, model.marked_executed,
+        model.moves_executed);
+    if (k.idiom_pm == 0 || k.test == "cosim") return;
+    need(model.elim_retired, "micro-op renamed to a constant and retired");
+    need(model.const_operands, "operand issued from a constant");
+    need(model.marked_executed - model.moves_executed, "constant mark that rename ignores");
+    need(model.moves_executed, "move that executes");
+  endfunction
+
   function void print_recovery();
     $display(
         "RESULT flushes: mispredict %0d, bound mispredict %0d, replay %0d, exception %0d, interrupt %0d, serial %0d, trap %0d",
@@ -2461,6 +2514,7 @@ class spk_tb_env;
     if (!aborted && model.kept.size() != 0)
       log.fail($sformatf("%0d micro-ops never retired", model.kept.size()));
     report_loads();
+    if (k.idiom_pm > 0 || model.elim_count > 0 || model.marked_executed > 0) report_idioms();
     $display(
         "RESULT micro-ops kept %0d, retired %0d, squashed %0d, discarded %0d, operands checked %0d, unchecked %0d",
         model.kept_count, model.retired_count, model.squashed_count, discarded,

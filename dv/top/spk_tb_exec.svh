@@ -127,6 +127,11 @@ class spk_tb_exec;
     u.value  = {$urandom, $urandom};
     u.fflags = u.dec.uclass inside {UC_FPU, UC_FDIV, UC_F2I} ? FFLAGS_W'($urandom) : '0;
     u.ptag   = iss.ctl.dst;
+
+    // Keep the promise of a mark that rename ignored: a move copies source 0, and no marked
+    // micro-op raises a flag
+    if (u.dec.idiom.kind == ID_MOVE) u.value = iss.opnd[0];
+    if (u.dec.idiom.kind != ID_NONE) u.fflags = '0;
     if (viol_trigger != 0 && u.mark == viol_trigger) viol_cycle = cycle;
     if (cosim != null) cosim.execute(u, iss);
     if (port <= int'(PORT_I3)) begin

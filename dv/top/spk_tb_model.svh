@@ -44,6 +44,14 @@ class spk_tb_model;
   longint kills_with_valid_operands;
   spk_tb_uop killed_log[$];
 
+  // Idioms: micro-ops renamed to a constant, operands issued from one, and marked micro-ops
+  // that execute
+  longint elim_count;
+  longint elim_retired;
+  longint const_operands;
+  longint marked_executed;
+  longint moves_executed;
+
   function new(spk_tb_log log_h);
     log = log_h;
     for (int key = 0; key < 64; key++) begin
@@ -173,6 +181,18 @@ class spk_tb_model;
       u.completed = 1'b1;
       u.result_cycle = accept_cycle;
     end
+
+    // Complete an eliminated micro-op with its constant, as if its result came at rename
+    if (idiom_constant(u.dec) >= 0) begin
+      u.elim = 1'b1;
+      u.ptag = const_tag(u.dec.dst.rclass, idiom_constant(u.dec));
+      u.value = const_value(CFG_SERVER, u.ptag);
+      u.fflags = '0;
+      u.has_result = 1'b1;
+      u.completed = 1'b1;
+      u.result_cycle = accept_cycle;
+      elim_count++;
+    end
     by_ftag[ftag_key(u.ftag)] = u;
     kept.push_back(u);
     kept_count++;
@@ -237,6 +257,16 @@ class spk_tb_model;
         log.fail($sformatf(
                  "port %0d issued %s, squashed at cycle %0d", port, u.name(), u.squash_cycle));
       dropped_at_flush++;
+      return null;
+    end
+    if (u.elim) begin
+      log.fail($sformatf(
+               "port %0d %s %s, which rename completes as constant p%0d",
+               port,
+               kill ? string'("presented and killed") : string'("issued"),
+               u.name(),
+               u.ptag.idx
+               ));
       return null;
     end
     if (u.issued) begin
@@ -305,6 +335,7 @@ class spk_tb_model;
         continue;
       end
       checked_operands++;
+      if (p != null && p.elim) const_operands++;
       if (iss.opnd[i] !== expected)
         log.fail($sformatf(
                  "%s source %0d (%s %0d): operand %h, expected %h from %s",
@@ -324,6 +355,11 @@ class spk_tb_model;
         log.fail($sformatf("%s without a destination carries a destination tag", u.name()));
     end else if (iss.ctl.dst.rclass != u.dec.dst.rclass) begin
       log.fail($sformatf("%s destination class %s", u.name(), iss.ctl.dst.rclass.name()));
+    end else if (tag_is_const(CFG_SERVER, iss.ctl.dst) &&
+                 int'(iss.ctl.dst.idx) < int'(file_pregs(CFG_SERVER, iss.ctl.dst.rclass)) +
+                 (iss.ctl.dst.rclass == RC_INT ? NUM_INT_CONSTS : NUM_FP_CONSTS)) begin
+      log.fail($sformatf("%s executes with the constant p%0d as its destination", u.name(),
+                         iss.ctl.dst.idx));
     end else if (iss.ctl.dst.rclass == RC_INT && int'(iss.ctl.dst.idx) >= INT_PREGS ||
                  iss.ctl.dst.rclass == RC_FP && int'(iss.ctl.dst.idx) >= FP_PREGS) begin
       log.fail($sformatf("%s destination p%0d is out of range", u.name(), iss.ctl.dst.idx));
@@ -368,6 +404,8 @@ class spk_tb_model;
     u.issue_cycle = cycle;
     u.port = port;
     issued_count++;
+    if (u.dec.idiom.kind != ID_NONE) marked_executed++;
+    if (u.dec.idiom.kind == ID_MOVE) moves_executed++;
     return u;
   endfunction
 
@@ -412,6 +450,7 @@ class spk_tb_model;
       end
       u.retired = 1'b1;
       retired_count++;
+      if (u.elim) elim_retired++;
       by_ftag.delete(ftag_key(u.ftag));
       last_popped = u;
       retire_log.push_front(u);

@@ -11,6 +11,10 @@ package spk_tb_pkg;
   localparam int PROLOGUE_LEN = 63;
   localparam int WATCHDOG_CYCLES = 2000;
 
+  // Idiom marks of the recovery tests, per mille of random micro-ops. About two thirds of the
+  // marks rename to a constant, so one micro-op in twelve is eliminated.
+  localparam int IDIOM_PM = 120;
+
   // Execution latencies of rand_stream, where every unit returns at its stated latency. Loads
   // hit at the load hit latency of the configuration, and divides, which have no latency in the
   // configuration, return at a fixed midpoint of the range that the other tests draw from.
@@ -55,6 +59,23 @@ package spk_tb_pkg;
       UC_FDIV:                      return port == PORT_F1;
       default:                      return 1'b0;
     endcase
+  endfunction
+
+  // Constant that rename gives a marked micro-op, or -1 when the micro-op executes. A move of
+  // x0 is constant 0 of the destination's file.
+  function automatic int idiom_constant(dec_uop_t u);
+    bit renamed;
+    renamed = u.dst.rclass == RC_FP || u.dst.rclass == RC_INT && u.dst.idx != '0;
+    if (!renamed) return -1;
+    if (u.idiom.kind == ID_CONST && const_idx_valid(u.dst.rclass, u.idiom.const_idx))
+      return int'(u.idiom.const_idx);
+    if (u.idiom.kind == ID_MOVE && u.src[0].rclass == RC_INT && u.src[0].idx == '0) return 0;
+    return -1;
+  endfunction
+
+  // Tag of the constant register of one file
+  function automatic ptag_t const_tag(rclass_e rclass, int index);
+    return '{rclass: rclass, idx: const_preg(CFG_SERVER, rclass, CONST_IDX_W'(index))};
   endfunction
 
   `include "spk_tb_base.svh"

@@ -46,6 +46,11 @@ class spk_tb_stream;
   // Dataflow models fed with the main path in program order
   spk_tb_ideal ideal[$];
 
+  // Destination of the last idiom, which a micro-op a few positions on will read
+  bit reader_pending;
+  areg_t reader_reg;
+  int reader_wait;
+
   function new(spk_tb_knobs knobs, spk_tb_log log_h, longint unsigned first_ftag);
     k = knobs;
     log = log_h;
@@ -243,6 +248,187 @@ class spk_tb_stream;
       u.src[0] = '{rclass: RC_INT, idx: 5'd2};
       u.dst = '{rclass: RC_INT, idx: 5'd9 + LREG_W'(draw() % 8)};
     end
+
+    // Mark some fillers as constants and let others read the filler registers
+    if (k.idiom_pm > 0 && u.uclass == UC_ALU)
+      case (draw() % 4)
+        0: begin
+          u.src[0] = '0;
+          u.src[0].rclass = RC_INT;
+          u.idiom = '{kind: ID_CONST, const_idx: CONST_IDX_W'(draw() % NUM_INT_CONSTS)};
+        end
+        1: u.src[0] = '{rclass: RC_INT, idx: 5'd9 + LREG_W'(draw() % 8)};
+        default: ;
+      endcase
+    return u;
+  endfunction
+
+  // Micro-op that decode marks as an idiom. Most rename to a constant, and the rest are moves
+  // and marks that rename ignores.
+  function dec_uop_t make_idiom();
+    dec_uop_t u;
+    areg_t zero;
+    int roll;
+    u = '0;
+    u.valid = 1'b1;
+    u.func = FUNC_W'(draw());
+    zero = '{rclass: RC_INT, idx: '0};
+    roll = int'(draw() % 100);
+    if (roll < 50) begin
+      int index;
+      int form;
+
+      // Integer constant: ADDI, ORI or ADDIW of x0, XOR, SUB or SUBW of a register with
+      // itself, or ADD, OR or ADDW of x0 with x0
+      index = int'(draw() % NUM_INT_CONSTS);
+      form = index == 0 ? int'(draw() % 3) : 0;
+      u.uclass = UC_ALU;
+      u.idiom = '{kind: ID_CONST, const_idx: CONST_IDX_W'(index)};
+      u.imm = index == 2 ? '1 : IMM_W'(index);
+      u.src[0] = zero;
+      if (form == 1) begin
+        u.src[0] = pick_src(RC_INT);
+        u.src[1] = u.src[0];
+      end else if (form == 2) u.src[1] = zero;
+      u.dst = pick_dst(RC_INT);
+    end else if (roll < 65) begin
+
+      // FMV.D.X or FMV.W.X from x0
+      u.uclass = UC_FPU;
+      u.idiom = '{kind: ID_CONST, const_idx: CONST_IDX_W'(draw() % NUM_FP_CONSTS)};
+      u.src[0] = zero;
+      u.dst = pick_dst(RC_FP);
+    end else if (roll < 73) begin
+
+      // Copy of x0 marked as a move, which rename completes as constant 0
+      u.uclass = UC_ALU;
+      u.idiom.kind = ID_MOVE;
+      u.src[0] = zero;
+      if (draw() % 2 != 0) u.src[1] = zero;
+      u.dst = pick_dst(RC_INT);
+    end else if (roll < 87) begin
+
+      // Moves, which execute: FSGNJ.D with equal sources, ADDI with 0, ADD or OR with x0
+      u.idiom.kind = ID_MOVE;
+      if (draw() % 3 == 0) begin
+        u.uclass = UC_FPU;
+        u.src[0] = pick_src(RC_FP);
+        u.src[1] = u.src[0];
+        u.dst = pick_dst(RC_FP);
+      end else begin
+        u.uclass = UC_ALU;
+        u.src[0] = pick_src(RC_INT);
+        if (draw() % 2 != 0) u.src[1] = zero;
+        u.dst = pick_dst(RC_INT);
+      end
+    end else begin
+
+      // Marks that rename ignores: no renamed destination, or an index outside the table
+      u.idiom.kind = ID_CONST;
+      u.src[0] = zero;
+      u.uclass = UC_ALU;
+      case (draw() % 4)
+        0: begin
+          u.idiom.const_idx = CONST_IDX_W'(draw() % NUM_INT_CONSTS);
+          u.dst = zero;
+        end
+        1: u.idiom.const_idx = CONST_IDX_W'(draw() % NUM_INT_CONSTS);
+        2: begin
+          u.idiom.const_idx = CONST_IDX_W'(NUM_INT_CONSTS);
+          u.dst = pick_dst(RC_INT);
+        end
+        default: begin
+          u.uclass = UC_FPU;
+          u.idiom.const_idx = CONST_IDX_W'(NUM_FP_CONSTS + int'(draw() % 2));
+          u.dst = pick_dst(RC_FP);
+        end
+      endcase
+    end
+    seq++;
+    return u;
+  endfunction
+
+  // Point one source of a micro-op at the destination of the last idiom, once the wait is over.
+  // Load and store addresses are left alone.
+  function dec_uop_t with_idiom_reader(dec_uop_t u);
+    if (!reader_pending) return u;
+    if (reader_wait > 0) begin
+      reader_wait--;
+      return u;
+    end
+    for (int i = NUM_SRC - 1; i >= 0; i--)
+    if (u.src[i].rclass == reader_reg.rclass && !(i == 0 && u.uclass inside {UC_LOAD, UC_STORE}))
+    begin
+      u.src[i] = reader_reg;
+      reader_pending = 1'b0;
+      break;
+    end
+    return u;
+  endfunction
+
+  // Idiom or reader between the items of a directed script. Constants go to x30, x31, f24 and
+  // f25 and readers write x29 and f26, which the scripts of the load tests leave alone.
+  function dec_uop_t script_idiom();
+    dec_uop_t u;
+    areg_t zero;
+    areg_t int_const;
+    areg_t fp_const;
+    u = '0;
+    u.valid = 1'b1;
+    u.func = FUNC_W'(draw());
+    zero = '{rclass: RC_INT, idx: '0};
+    int_const = '{rclass: RC_INT, idx: 5'd30 + LREG_W'(draw() % 2)};
+    fp_const = '{rclass: RC_FP, idx: 5'd24 + LREG_W'(draw() % 2)};
+    case (draw() % 8)
+      0, 1: begin
+        u.uclass = UC_ALU;
+        u.idiom = '{kind: ID_CONST, const_idx: CONST_IDX_W'(draw() % NUM_INT_CONSTS)};
+        u.src[0] = zero;
+        u.dst = int_const;
+      end
+      2: begin
+        u.uclass = UC_FPU;
+        u.idiom = '{kind: ID_CONST, const_idx: CONST_IDX_W'(draw() % NUM_FP_CONSTS)};
+        u.src[0] = zero;
+        u.dst = fp_const;
+      end
+      3: begin
+        u.uclass = UC_ALU;
+        u.src[0] = int_const;
+        u.src[1] = '{rclass: RC_INT, idx: 5'd30 + LREG_W'(draw() % 2)};
+        u.dst = '{rclass: RC_INT, idx: 5'd29};
+      end
+      4: begin
+        u.uclass = UC_FPU;
+        u.src[0] = fp_const;
+        u.src[1] = '{rclass: RC_FP, idx: 5'd24 + LREG_W'(draw() % 2)};
+        u.dst = '{rclass: RC_FP, idx: 5'd26};
+      end
+      5: begin
+        u.uclass = UC_F2I;
+        u.src[0] = fp_const;
+        u.dst = '{rclass: RC_INT, idx: 5'd29};
+      end
+      6: begin
+        u.uclass = UC_ALU;
+        u.idiom = '{kind: ID_CONST, const_idx: CONST_IDX_W'(NUM_INT_CONSTS)};
+        u.src[0] = zero;
+        u.dst = '{rclass: RC_INT, idx: 5'd29};
+      end
+      default: begin
+        u.idiom.kind = ID_MOVE;
+        if (draw() % 2 != 0) begin
+          u.uclass = UC_ALU;
+          u.src[0] = int_const;
+          u.dst = '{rclass: RC_INT, idx: 5'd29};
+        end else begin
+          u.uclass = UC_FPU;
+          u.src[0] = fp_const;
+          u.src[1] = fp_const;
+          u.dst = '{rclass: RC_FP, idx: 5'd26};
+        end
+      end
+    endcase
     return u;
   endfunction
 
@@ -266,16 +452,24 @@ class spk_tb_stream;
         it.uop.dst = '{rclass: RC_FP, idx: LREG_W'(offset - 31)};
       end
     end else if (path == 0 && script.size() > 0) begin
-      it = script.pop_front();
+      if (k.idiom_insert && chance_pm(k.idiom_pm)) it.uop = script_idiom();
+      else it = script.pop_front();
     end else if (path == 0 && script_only) begin
       return null;
     end else if (path != 0 && simple_wrong_path) begin
       it.uop = make_filler();
     end else begin
-      it.uop = make_uop(pick_class());
-      if (!(it.uop.uclass inside {UC_BRANCH, UC_JALR, UC_SYS, UC_NOP}) && chance_pm(
-              k.dec_fault_pm
-          )) begin
+      if (k.idiom_pm > 0 && chance_pm(k.idiom_pm)) begin
+        it.uop = make_idiom();
+        reader_pending = it.uop.dst.rclass == RC_FP ||
+            it.uop.dst.rclass == RC_INT && it.uop.dst.idx != '0;
+        reader_reg = it.uop.dst;
+        reader_wait = int'(draw() % 8);
+      end else it.uop = with_idiom_reader(make_uop(pick_class()));
+
+      // Decode never marks a micro-op with a decode-time exception
+      if (!(it.uop.uclass inside {UC_BRANCH, UC_JALR, UC_SYS, UC_NOP}) &&
+          it.uop.idiom.kind == ID_NONE && chance_pm(k.dec_fault_pm)) begin
         it.uop.exc_valid = 1'b1;
         it.uop.exc_cause = CAUSE_W'(draw());
       end else if (it.uop.uclass inside {UC_LOAD, UC_STORE} && chance_pm(k.exec_fault_pm)) begin
