@@ -294,13 +294,74 @@ class spk_tb_rv_decoder;
       default: return 1'b0;
     endcase
 
+    // Mark the idioms. ADD and OR with x0 put the copied register in source 0
+    u.idiom = idiom_of(insn);
+    if (u.idiom.kind == ID_MOVE && opcode == 7'h33 && rs1 == '0) begin
+      u.src[0] = xreg(rs2);
+      u.src[1] = xreg(rs1);
+    end
+
     // An ALU instruction that writes x0 has no effect, so it needs no execution
     if (u.uclass == UC_ALU && rd == '0) begin
       u.uclass = UC_NOP;
       u.src = '0;
       u.dst = '0;
+      u.idiom = '0;
     end
     return 1'b1;
+  endfunction
+
+  // Idiom mark of an instruction, from the table of the interface guide
+  function idiom_t idiom_of(logic [31:0] insn);
+    logic [6:0] opcode;
+    logic [6:0] f7;
+    logic [2:0] f3;
+    logic [4:0] rs1;
+    logic [4:0] rs2;
+    logic [11:0] imm;
+    idiom_t constant[3];
+    idiom_t move;
+    opcode = insn[6:0];
+    f7 = insn[31:25];
+    f3 = insn[14:12];
+    rs1 = insn[19:15];
+    rs2 = insn[24:20];
+    imm = insn[31:20];
+    foreach (constant[i]) constant[i] = '{kind: ID_CONST, const_idx: CONST_IDX_W'(i)};
+    move = '{kind: ID_MOVE, const_idx: '0};
+    case (opcode)
+      7'h13: begin
+        if (f3 == 3'd0 && rs1 == '0 && imm == 12'd0) return constant[0];
+        if (f3 == 3'd0 && rs1 == '0 && imm == 12'd1) return constant[1];
+        if (f3 == 3'd0 && rs1 == '0 && imm == 12'hfff) return constant[2];
+        if (f3 == 3'd0 && imm == 12'd0) return move;
+        if (f3 == 3'd6 && rs1 == '0 && imm == 12'd0) return constant[0];
+      end
+      7'h1b: begin
+        if (f3 == 3'd0 && rs1 == '0 && imm == 12'd0) return constant[0];
+        if (f3 == 3'd0 && rs1 == '0 && imm == 12'd1) return constant[1];
+        if (f3 == 3'd0 && rs1 == '0 && imm == 12'hfff) return constant[2];
+      end
+      7'h33: begin
+        if (f7 == 7'h00 && f3 == 3'd4 && rs1 == rs2) return constant[0];
+        if (f7 == 7'h20 && f3 == 3'd0 && rs1 == rs2) return constant[0];
+        if (f7 == 7'h00 && f3 inside {3'd0, 3'd6} && rs1 == '0 && rs2 == '0) return constant[0];
+        if (f7 == 7'h00 && f3 inside {3'd0, 3'd6} && (rs1 == '0 || rs2 == '0)) return move;
+      end
+      7'h3b: begin
+        if (f7 == 7'h20 && f3 == 3'd0 && rs1 == rs2) return constant[0];
+        if (f7 == 7'h00 && f3 == 3'd0 && rs1 == '0 && rs2 == '0) return constant[0];
+      end
+
+      // FMV.D.X and FMV.W.X from x0, and FSGNJ.D with equal sources
+      7'h53: begin
+        if (f7 == 7'h79 && f3 == 3'd0 && rs2 == '0 && rs1 == '0) return constant[0];
+        if (f7 == 7'h78 && f3 == 3'd0 && rs2 == '0 && rs1 == '0) return constant[1];
+        if (f7 == 7'h11 && f3 == 3'd0 && rs1 == rs2) return move;
+      end
+      default: ;
+    endcase
+    return '0;
   endfunction
 endclass
 
@@ -321,6 +382,9 @@ class spk_tb_cosim;
   longint store_data;
   longint loads;
   longint marked_mp;
+  longint constants;
+  longint constant_reads;
+  longint moves;
 
   function new(spk_tb_log log_h, int mp_percent);
     log = log_h;
@@ -665,6 +729,7 @@ class spk_tb_cosim;
         continue;
       end
       operands++;
+      if (u.prod[i] != null && u.prod[i].elim) constant_reads++;
       if (iss.opnd[i] !== e.src_value[i])
         log.fail($sformatf(
                  "%s source %0d (%s %0d): operand %h, the log implies %h",
@@ -697,6 +762,24 @@ class spk_tb_cosim;
     if (e.has_write) u.value = e.write_value;
     if (u.dec.uclass inside {UC_FPU, UC_FDIV, UC_F2I}) u.fflags = e.new_fflags;
     if (u.is_load()) loads++;
+    if (u.dec.idiom.kind == ID_MOVE) moves++;
+  endfunction
+
+  // Check the constant of an eliminated correct-path micro-op against the log
+  function void eliminated(spk_tb_uop u);
+    spk_tb_commit e;
+    e = entry_of(u);
+    if (e == null) return;
+    constants++;
+    if (!e.has_write || e.write_value !== u.value)
+      log.fail($sformatf(
+               "%s is renamed to constant %h, the log writes %s",
+               e.name(),
+               u.value,
+               e.has_write ? $sformatf("%h", e.write_value) : string'("nothing")
+               ));
+    if (e.new_fflags != '0)
+      log.fail($sformatf("%s raises fflags %b, but decode marked it", e.name(), e.new_fflags));
   endfunction
 endclass
 

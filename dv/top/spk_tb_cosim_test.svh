@@ -98,6 +98,8 @@ class spk_tb_cosim_test;
     longint start;
     int min_hold;
     int min_bound;
+    int min_constants;
+    int min_constant_reads;
 
     if (!$value$plusargs("MP_PCT=%d", mp_pct)) mp_pct = 20;
     if (!$value$plusargs("PROG=%s", prog)) prog = "(no PROG)";
@@ -176,6 +178,26 @@ class spk_tb_cosim_test;
              cosim.entries[$].fflags_acc);
     if (env.exec.mispredicts == 0 || wrong_kept == 0)
       env.log.fail("no wrong path was taken, so the run checked no squash");
+
+    $display(
+        "RESULT idioms of the program: %0d renamed to a constant and checked against the log, %0d operands read from one, %0d moves executed",
+        cosim.constants, cosim.constant_reads, cosim.moves);
+
+    // A program written for idioms states how many constants and readers of them it needs
+    min_constants = program_count(prog, "min-constants");
+    if (min_constants > 0 && cosim.constants < longint'(min_constants))
+      env.log.fail($sformatf(
+                   "%0d micro-ops of the program renamed to a constant, the program states at least %0d",
+                   cosim.constants,
+                   min_constants
+                   ));
+    min_constant_reads = program_count(prog, "min-constant-reads");
+    if (min_constant_reads > 0 && cosim.constant_reads < longint'(min_constant_reads))
+      env.log.fail($sformatf(
+                   "%0d operands of the program read from a constant, the program states at least %0d",
+                   cosim.constant_reads,
+                   min_constant_reads
+                   ));
 
     $display("RESULT mispredicts restored from a bound checkpoint %0d (%0d branches bound for want of a slot, %0d by the group limit)",
              env.bound_restores, env.bound_by_slots, env.bound_by_group);
