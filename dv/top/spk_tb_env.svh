@@ -1458,8 +1458,8 @@ class spk_tb_env;
              uniform_cycles);
     $display("RESULT filtered writes            %0.2f%% of %0d writes with a destination",
              filtered, m_writes);
-    $display("RESULT eliminated micro-ops       %0d renamed to a constant (the stream carries no idiom marks)",
-             model.elim_count);
+    $display("RESULT eliminated micro-ops       %0d renamed to a constant, %0d operands read from one",
+             model.elim_count, model.const_operands);
     $display(
         "RESULT decode port                %0.3f micro-ops taken per cycle, ready low in %0.2f%% of cycles",
         real'(m_renamed) / real'(m_cycles), 100.0 * real'(m_dec_ready_low) / real'(m_cycles));
