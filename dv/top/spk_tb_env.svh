@@ -115,6 +115,7 @@ class spk_tb_env;
   longint m_dec_ready_low;
   longint m_inflight;
   longint all_conflict;
+  longint elim_taken;
   spk_tb_rate rate;
 
   // Coverage of the recovery corners
@@ -397,6 +398,7 @@ class spk_tb_env;
     end
     if (rate != null) rate.after_retire(cycle, measure);
     note_rename();
+    check_const_rn1();
     if (rate != null && measure) rate.sample(cycle);
     if (rate != null) rate.note_ports(cycle);
     if (rate != null) rate.note_reads(cycle, measure);
@@ -633,6 +635,23 @@ class spk_tb_env;
                ren.dst.idx,
                u.ptag.idx
                ));
+  endfunction
+
+  // Check the eliminations that RN1 shows the counters against the slots that it takes
+  function void check_const_rn1();
+    logic [DEC_WIDTH-1:0] expected;
+    expected = '0;
+    for (int s = 0; s < DEC_WIDTH; s++)
+    if (s < int'(vif.probe_take_rn1) && idiom_constant(vif.probe_head_rn1[s]) >= 0)
+      expected[s] = 1'b1;
+    if (vif.probe_const_rn1 !== expected)
+      log.fail($sformatf(
+               "rat_perf_const_rn1 is %b with %0d slots taken, the decode-queue head makes %b",
+               vif.probe_const_rn1,
+               vif.probe_take_rn1,
+               expected
+               ));
+    elim_taken += longint'($countones(vif.probe_const_rn1));
   endfunction
 
   // Only a branch may go without its checkpoint, and only when its group has taken three or
@@ -1458,8 +1477,8 @@ class spk_tb_env;
              uniform_cycles);
     $display("RESULT filtered writes            %0.2f%% of %0d writes with a destination",
              filtered, m_writes);
-    $display("RESULT eliminated micro-ops       %0d renamed to a constant, %0d operands read from one",
-             model.elim_count, model.const_operands);
+    $display("RESULT eliminated micro-ops       %0d renamed to a constant, %0d taken by RN1 by the counter probe, %0d operands read from one",
+             model.elim_count, elim_taken, model.const_operands);
     $display(
         "RESULT decode port                %0.3f micro-ops taken per cycle, ready low in %0.2f%% of cycles",
         real'(m_renamed) / real'(m_cycles), 100.0 * real'(m_dec_ready_low) / real'(m_cycles));
@@ -2374,9 +2393,9 @@ class spk_tb_env;
   // Print the idiom figures, and require every kind in a test with idiom marks in its stream
   function void report_idioms();
     $display(
-        "RESULT idioms: %0d micro-ops renamed to a constant (%0d retired), %0d operands issued from a constant, %0d marked micro-ops executed (%0d moves)",
-        model.elim_count, model.elim_retired, model.const_operands, model.marked_executed,
-        model.moves_executed);
+        "RESULT idioms: %0d micro-ops renamed to a constant (%0d retired, %0d taken by RN1 by the counter probe), %0d operands issued from a constant, %0d marked micro-ops executed (%0d moves)",
+        model.elim_count, model.elim_retired, elim_taken, model.const_operands,
+        model.marked_executed, model.moves_executed);
     if (k.idiom_pm == 0 || k.test == "cosim") return;
     need(model.elim_retired, "micro-op renamed to a constant and retired");
     need(model.const_operands, "operand issued from a constant");

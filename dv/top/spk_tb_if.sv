@@ -79,6 +79,7 @@ interface spk_tb_if (
   logic       [       DEC_WIDTH-1:0]             probe_ckpt_need_rn1;
   logic       [                 2:0]             probe_ckpt_limit_rn1;
   logic                                          probe_close_req_rt;
+  logic       [       DEC_WIDTH-1:0]             probe_const_rn1;
 
   // Stage, restore and checkpoint probes of the corner-case tests
   dec_uop_t   [       DEC_WIDTH-1:0]             probe_head_rn1;

@@ -71,6 +71,7 @@ module tb_top;
   assign tb_if.probe_ckpt_need_rn1  = u_dut.u_rat.head_need_rn1;
   assign tb_if.probe_ckpt_limit_rn1 = 3'(u_dut.u_rat.ckpt_limit_rn1);
   assign tb_if.probe_close_req_rt   = u_dut.rob_rat_close_req_rt;
+  assign tb_if.probe_const_rn1      = u_dut.rat_perf_const_rn1;
 
   // Decode-queue head, AR advance, RR register, restore and committed slot, for the stage of a
   // micro-op and the restore point of the corner-case tests
