@@ -185,8 +185,8 @@ class spk_tb_model;
     // Complete an eliminated micro-op with its constant, as if its result came at rename
     if (idiom_constant(u.dec) >= 0) begin
       u.elim = 1'b1;
-      u.ptag = const_tag(u.dec.dst.rclass, idiom_constant(u.dec));
-      u.value = const_value(CFG_SERVER, u.ptag);
+      u.ptag = constant_tag(u.dec.dst.rclass, idiom_constant(u.dec));
+      u.value = constant_value(u.dec.dst.rclass, idiom_constant(u.dec));
       u.fflags = '0;
       u.has_result = 1'b1;
       u.completed = 1'b1;
@@ -355,9 +355,7 @@ class spk_tb_model;
         log.fail($sformatf("%s without a destination carries a destination tag", u.name()));
     end else if (iss.ctl.dst.rclass != u.dec.dst.rclass) begin
       log.fail($sformatf("%s destination class %s", u.name(), iss.ctl.dst.rclass.name()));
-    end else if (tag_is_const(CFG_SERVER, iss.ctl.dst) &&
-                 int'(iss.ctl.dst.idx) < int'(file_pregs(CFG_SERVER, iss.ctl.dst.rclass)) +
-                 (iss.ctl.dst.rclass == RC_INT ? NUM_INT_CONSTS : NUM_FP_CONSTS)) begin
+    end else if (is_constant_tag(iss.ctl.dst)) begin
       log.fail($sformatf("%s executes with the constant p%0d as its destination", u.name(),
                          iss.ctl.dst.idx));
     end else if (iss.ctl.dst.rclass == RC_INT && int'(iss.ctl.dst.idx) >= INT_PREGS ||

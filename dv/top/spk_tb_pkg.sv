@@ -61,21 +61,44 @@ package spk_tb_pkg;
     endcase
   endfunction
 
+  // Constant registers as the interface guide lists them, kept apart from the table in spk_pkg.
+  // Their tags follow the physical registers of each file.
+  localparam logic [XLEN-1:0] INT_CONSTANTS[3] = '{64'h0, 64'h1, 64'hFFFF_FFFF_FFFF_FFFF};
+  localparam logic [XLEN-1:0] FP_CONSTANTS[2] = '{64'h0, 64'hFFFF_FFFF_0000_0000};
+
+  function automatic int constant_count(rclass_e rclass);
+    return rclass == RC_FP ? $size(FP_CONSTANTS) : $size(INT_CONSTANTS);
+  endfunction
+
+  function automatic int first_constant(rclass_e rclass);
+    return rclass == RC_FP ? FP_PREGS : INT_PREGS;
+  endfunction
+
   // Constant that rename gives a marked micro-op, or -1 when the micro-op executes. A move of
   // x0 is constant 0 of the destination's file.
   function automatic int idiom_constant(dec_uop_t u);
     bit renamed;
     renamed = u.dst.rclass == RC_FP || u.dst.rclass == RC_INT && u.dst.idx != '0;
     if (!renamed) return -1;
-    if (u.idiom.kind == ID_CONST && const_idx_valid(u.dst.rclass, u.idiom.const_idx))
+    if (u.idiom.kind == ID_CONST && int'(u.idiom.const_idx) < constant_count(u.dst.rclass))
       return int'(u.idiom.const_idx);
     if (u.idiom.kind == ID_MOVE && u.src[0].rclass == RC_INT && u.src[0].idx == '0) return 0;
     return -1;
   endfunction
 
-  // Tag of the constant register of one file
-  function automatic ptag_t const_tag(rclass_e rclass, int index);
-    return '{rclass: rclass, idx: const_preg(CFG_SERVER, rclass, CONST_IDX_W'(index))};
+  function automatic ptag_t constant_tag(rclass_e rclass, int index);
+    return '{rclass: rclass, idx: PREG_W'(first_constant(rclass) + index)};
+  endfunction
+
+  function automatic logic [XLEN-1:0] constant_value(rclass_e rclass, int index);
+    return rclass == RC_FP ? FP_CONSTANTS[index] : INT_CONSTANTS[index];
+  endfunction
+
+  // Check whether a tag names a constant register
+  function automatic bit is_constant_tag(ptag_t tag);
+    int offset;
+    offset = int'(tag.idx) - first_constant(tag.rclass);
+    return tag.rclass != RC_NONE && offset >= 0 && offset < constant_count(tag.rclass);
   endfunction
 
   `include "spk_tb_base.svh"

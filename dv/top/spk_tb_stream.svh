@@ -255,7 +255,7 @@ class spk_tb_stream;
         0: begin
           u.src[0] = '0;
           u.src[0].rclass = RC_INT;
-          u.idiom = '{kind: ID_CONST, const_idx: CONST_IDX_W'(draw() % NUM_INT_CONSTS)};
+          u.idiom = '{kind: ID_CONST, const_idx: CONST_IDX_W'(draw() % constant_count(RC_INT))};
         end
         1: u.src[0] = '{rclass: RC_INT, idx: 5'd9 + LREG_W'(draw() % 8)};
         default: ;
@@ -280,7 +280,7 @@ class spk_tb_stream;
 
       // Integer constant: ADDI, ORI or ADDIW of x0, XOR, SUB or SUBW of a register with
       // itself, or ADD, OR or ADDW of x0 with x0
-      index = int'(draw() % NUM_INT_CONSTS);
+      index = int'(draw() % constant_count(RC_INT));
       form = index == 0 ? int'(draw() % 3) : 0;
       u.uclass = UC_ALU;
       u.idiom = '{kind: ID_CONST, const_idx: CONST_IDX_W'(index)};
@@ -295,7 +295,7 @@ class spk_tb_stream;
 
       // FMV.D.X or FMV.W.X from x0
       u.uclass = UC_FPU;
-      u.idiom = '{kind: ID_CONST, const_idx: CONST_IDX_W'(draw() % NUM_FP_CONSTS)};
+      u.idiom = '{kind: ID_CONST, const_idx: CONST_IDX_W'(draw() % constant_count(RC_FP))};
       u.src[0] = zero;
       u.dst = pick_dst(RC_FP);
     end else if (roll < 73) begin
@@ -329,17 +329,17 @@ class spk_tb_stream;
       u.uclass = UC_ALU;
       case (draw() % 4)
         0: begin
-          u.idiom.const_idx = CONST_IDX_W'(draw() % NUM_INT_CONSTS);
+          u.idiom.const_idx = CONST_IDX_W'(draw() % constant_count(RC_INT));
           u.dst = zero;
         end
-        1: u.idiom.const_idx = CONST_IDX_W'(draw() % NUM_INT_CONSTS);
+        1: u.idiom.const_idx = CONST_IDX_W'(draw() % constant_count(RC_INT));
         2: begin
-          u.idiom.const_idx = CONST_IDX_W'(NUM_INT_CONSTS);
+          u.idiom.const_idx = CONST_IDX_W'(constant_count(RC_INT));
           u.dst = pick_dst(RC_INT);
         end
         default: begin
           u.uclass = UC_FPU;
-          u.idiom.const_idx = CONST_IDX_W'(NUM_FP_CONSTS + int'(draw() % 2));
+          u.idiom.const_idx = CONST_IDX_W'(constant_count(RC_FP) + int'(draw() % 2));
           u.dst = pick_dst(RC_FP);
         end
       endcase
@@ -382,13 +382,13 @@ class spk_tb_stream;
     case (draw() % 8)
       0, 1: begin
         u.uclass = UC_ALU;
-        u.idiom = '{kind: ID_CONST, const_idx: CONST_IDX_W'(draw() % NUM_INT_CONSTS)};
+        u.idiom = '{kind: ID_CONST, const_idx: CONST_IDX_W'(draw() % constant_count(RC_INT))};
         u.src[0] = zero;
         u.dst = int_const;
       end
       2: begin
         u.uclass = UC_FPU;
-        u.idiom = '{kind: ID_CONST, const_idx: CONST_IDX_W'(draw() % NUM_FP_CONSTS)};
+        u.idiom = '{kind: ID_CONST, const_idx: CONST_IDX_W'(draw() % constant_count(RC_FP))};
         u.src[0] = zero;
         u.dst = fp_const;
       end
@@ -411,7 +411,7 @@ class spk_tb_stream;
       end
       6: begin
         u.uclass = UC_ALU;
-        u.idiom = '{kind: ID_CONST, const_idx: CONST_IDX_W'(NUM_INT_CONSTS)};
+        u.idiom = '{kind: ID_CONST, const_idx: CONST_IDX_W'(constant_count(RC_INT))};
         u.src[0] = zero;
         u.dst = '{rclass: RC_INT, idx: 5'd29};
       end
