@@ -348,21 +348,28 @@ class spk_tb_stream;
     return u;
   endfunction
 
-  // Point one source of a micro-op at the destination of the last idiom, once the wait is over.
-  // Load and store addresses are left alone.
+  // Let a micro-op a few positions on read the destination of the last idiom. The reader takes
+  // a free source slot of its class where it has one, and takes over a source only when it is
+  // late, so that the stream keeps most of its bank reads. Load and store addresses are left
+  // alone.
   function dec_uop_t with_idiom_reader(dec_uop_t u);
+    int slot;
     if (!reader_pending) return u;
-    if (reader_wait > 0) begin
-      reader_wait--;
-      return u;
-    end
-    for (int i = NUM_SRC - 1; i >= 0; i--)
-    if (u.src[i].rclass == reader_reg.rclass && !(i == 0 && u.uclass inside {UC_LOAD, UC_STORE}))
-    begin
-      u.src[i] = reader_reg;
-      reader_pending = 1'b0;
-      break;
-    end
+    reader_wait--;
+    if (reader_wait >= 0) return u;
+    slot = -1;
+    if (reader_reg.rclass == RC_INT && u.uclass == UC_ALU && u.src[1].rclass == RC_NONE) slot = 1;
+    if (reader_reg.rclass == RC_FP && u.uclass == UC_F2I && u.src[1].rclass == RC_NONE) slot = 1;
+    if (reader_reg.rclass == RC_FP && u.uclass == UC_FPU && u.src[1].rclass == RC_FP &&
+        u.src[2].rclass == RC_NONE)
+      slot = 2;
+    if (slot < 0 && reader_wait < -8)
+      for (int i = NUM_SRC - 1; i >= 0 && slot < 0; i--)
+      if (u.src[i].rclass == reader_reg.rclass && !(i == 0 && u.uclass inside {UC_LOAD, UC_STORE}))
+        slot = i;
+    if (slot < 0) return u;
+    u.src[slot] = reader_reg;
+    reader_pending = 1'b0;
     return u;
   endfunction
 
