@@ -51,6 +51,10 @@ class spk_tb_stream;
   areg_t reader_reg;
   int reader_wait;
 
+  // Register that the next writer of its class takes over, once the idiom's reader is placed
+  bit rewrite_pending;
+  areg_t rewrite_reg;
+
   function new(spk_tb_knobs knobs, spk_tb_log log_h, longint unsigned first_ftag);
     k = knobs;
     log = log_h;
@@ -370,6 +374,19 @@ class spk_tb_stream;
     if (slot < 0) return u;
     u.src[slot] = reader_reg;
     reader_pending = 1'b0;
+    rewrite_pending = draw() % 4 != 0;
+    rewrite_reg = reader_reg;
+    return u;
+  endfunction
+
+  // Overwrite most idiom destinations soon after their reader. A constant that stays mapped
+  // takes every later read of its register off the banks, and with one micro-op in twelve
+  // eliminated that halved the bank conflicts of the recovery tests.
+  function dec_uop_t with_idiom_rewrite(dec_uop_t u);
+    if (!rewrite_pending || u.dst.rclass != rewrite_reg.rclass) return u;
+    if (u.dst.rclass == RC_INT && u.dst.idx == '0) return u;
+    u.dst = rewrite_reg;
+    rewrite_pending = 1'b0;
     return u;
   endfunction
 
@@ -472,7 +489,7 @@ class spk_tb_stream;
             it.uop.dst.rclass == RC_INT && it.uop.dst.idx != '0;
         reader_reg = it.uop.dst;
         reader_wait = int'(draw() % 8);
-      end else it.uop = with_idiom_reader(make_uop(pick_class()));
+      end else it.uop = with_idiom_rewrite(with_idiom_reader(make_uop(pick_class())));
 
       // Decode never marks a micro-op with a decode-time exception
       if (!(it.uop.uclass inside {UC_BRANCH, UC_JALR, UC_SYS, UC_NOP}) &&
