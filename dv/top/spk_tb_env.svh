@@ -1525,6 +1525,14 @@ class spk_tb_env;
                model.checked_operands
                ));
     end
+
+    // Run on while no mispredict has met an RN2 checkpoint in a bank stall. Constants take reads
+    // off the banks, so with idiom marks the corner comes about half as often.
+    for (int extra = 0; extra < 4 && k.idiom_pm > 0 && cov_mp_ckpt_stall == 0 && !aborted; extra++)
+    begin
+      log.note($sformatf("%s: 5000 more cycles for a mispredict in a bank stall", k.test));
+      run_cycles(5000);
+    end
     if (k.test == "redirect_storm") storm_make_up();
     drain(8000);
     print_recovery();
