@@ -321,6 +321,9 @@ class spk_tb_env;
         k.device_cycles = 4;
       end
       "precise_busy", "precise_after_exc", "precise_two", "precise_irq": configure_precise(test);
+      "idiom_read", "idiom_copy", "idiom_prev", "idiom_mispredict", "idiom_trap", "idiom_conflict",
+          "idiom_ignored":
+      configure_idiom(test);
       "precise_sys_close": begin
         k.allow_replay  = 1;
         k.allow_exc     = 1;
@@ -2454,6 +2457,13 @@ class spk_tb_env;
         "precise_after_exc": test_precise_after_exc();
         "precise_two": test_precise_two();
         "precise_irq": test_precise_irq();
+        "idiom_read": test_idiom_read();
+        "idiom_copy": test_idiom_copy();
+        "idiom_prev": test_idiom_prev();
+        "idiom_mispredict": test_idiom_mispredict();
+        "idiom_trap": test_idiom_trap();
+        "idiom_conflict": test_idiom_conflict();
+        "idiom_ignored": test_idiom_ignored();
         default: ;
       endcase
 
@@ -2491,4 +2501,5 @@ class spk_tb_env;
   `include "spk_tb_test_retire.svh"
   `include "spk_tb_test_restart.svh"
   `include "spk_tb_test_precise.svh"
+  `include "spk_tb_test_idiom.svh"
 endclass

@@ -1,6 +1,6 @@
 // Event counter register driver and counts
 
-localparam int PERF_COUNTERS = 20;
+localparam int PERF_COUNTERS = 21;
 localparam int PERF_CTRL = 'h00;
 localparam int PERF_BASE = 'h10;
 localparam int PERF_FREEZE = 0;
@@ -27,7 +27,8 @@ typedef enum int {
   PC_LOAD_CANCEL     = 16,
   PC_PRECISE_CYCLES  = 17,
   PC_STALL_LSQ       = 18,
-  PC_STALL_SERIAL    = 19
+  PC_STALL_SERIAL    = 19,
+  PC_ELIM_CONST      = 20
 } perf_counter_e;
 
 // Stall counter of each lost-cycle reason, in priority order from reason 1
@@ -287,6 +288,10 @@ class spk_tb_perf;
     foreach (events[i]) events[i] = 0;
     events[PC_CYCLES] = 1;
     events[PC_UOPS_RENAMED] = longint'(vif.probe_take_rn1);
+    for (int s = 0; s < DEC_WIDTH; s++)
+    if (s < int'(vif.probe_take_rn1) && vif.probe_head_rn1[s].valid &&
+        idiom_constant(vif.probe_head_rn1[s]) >= 0)
+      events[PC_ELIM_CONST]++;
     for (int k = 0; k < RET_WIDTH; k++) if (vif.probe_retire_rt[k].valid) events[PC_UOPS_RETIRED]++;
     events[PC_BANK_CONFLICT] = longint'(vif.probe_conflict_ar);
 

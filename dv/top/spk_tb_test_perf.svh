@@ -273,6 +273,73 @@
     stream.script.delete();
   endtask
 
+  // Queue groups of marked micro-ops. In each round the first group holds six that rename
+  // completes as constants, and the second six marks that it must ignore
+  function void perf_const_groups(int rounds, int last_mark);
+    spk_tb_item it;
+    for (int r = 0; r < rounds; r++) begin
+      stream.script.push_back(const_write(RC_INT, 0, 5, 0));
+      stream.script.push_back(const_write(RC_INT, 1, 6, 0));
+      stream.script.push_back(const_write(RC_INT, 2, 7, 0));
+      stream.script.push_back(const_write(RC_FP, 0, 5, 0));
+      stream.script.push_back(const_write(RC_FP, 1, 6, 0));
+      it = idiom(item(UC_ALU, xr(0), xr(0), xr(8), 0), ID_MOVE, 0);
+      it.end_group = 1;
+      stream.script.push_back(it);
+      stream.script.push_back(item(UC_ALU, xr(5), xr(6), xr(10), 0));
+      stream.script.push_back(idiom(item(UC_ALU, xr(2), none(), xr(0), 0), ID_CONST, 1));
+      stream.script.push_back(idiom(item(UC_ALU, xr(2), none(), xr(11), 0), ID_CONST, 3));
+      stream.script.push_back(idiom(item(UC_FPU, fr(2), none(), fr(7), 0), ID_CONST, 2));
+      stream.script.push_back(idiom(item(UC_ALU, xr(7), none(), xr(12), 0), ID_MOVE, 0));
+      it = idiom(item(UC_NOP, none(), none(), none(), 0), ID_CONST, 0);
+      it.end_group = 1;
+      stream.script.push_back(it);
+    end
+    it = item(UC_ALU, xr(5), xr(8), xr(13), last_mark);
+    it.end_group = 1;
+    stream.script.push_back(it);
+  endfunction
+
+  // Count constants under the random accesses, then read ELIM_CONST around a run whose count
+  // is known from the script, with no branch and so no wrong path
+  task perf_elim_const();
+    localparam int ROUNDS = 4;
+    int random_pct;
+    int event_pct;
+    longint start_count;
+    longint unsigned first;
+    longint unsigned last;
+    log.note("perf: constant marks under random counter accesses");
+    start_count = longint'(perf.events_seen[PC_ELIM_CONST]);
+    stream.enabled = 1;
+    stream.script_only = 1;
+    stream.simple_wrong_path = 1;
+    perf_const_groups(8, 71);
+    wait_retired(71, 3000);
+    log.note($sformatf("perf: %0d constants renamed",
+                       perf.events_seen[PC_ELIM_CONST] - start_count));
+
+    // Count a scripted run with no other access
+    random_pct = perf.random_pct;
+    event_pct = perf.event_pct;
+    perf.random_pct = 0;
+    perf.event_pct = 0;
+    if (perf.freeze) void'(perf.write(PERF_CTRL, 64'd0));
+    perf_settle();
+    perf_read(spk_tb_perf::counter_addr(PC_ELIM_CONST), first);
+    perf_const_groups(ROUNDS, 72);
+    wait_retired(72, 3000);
+    perf_read(spk_tb_perf::counter_addr(PC_ELIM_CONST), last);
+    if (last - first != 6 * ROUNDS)
+      log.fail($sformatf("perf: ELIM_CONST counted %0d over %0d scripted constants", last - first,
+                         6 * ROUNDS));
+    else log.note($sformatf("perf: ELIM_CONST counted the %0d scripted constants", last - first));
+    perf.random_pct = random_pct;
+    perf.event_pct  = event_pct;
+    drain(3000);
+    stream.script.delete();
+  endtask
+
   // Check whether the RN1 head holds the branch and the load of a round in slots 0 and 1, with
   // the branch taken and the load left behind, no checkpoint slot left and no LQ credit
   function bit bound_lsq_head(spk_tb_uop branch, spk_tb_uop load);
@@ -431,6 +498,7 @@
     perf_preg_stall(RC_INT);
     perf_preg_stall(RC_FP);
     perf_lsq_stall();
+    perf_elim_const();
     perf.random_pct = 0;
     perf.event_pct  = 0;
     if (perf.freeze) void'(perf.write(PERF_CTRL, 64'd0));
