@@ -11,6 +11,7 @@
   longint idiom_restores[$];
   bit idiom_restore_map[longint];
   int idiom_alloc[2][MAX_PREGS];
+  longint idiom_freed[int];
 
   function void configure_idiom(string test);
     case (test)
@@ -37,7 +38,7 @@
   endfunction
 
   function string idiom_label(rclass_e rclass, int index);
-    if (rclass == RC_FP) return index == 0 ? "FP +0.0" : "FP single +0.0";
+    if (rclass == RC_FP) return index == 0 ? string'("FP +0.0") : string'("FP single +0.0");
     case (index)
       0: return "integer 0";
       1: return "integer 1";
@@ -169,7 +170,15 @@
         if (ren.elim) log.fail($sformatf("%s entered RN2 eliminated, its mark does not allow it", u.name()));
         if (u.writes_reg() && int'(ren.dst.idx) >= idiom_pregs(u.dec.dst.rclass))
           log.fail($sformatf("%s was given constant tag p%0d as its register", u.name(), ren.dst.idx));
-        else if (u.writes_reg()) idiom_alloc[u.dec.dst.rclass == RC_FP][ren.dst.idx]++;
+        else if (u.writes_reg()) begin
+          int key;
+          key = (u.dec.dst.rclass == RC_FP ? MAX_PREGS : 0) + int'(ren.dst.idx);
+          idiom_alloc[u.dec.dst.rclass == RC_FP][ren.dst.idx]++;
+          if (idiom_freed.exists(key)) begin
+            idiom_bump("register freed by a constant writer handed out again");
+            idiom_freed.delete(key);
+          end
+        end
       end
 
       // Sources of constants: the constant tag, ready at rename, by the way rename found it
@@ -328,7 +337,22 @@
                  ));
       if (!idiom_pred.exists(u.ftag)) continue;
       pred = idiom_pred[u.ftag];
-      if (!idiom_elim(pred)) continue;
+
+      // A register returned by a constant writer must come back to rename later
+      if (!idiom_elim(pred)) begin
+        if (!idiom_ren.exists(pred.ftag)) continue;
+        if (slot.prev != idiom_ren[pred.ftag].dst.idx)
+          log.fail($sformatf(
+                   "%s retired with previous mapping p%0d, expected p%0d of %s",
+                   u.name(),
+                   slot.prev,
+                   idiom_ren[pred.ftag].dst.idx,
+                   pred.name()
+                   ));
+        else if (idiom_elim(u))
+          idiom_freed[(u.dec.dst.rclass == RC_FP ? MAX_PREGS : 0) + int'(slot.prev)] = cycle;
+        continue;
+      end
       if (slot.prev != idiom_tag(pred).idx)
         log.fail($sformatf(
                  "%s retired with previous mapping p%0d, expected constant p%0d (%s)",
@@ -474,7 +498,14 @@
       group.push_back(item(UC_BRANCH, xr(6), xr(5), none(), base + 29));
       push_group(group, 4);
 
-      idiom_wait(base + 29, 3000);
+      // Read registers, which take bank ports, as a control
+      group.delete();
+      group.push_back(item(UC_ALU, xr(2), xr(3), xr(18), base + 30));
+      group.push_back(item(UC_FPU, fr(2), fr(3), fr(14), base + 31));
+      group.push_back(item(UC_BRANCH, xr(2), xr(18), none(), base + 39));
+      push_group(group, 4);
+
+      idiom_wait(base + 39, 3000);
       idiom_check_round(base, base + 99);
       log.note($sformatf(
                "round %0d: x5 %s, x6 %s, f5 %s; %0d operands checked so far",
@@ -537,7 +568,7 @@
       as_move = (r / 3) % 2 == 1;
       fp_move = r % 2 == 1;
       base = 21000 + 100 * r;
-      what = $sformatf("%s copy of x0 marked as %s", forms[form], as_move ? "a move" : "a constant");
+      what = $sformatf("%s copy of x0 marked as %s", forms[form], as_move ? string'("a move") : string'("a constant"));
 
       // Copies of x0 with their readers in the same group
       group.push_back(copy_x0(form, as_move, 5, base + 1));
@@ -594,7 +625,7 @@
       if (fp_copy == null || fp_reader == null || !fp_reader.issued || fp_reader.prod[0] != fp_copy ||
           !idiom_ren.exists(fp_copy.ftag) || !idiom_ren[fp_copy.ftag].elim)
         log.fail($sformatf("round %0d: FP copy of x0 was not eliminated and read", r));
-      else idiom_bump(fp_move ? "FP move of x0" : "FP constant from x0");
+      else idiom_bump(fp_move ? string'("FP move of x0") : string'("FP constant from x0"));
       foreach (marked[i])
       if ((marked[i].mark == base + 13 || marked[i].mark == base + 15) && marked[i].retired &&
           marked[i].issued)
@@ -725,6 +756,7 @@
     end
     needed.push_back("register over constant at retire");
     needed.push_back("constant over constant at retire");
+    needed.push_back("register freed by a constant writer handed out again");
     idiom_report("idiom_prev", needed);
   endtask
 
@@ -858,8 +890,8 @@
         else idiom_bump("constant restored over a wrong-path register");
       end
       log.note($sformatf("round %0d: variant %0d, x5 %s, f5 %s, %0d rounds restored as expected",
-                         r, variant, variant == 2 ? "a register" : idiom_label(RC_INT, ci),
-                         variant == 2 ? "a register" : idiom_label(RC_FP, cf), restores));
+                         r, variant, variant == 2 ? string'("a register") : idiom_label(RC_INT, ci),
+                         variant == 2 ? string'("a register") : idiom_label(RC_FP, cf), restores));
     end
     idiom_drain();
     for (int c = 0; c < 5; c++) begin

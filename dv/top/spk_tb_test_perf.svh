@@ -24,6 +24,7 @@
         irq_on = 1;
         perf.random_pct = 30;
         perf.event_pct = 25;
+        k.idiom_pm = IDIOM_PM;
       end
       "perf_bound_lsq": k.load_miss_pm = 0;
       "perf_reset": begin
@@ -34,6 +35,7 @@
         k.commit_bp_pct = 5;
         perf.random_pct = 30;
         perf.event_pct = 25;
+        k.idiom_pm = IDIOM_PM;
       end
       default: ;
     endcase
