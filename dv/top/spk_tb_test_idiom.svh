@@ -48,7 +48,8 @@
 
   // Check whether rename must complete a micro-op as a constant
   function bit idiom_elim(spk_tb_uop u);
-    return u != null && !u.reset_state && idiom_constant(u.dec) >= 0;
+    if (u == null) return 1'b0;
+    return !u.reset_state && idiom_constant(u.dec) >= 0;
   endfunction
 
   function int idiom_index(spk_tb_uop u);
@@ -149,7 +150,8 @@
       spk_tb_uop pred;
       if (!vif.probe_group_rn2[s].valid) continue;
       u = uop_of_ftag(vif.probe_group_rn2[s].ftag);
-      if (u == null || u.rn2_cycle != cycle || idiom_ren.exists(u.ftag)) continue;
+      if (u == null) continue;
+      if (u.rn2_cycle != cycle || idiom_ren.exists(u.ftag)) continue;
       ren = vif.probe_group_rn2[s];
       idiom_ren[u.ftag] = ren;
 
@@ -185,7 +187,8 @@
       for (int i = 0; i < NUM_SRC; i++) begin
         spk_tb_uop p;
         p = u.prod[i];
-        if (p == null || p.reset_state) continue;
+        if (p == null) continue;
+        if (p.reset_state) continue;
         if (!idiom_elim(p)) begin
           if (int'(ren.src[i].tag.idx) >= idiom_pregs(u.dec.src[i].rclass))
             log.fail($sformatf(
@@ -220,7 +223,8 @@
 
       // Previous mapping: the constant when the writer before was eliminated
       pred = idiom_writer_before(u);
-      if (pred == null || pred.reset_state) continue;
+      if (pred == null) continue;
+      if (pred.reset_state) continue;
       idiom_pred[u.ftag] = pred;
       if (idiom_elim(pred)) begin
         if (ren.prev != idiom_tag(pred).idx)
@@ -294,7 +298,8 @@
       if (!vif.spk_exe_valid_ex[p] || vif.spk_exe_kill_ex[p]) continue;
       iss = vif.spk_exe_uop_ex[p];
       u = uop_of_ftag(iss.ctl.ftag);
-      if (u == null || u.squashed) continue;
+      if (u == null) continue;
+      if (u.squashed) continue;
       if (idiom_elim(u)) log.fail($sformatf("eliminated %s presented on port %0d", u.name(), p));
       for (int i = 0; i < NUM_SRC; i++) begin
         spk_tb_uop w;
@@ -425,6 +430,17 @@
       if (idiom_elim(u) && !idiom_ren.exists(u.ftag))
         log.fail($sformatf("eliminated %s retired without being seen in RN2", u.name()));
     end
+  endfunction
+
+  // Check that a reader took source 0 from a writer, eliminated where asked. Each term is tested
+  // alone, because Verilator can evaluate the terms of one condition ahead of its null test
+  function bit idiom_read_from(spk_tb_uop reader, spk_tb_uop writer, bit eliminated);
+    if (reader == null || writer == null) return 1'b0;
+    if (!reader.issued) return 1'b0;
+    if (reader.prod[0] != writer) return 1'b0;
+    if (!eliminated) return 1'b1;
+    if (!idiom_ren.exists(writer.ftag)) return 1'b0;
+    return idiom_ren[writer.ftag].elim;
   endfunction
 
   function spk_tb_uop idiom_kept(int mark);
@@ -618,12 +634,10 @@
       reader = idiom_kept(base + 2);
       fp_copy = idiom_kept(base + 3);
       fp_reader = idiom_kept(base + 4);
-      if (copy == null || reader == null || !reader.issued || reader.prod[0] != copy ||
-          !idiom_ren.exists(copy.ftag) || !idiom_ren[copy.ftag].elim)
+      if (!idiom_read_from(reader, copy, 1'b1))
         log.fail($sformatf("round %0d: %s was not eliminated and read", r, what));
       else idiom_bump(what);
-      if (fp_copy == null || fp_reader == null || !fp_reader.issued || fp_reader.prod[0] != fp_copy ||
-          !idiom_ren.exists(fp_copy.ftag) || !idiom_ren[fp_copy.ftag].elim)
+      if (!idiom_read_from(fp_reader, fp_copy, 1'b1))
         log.fail($sformatf("round %0d: FP copy of x0 was not eliminated and read", r));
       else idiom_bump(fp_move ? string'("FP move of x0") : string'("FP constant from x0"));
       foreach (marked[i])
@@ -862,10 +876,9 @@
       for (int waited = 0; waited < 3000 && !aborted && !mark_retired(base + 40); waited++) begin
         idiom_tick();
         wrong = live_mark(base + 21);
-        if (!released && (wrong != null && wrong.rn2_cycle >= 0 || waited > 400)) begin
-          exec.hold_mark.delete(base + 1);
-          released = 1;
-        end
+        if (!released && wrong != null) released = wrong.rn2_cycle >= 0;
+        if (!released && waited > 400) released = 1;
+        if (released) exec.hold_mark.delete(base + 1);
         for (; flushes < flush_cycle_log.size(); flushes++)
         if (flush_kind_log[flushes] == RK_MISPREDICT) restored = 1;
       end
@@ -879,9 +892,10 @@
       writer = idiom_kept(base + 2);
       wrong  = null;
       foreach (marked[i]) if (marked[i].mark == base + 20 && marked[i].squashed) wrong = marked[i];
-      if (reader == null || writer == null || reader.prod[0] != writer)
+      if (wrong != null && wrong.rn2_cycle < 0) wrong = null;
+      if (!idiom_read_from(reader, writer, 1'b0))
         log.fail($sformatf("round %0d: the correct-path reader does not read the writer before the branch", r));
-      else if (wrong == null || wrong.rn2_cycle < 0)
+      else if (wrong == null)
         log.fail($sformatf("round %0d: the wrong path did not rename its writer of x5", r));
       else if (restored) begin
         restores++;
@@ -1023,7 +1037,7 @@
         if (with_irq && trap_cycle >= 0 && irq_cycle < 0) begin
           spk_tb_uop h;
           h = live_mark(base + 20);
-          if (h != null && h.accept_cycle > trap_cycle && h.rn2_cycle >= 0) exec.irq = 1'b1;
+          if (h != null) exec.irq = h.accept_cycle > trap_cycle && h.rn2_cycle >= 0;
         end
       end
       exec.irq = 1'b0;
@@ -1088,7 +1102,8 @@
     for (int s = 0; s < DEC_WIDTH; s++) begin
       spk_tb_uop u;
       u = ar_uop[s];
-      if (u == null || u.mark < first || u.mark > last) continue;
+      if (u == null) continue;
+      if (u.mark < first || u.mark > last) continue;
       if (idiom_elim(u)) begin
         constant = 1;
         if (!vif.probe_adv_ar[s]) held = 1;
@@ -1176,7 +1191,7 @@
       // After a mispredict the reader sees the constant through the checkpoint of the group
       reader = idiom_kept(base + 10);
       writer = idiom_kept(base + 1);
-      if (reader == null || writer == null || reader.prod[0] != writer)
+      if (!idiom_read_from(reader, writer, 1'b1))
         log.fail($sformatf("round %0d: the reader after the branch does not read the constant", r));
       else if (mispredict && idiom_restored_between(writer.rn2_last, reader.rn2_cycle))
         idiom_bump("checkpoint of a conflicting group restored and read");
