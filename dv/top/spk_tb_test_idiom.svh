@@ -25,17 +25,8 @@
   endfunction
 
   //--------------------------------------------------------------------------
-  // Constants as the interface guide defines them
+  // Constants and their names
   //--------------------------------------------------------------------------
-
-  function logic [XLEN-1:0] idiom_table(rclass_e rclass, int index);
-    if (rclass == RC_FP) return index == 0 ? 64'h0000_0000_0000_0000 : 64'hFFFF_FFFF_0000_0000;
-    case (index)
-      0: return 64'h0000_0000_0000_0000;
-      1: return 64'h0000_0000_0000_0001;
-      default: return 64'hFFFF_FFFF_FFFF_FFFF;
-    endcase
-  endfunction
 
   function string idiom_label(rclass_e rclass, int index);
     if (rclass == RC_FP) return index == 0 ? string'("FP +0.0") : string'("FP single +0.0");
@@ -57,20 +48,15 @@
   endfunction
 
   function logic [XLEN-1:0] idiom_value(spk_tb_uop u);
-    return idiom_table(u.dec.dst.rclass, idiom_index(u));
+    return constant_value(u.dec.dst.rclass, idiom_index(u));
   endfunction
 
   function string idiom_name(spk_tb_uop u);
     return idiom_label(u.dec.dst.rclass, idiom_index(u));
   endfunction
 
-  function int idiom_pregs(rclass_e rclass);
-    return rclass == RC_FP ? FP_PREGS : INT_PREGS;
-  endfunction
-
-  // Constant tags sit just above the physical registers of their file
   function ptag_t idiom_tag(spk_tb_uop u);
-    return '{rclass: u.dec.dst.rclass, idx: PREG_W'(idiom_pregs(u.dec.dst.rclass) + idiom_index(u))};
+    return constant_tag(u.dec.dst.rclass, idiom_index(u));
   endfunction
 
   // Name of constant c of the five, integer ones first
@@ -88,7 +74,7 @@
     if (rclass == RC_FP) it = item(UC_FPU, xr(0), none(), fr(dst), mark);
     else begin
       it = item(UC_ALU, xr(0), none(), xr(dst), mark);
-      it.uop.imm = IMM_W'(idiom_table(RC_INT, index));
+      it.uop.imm = IMM_W'(constant_value(RC_INT, index));
     end
     return idiom(it, ID_CONST, index);
   endfunction
@@ -170,7 +156,7 @@
         else idiom_bump({"eliminated ", idiom_name(u)});
       end else begin
         if (ren.elim) log.fail($sformatf("%s entered RN2 eliminated, its mark does not allow it", u.name()));
-        if (u.writes_reg() && int'(ren.dst.idx) >= idiom_pregs(u.dec.dst.rclass))
+        if (u.writes_reg() && int'(ren.dst.idx) >= first_constant(u.dec.dst.rclass))
           log.fail($sformatf("%s was given constant tag p%0d as its register", u.name(), ren.dst.idx));
         else if (u.writes_reg()) begin
           int key;
@@ -190,7 +176,7 @@
         if (p == null) continue;
         if (p.reset_state) continue;
         if (!idiom_elim(p)) begin
-          if (int'(ren.src[i].tag.idx) >= idiom_pregs(u.dec.src[i].rclass))
+          if (int'(ren.src[i].tag.idx) >= first_constant(u.dec.src[i].rclass))
             log.fail($sformatf(
                      "%s source %0d renamed to constant tag p%0d, its producer %s executes",
                      u.name(),
