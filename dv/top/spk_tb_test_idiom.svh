@@ -242,7 +242,7 @@
     bit any;
     int reads;
     only_constants = 1;
-    any  = 0;
+    any = 0;
     for (int s = 0; s < DEC_WIDTH; s++) begin
       spk_tb_uop u;
       if (!vif.probe_group_valid_rr[s]) continue;
@@ -329,7 +329,7 @@
       if (!idiom_pred.exists(u.ftag)) continue;
       pred = idiom_pred[u.ftag];
 
-      // A register returned by a constant writer must come back to rename later
+      // Previous mapping of a register, which a constant writer returns for reuse
       if (!idiom_elim(pred)) begin
         if (!idiom_ren.exists(pred.ftag)) continue;
         if (slot.prev != idiom_ren[pred.ftag].dst.idx)
@@ -570,7 +570,8 @@
       as_move = (r / 3) % 2 == 1;
       fp_move = r % 2 == 1;
       base = 21000 + 100 * r;
-      what = $sformatf("%s copy of x0 marked as %s", forms[form], as_move ? string'("a move") : string'("a constant"));
+      what = $sformatf("%s copy of x0 marked as %s", forms[form],
+                       as_move ? string'("a move") : string'("a constant"));
 
       // Copies of x0 with their readers in the same group
       group.push_back(copy_x0(form, as_move, 5, base + 1));
@@ -594,7 +595,7 @@
       group.push_back(idiom(item(UC_FPU, fr(6), fr(6), fr(7), base + 15), ID_MOVE, 0));
       push_group(group, 4);
 
-      // Later readers, then writers enough to hand out every free register again
+      // Later readers, then writers, so that rename reuses registers
       group.delete();
       group.push_back(item(UC_FPU, fr(7), fr(5), fr(8), base + 20));
       group.push_back(item(UC_ALU, xr(12), xr(11), xr(13), base + 21));
