@@ -1083,6 +1083,65 @@ back until the input is low, which the interface allows.
 Each test prints how many resolutions decode followed and left by the rule,
 counts its cases, and fails when a case was never reached.
 
+Constant registers
+------------------
+
+The reference model completes a marked micro-op at rename by the rules of
+the interface guide (Idiom marks) and expects it never to reach an issue
+port or present a result. Its readers must receive the constant's value on
+their issue port, from the model's own table of the five values. The random
+recovery tests (``redirect_storm``, ``redirect_replay``, ``redirect_exc``,
+``load_miss`` and ``nonrep_random``) mark a share of their micro-ops as
+constants, as copies of x0 marked as moves, as moves that execute and with
+marks that rename must ignore, each with readers close behind.
+``rand_stream`` keeps its stream unmarked and prints its count of eliminated
+micro-ops, which must be zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+   * - ``idiom_read``
+     - each of the five constants read in its own group, in the group behind
+       it while it is in RN2, and from the map, on every port class. A group
+       whose sources are all constants, x0 or unused must take no bank read
+       in its first RR cycle, and a group that reads registers is the
+       positive control
+   * - ``idiom_copy``
+     - ADD, OR and ADDI copies of x0 marked as constants and as moves, with
+       the reader ``x6 = x5 + x5`` of the design review, an FP copy of x0 and
+       moves of registers, which must execute
+   * - ``idiom_prev``
+     - constants and registers overwriting each other on two integer and two
+       FP names, with constant previous mappings checked at RN2 and at
+       retire, and enough other writers that each file allocates at least
+       twice its register count
+   * - ``idiom_mispredict``
+     - a branch checkpoint that names constants and a correct path that
+       reads them, with wrong paths that write registers or other constants,
+       and the reverse case
+   * - ``idiom_trap``
+     - a trap in precise mode that restores a retirement map naming four
+       constants, which the handler then reads, and in odd rounds an
+       interrupt that restores the rewritten committed checkpoint
+   * - ``idiom_conflict``
+     - a constant writer and a checkpointing branch in a group held in AR by
+       a bank conflict, and a restore of that checkpoint
+   * - ``idiom_ignored``
+     - marks with destination x0, on a ``UC_NOP``, with an index outside the
+       table and on moves of registers, each of which must execute
+   * - ``cosim`` of ``dv/tests/cases/cosim_idiom.S``
+     - every constant idiom of the RV64GC list, readers in the same group,
+       the next group and later, idioms on wrong paths and around
+       mispredicts, copies of x0 and moves, FP readers that check the
+       NaN-boxing, and constants stored to memory and read back, at seeds 1
+       to 3
+
+Every test checks each operand against the reference model with register
+conservation on, and ``perf_counters`` checks ``ELIM_CONST`` against the
+count of its script and of the testbench probes.
+
 Cosim test
 ----------
 
@@ -2367,7 +2426,10 @@ The cover points below must each be hit at least once over the suite:
 * a divide on I3 or F1 withheld by divide ready alone, outside the two
   cycles after a divide select,
 * an FP-to-integer micro-op selected on I3 in the cycle after a booking kept
-  it off.
+  it off,
+* each of the five constants renamed, a constant source in RR, a constant
+  previous mapping retired and a restore to a checkpoint whose map names a
+  constant.
 
 Each is written as one or more ``cover property`` statements in bound
 checkers, so that Verilator counts its hits in the coverage data:
@@ -2381,7 +2443,7 @@ checkers, so that Verilator counts its hits in the coverage data:
   ``spk_live_file`` and counts a kept write whose register, from the next
   cycle on, only the checkpoint taken in its cycle names.
 
-``dv/coverage/cover_points.txt`` lists the 34 properties with the case that
+``dv/coverage/cover_points.txt`` lists the 42 properties with the case that
 each stands for. A load-miss cancel is matched to the load issued on the
 same port two cycles earlier with the same ROB id, and a dependent is a
 micro-op in the stage with a source that names the load's destination. The
@@ -2580,6 +2642,21 @@ default) is a FAIL, and so is a random run that does not reach
 ``TEST PASSED``. The target fails on any FAIL. Each task works in
 ``build/formal/<task>``, where a counterexample or cover trace is left as
 ``engine_0/trace*.vcd``.
+
+The decode stimulus of the rename harnesses puts a mark on any micro-op of a
+class that takes no checkpoint: none, a constant with any index, or a move,
+whose source 0 may be x0. ``a_elim_as_marked`` expects, from the decode
+fields alone, which RN2 slots are eliminated and the constant each one names.
+``a_names_in_range`` accepts a register or a constant of its file in every
+map, checkpoint and previous mapping, an RN2 destination that is not
+eliminated must be a register, and ``a_counts_mapped`` requires each bank's
+mapped count to equal the registers of that bank that the speculative map
+names, so no constant is counted. In ``fl_conserve`` the solver can drive
+constant destinations and previous mappings on the RN2 group and the retire
+slots. The cover tasks must also reach a constant renamed in each file, a
+copy of x0 renamed, a constant previous mapping retired and a restore to a
+checkpoint that names a constant (``c_const_prev_retired`` in
+``fl_conserve``).
 
 Results
 ~~~~~~~

@@ -74,15 +74,22 @@ package spk_tb_pkg;
     return rclass == RC_FP ? FP_PREGS : INT_PREGS;
   endfunction
 
-  // Constant that rename gives a marked micro-op, or -1 when the micro-op executes. A move of
-  // x0 is constant 0 of the destination's file.
+  function automatic bit zero_or_none(areg_t a);
+    return a.rclass == RC_NONE || a.rclass == RC_INT && a.idx == '0;
+  endfunction
+
+  // Constant that rename gives a marked micro-op, or -1 when the micro-op executes. Marks
+  // count on ALU and FP arithmetic micro-ops only, and a move of x0 is constant 0 of the
+  // destination's file when no other source names a register.
   function automatic int idiom_constant(dec_uop_t u);
     bit renamed;
     renamed = u.dst.rclass == RC_FP || u.dst.rclass == RC_INT && u.dst.idx != '0;
-    if (!renamed) return -1;
+    if (!renamed || !(u.uclass inside {UC_ALU, UC_FPU})) return -1;
     if (u.idiom.kind == ID_CONST && int'(u.idiom.const_idx) < constant_count(u.dst.rclass))
       return int'(u.idiom.const_idx);
-    if (u.idiom.kind == ID_MOVE && u.src[0].rclass == RC_INT && u.src[0].idx == '0) return 0;
+    if (u.idiom.kind == ID_MOVE && u.src[0].rclass == RC_INT && u.src[0].idx == '0 &&
+        zero_or_none(u.src[1]) && zero_or_none(u.src[2]))
+      return 0;
     return -1;
   endfunction
 
