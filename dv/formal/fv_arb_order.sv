@@ -12,7 +12,29 @@ module fv_arb_order
     input logic                                  any_restore_rs
 );
 
-  localparam cfg_t CFG = CFG_FORMAL;
+  // Give each file the 32 registers of the tag space below, four rows a bank, so
+  // that three distinct reads can meet in one bank and no tag is a constant
+  localparam cfg_t CFG = '{
+      int_pregs: 32,
+      fp_pregs: 32,
+      lregs: CFG_FORMAL.lregs,
+      banks: CFG_FORMAL.banks,
+      ckpt_slots: CFG_FORMAL.ckpt_slots,
+      rob_entries: CFG_FORMAL.rob_entries,
+      dq_entries: CFG_FORMAL.dq_entries,
+      iq_pair_entries: CFG_FORMAL.iq_pair_entries,
+      iq_store_entries: CFG_FORMAL.iq_store_entries,
+      wq_entries: CFG_FORMAL.wq_entries,
+      lq_entries: CFG_FORMAL.lq_entries,
+      sq_entries: CFG_FORMAL.sq_entries,
+      region_max: CFG_FORMAL.region_max,
+      lat_alu: CFG_FORMAL.lat_alu,
+      lat_mul: CFG_FORMAL.lat_mul,
+      lat_f2i: CFG_FORMAL.lat_f2i,
+      lat_fpu: CFG_FORMAL.lat_fpu,
+      lat_load: CFG_FORMAL.lat_load,
+      hist_depth: CFG_FORMAL.hist_depth
+  };
   localparam int EARLY_SRCS = 2;
   localparam int ROW_BITS = 2;
   localparam int IDX_W = ROW_BITS + BANK_W;

@@ -10,8 +10,10 @@ and a 224-entry ROB, and it is built for one clock at 333 MHz in ASAP7. The
 register organization follows the paper "Decoupled State-Execute
 Architecture" (Sections 3, 3.1 and 3.2).
 
-This is release 1.0. Every unit and feature below is built and runs at the
-top level, and no test or review finding shows data corruption or a hang. The results below give each measured figure with the
+This is release 1.0 with zero idioms and constant registers added. Every
+unit and feature below is built and runs at the top level, and no test or
+review finding shows data corruption or a hang. Move elimination is not
+built yet, so a micro-op marked as a move executes. The results below give each measured figure with the
 make target that measured it, and the known issues list what is met only
 narrowly, what was checked in another way than asked, and what the tests
 leave out.
@@ -91,9 +93,18 @@ is in `rtl/` (file list `rtl/spk.f`) and its bound assertion checkers in
   mode, interrupts and serializing micro-ops, with the oldest restore point
   winning and the oldest micro-op winning among requests with the same
   restore point.
-- Twenty 64-bit event counters (cycles, micro-ops renamed and retired,
+- Zero idioms and constant registers. Decode marks idioms on its port, and
+  rename completes a micro-op marked as a constant by renaming its
+  destination to one of five constant registers above the physical
+  registers (integer 0, 1 and -1, FP +0.0 and the NaN-boxed single +0.0).
+  It takes no register, bank port, queue entry, port or result bus, and its
+  readers get the constant's value on their issue port. Copies of x0 marked
+  as moves are taken as constant 0, and other moves execute (the interface
+  guide, Idiom marks, lists what decode marks).
+- Twenty-one 64-bit event counters (cycles, micro-ops renamed and retired,
   bank conflicts, writes and filtered writes, lost rename cycles by reason,
-  each recovery kind, load-miss cancels and precise-mode cycles), which
+  each recovery kind, load-miss cancels, precise-mode cycles and micro-ops
+  eliminated as constants), which
   software reads, presets, clears and freezes through a register port. The
   register numbers are in `sw/include/spk_perf.h`.
 
