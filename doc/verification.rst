@@ -1095,8 +1095,8 @@ recovery tests (``redirect_storm``, ``redirect_replay``, ``redirect_exc``,
 constants, as copies of x0 marked as moves, as moves that execute and with
 marks that rename must ignore, each with readers close behind (about 12% of the micro-ops carry a mark,
 ``idiom_pm`` of the stream, and about 9% are eliminated). The marks halve
-the bank conflicts of these streams, so ``redirect_exc`` and
-``redirect_storm`` run up to four more windows of 5,000 cycles while a
+the bank conflicts of these streams, so the redirect tests with marks
+run up to four more windows of 5,000 cycles while a
 mispredict that meets a checkpoint in RN2 and a bank stall has not been
 seen. ``rand_stream`` keeps its stream unmarked and prints its count of eliminated
 micro-ops, which must be zero.
