@@ -612,6 +612,24 @@ head and scan point into the select and the tag broadcast. The ROB holds
 
 Each line is a missed target, a failing check or a feature not built yet.
 
+- Of the later work, move elimination, two-way SMT, the RVV register class
+  and per-thread checkpoint quotas are not built yet. A micro-op that decode
+  marks as a move executes, except a copy of x0, which is taken as constant 0.
+- No test checks the IA or IB choice of the ALU micro-ops around an
+  eliminated micro-op in DS, which takes no queue write and does not count in
+  the alternation (doc/design_review.rst, finding 65). The tests with
+  idioms check the operands and that no eliminated micro-op reaches a queue.
+- The bypass checker asserts that no result bus, result register or history
+  entry names one of the five constant tags, rather than any tag at or above
+  the registers, because the `spk_iq` unit test uses tags above the
+  registers as placeholders.
+- The `spk_rat` unit test fails at about 1 seed in 20 (10 of 202 seeds
+  tried) because a seed misses one of the scenarios that the test requires
+  (a bound restore, a retirement-map restore or three checkpoint restores),
+  with no mismatch. CI runs it at seed 11, which reaches all of them.
+- The directed check that constant reads take no bank read (`idiom_read`)
+  looks only at groups whose sources are all constants, x0 or unused.
+
 - Throughput on `rand_stream` meets 5.4 at seed 11 only by 0.013 (5.413
   with 40.1% of sources ready, `make test TEST=rand_stream SEED=11`). That
   margin is smaller than the spread of the calibration runs, in which spans
