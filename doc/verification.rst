@@ -3151,8 +3151,10 @@ free until RN1.
 
 ``arb_order`` presents groups with any ready, x0 and class pattern, with
 registers drawn from banks 0 and 1 and four rows per bank, so that three
-distinct registers can meet in one bank. The arbiter has no size parameter,
-and the other banks use the same logic. The proof checks that:
+distinct registers can meet in one bank. The arbiter has no size parameter
+beyond the register count that sets where the constant tags begin, so the
+harness gives each file 32 registers and no tag it presents is a constant.
+The other banks use the same logic. The proof checks that:
 
 * a slot advances only while it is valid and RR takes the group, and never
   while an older valid slot stays (``a_adv_prefix``),

@@ -546,8 +546,10 @@ Each figure below names the make target that measured it.
 | dependent single-cycle ALU micro-ops | consecutive cycles | 368 of 368 pairs one cycle apart (96 on the producer's port, 35 on the other port of its pair, 237 in the other queue) | `make test TEST=b2b_alu SEED=1` |
 | FP-to-integer micro-op behind multiplies on I3 | wait no longer than the older multiplies plus 2 cycles (design review, finding 40) | 3 cycles behind 2 older multiplies in each of the 4 rounds, against a bound of 4. I3 presented 704 multiplies in 712 cycles (0.989 a cycle), against 704 in 735 (0.958) before the fairness hold | `make test TEST=pair_f2i SEED=1` |
 | load to use of a hitting load | dependent presented 3 cycles after the load | 300 of 300 pairs 3 cycles apart | `make test TEST=load_to_use SEED=1` |
-| cosim replay of `sw/bsearch.S` with random wrong paths | every instruction retired in log order, every operand as the log implies | 5,292 of 5,292 instructions in log order, 6,814 operands, 683 addresses and 86 store values checked against the log, 41,334 operands checked by the reference model, 27,159 wrong-path micro-ops squashed, fflags 01001 as in the log | `make test TEST=cosim PROG=sw/bsearch.S SEED=1` |
-| formal proofs at 16 registers and 4 checkpoints | register conservation, filter safety and arbiter order proved | all pass: `fl_conserve` unbounded (k-induction at depth 2), `reg_conserve` and `filter_safe` bounded at 5 steps with full groups, 6 with groups of two and 6 with groups of at most three, `arb_order` bounded at 4 steps, every cover reached within those depths, among them three checkpoints taken in one group and a restore to one of them, and the cover tasks of `fl_conserve` reach three allocation vectors opened in one cycle and a restore to one of them; one property at a time with two tasks at once took 412 s, 439 s and 35 s on a loaded machine, and `fl_conserve` with its cover tasks 198 s in a later run. `room_equiv` proves the bank room count equal to its earlier form for the integer and FP files, in every state and for every input, in 325 s | `make formal PROP=reg_conserve` (and `filter_safe`, `fl_conserve`, `arb_order`, `room_equiv`) |
+| cosim replay of `sw/bsearch.S` with random wrong paths | every instruction retired in log order, every operand as the log implies | 5,292 of 5,292 instructions in log order, 6,818 operands, 683 addresses and 86 store values checked against the log, 42,852 operands checked by the reference model, 28,419 wrong-path micro-ops squashed, fflags 01001 as in the log. Its own idioms are marked: 76 retired micro-ops renamed to a constant and checked against the log, and 256 moves executed | `make test TEST=cosim PROG=sw/bsearch.S SEED=1` |
+| cosim replay of `dv/tests/cases/cosim_idiom.S` | every instruction retired in log order, every operand as the log implies | 1,199 of 1,199 instructions in log order at seeds 1, 2 and 3, 96 retired micro-ops renamed to a constant and checked against the log, 164 operands read from a constant, and at seed 1 1,471 operands checked against the log and 7,038 by the reference model | `make test TEST=cosim PROG=dv/tests/cases/cosim_idiom.S SEED=1` (and 2, 3) |
+| micro-ops eliminated as constants on the rate stream | none, so that every figure of the stream holds | 0, with 5.413 micro-ops a cycle, 40.1% of sources ready and 0.676% bank-conflict stalls as before | `make test TEST=rand_stream SEED=11` |
+| formal proofs at 16 registers and 4 checkpoints | register conservation, filter safety and arbiter order proved | all pass: `fl_conserve` unbounded (k-induction at depth 2), `reg_conserve` and `filter_safe` bounded at 5 steps with full groups, 6 with groups of two and 6 with groups of at most three, `arb_order` bounded at 4 steps, every cover reached within those depths, among them three checkpoints taken in one group and a restore to one of them, and the cover tasks of `fl_conserve` reach three allocation vectors opened in one cycle and a restore to one of them; with constant and move marks in the rename groups, the covers also reach a constant renamed in each file, a copy of x0 renamed, a constant previous mapping retired and a restore to a checkpoint that names a constant. On the final RTL of the constant registers, one property at a time on a loaded machine, the tasks of `reg_conserve` took 384 s with three at once, `filter_safe` 467 s with four, `fl_conserve` 64 s and `arb_order` 80 s. `room_equiv` proves the bank room count equal to its earlier form for the integer and FP files, in every state and for every input, in 325 s | `make formal PROP=reg_conserve` (and `filter_safe`, `fl_conserve`, `arb_order`, `room_equiv`) |
 | design lines and branches covered | 90% each, every cover point of the test plan hit | 99.3% of lines (2,758 of 2,778) and 96.8% of branches (11,747 of 12,132) after the 33 reasoned exclusions, 34 of 36 cover points hit (a history hit, a divide withheld by divide-ready and an FP-to-integer micro-op served past a booking among them) and the other two unreachable by design | `make coverage` |
 | mutants caught | 30, at most 2 waived | 45 rows: 44 killed and one (m40) waived as equivalent, on the current RTL | `make mutants` |
 | three or more writes into a full write queue at the top level | the queue of one bank reaches 8 entries with three or more writes | 8 separate bursts filled a write queue to 8, 40 cycles of three or more writes to one bank, every result written in order | `make test TEST=wq_full_burst SEED=1` |
