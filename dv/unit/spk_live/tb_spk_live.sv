@@ -432,13 +432,24 @@ module tb_spk_live;
 
   // Check the filter against the model, clock the cycle into the model and the design,
   // and compare their state
-  task automatic next_cycle();
-    #1;
+  // Run the model and its checks from one process each, so that the simulator
+  // does not copy them into every call of next_cycle
+  event model_event;
+  event compare_event;
+
+  always @(model_event) begin
     check_filter();
     model_step();
+  end
+
+  always @(compare_event) compare_state();
+
+  task automatic next_cycle();
+    #1;
+    ->model_event;
     @(posedge clk);
     #1;
-    compare_state();
+    ->compare_event;
     @(negedge clk);
     idle();
     step++;
