@@ -550,13 +550,13 @@ Each figure below names the make target that measured it.
 | cosim replay of `dv/tests/cases/cosim_idiom.S` | every instruction retired in log order, every operand as the log implies | 1,199 of 1,199 instructions in log order at seeds 1, 2 and 3, 96 retired micro-ops renamed to a constant and checked against the log, 164 operands read from a constant, and at seed 1 1,471 operands checked against the log and 7,038 by the reference model | `make test TEST=cosim PROG=dv/tests/cases/cosim_idiom.S SEED=1` (and 2, 3) |
 | micro-ops eliminated as constants on the rate stream | none, so that every figure of the stream holds | 0, with 5.413 micro-ops a cycle, 40.1% of sources ready and 0.676% bank-conflict stalls as before | `make test TEST=rand_stream SEED=11` |
 | formal proofs at 16 registers and 4 checkpoints | register conservation, filter safety and arbiter order proved | all pass: `fl_conserve` unbounded (k-induction at depth 2), `reg_conserve` and `filter_safe` bounded at 5 steps with full groups, 6 with groups of two and 6 with groups of at most three, `arb_order` bounded at 4 steps, every cover reached within those depths, among them three checkpoints taken in one group and a restore to one of them, and the cover tasks of `fl_conserve` reach three allocation vectors opened in one cycle and a restore to one of them; with constant and move marks in the rename groups, the covers also reach a constant renamed in each file, a copy of x0 renamed, a constant previous mapping retired and a restore to a checkpoint that names a constant. On the final RTL of the constant registers, one property at a time on a loaded machine, the tasks of `reg_conserve` took 384 s with three at once, `filter_safe` 467 s with four, `fl_conserve` 64 s and `arb_order` 80 s. `room_equiv` proves the bank room count equal to its earlier form for the integer and FP files, in every state and for every input, in 325 s | `make formal PROP=reg_conserve` (and `filter_safe`, `fl_conserve`, `arb_order`, `room_equiv`) |
-| design lines and branches covered | 90% each, every cover point of the test plan hit | 99.3% of lines (2,758 of 2,778) and 96.8% of branches (11,747 of 12,132) after the 33 reasoned exclusions, 34 of 36 cover points hit (a history hit, a divide withheld by divide-ready and an FP-to-integer micro-op served past a booking among them) and the other two unreachable by design | `make coverage` |
-| mutants caught | 30, at most 2 waived | 45 rows: 44 killed and one (m40) waived as equivalent, on the current RTL | `make mutants` |
+| design lines and branches covered | 90% each, every cover point of the test plan hit | 99.3% of lines (2,758 of 2,778) and 96.8% of branches (11,747 of 12,132) after the 33 reasoned exclusions, 34 of 36 cover points hit (a history hit, a divide withheld by divide-ready and an FP-to-integer micro-op served past a booking among them) and the other two unreachable by design. Measured before the constant registers were added; `make coverage` has not run on this tree, which adds 8 cover points (42 of 44 reachable) | `make coverage` |
+| mutants caught | 30, at most 2 waived | 52 rows. Before the constant registers 45 rows gave 44 killed and m40 waived as equivalent. Since then m29 has left the table because the rename rewrite removed its line, and m56 to m63 were drawn from the constant-register lines. Each of m56 to m63 was run alone against its test and killed (m59 by an assertion of the bypass checker). The whole `make mutants` has not run on this tree | `make mutants` |
 | three or more writes into a full write queue at the top level | the queue of one bank reaches 8 entries with three or more writes | 8 separate bursts filled a write queue to 8, 40 cycles of three or more writes to one bank, every result written in order | `make test TEST=wq_full_burst SEED=1` |
 | `spk_prf_bank` layout | routed, no DRC, no negative slack | every net routed, 0 router DRC, setup +592.3 ps and hold +63.9 ps at the slow corner, setup +1176.9 ps and hold +33.1 ps at the fast corner, 23,865 cells after synthesis and 59,793 instances after placement | `make pnr UNIT=spk_prf_bank` at commit dfcc3d3. Of the files that the layout reads, only `rtl/spk_pkg.sv` has changed since, and the flow's synthesis of `spk_prf_bank` from this tree gives the same netlist as from commit dfcc3d3 (23,865 cells, equal line for line once the source attributes are removed), so the layout was not run again |
-| unit synthesis at 333 MHz | no negative slack in every one of the 18 runs | met: every run has positive setup and hold slack at both corners, the least being +484.4 ps setup (`spk_iq_ld`) and +31.1 ps hold at the slow corner (see the table below). The 18 runs took 42 min 29 s, five at a time | `make synth` |
+| unit synthesis at 333 MHz | no negative slack in every one of the 18 runs | met: every run has positive setup and hold slack at both corners, the least being +484.4 ps setup (`spk_iq_ld`) and +31.1 ps hold at the slow corner (see the table below). The 18 runs took 42 min 29 s, five at a time. With the constant registers, 16 of the 18 runs were made again from commit aede189 and all kept positive slack: `spk_rat` +1030.5 ps, `spk_freelist` +1019.5, `spk_live` +930.0, `spk_ready` +979.6, `spk_arb` +1281.0, `spk_dispatch` +995.9 and `spk_rob` +726.5 setup at the slow corner, the least hold +31.1 ps, and the unchanged units as before. `spk_rat` has changed since (the class and source rules of elimination), and `spk_decode_queue` and `spk_perf` were not run again | `make synth` |
 | whole-block synthesis at 333 MHz | no negative slack | not measured: the flat run and the hierarchical run (`SYNTH_HIERARCHICAL=1`, every module kept) were started, and neither finished technology mapping (the hierarchical run was stopped after 2 h 55 min, at the sixth of the nine per-port issue queues of an earlier design) | the stock flow on `spk_top` |
-| whole-block stitched timing at 333 MHz | no negative slack, and a figure for each named path | met before placement: setup +43.8 ps at the slow corner and +955.3 ps at the fast corner, hold +31.1 ps and +30.8 ps, 2,504,464 cells and 181,952 flops from the 18 unit netlists and the glue. Named paths `wake_select_loop` +1829.2 ps, `freelist_offer_rename` +433.7 ps, `retire_take` +253.4 ps, `retire_limit_search` +1095.4 ps, `bound_lookup_restore` +143.3 ps, `select_room` +71.9 ps, `cancel_kill` +2305.1 ps, `history_compare` +2415.3 ps and `history_mux` +2385.4 ps. The run took 7 min 36 s | `make sta` |
+| whole-block stitched timing at 333 MHz | no negative slack, and a figure for each named path | met before placement: setup +43.8 ps at the slow corner and +955.3 ps at the fast corner, hold +31.1 ps and +30.8 ps, 2,504,464 cells and 181,952 flops from the 18 unit netlists and the glue. Named paths `wake_select_loop` +1829.2 ps, `freelist_offer_rename` +433.7 ps, `retire_take` +253.4 ps, `retire_limit_search` +1095.4 ps, `bound_lookup_restore` +143.3 ps, `select_room` +71.9 ps, `cancel_kill` +2305.1 ps, `history_compare` +2415.3 ps and `history_mux` +2385.4 ps. The run took 7 min 36 s. Not run again with the constant registers | `make sta` |
 | whole-block netlist simulation | `b2b_alu` passes, every control output known out of reset from X | met with one substitution. With all 18 units from their netlists, `b2b_alu` and `mispredict_latency` pass at seed 11, and `b2b_alu` from two random initial states gives the same outputs at the top's ports in all 619 cycles from the end of reset. Each of the 18 unit netlists leaves reset from X in Icarus with every checked output known. The Icarus check of the whole block needs about 26.5 GB and was not run (see Known issues). A copy with one flop's output inverted fails `b2b_alu` | `make netsim TEST="b2b_alu mispredict_latency"` |
 
 `rand_stream` counts a micro-op as renamed when it enters RN2, and measures
@@ -617,6 +617,17 @@ Each line is a missed target, a failing check or a feature not built yet.
 - Of the later work, move elimination, two-way SMT, the RVV register class
   and per-thread checkpoint quotas are not built yet. A micro-op that decode
   marks as a move executes, except a copy of x0, which is taken as constant 0.
+- The closure runs of the constant registers are incomplete. `make sta`
+  has not run on them, nor `make synth` of the final `spk_rat`,
+  `spk_decode_queue` and `spk_perf`, and `make coverage`, `make mutants`
+  and a whole `.ci/run` have not run on the final tree (a clean-clone run
+  was stopped when the machine ran out of memory beside unit synthesis).
+  `make sweep` ran `redirect_storm` at seeds 1 to 70 on the final RTL, all
+  passing, and was stopped there. Before the last change to `spk_rat`, the
+  other recovery tests passed at seeds beyond those of the suite
+  (`redirect_replay` and `redirect_exc` 1 to 30, `load_miss` 2 to 12,
+  `nonrep_random` 2 to 8, the `cosim_idiom.S` replay 4 to 20 and
+  `sw/bsearch.S` 2 to 10).
 - No test checks the IA or IB choice of the ALU micro-ops around an
   eliminated micro-op in DS, which takes no queue write and does not count in
   the alternation (doc/design_review.rst, finding 65). The tests with
