@@ -550,7 +550,7 @@ Each figure below names the make target that measured it.
 | cosim replay of `dv/tests/cases/cosim_idiom.S` | every instruction retired in log order, every operand as the log implies | 1,199 of 1,199 instructions in log order at seeds 1, 2 and 3, 96 retired micro-ops renamed to a constant and checked against the log, 164 operands read from a constant, and at seed 1 1,471 operands checked against the log and 7,038 by the reference model | `make test TEST=cosim PROG=dv/tests/cases/cosim_idiom.S SEED=1` (and 2, 3) |
 | micro-ops eliminated as constants on the rate stream | none, so that every figure of the stream holds | 0, with 5.413 micro-ops a cycle, 40.1% of sources ready and 0.676% bank-conflict stalls as before | `make test TEST=rand_stream SEED=11` |
 | formal proofs at 16 registers and 4 checkpoints | register conservation, filter safety and arbiter order proved | all pass: `fl_conserve` unbounded (k-induction at depth 2), `reg_conserve` and `filter_safe` bounded at 5 steps with full groups, 6 with groups of two and 6 with groups of at most three, `arb_order` bounded at 4 steps, every cover reached within those depths, among them three checkpoints taken in one group and a restore to one of them, and the cover tasks of `fl_conserve` reach three allocation vectors opened in one cycle and a restore to one of them; with constant and move marks in the rename groups, the covers also reach a constant renamed in each file, a copy of x0 renamed, a constant previous mapping retired and a restore to a checkpoint that names a constant. On the final RTL of the constant registers, one property at a time on a loaded machine, the tasks of `reg_conserve` took 384 s with three at once, `filter_safe` 467 s with four, `fl_conserve` 64 s and `arb_order` 80 s. `room_equiv` proves the bank room count equal to its earlier form for the integer and FP files, in every state and for every input, in 325 s | `make formal PROP=reg_conserve` (and `filter_safe`, `fl_conserve`, `arb_order`, `room_equiv`) |
-| design lines and branches covered | 90% each, every cover point of the test plan hit | 99.3% of lines (2,758 of 2,778) and 96.8% of branches (11,747 of 12,132) after the 33 reasoned exclusions, 34 of 36 cover points hit (a history hit, a divide withheld by divide-ready and an FP-to-integer micro-op served past a booking among them) and the other two unreachable by design. Measured before the constant registers were added; `make coverage` has not run on this tree, which adds 8 cover points (42 of 44 reachable) | `make coverage` |
+| design lines and branches covered | 90% each, every cover point of the test plan hit | 99.3% of lines (2,758 of 2,778) and 96.8% of branches (11,747 of 12,132) after the 33 reasoned exclusions, 34 of 36 cover points hit (a history hit, a divide withheld by divide-ready and an FP-to-integer micro-op served past a booking among them) and the other two unreachable by design. Measured before the constant registers were added; `make coverage` has not run on this tree, which adds 8 cover points (42 of 44 reachable). A coverage build of the top level running `idiom_read`, `idiom_prev`, `idiom_mispredict` and `idiom_trap` hit each of the 8 (a constant source in RR 239 times, a restore to a checkpoint naming a constant 24 times) | `make coverage` |
 | mutants caught | 30, at most 2 waived | 52 rows. Before the constant registers 45 rows gave 44 killed and m40 waived as equivalent. Since then m29 has left the table because the rename rewrite removed its line, and m56 to m63 were drawn from the constant-register lines. Each of m56 to m63 was run alone against its test and killed (m59 by an assertion of the bypass checker). The whole `make mutants` has not run on this tree | `make mutants` |
 | three or more writes into a full write queue at the top level | the queue of one bank reaches 8 entries with three or more writes | 8 separate bursts filled a write queue to 8, 40 cycles of three or more writes to one bank, every result written in order | `make test TEST=wq_full_burst SEED=1` |
 | `spk_prf_bank` layout | routed, no DRC, no negative slack | every net routed, 0 router DRC, setup +592.3 ps and hold +63.9 ps at the slow corner, setup +1176.9 ps and hold +33.1 ps at the fast corner, 23,865 cells after synthesis and 59,793 instances after placement | `make pnr UNIT=spk_prf_bank` at commit dfcc3d3. Of the files that the layout reads, only `rtl/spk_pkg.sv` has changed since, and the flow's synthesis of `spk_prf_bank` from this tree gives the same netlist as from commit dfcc3d3 (23,865 cells, equal line for line once the source attributes are removed), so the layout was not run again |
