@@ -554,9 +554,9 @@ Each figure below names the make target that measured it.
 | mutants caught | 30, at most 2 waived | 52 rows. Before the constant registers 45 rows gave 44 killed and m40 waived as equivalent. Since then m29 has left the table because the rename rewrite removed its line, and m56 to m63 were drawn from the constant-register lines. Each of m56 to m63 was run alone against its test and killed (m59 by an assertion of the bypass checker). The whole `make mutants` has not run on this tree | `make mutants` |
 | three or more writes into a full write queue at the top level | the queue of one bank reaches 8 entries with three or more writes | 8 separate bursts filled a write queue to 8, 40 cycles of three or more writes to one bank, every result written in order | `make test TEST=wq_full_burst SEED=1` |
 | `spk_prf_bank` layout | routed, no DRC, no negative slack | every net routed, 0 router DRC, setup +592.3 ps and hold +63.9 ps at the slow corner, setup +1176.9 ps and hold +33.1 ps at the fast corner, 23,865 cells after synthesis and 59,793 instances after placement | `make pnr UNIT=spk_prf_bank` at commit dfcc3d3. Of the files that the layout reads, only `rtl/spk_pkg.sv` has changed since, and the flow's synthesis of `spk_prf_bank` from this tree gives the same netlist as from commit dfcc3d3 (23,865 cells, equal line for line once the source attributes are removed), so the layout was not run again |
-| unit synthesis at 333 MHz | no negative slack in every one of the 18 runs | met: every run has positive setup and hold slack at both corners, the least being +484.4 ps setup (`spk_iq_ld`) and +31.1 ps hold at the slow corner (see the table below). The 18 runs took 42 min 29 s, five at a time. With the constant registers, 16 of the 18 runs were made again from commit aede189 and all kept positive slack: `spk_rat` +1030.5 ps, `spk_freelist` +1019.5, `spk_live` +930.0, `spk_ready` +979.6, `spk_arb` +1281.0, `spk_dispatch` +995.9 and `spk_rob` +726.5 setup at the slow corner, the least hold +31.1 ps, and the unchanged units as before. `spk_rat` has changed since (the class and source rules of elimination), and `spk_decode_queue` and `spk_perf` were not run again | `make synth` |
+| unit synthesis at 333 MHz | no negative slack in every one of the 18 runs | met: every run has positive setup and hold slack at both corners, the least being +484.4 ps setup (`spk_iq_ld`) and +31.1 ps hold at the slow corner (see the table below). The 18 runs took 42 min 29 s, five at a time. With the constant registers every run was made again and kept positive slack: 15 runs from commit aede189 and the final `spk_rat` (+1067.5 ps setup at the slow corner, 221,397 cells), `spk_decode_queue` (+1768.1) and `spk_perf` (+1652.2) from commit 319db75. `spk_freelist` gave +1019.5 ps, `spk_live` +930.0, `spk_ready` +979.6, `spk_arb` +1281.0, `spk_dispatch` +995.9 and `spk_rob` +726.5, the least hold +31.1 ps, and the unchanged units as before | `make synth` |
 | whole-block synthesis at 333 MHz | no negative slack | not measured: the flat run and the hierarchical run (`SYNTH_HIERARCHICAL=1`, every module kept) were started, and neither finished technology mapping (the hierarchical run was stopped after 2 h 55 min, at the sixth of the nine per-port issue queues of an earlier design) | the stock flow on `spk_top` |
-| whole-block stitched timing at 333 MHz | no negative slack, and a figure for each named path | met before placement: setup +43.8 ps at the slow corner and +955.3 ps at the fast corner, hold +31.1 ps and +30.8 ps, 2,504,464 cells and 181,952 flops from the 18 unit netlists and the glue. Named paths `wake_select_loop` +1829.2 ps, `freelist_offer_rename` +433.7 ps, `retire_take` +253.4 ps, `retire_limit_search` +1095.4 ps, `bound_lookup_restore` +143.3 ps, `select_room` +71.9 ps, `cancel_kill` +2305.1 ps, `history_compare` +2415.3 ps and `history_mux` +2385.4 ps. The run took 7 min 36 s. Not run again with the constant registers | `make sta` |
+| whole-block stitched timing at 333 MHz | no negative slack, and a figure for each named path | met before placement with the constant registers: setup +44.5 ps at the slow corner and +955.3 ps at the fast corner, hold +31.1 ps and +30.8 ps, 2,511,839 cells and 182,118 flops. Named paths `freelist_offer_rename` +44.5 ps (the worst path, from the decode-queue count through the RN1 take, the freelist offer and the ready lookup into the RN2 ready bits), `wake_select_loop` +1828.8, `retire_take` +225.8, `retire_limit_search` +1114.8, `bound_lookup_restore` +147.5, `select_room` +71.5, `cancel_kill` +2305.1, `history_compare` +2356.3 and `history_mux` +2380.4. The run took 7 min 41 s. Before the constant registers: setup +43.8 ps, with `freelist_offer_rename` at +433.7 ps | `make sta` |
 | whole-block netlist simulation | `b2b_alu` passes, every control output known out of reset from X | met with one substitution. With all 18 units from their netlists, `b2b_alu` and `mispredict_latency` pass at seed 11, and `b2b_alu` from two random initial states gives the same outputs at the top's ports in all 619 cycles from the end of reset. Each of the 18 unit netlists leaves reset from X in Icarus with every checked output known. The Icarus check of the whole block needs about 26.5 GB and was not run (see Known issues). A copy with one flop's output inverted fails `b2b_alu` | `make netsim TEST="b2b_alu mispredict_latency"` |
 
 `rand_stream` counts a micro-op as renamed when it enters RN2, and measures
@@ -617,11 +617,19 @@ Each line is a missed target, a failing check or a feature not built yet.
 - Of the later work, move elimination, two-way SMT, the RVV register class
   and per-thread checkpoint quotas are not built yet. A micro-op that decode
   marks as a move executes, except a copy of x0, which is taken as constant 0.
-- The closure runs of the constant registers are incomplete. `make sta`
-  has not run on them, nor `make synth` of the final `spk_rat`,
-  `spk_decode_queue` and `spk_perf`, and `make coverage`, `make mutants`
-  and a whole `.ci/run` have not run on the final tree (a clean-clone run
-  was stopped when the machine ran out of memory beside unit synthesis).
+- The constant registers took the margin of the RN1 path from the freelist
+  offer: `freelist_offer_rename` fell from +433.7 ps to +44.5 ps at the slow
+  corner before placement (`make sta`), and is now the worst path of the
+  block. The late source tag passes through the constant test of
+  `spk_ready` on its way to the ready bit, although `spk_rat` already marks
+  constant sources ready from early signals, so that test is the first
+  candidate to take out.
+- The closure runs of the constant registers are incomplete. `make test`
+  passed on the final tree (109 passed, 0 failed), but `make coverage`,
+  the whole `make mutants` and a whole `.ci/run` have not run on it (a
+  clean-clone run was stopped when the machine ran out of memory beside
+  unit synthesis, because the `spk_live` unit test then needed 4 GB a
+  compiler, which is now fixed).
   `make sweep` ran `redirect_storm` at seeds 1 to 70 on the final RTL, all
   passing, and was stopped there. Before the last change to `spk_rat`, the
   other recovery tests passed at seeds beyond those of the suite
