@@ -625,8 +625,11 @@ Each line is a missed target, a failing check or a feature not built yet.
   constant sources ready from early signals, so that test is the first
   candidate to take out.
 - The closure runs of the constant registers are incomplete. `make test`
-  passed on the final tree (109 passed, 0 failed), but `make coverage`,
-  the whole `make mutants` and a whole `.ci/run` have not run on it (a
+  passed on the final tree (109 passed, 0 failed), and a run of
+  `make mutants` on it had killed the 23 rows that it reached (m01 to m31,
+  those whose lines moved among them) when it was stopped, with none
+  surviving. The rest of `make mutants`, `make coverage` and a whole
+  `.ci/run` have not run on it (a
   clean-clone run was stopped when the machine ran out of memory beside
   unit synthesis, because the `spk_live` unit test then needed 4 GB a
   compiler, which is now fixed).
