@@ -93,7 +93,8 @@ stages is younger than any restore point.
        allocation vector)
    * - ``rat_rdy_src_rn1``, ``rdy_rat_ready_rn1``
      - renamed source tags of RN1 and their ready bits. The lookup includes
-       registers set ready by the result registers in the same cycle
+       registers set ready by the result registers in the same cycle. A
+       constant tag matches no ready bit and reads low
    * - ``rob_rat_free_rn1``, ``dsp_rat_lq_free_rn1``, ``dsp_rat_sq_free_rn1``
      - free ROB, LQ and SQ entries, counting the group in RN2 as allocated.
        RN1 adds the micro-ops that retire in the same cycle to the ROB count,
@@ -680,7 +681,11 @@ map, every checkpoint and the retirement map can therefore name a constant,
 and a restore of any of them brings the constant back.
 
 A source that names a constant, through the map, the group compare or the
-RN2 compare, is ready at rename with no ready-table read, takes no bank port
+RN2 compare, is ready at rename with no ready-table read. ``spk_rat`` sets its
+ready bit from its own constant flag, which the map read and the compares
+give ahead of the freelist offer, because the source tag itself settles only
+after the offer and the late RN1 path must not pass a constant test. The
+source takes no bank port
 in AR, and gets its value from the table in RR, as an x0 source gets zero.
 The issue port shows the constant's value, and no wakeup or capture ever
 refers to a constant tag, because no result names one.

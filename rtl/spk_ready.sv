@@ -122,7 +122,7 @@ module spk_ready
     for (int s = 0; s < DEC_WIDTH; s++) begin
       for (int i = 0; i < NUM_SRC; i++) begin
         rdy_rat_ready_rn1[s][i] = (rat_rdy_src_rn1[s][i].rclass == RC_NONE) ||
-            tag_is_const(CFG, rat_rdy_src_rn1[s][i]) || int_ready_rn1[s][i] || fp_ready_rn1[s][i];
+            int_ready_rn1[s][i] || fp_ready_rn1[s][i];
       end
     end
   end
@@ -223,7 +223,7 @@ module spk_ready
           rdy_dsp_opnd_ds[s][i].captured = 1'b1;
           rdy_dsp_opnd_ds[s][i].ldep = '0;
           rdy_dsp_opnd_ds[s][i].value = '0;
-        end else if (ds_src_q[s][i].ready || tag_is_const(CFG, ds_src_q[s][i].tag)) begin
+        end else if (ds_src_q[s][i].ready) begin
           rdy_dsp_opnd_ds[s][i].ready = 1'b1;
           rdy_dsp_opnd_ds[s][i].captured = 1'b0;
           rdy_dsp_opnd_ds[s][i].ldep = '0;

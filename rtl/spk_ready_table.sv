@@ -89,12 +89,11 @@ module spk_ready_table
   // allocation read not ready even before their bits are cleared.
   assign ready_now = (ready_q | result_set) & ~group_dst;
 
-  // Read no bit for a constant, which spk_ready reports ready
+  // Look up each source of this file
   always_comb begin
     for (int s = 0; s < DEC_WIDTH; s++) begin
       for (int i = 0; i < NUM_SRC; i++) begin
-        lookup_read[s][i] = (rat_rdy_src_rn1[s][i].rclass == FILE_CLASS) &&
-            !preg_is_const(CFG, FILE_CLASS, rat_rdy_src_rn1[s][i].idx);
+        lookup_read[s][i] = rat_rdy_src_rn1[s][i].rclass == FILE_CLASS;
         rdy_rat_ready_rn1[s][i] = 1'b0;
         for (int p = 0; p < ENTRIES; p++) begin
           if (lookup_read[s][i] && (rat_rdy_src_rn1[s][i].idx == PREG_W'(p))) begin

@@ -284,6 +284,16 @@ module spk_rat_chk
   a_elim_request :
   assert property (@(posedge clk) disable iff (!rst_n) request_ok == '1);
 
+  // A source that names a constant enters RN2 ready
+  for (genvar s = 0; s < DEC_WIDTH; s++) begin : g_const_src
+    for (genvar i = 0; i < NUM_SRC; i++) begin : g_src
+      a_const_src_ready :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          rat_all_group_rn2[s].valid && tag_is_const(CFG, rat_all_group_rn2[s].src[i].tag) |->
+          rat_all_group_rn2[s].src[i].ready);
+    end
+  end
+
   // An eliminated micro-op reads none of its sources
   for (genvar s = 0; s < DEC_WIDTH; s++) begin : g_elim_src
     for (genvar i = 0; i < NUM_SRC; i++) begin : g_src

@@ -65,18 +65,17 @@ module spk_ready_chk
   localparam int FILES = 2;
 
   logic [FILES-1:0][DEC_WIDTH-1:0] table_clear;
-  logic [FILES-1:0][DEC_WIDTH-1:0][NUM_SRC-1:0] table_read;
 
   assign table_clear = {u_fp.group_clear, u_int.group_clear};
-  assign table_read  = {u_fp.lookup_read, u_int.lookup_read};
 
+  // A constant source matches no ready bit. spk_rat sets it ready itself.
   for (genvar s = 0; s < DEC_WIDTH; s++) begin : g_slot
     for (genvar i = 0; i < NUM_SRC; i++) begin : g_src
-      a_const_ready :
+      a_const_low :
       assert property (@(posedge clk) disable iff (!rst_n) tag_is_const(
           CFG, rat_rdy_src_rn1[s][i]
-      ) |-> rdy_rat_ready_rn1[s][i])
-      else $error("%m: constant source not ready at the lookup");
+      ) |-> !rdy_rat_ready_rn1[s][i])
+      else $error("%m: constant source matches a ready bit");
     end
 
     for (genvar f = 0; f < FILES; f++) begin : g_file
@@ -89,14 +88,6 @@ module spk_ready_chk
           CFG, FILE_CLASS, rat_all_group_rn2[s].dst.idx
       ))
       else $error("%m: constant destination clears a ready bit");
-
-      for (genvar i = 0; i < NUM_SRC; i++) begin : g_src
-        a_const_no_read :
-        assert property (@(posedge clk) disable iff (!rst_n) table_read[f][s][i] |-> !preg_is_const(
-            CFG, FILE_CLASS, rat_rdy_src_rn1[s][i].idx
-        ))
-        else $error("%m: constant source reads the ready array");
-      end
     end
   end
 
