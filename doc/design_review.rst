@@ -880,9 +880,11 @@ performance target or timing budget, and minor otherwise.
      - minor
      - Eliminated micro-ops are listed with those that take no write and do
        not count in the alternation, as ``spk_dispatch`` already did.
-     - not built yet. No test checks the queue choice around an eliminated
-       micro-op. The top-level tests with idioms check only the operands and
-       that no eliminated micro-op reaches a queue (``spk_dispatch_chk``)
+     - ``idiom_steer``, which predicts the queue of every ALU micro-op in
+       groups with constant writers, a ``UC_NOP`` and a decode-time exception
+       at several queue counts, and the ``spk_dispatch`` unit testbench, whose
+       steering model sees eliminated micro-ops in its random and directed
+       groups. Passes
    * - 66
      - The guides gave no outcome for a constant mark on a load or a store,
        which would take an LQ or SQ entry and never execute.

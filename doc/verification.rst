@@ -1135,6 +1135,14 @@ micro-ops, which must be zero.
    * - ``idiom_ignored``
      - marks with destination x0, on a ``UC_NOP``, with an index outside the
        table and on moves of registers, each of which must execute
+   * - ``idiom_steer``
+     - DS groups that mix ALU micro-ops with integer and FP constant writers,
+       a ``UC_NOP`` and a decode-time exception at varying slots, including a
+       group that is eliminated whole. They run with both queues empty, with
+       IA or IB holding twelve blocked entries and with IA or IB full. The
+       testbench predicts the queue of every ALU micro-op from its own count
+       of IA and IB by the steering rule and compares it with the queue write
+       at DS and with the issue port
    * - ``cosim`` of ``dv/tests/cases/cosim_idiom.S``
      - every constant idiom of the RV64GC list, readers in the same group,
        the next group and later, idioms on wrong paths and around

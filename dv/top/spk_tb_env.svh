@@ -323,7 +323,7 @@ class spk_tb_env;
       end
       "precise_busy", "precise_after_exc", "precise_two", "precise_irq": configure_precise(test);
       "idiom_read", "idiom_copy", "idiom_prev", "idiom_mispredict", "idiom_trap", "idiom_conflict",
-          "idiom_ignored":
+          "idiom_ignored", "idiom_steer":
       configure_idiom(test);
       "precise_sys_close": begin
         k.allow_replay  = 1;
@@ -2544,6 +2544,7 @@ class spk_tb_env;
         "idiom_trap": test_idiom_trap();
         "idiom_conflict": test_idiom_conflict();
         "idiom_ignored": test_idiom_ignored();
+        "idiom_steer": test_idiom_steer();
         default: ;
       endcase
 

@@ -20,6 +20,7 @@
         k.allow_exc = 1;
         k.allow_irq = 1;
       end
+      "idiom_steer": k.allow_exc = 1;
       default: ;
     endcase
   endfunction
@@ -1269,4 +1270,294 @@
     idiom_drain();
     foreach (kinds[offset]) needed.push_back(kinds[offset]);
     idiom_report("idiom_ignored", needed);
+  endtask
+
+  //--------------------------------------------------------------------------
+  // idiom_steer
+  //--------------------------------------------------------------------------
+
+  // Queue each steered micro-op is expected in (0 IA, 1 IB, -1 none), by mark
+  int steer_expected[int];
+  string steer_state[int];
+  string steer_case[int];
+
+  // First queue write of each mark, and every queue write of a mark that expects none
+  spk_tb_uop steer_first[int];
+  int steer_first_queue[int];
+  int steer_stray[int];
+
+  // Integer queue counts of the model, and the entries that cannot leave them
+  int steer_count[2];
+  int steer_held[2];
+  bit steer_ports_held[2];
+
+  // Slot kinds of a scripted group
+  typedef enum int {
+    SK_ALU,
+    SK_CONST,
+    SK_FP_CONST,
+    SK_NOP,
+    SK_EXC
+  } steer_kind_e;
+
+  // Record the queue that each marked micro-op is written to at DS
+  function void steer_observe();
+    for (int w = 0; w < NUM_QUEUES * MAX_IQ_WRITES; w++) begin
+      spk_tb_uop u;
+      int queue;
+      if (!vif.probe_write_valid_ds[w]) continue;
+      u = uop_of_ftag(vif.probe_write_ftag_ds[w]);
+      if (u == null || !steer_expected.exists(u.mark)) continue;
+      queue = w / MAX_IQ_WRITES;
+      if (steer_expected[u.mark] < 0) begin
+        if (steer_stray.exists(u.mark)) steer_stray[u.mark]++;
+        else steer_stray[u.mark] = 1;
+      end else if (!steer_first.exists(u.mark)) begin
+        steer_first[u.mark] = u;
+        steer_first_queue[u.mark] = queue;
+      end
+    end
+  endfunction
+
+  task steer_tick();
+    idiom_tick();
+    steer_observe();
+  endtask
+
+  task steer_cycles(int n);
+    for (int i = 0; i < n && !aborted; i++) steer_tick();
+  endtask
+
+  // Predict the queue of each slot of one DS group from the model counts, then count the ALU
+  // micro-ops into their queues
+  function void steer_predict(steer_kind_e kinds[$], int base, string state, string what);
+    int emptier;
+    bit alternate;
+    int seen;
+    emptier = steer_count[1] < steer_count[0] ? 1 : 0;
+    alternate = steer_count[0] < int'(CFG_SERVER.iq_pair_entries) &&
+        steer_count[1] < int'(CFG_SERVER.iq_pair_entries);
+    seen = 0;
+    foreach (kinds[s]) begin
+      int queue;
+      queue = -1;
+      if (kinds[s] == SK_ALU) begin
+        queue = (seen % 2 == 0 || !alternate) ? emptier : 1 - emptier;
+        seen++;
+      end
+      steer_expected[base + s] = queue;
+      steer_state[base + s] = state;
+      steer_case[base + s] = {state, ", ", what};
+    end
+    foreach (kinds[s]) begin
+      int queue;
+      queue = steer_expected[base + s];
+      if (queue < 0) continue;
+      steer_count[queue]++;
+      if (steer_ports_held[queue]) steer_held[queue]++;
+    end
+  endfunction
+
+  // Build one group from its slot kinds, predict it and run it through with a gap in which the
+  // queue that issues drains
+  task steer_group(steer_kind_e kinds[$], int base, string state, string what);
+    spk_tb_item group[$];
+    foreach (kinds[s]) begin
+      spk_tb_item it;
+      case (kinds[s])
+        SK_ALU:      it = item(UC_ALU, xr(2), none(), xr(10 + s), base + s);
+        SK_CONST:    it = const_write(RC_INT, s % 3, 5 + s % 4, base + s);
+        SK_FP_CONST: it = const_write(RC_FP, s % 2, 5 + s % 4, base + s);
+        SK_NOP:      it = item(UC_NOP, none(), none(), none(), base + s);
+        default: begin
+          it = item(UC_ALU, xr(2), none(), xr(10 + s), base + s);
+          it.uop.exc_valid = 1'b1;
+          it.uop.exc_cause = CAUSE_W'(2);
+        end
+      endcase
+      group.push_back(it);
+    end
+    steer_predict(kinds, base, state, what);
+    push_group(group, 12);
+    steer_cycles(24);
+
+    // Entries of a queue whose ports run have left it by now
+    steer_count = steer_held;
+  endtask
+
+  // Hold the integer ports given and fill the queues behind them with blocked work
+  task steer_hold(logic [NUM_PORTS-1:0] ports);
+    exec.block_ports = ports;
+    steer_ports_held[0] = ports[PORT_I0] && ports[PORT_I1];
+    steer_ports_held[1] = ports[PORT_I2] && ports[PORT_I3];
+  endtask
+
+  // Release the ports and let every queue drain
+  task steer_release(int settle);
+    steer_hold('0);
+    steer_cycles(settle);
+    steer_held = '{0, 0};
+    steer_count = '{0, 0};
+  endtask
+
+  // The same groups at each queue state, with eliminated micro-ops, a UC_NOP and a decode-time
+  // exception at varying slots
+  task steer_set(int base, string state);
+    steer_group('{SK_ALU, SK_CONST, SK_ALU}, base, state, "ALU, constant, ALU");
+    steer_group('{SK_CONST, SK_ALU, SK_ALU, SK_ALU}, base + 10, state, "constant first");
+    steer_group('{SK_ALU, SK_CONST, SK_CONST, SK_ALU, SK_ALU}, base + 20, state,
+                "two constants between ALU micro-ops");
+    steer_group('{SK_CONST, SK_FP_CONST, SK_CONST, SK_CONST, SK_FP_CONST, SK_CONST}, base + 30,
+                state, "whole group eliminated");
+    steer_group('{SK_ALU, SK_FP_CONST, SK_ALU, SK_NOP, SK_ALU, SK_CONST}, base + 40, state,
+                "FP constant and UC_NOP between ALU micro-ops");
+    steer_group('{SK_NOP, SK_CONST, SK_ALU, SK_CONST, SK_ALU}, base + 50, state,
+                "UC_NOP and constant ahead");
+    steer_group('{SK_CONST, SK_ALU}, base + 60, state, "one ALU micro-op behind a constant");
+  endtask
+
+  // A decode-time exception takes no write and leaves the alternation as it was. The younger
+  // micro-ops of its group are flushed by the exception, so each is judged by its queue write
+  task steer_exception(int base, string state);
+    steer_group('{SK_ALU, SK_EXC, SK_ALU, SK_CONST, SK_ALU}, base, state, "decode-time exception");
+    idiom_wait(base, 3000);
+    steer_cycles(60);
+    steer_count = steer_held;
+  endtask
+
+  // Fill both queues with 64 ALU micro-ops behind held ports, then free the ports of one queue
+  // so that it drains and the other one stays full
+  task steer_fill(int keep, int mark);
+    spk_tb_item group[$];
+    int issued;
+    steer_hold(9'b0_0000_1111);
+    for (int g = 0; g < 16; g++) begin
+      group.delete();
+      for (int n = 0; n < 4; n++) group.push_back(item(UC_ALU, xr(2), none(), xr(18 + n), mark));
+      push_group(group);
+    end
+    steer_cycles(200);
+    steer_hold(keep == 0 ? 9'b0_0000_0011 : 9'b0_0000_1100);
+    steer_cycles(60);
+    issued = count_issued(mark);
+    if (issued != 32)
+      log.fail($sformatf("%0d of 64 fill micro-ops left the queues, expected the 32 of %s", issued,
+                         queue_name(1 - keep)));
+    steer_held = '{0, 0};
+    steer_held[keep] = 64 - issued;
+    steer_count = steer_held;
+    log.note($sformatf("idiom_steer: %s holds %0d entries, %s is empty", queue_name(keep),
+                       steer_held[keep], queue_name(1 - keep)));
+  endtask
+
+  // Judge every steered micro-op by its queue write and by the port it issued on
+  function void steer_judge(output int judged, output int wrong);
+    judged = 0;
+    wrong = 0;
+    foreach (steer_expected[mark]) begin
+      int expected;
+      string error;
+      expected = steer_expected[mark];
+      error = "";
+      if (expected < 0) begin
+        if (steer_stray.exists(mark))
+          error = $sformatf("mark %0d takes no queue write, %0d seen", mark, steer_stray[mark]);
+        else if (steer_first.exists(mark)) error = $sformatf("mark %0d was written to a queue", mark);
+      end else if (!steer_first.exists(mark)) error = $sformatf("mark %0d was never written to a queue", mark);
+      else begin
+        spk_tb_uop u;
+        u = steer_first[mark];
+        if (steer_first_queue[mark] != expected)
+          error = $sformatf("%s was written to %s, the rule sends it to %s", u.name(),
+                            queue_name(steer_first_queue[mark]), queue_name(expected));
+        else if (u.issued && queue_of(u.port) != expected)
+          error = $sformatf("%s issued on port %0d (%s), the rule sends it to %s", u.name(), u.port,
+                            queue_name(queue_of(u.port)), queue_name(expected));
+        else if (u.issued) idiom_bump("steered ALU micro-op issued from its queue");
+        else idiom_bump("steered ALU micro-op flushed in its queue");
+      end
+      judged++;
+      if (error == "") begin
+        if (expected < 0) idiom_bump("slot without a queue write");
+        else idiom_bump($sformatf("%s: ALU micro-op steered to %s", steer_state[mark],
+                                  queue_name(expected)));
+        continue;
+      end
+      wrong++;
+      log.fail({steer_case[mark], ": ", error});
+    end
+  endfunction
+
+  // DS groups that mix ALU micro-ops with constant writers, a UC_NOP and a decode-time exception,
+  // with both queues empty, with IA or IB holding more entries and with one of them full
+  task test_idiom_steer();
+    int judged;
+    int wrong;
+    string needed[$];
+    log.note("idiom_steer: IA and IB steering around micro-ops that take no queue write");
+    stream.script_only = 1;
+    stream.simple_wrong_path = 1;
+    steer_cycles(60);
+    steer_held = '{0, 0};
+    steer_count = '{0, 0};
+    steer_ports_held = '{0, 0};
+
+    // Both queues empty: IA first
+    log.note("idiom_steer: both queues empty");
+    steer_set(27000, "both empty");
+    steer_exception(27100, "both empty");
+
+    // IA holds twelve JAL micro-ops with I0 and I1 held, so IB has fewer
+    log.note("idiom_steer: IA holds blocked work");
+    steer_hold(9'b0_0000_0011);
+    for (int g = 0; g < 3; g++) begin
+      spk_tb_item group[$];
+      for (int n = 0; n < 4; n++) group.push_back(item(UC_JAL, none(), none(), xr(24 + n), 27190));
+      push_group(group);
+    end
+    steer_cycles(30);
+    steer_held = '{12, 0};
+    steer_count = steer_held;
+    steer_set(27200, "IA fuller");
+    steer_release(120);
+
+    // IB holds twelve multiplies with I3 held, so IA has fewer
+    log.note("idiom_steer: IB holds blocked work");
+    steer_hold(9'b0_0000_1000);
+    for (int g = 0; g < 3; g++) begin
+      spk_tb_item group[$];
+      for (int n = 0; n < 4; n++) group.push_back(item(UC_MUL, xr(2), xr(3), xr(24 + n), 27290));
+      push_group(group);
+    end
+    steer_cycles(30);
+    steer_held = '{0, 12};
+    steer_count = steer_held;
+    steer_set(27300, "IB fuller");
+    steer_release(120);
+
+    // One queue full: every ALU micro-op goes to the other
+    log.note("idiom_steer: IA full");
+    steer_fill(0, 27390);
+    steer_set(27400, "IA full");
+    steer_release(120);
+    log.note("idiom_steer: IB full");
+    steer_fill(1, 27490);
+    steer_set(27500, "IB full");
+    steer_release(120);
+
+    idiom_drain();
+    idiom_check_round(27000, 27599);
+    steer_judge(judged, wrong);
+    $display("RESULT idiom_steer: %0d slots judged, %0d in the wrong queue", judged, wrong);
+    needed.push_back("both empty: ALU micro-op steered to IA");
+    needed.push_back("both empty: ALU micro-op steered to IB");
+    needed.push_back("IA fuller: ALU micro-op steered to IA");
+    needed.push_back("IA fuller: ALU micro-op steered to IB");
+    needed.push_back("IB fuller: ALU micro-op steered to IA");
+    needed.push_back("IB fuller: ALU micro-op steered to IB");
+    needed.push_back("IA full: ALU micro-op steered to IB");
+    needed.push_back("IB full: ALU micro-op steered to IA");
+    needed.push_back("slot without a queue write");
+    needed.push_back("steered ALU micro-op issued from its queue");
+    idiom_report("idiom_steer", needed);
   endtask
