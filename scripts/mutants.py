@@ -29,9 +29,10 @@ MAX_WAIVED = 2
 # Memory that one unit testbench build may take, with room to spare
 BUILD_MEMORY_GB = 1.0
 
-# With MUTANT_BASELINES=test, a unit test's unmutated verdict is read from make test
-# running beside this in the same tree, which builds and runs it with the same
-# sources, options and seed, instead of being built and run a second time here
+# With MUTANT_BASELINES=test, the unmutated verdict of a unit test or a top-level
+# test is read from make test running beside this in the same tree, which builds
+# and runs it with the same sources, options and seed, instead of being built
+# and run a second time here
 REUSE = os.environ.get("MUTANT_BASELINES") == "test"
 BASELINE_WAIT = int(os.environ.get("BASELINE_WAIT", "5400"))
 
@@ -131,6 +132,22 @@ def apply(row, copy):
     return None
 
 
+def target_flags(test, flags):
+    """The build options of a row's test, as make test builds it."""
+    if test.startswith("dv/unit/"):
+        return run_tests.unit_flags(test.split("/")[2], flags)
+    return list(flags)
+
+
+def order(test):
+    """Sort key that puts the longest builds first: top level, then units by build time."""
+    if test.startswith("top:"):
+        return -1
+    unit = test.split("/")[2] if test.startswith("dv/unit/") else ""
+    ranks = run_tests.UNIT_ORDER
+    return ranks.index(unit) if unit in ranks else len(ranks)
+
+
 def run_mutant(row, top_seeds, flags):
     folder = f"build/mutants/{row['id']}"
     shutil.rmtree(folder, ignore_errors=True)
@@ -140,7 +157,8 @@ def run_mutant(row, top_seeds, flags):
     if error:
         return "NOT RUN", error
     sources, top, plusargs = test_target(row, top_seeds)
-    ok, message = run_tests.build(sources, top, f"{folder}/obj", rtl_dir=copy, flags=flags)
+    ok, message = run_tests.build(sources, top, f"{folder}/obj", rtl_dir=copy,
+                                  flags=target_flags(row["test"], flags))
     if not ok:
         return "NOT RUN", "build error: " + message
     verdict, message = run_tests.run(f"{folder}/obj/sim", plusargs, f"{folder}/run.log")
@@ -154,17 +172,20 @@ def run_baseline(test, target, flags):
     sources, top, plusargs = target
     folder = "build/mutants/baseline_" + test.replace("/", "_").replace(":", "_")
     shutil.rmtree(folder, ignore_errors=True)
-    ok, message = run_tests.build(sources, top, folder, flags=flags)
+    ok, message = run_tests.build(sources, top, folder, flags=target_flags(test, flags))
     if not ok:
         return False, message
     verdict, message = run_tests.run(f"{folder}/sim", plusargs, f"{folder}/run.log")
     return verdict == "PASS", message
 
 
-def read_baseline(test, started):
-    """Wait for the verdict of make test on the unmutated unit test of a row."""
-    unit = test.split("/")[2]
-    path = f"build/unit_{unit}/run_11.log.verdict"
+def read_baseline(test, started, top_seeds):
+    """Wait for the verdict of make test on the unmutated test of a row."""
+    if test.startswith("top:"):
+        name = test[4:]
+        path = f"build/top/{name}_{top_seeds.get(name, '11')}.log.verdict"
+    else:
+        path = f"build/unit_{test.split('/')[2]}/run_11.log.verdict"
     deadline = time.time() + BASELINE_WAIT
     while time.time() < deadline:
         if os.path.exists(path) and os.path.getmtime(path) >= started:
@@ -216,7 +237,7 @@ def main():
     flags = build_flags(workers)
     log(f"mutants: {len(selected)} of {len(rows)} rows on passing units, "
         f"{len(tests)} tests to check unmutated"
-        f"{' (unit tests read from make test)' if REUSE else ''}, {len(tests) + len(runnable)} jobs, "
+        f"{' (read from make test)' if REUSE else ''}, {len(tests) + len(runnable)} jobs, "
         f"{workers} at a time with -j {flags[flags.index('-j') + 1] if '-j' in flags else '?'}")
 
     # Build and run the baselines and the mutants in one pool, baselines first
@@ -227,13 +248,14 @@ def main():
     waiters = concurrent.futures.ThreadPoolExecutor(max_workers=max(1, len(tests)))
     with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
         futures = {}
-        for test, target in tests.items():
-            if REUSE and test.startswith("dv/unit/"):
-                futures[waiters.submit(timed, read_baseline, test, start)] = ("baseline", test)
+        for test, target in sorted(tests.items(), key=lambda item: order(item[0])):
+            if REUSE:
+                futures[waiters.submit(timed, read_baseline, test, start, top_seeds)] = \
+                    ("baseline", test)
             else:
                 futures[pool.submit(timed, run_baseline, test, target, flags)] = ("baseline", test)
-        futures.update({pool.submit(timed, run_mutant, row, top_seeds, flags): ("mutant", row)
-                        for row in runnable})
+        for row in sorted(runnable, key=lambda row: order(row["test"])):
+            futures[pool.submit(timed, run_mutant, row, top_seeds, flags)] = ("mutant", row)
         for count, future in enumerate(concurrent.futures.as_completed(futures), 1):
             what, item = futures[future]
             (first, message), seconds = future.result()

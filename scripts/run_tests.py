@@ -20,6 +20,7 @@ EXPECTED_UNITS = ["spk_rat", "spk_freelist", "spk_arb", "spk_prf_bank", "spk_iq"
 BUILD_TIMEOUT = int(os.environ.get("BUILD_TIMEOUT", "1800"))
 TEST_TIMEOUT = int(os.environ.get("TEST_TIMEOUT", "600"))
 JOBS = int(os.environ.get("JOBS", "3"))
+RUN_JOBS = int(os.environ.get("RUN_JOBS", JOBS))
 VERILATOR = os.environ.get("VERILATOR", "verilator")
 VFLAGS = shlex.split(os.environ.get(
     "VFLAGS", "--binary --timing -j 4 --assert -Wno-fatal -Wno-lint -Wno-style "
@@ -28,6 +29,26 @@ VFLAGS = shlex.split(os.environ.get(
 # Set the compile jobs of each Verilator build from BUILD_JOBS
 if os.environ.get("BUILD_JOBS") and "-j" in VFLAGS[:-1]:
     VFLAGS[VFLAGS.index("-j") + 1] = str(max(1, int(os.environ["BUILD_JOBS"])))
+
+# Unit testbenches in the order of their build and run time, longest first
+UNIT_ORDER = ["spk_freelist", "spk_iq", "spk_arb", "spk_rob", "spk_dispatch", "spk_live",
+              "spk_recover", "spk_rat", "spk_prf_bank", "spk_decode_queue"]
+
+# Unit testbenches compiled at -O0. Each runs for seconds but takes minutes
+# to compile at -O1, so the lower level cuts the build far more than it slows
+# the run. spk_live stays at -O1, because its run grows from 4 s to 55 s.
+# make mutants builds the mutants of these units the same way, so that the
+# unmutated verdict of make test still stands for them.
+QUICK_UNITS = set(UNIT_ORDER) - {"spk_live"}
+
+
+def unit_flags(unit, flags=None):
+    """The build options of one unit testbench."""
+    flags = list(flags or VFLAGS)
+    if unit in QUICK_UNITS and "-CFLAGS" in flags[:-1]:
+        index = flags.index("-CFLAGS") + 1
+        flags[index] = re.sub(r"^-O\d$", "-O0", flags[index])
+    return flags
 
 
 def log(text):
@@ -329,22 +350,26 @@ def main():
         os.makedirs(f"{out}/dat", exist_ok=True)
 
     # Build the top-level testbench first because it takes longest, then each
-    # unit testbench, and start the runs of each binary as soon as it is built
+    # unit testbench, longest first, and start the runs of each binary as soon
+    # as it is built. RUN_JOBS sets the runs at a time apart from the builds,
+    # because a run takes one core and little memory.
     stream = bool(args.test)
     build_pool = concurrent.futures.ThreadPoolExecutor(max_workers=JOBS)
-    run_pool = concurrent.futures.ThreadPoolExecutor(max_workers=1 if stream else JOBS)
+    run_pool = concurrent.futures.ThreadPoolExecutor(max_workers=1 if stream else RUN_JOBS)
     builds = {}
     if want_top:
         log("build top")
         builds[build_pool.submit(build, top_sources(), "tb_top", f"{out}/top",
                                  extra_flags=cov_flags)] = "top"
+    units.sort(key=lambda unit: UNIT_ORDER.index(unit) if unit in UNIT_ORDER else len(UNIT_ORDER))
     for unit in units:
         if not os.path.exists(f"dv/unit/{unit}/tb.f"):
             fail(unit, f"dv/unit/{unit}/tb.f missing")
             continue
         log(f"build {unit}")
         builds[build_pool.submit(build, unit_sources(unit), f"tb_{unit}",
-                                 f"{out}/unit_{unit}", extra_flags=cov_flags)] = unit
+                                 f"{out}/unit_{unit}", extra_flags=cov_flags,
+                                 flags=unit_flags(unit))] = unit
 
     runs = {}
     for future in concurrent.futures.as_completed(builds):

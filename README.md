@@ -135,39 +135,70 @@ The targets run in four lanes at once: `make coverage`, `make test`,
 `make lint` then `make elab` then `make formal`, and `make mutants` at a
 lower priority (`nice -n 10`). Each target writes its own folder under
 `build/` and its log to `build/ci/<target>.log`, which `.ci/run` prints as
-the target ends, and `.ci/run` ends with the time of each target. A compile
-process takes up to 1.5 GB, and once the compile processes of all lanes
-outgrow the memory, the page cache of the compilers is evicted and every
-build stalls. `.ci/run` therefore gives the lanes one budget of about one
-compile process for each 1.5 GB beyond 5 GB, split six ways: on a 24 GB
-machine the coverage and test lanes each run two builds at a time with two
-compile jobs each, the mutants two builds with two jobs each, and the formal
-lane three proof tasks at a time (`JOBS` sets the builds at a time,
-`BUILD_JOBS` the compile jobs of each, `MUTANT_JOBS` the mutant pool and
-`FORMAL_JOBS` the proof tasks). Each mutant is built on its own copy of
-`rtl/` in its own folder under `build/mutants/<id>`. A run with four lanes
-sized by cores instead (eight coverage, six test and eight mutant compile
-jobs at once) ran out of memory and stalled, and several of its builds,
-the top level among them, were stopped at a 30-minute limit. Each build therefore runs Verilator and the C++ compile as two
-steps, because Verilator with `--binary` keeps the whole design in memory
-(up to 1.4 GB for the top level) while its compilers run. With every lane running, a test or a proof takes several times
-the wall time that it takes alone: a top-level test took 200 to 600 s, and
-`rand_stream`, the `spk_iq` unit test in the mutant lane and six bounded
-proofs ran past their 10-minute limits. CI therefore gives each test run
-30 minutes (`TEST_TIMEOUT`), each proof 40 (`FORMAL_TIMEOUT`) and each
-build 60 (`BUILD_TIMEOUT`, 30 outside CI), where the targets alone keep 10
-for tests and proofs. A top-level test that hangs is still stopped by the
-cycle watchdog of its testbench, and a unit test runs a fixed number of
-cycles.
+the target ends, and `.ci/run` ends with the time of each target and the
+hits of its compiler cache.
 
-On a clean clone on this 8-core machine, with an empty `HOME` and the lanes
-sized as above, `bash .ci/run` passed lint in 116 s, elab in 116 s and
-formal in 1,265 s one after the other, test in 1,463 s (99 runs passed and
-none failed, with no known failure listed) and coverage in 1,637 s (99.3% of
-lines and 96.8% of branches), and mutants in 3,098 s (44 of 45 killed, m40
-waived). The run passed in 3,102 s, more than the 30 minutes aimed at (see
-Known issues). An earlier run with the lanes sized by
-cores took 2,256 s, before it grew past the memory of the machine.
+A compile process takes up to 1.5 GB, and once the compile processes of all
+lanes outgrow the memory, the page cache of the compilers is evicted and
+every build stalls. `.ci/run` therefore sizes the lanes from the cores that
+`nproc` reports (which follows `taskset`) and the memory of the machine. Each
+build gets one compile job for each 1.5 GB beyond 5 GB split six ways, and
+no more than a quarter of the cores. The coverage, test and mutant lanes
+each run two builds at a time (one below four cores), the coverage and test
+lanes run their tests on half the cores, and the formal lane runs three
+eighths of the cores in proof tasks. On 8 cores and 24 GB that is two builds
+of two compile jobs in each lane, four test runs in each of coverage and
+test, and three proof tasks. On two cores every lane runs one build of one
+job, one run and one proof task at a time. `JOBS` sets the builds at a time,
+`BUILD_JOBS` the compile jobs of each, `RUN_JOBS` the test runs at a time,
+`MUTANT_JOBS` the mutant pool and `FORMAL_JOBS` the proof tasks.
+
+Each build runs Verilator and the C++ compile as two steps, because Verilator
+with `--binary` keeps the whole design in memory (up to 1.4 GB for the top
+level) while its compilers run. Each mutant is built on its own copy of
+`rtl/` in its own folder under `build/mutants/<id>`. The top-level build
+starts first in each lane, then the unit builds in the order of their build
+time, and the mutants of the top-level test before those of the unit tests.
+With every lane running, a test or a proof takes several times the wall time
+that it takes alone. CI therefore gives each test run 30 minutes
+(`TEST_TIMEOUT`), each proof 40 (`FORMAL_TIMEOUT`) and each build 60
+(`BUILD_TIMEOUT`, 30 outside CI), where the targets alone keep 10 for tests
+and proofs. A top-level test that hangs is still stopped by the cycle
+watchdog of its testbench, and a unit test runs a fixed number of cycles.
+
+Every unit testbench but `spk_live` is compiled at `-O0` instead of `-O1`,
+in `make test`, `make coverage` and `make mutants` alike (`QUICK_UNITS` in
+`scripts/run_tests.py`). A unit test runs for at most 13 s at `-O1`, while
+its build took up to 463 s of one core, so the lower level cuts the build far
+more than it slows the run. `spk_live` stays at `-O1`, because its run grows
+more than its build shrinks, and so does the top-level testbench, because
+its 99 runs would be slower. The table gives the build of each unit at
+`-j 1` and the run of its test at seed 11, with one build or run a core (the
+`-O1` column three at a time, the `-O0` column ten at a time on 8 cores).
+
+| Unit | Build at `-O1` | Run at `-O1` | Build at `-O0` | Run at `-O0` | CI builds at |
+| --- | --- | --- | --- | --- | --- |
+| `spk_freelist` | 463 s | 11.4 s | 89 s | 118.6 s | `-O0` |
+| `spk_iq` | 194 s | 13.0 s | 82 s | 85.9 s | `-O0` |
+| `spk_arb` | 295 s | 2.4 s | 122 s | 21.5 s | `-O0` |
+| `spk_rob` | 393 s | 1.7 s | 96 s | 13.6 s | `-O0` |
+| `spk_dispatch` | 233 s | 0.5 s | 94 s | 9.9 s | `-O0` |
+| `spk_live` | 49 s | 4.3 s | 25 s | 55.2 s | `-O1` |
+| `spk_recover` | 175 s | 0.1 s | 45 s | 0.8 s | `-O0` |
+| `spk_rat` | 41 s | 0.5 s | 24 s | 7.6 s | `-O0` |
+| `spk_prf_bank` | 54 s | 0.2 s | 26 s | 3.0 s | `-O0` |
+| `spk_decode_queue` | 22 s | 0.1 s | 14 s | 1.0 s | `-O0` |
+
+CI compiles through `ccache`, which `.ci/run` installs when it is missing,
+with its cache in `build/ccache`. The cache is keyed on the preprocessed
+source, the compiler and its options, so a hit gives the same object file as
+a fresh compile. A rebuild of the `spk_rat` testbench in another folder hit
+on all 28 of its compiles and took 1.7 s instead of 15.4 s at `-j 3`. A
+mutant of `spk_rat` (m58) hit on only 3 of 28 and took 14.5 s, because a
+mutant changes the model header that every other generated file includes,
+so mostly the Verilator run-time library is shared between builds.
+
+CLEAN_RUN_PLACEHOLDER
 
 CI checks the same tests, seeds, mutants and proofs as when the targets ran
 one after the other. These are the changes to how it checks them:
@@ -182,14 +213,16 @@ one after the other. These are the changes to how it checks them:
 - A mutant is built and run while the unmutated test of its row is still
   being checked, and its result counts only when that test passes
   unmutated, as before. Mutant builds use `-j` of the cores divided by the
-  pool size instead of `-j 4`, unless `BUILD_JOBS` sets it.
-- In CI the unmutated verdict of each unit test is read from the test lane
+  pool size instead of `-j 4`, unless `BUILD_JOBS` sets it, and a mutant of
+  a unit testbench is built at the optimization level of that testbench.
+- In CI the unmutated verdict of each unit test and of the top-level test
+  `rand_stream` at seed 11 is read from the test lane
   (`MUTANT_BASELINES=test`), which builds and runs that test with the same
   sources, options and seed. `scripts/run_tests.py` keeps each run's verdict
   beside its log, and `make mutants` waits for a verdict written after it
-  started, up to `BASELINE_WAIT` seconds, and counts a missing one as a
-  failed baseline. Run alone, `make mutants` still builds and runs its own
-  baselines.
+  started, up to `BASELINE_WAIT` seconds (5,400 in CI), and counts a missing
+  one as a failed baseline. Run alone, `make mutants` still builds and runs
+  its own baselines.
 
 One top-level test runs with `make test TEST=rand_stream SEED=11`, and one
 unit testbench with `make unit UNIT=spk_rat SEED=11`.
