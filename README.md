@@ -198,7 +198,12 @@ mutant of `spk_rat` (m58) hit on only 3 of 28 and took 14.5 s, because a
 mutant changes the model header that every other generated file includes,
 so mostly the Verilator run-time library is shared between builds.
 
-CLEAN_RUN_PLACEHOLDER
+Before these changes, on a clean clone on this 8-core machine with an empty
+`HOME`, `bash .ci/run` passed lint in 116 s, elab in 116 s and formal in
+1,265 s one after the other, test in 1,463 s, coverage in 1,637 s and
+mutants in 3,098 s, and the whole run in 3,102 s. The present `.ci/run` has
+not yet had a clean-clone run on an otherwise idle machine, so its times are
+still to be measured (see Known issues).
 
 CI checks the same tests, seeds, mutants and proofs as when the targets ran
 one after the other. These are the changes to how it checks them:
@@ -749,10 +754,10 @@ Each line is a missed target, a failing check or a feature not built yet.
   one cycle (the RN1 freelist offer into rename, the wakeup broadcast from
   one queue into the others) is timed end to end only by `make sta`, from
   the unit netlists.
-- `.ci/run` takes more than the 30 minutes aimed at. With its lanes sized
-  to fit in memory, the mutant lane, which builds each of its 45 mutants on
-  its own copy of `rtl/`, two builds at a time, ends last, after 3,098 s of a
-  3,102 s run.
+- `.ci/run` took more than the 30 minutes aimed at (3,102 s, the mutant
+  lane ending last after 3,098 s) before its unit builds moved to `-O0`, its
+  compiles to `ccache` and its lanes to sizes from the cores. The present
+  `.ci/run` has not yet passed a clean-clone run, on 8 cores or on two.
 - The whole-block timing of `make sta` meets the clock before placement by
   +43.8 ps at the slow corner, on the path from the ROB head through the
   commit list and the RN1 take of `spk_rat` into the allocation vectors of
