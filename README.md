@@ -592,9 +592,9 @@ Each figure below names the make target that measured it.
 | mutants caught | 30, at most 2 waived | 52 rows. Before the constant registers 45 rows gave 44 killed and m40 waived as equivalent. Since then m29 has left the table because the rename rewrite removed its line, and m56 to m63 were drawn from the constant-register lines. Each of m56 to m63 was run alone against its test and killed (m59 by an assertion of the bypass checker). The whole `make mutants` has not run on this tree | `make mutants` |
 | three or more writes into a full write queue at the top level | the queue of one bank reaches 8 entries with three or more writes | 8 separate bursts filled a write queue to 8, 40 cycles of three or more writes to one bank, every result written in order | `make test TEST=wq_full_burst SEED=1` |
 | `spk_prf_bank` layout | routed, no DRC, no negative slack | every net routed, 0 router DRC, setup +592.3 ps and hold +63.9 ps at the slow corner, setup +1176.9 ps and hold +33.1 ps at the fast corner, 23,865 cells after synthesis and 59,793 instances after placement | `make pnr UNIT=spk_prf_bank` at commit dfcc3d3. Of the files that the layout reads, only `rtl/spk_pkg.sv` has changed since, and the flow's synthesis of `spk_prf_bank` from this tree gives the same netlist as from commit dfcc3d3 (23,865 cells, equal line for line once the source attributes are removed), so the layout was not run again |
-| unit synthesis at 333 MHz | no negative slack in every one of the 18 runs | met: every run has positive setup and hold slack at both corners, the least being +484.4 ps setup (`spk_iq_ld`) and +31.1 ps hold at the slow corner (see the table below). The 18 runs took 42 min 29 s, five at a time. With the constant registers every run was made again and kept positive slack: 15 runs from commit aede189 and the final `spk_rat` (+1067.5 ps setup at the slow corner, 221,397 cells), `spk_decode_queue` (+1768.1) and `spk_perf` (+1652.2) from commit 319db75. `spk_freelist` gave +1019.5 ps, `spk_live` +930.0, `spk_ready` +979.6, `spk_arb` +1281.0, `spk_dispatch` +995.9 and `spk_rob` +726.5, the least hold +31.1 ps, and the unchanged units as before | `make synth` |
+| unit synthesis at 333 MHz | no negative slack in every one of the 18 runs | met: every run has positive setup and hold slack at both corners, the least being +484.4 ps setup (`spk_iq_ld`) and +31.1 ps hold at the slow corner (see the table below). The 18 runs, made again with the constant registers, took 53 min four at a time | `make synth` |
 | whole-block synthesis at 333 MHz | no negative slack | not measured: the flat run and the hierarchical run (`SYNTH_HIERARCHICAL=1`, every module kept) were started, and neither finished technology mapping (the hierarchical run was stopped after 2 h 55 min, at the sixth of the nine per-port issue queues of an earlier design) | the stock flow on `spk_top` |
-| whole-block stitched timing at 333 MHz | no negative slack, and a figure for each named path | met before placement with the constant registers: setup +44.5 ps at the slow corner and +955.3 ps at the fast corner, hold +31.1 ps and +30.8 ps, 2,511,839 cells and 182,118 flops. Named paths `freelist_offer_rename` +44.5 ps (the worst path, from the decode-queue count through the RN1 take, the freelist offer and the ready lookup into the RN2 ready bits), `wake_select_loop` +1828.8, `retire_take` +225.8, `retire_limit_search` +1114.8, `bound_lookup_restore` +147.5, `select_room` +71.5, `cancel_kill` +2305.1, `history_compare` +2356.3 and `history_mux` +2380.4. The run took 7 min 41 s. Before the constant registers: setup +43.8 ps, with `freelist_offer_rename` at +433.7 ps | `make sta` |
+| whole-block stitched timing at 333 MHz | no negative slack, and a figure for each named path | met before placement with the constant registers: setup +71.5 ps at the slow corner and +955.3 ps at the fast corner, hold +31.1 ps and +30.8 ps, 2,514,153 cells and 182,118 flops. Named paths `select_room` +71.5 ps (the worst path, from the ROB scan point through an issue queue's select into the bank room count of a register file), `freelist_offer_rename` +125.5 (from the decode-queue count through the RN1 take, the freelist offer and the ready lookup into the RN2 ready bits), `wake_select_loop` +1829.2, `retire_take` +224.1, `retire_limit_search` +1114.8, `bound_lookup_restore` +147.5, `cancel_kill` +2305.1, `history_compare` +2356.3 and `history_mux` +2380.4. The run took 6 min 53 s. Before the constant registers: setup +43.8 ps, with `freelist_offer_rename` at +433.7 ps | `make sta` |
 | whole-block netlist simulation | `b2b_alu` passes, every control output known out of reset from X | met with one substitution. With all 18 units from their netlists, `b2b_alu` and `mispredict_latency` pass at seed 11, and `b2b_alu` from two random initial states gives the same outputs at the top's ports in all 619 cycles from the end of reset. Each of the 18 unit netlists leaves reset from X in Icarus with every checked output known. The Icarus check of the whole block needs about 26.5 GB and was not run (see Known issues). A copy with one flop's output inverted fails `b2b_alu` | `make netsim TEST="b2b_alu mispredict_latency"` |
 
 `rand_stream` counts a micro-op as renamed when it enters RN2, and measures
@@ -609,44 +609,39 @@ the conditions, the calibration and the ideal machine.
 Each unit below was synthesized alone by `make synth` with the budgets of
 `syn/constraints.sdc`, and timed by OpenSTA at the slow (WC) and fast (BC)
 corners before placement. Slack is in picoseconds at a 3000 ps clock, area
-in square microns, and the time is the wall time of the run. The 17 runs
-from commit bd73c49 ran five at a time (`SYNTH_JOBS=5`) on the 8-core
-machine, beside the netlist library builds of `make netsim` for the last
-20 minutes. `spk_freelist` ran alone from commit dffceb9, beside top-level
-test builds.
+in square microns, and the time is the wall time of the run. All 18 runs
+were made from the RTL of commit 62af4a1, four at a time (`SYNTH_JOBS=4`)
+on five cores of the 8-core machine, beside top-level test builds, in
+53 min all told.
 
-| Run | Cells | Area | Flops | Setup WC | Setup BC | Hold WC | Hold BC | Time | Commit | Worst setup path at WC |
-| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `spk_decode_queue` | 16,289 | 2,424 | 1,682 | +1770.8 | +2102.0 | +71.2 | +47.2 | 1 min 02 s | bd73c49 | `dq_count_q[4]$_DFF_PN0_/QN` to `dq_rat_head_rn1[482]` |
-| `spk_rat` | 220,798 | 25,927 | 19,222 | +1054.4 | +1442.0 | +42.0 | +32.2 | 15 min 03 s | bd73c49 | `rob_rat_free_rn1[2]` to `rat_fl_bound_rn1[32]` |
-| `spk_freelist` | 123,933 | 16,505 | 17,008 | +1055.8 | +1443.3 | +78.1 | +36.0 | 9 min 39 s | dffceb9 | `rat_fl_req_rn1[2]` to `fl_rat_preg_rn1[47]` |
-| `spk_live` | 177,580 | 21,902 | 14,982 | +930.0 | +1387.5 | +72.4 | +39.7 | 21 min 20 s | bd73c49 | `byp_all_int_wb[75]` to `live_prf_int_keep_wb[0]` |
-| `spk_ready` | 122,806 | 15,175 | 6,032 | +1054.0 | +1441.6 | +60.6 | +48.0 | 12 min 23 s | bd73c49 | `rat_all_group_rn2[433]` to `rdy_rat_ready_rn1[14]` |
-| `spk_arb` | 23,929 | 3,366 | 2,927 | +1316.8 | +1565.9 | +73.2 | +35.5 | 1 min 43 s | bd73c49 | `rcv_all_restore_rs[19]` to `arb_all_adv_ar[5]` |
-| `spk_prf_int` | 237,376 | 27,577 | 19,072 | +520.0 | +1403.8 | +87.3 | +42.1 | 10 min 08 s | bd73c49 | `byp_prf_result_wb[345]` to `g_bank[2].u_room.room_prf_count_wb[0]$_DFF_PN0_/D` |
-| `spk_prf_fp` | 210,505 | 24,200 | 17,024 | +568.3 | +1418.4 | +87.3 | +41.6 | 8 min 42 s | bd73c49 | `live_prf_keep_wb[1]` to `g_bank[0].u_room.room_prf_count_wb[1]$_DFF_PN0_/D` |
-| `spk_dispatch` | 46,390 | 5,809 | 3,703 | +911.0 | +1366.0 | +31.1 | +36.8 | 3 min 00 s | bd73c49 | `iq_dsp_count_ds[6]` to `dsp_iq_write_ds[6051]` |
-| `spk_iq_ia` | 237,630 | 28,358 | 13,341 | +542.0 | +1185.2 | +31.1 | +34.1 | 17 min 50 s | bd73c49 | `rob_all_head_rt[0]` to `iq_wake_is[18]` |
-| `spk_iq_ib` | 236,764 | 28,211 | 12,607 | +578.1 | +1207.8 | +31.1 | +34.1 | 18 min 20 s | bd73c49 | `rob_all_scan_rt[1]` to `iq_wake_is[18]` |
-| `spk_iq_ld` | 223,565 | 26,724 | 12,600 | +484.4 | +1163.4 | +31.1 | +30.8 | 20 min 34 s | bd73c49 | `rob_all_scan_rt[4]` to `iq_prf_select_is[15]` |
-| `spk_iq_fp` | 237,869 | 28,231 | 12,667 | +590.5 | +1213.1 | +31.1 | +36.9 | 18 min 10 s | bd73c49 | `rob_all_scan_rt[4]` to `iq_wake_is[30]` |
-| `spk_iq_st` | 80,826 | 10,441 | 6,005 | +1043.0 | +1434.6 | +31.1 | +36.1 | 8 min 29 s | bd73c49 | `byp_all_cancel_is[1]` to `iq_prf_select_is[13]` |
-| `spk_bypass` | 79,801 | 10,524 | 6,629 | +693.6 | +955.3 | +31.1 | +38.5 | 4 min 52 s | bd73c49 | `exe_byp_fp_result[344]` to `byp_exe_uop_ex[2139]$_DFFE_PP_/D` |
-| `spk_rob` | 212,447 | 23,859 | 14,830 | +700.1 | +1335.9 | +31.1 | +32.4 | 11 min 54 s | bd73c49 | `head_place[7]$_DFFE_PN0N_/QN` to `rob_all_commit_rt[10]` |
-| `spk_recover` | 2,665 | 326 | 163 | +1122.0 | +1475.5 | +31.1 | +38.5 | 0 min 22 s | bd73c49 | `rob_rcv_exc_rt[21]` to `rcv_all_restore_rs[8]` |
-| `spk_perf` | 13,190 | 1,726 | 1,458 | +1708.8 | +2076.8 | +31.1 | +38.5 | 0 min 57 s | bd73c49 | `rat_perf_stall_rn2[2]` to `perf_count_q[638]$_DFFE_PN0P_/D` |
+| Run | Cells | Area | Flops | Setup WC | Setup BC | Hold WC | Hold BC | Time | Worst setup path at WC |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| `spk_decode_queue` | 18,638 | 2,591 | 1,754 | +1768.1 | +2102.0 | +68.8 | +41.3 | 0 min 53 s | `dq_count_q[2]$_DFF_PN0_/QN` to `dq_rat_head_rn1[442]` |
+| `spk_rat` | 221,397 | 26,001 | 19,228 | +1067.5 | +1444.0 | +55.6 | +33.1 | 11 min 13 s | `rob_all_retire_rt[119]` to `rat_fl_take_rn1[0]` |
+| `spk_freelist` | 123,235 | 16,434 | 17,008 | +1019.5 | +1430.3 | +78.0 | +36.4 | 8 min 51 s | `rat_fl_req_rn1[0]` to `fl_rat_preg_rn1[43]` |
+| `spk_live` | 177,580 | 21,902 | 14,982 | +930.0 | +1387.5 | +72.4 | +39.7 | 16 min 30 s | `byp_all_int_wb[75]` to `live_prf_int_keep_wb[0]` |
+| `spk_ready` | 126,024 | 15,435 | 6,032 | +1044.1 | +1437.0 | +60.6 | +47.4 | 10 min 10 s | `byp_all_int_wb[425]` to `rdy_rat_ready_rn1[7]` |
+| `spk_arb` | 24,886 | 3,457 | 2,939 | +1281.0 | +1548.2 | +65.2 | +35.5 | 1 min 36 s | `rcv_all_restore_rs[19]` to `arb_rat_stall_rn2` |
+| `spk_prf_int` | 237,376 | 27,577 | 19,072 | +520.0 | +1403.8 | +87.3 | +42.1 | 8 min 30 s | `byp_prf_result_wb[345]` to `g_bank[2].u_room.room_prf_count_wb[0]$_DFF_PN0_/D` |
+| `spk_prf_fp` | 210,505 | 24,200 | 17,024 | +568.3 | +1418.4 | +87.3 | +41.6 | 7 min 04 s | `live_prf_keep_wb[1]` to `g_bank[0].u_room.room_prf_count_wb[1]$_DFF_PN0_/D` |
+| `spk_dispatch` | 45,877 | 5,821 | 3,709 | +995.9 | +1411.9 | +31.1 | +36.6 | 3 min 06 s | `iq_dsp_count_ds[6]` to `dsp_iq_write_ds[1423]` |
+| `spk_iq_ia` | 237,630 | 28,358 | 13,341 | +542.0 | +1185.2 | +31.1 | +34.1 | 25 min 13 s | `rob_all_head_rt[0]` to `iq_wake_is[18]` |
+| `spk_iq_ib` | 236,764 | 28,211 | 12,607 | +578.1 | +1207.8 | +31.1 | +34.1 | 25 min 51 s | `rob_all_scan_rt[1]` to `iq_wake_is[18]` |
+| `spk_iq_ld` | 223,565 | 26,724 | 12,600 | +484.4 | +1163.4 | +31.1 | +30.8 | 25 min 51 s | `rob_all_scan_rt[4]` to `iq_prf_select_is[15]` |
+| `spk_iq_fp` | 237,869 | 28,231 | 12,667 | +590.5 | +1213.1 | +31.1 | +36.9 | 25 min 13 s | `rob_all_scan_rt[4]` to `iq_wake_is[30]` |
+| `spk_iq_st` | 80,826 | 10,441 | 6,005 | +1043.0 | +1434.6 | +31.1 | +36.1 | 6 min 45 s | `byp_all_cancel_is[1]` to `iq_prf_select_is[13]` |
+| `spk_bypass` | 79,801 | 10,524 | 6,629 | +693.6 | +955.3 | +31.1 | +38.5 | 4 min 11 s | `exe_byp_fp_result[344]` to `byp_exe_uop_ex[2139]$_DFFE_PP_/D` |
+| `spk_rob` | 215,476 | 24,080 | 14,830 | +726.5 | +1358.6 | +31.1 | +32.4 | 10 min 51 s | `head_place[4]$_DFFE_PN0N_/QN` to `rob_all_retire_rt[22]` |
+| `spk_recover` | 2,665 | 326 | 163 | +1122.0 | +1475.5 | +31.1 | +38.5 | 0 min 18 s | `rob_rcv_exc_rt[21]` to `rcv_all_restore_rs[8]` |
+| `spk_perf` | 13,938 | 1,820 | 1,528 | +1652.2 | +2050.8 | +31.1 | +38.5 | 0 min 54 s | `rat_perf_stall_rn2[2]` to `perf_count_q[629]$_DFFE_PN0P_/D` |
 
-Every run has positive setup and hold slack at both corners. Every run
-but `spk_freelist` holds the unit files of this tree, and `spk_freelist`
-was synthesized again after its fix for the stitched timing. The 17
-unchanged runs gave the same cells and slack as their runs from commit
-6935ab2 on a loaded machine, in a tenth to a half of the time. In `spk_rob` the worst path
-runs from the head pointer into the commit list (`rob_all_commit_rt`), in
-`spk_rat` from the ROB's free count into the bound slot of RN1, and in the
-register files from a result bus or the keep bits of `spk_live` into the
-bank room count. In the 32-entry queues the worst paths run from the ROB
-head and scan point into the select and the tag broadcast. The ROB holds
-14,830 flops, against the 16,000 of its budget.
+Every run has positive setup and hold slack at both corners. In `spk_rob`
+the worst path runs from the head pointer into the retire slots, in `spk_rat`
+from the retire count into the RN1 take, and in the register files from a
+result bus or the keep bits of `spk_live` into the bank room count. In the
+32-entry queues the worst paths run from the ROB head and scan point into
+the select and the tag broadcast. The ROB holds 14,830 flops, against the
+16,000 of its budget.
 
 ## Known issues
 
@@ -655,13 +650,12 @@ Each line is a missed target, a failing check or a feature not built yet.
 - Of the later work, move elimination, two-way SMT, the RVV register class
   and per-thread checkpoint quotas are not built yet. A micro-op that decode
   marks as a move executes, except a copy of x0, which is taken as constant 0.
-- The constant registers took the margin of the RN1 path from the freelist
-  offer: `freelist_offer_rename` fell from +433.7 ps to +44.5 ps at the slow
-  corner before placement (`make sta`), and is now the worst path of the
-  block. The late source tag passes through the constant test of
-  `spk_ready` on its way to the ready bit, although `spk_rat` already marks
-  constant sources ready from early signals, so that test is the first
-  candidate to take out.
+- The constant registers took part of the margin of the RN1 path from the
+  freelist offer: `freelist_offer_rename` fell from +433.7 ps to +44.5 ps at
+  the slow corner before placement (`make sta`). Taking the constant test
+  of `spk_ready` off the late source tag, so that `spk_rat` alone sets
+  constant sources ready from its early flags, brought it back to
+  +125.5 ps. Where the rest of the margin went was not traced.
 - The closure runs of the constant registers are incomplete. `make test`
   passed on the final tree (109 passed, 0 failed), and a run of
   `make mutants` on it had killed the 23 rows that it reached (m01 to m31,
@@ -759,9 +753,9 @@ Each line is a missed target, a failing check or a feature not built yet.
   compiles to `ccache` and its lanes to sizes from the cores. The present
   `.ci/run` has not yet passed a clean-clone run, on 8 cores or on two.
 - The whole-block timing of `make sta` meets the clock before placement by
-  +43.8 ps at the slow corner, on the path from the ROB head through the
-  commit list and the RN1 take of `spk_rat` into the allocation vectors of
-  `spk_freelist`. Placement, wires and clock skew are not in that figure,
+  +71.5 ps at the slow corner, on the path from the ROB scan point through
+  the select of an issue queue into the bank room count of a register file.
+  Placement, wires and clock skew are not in that figure,
   and the block is laid out only as `spk_prf_bank`, so the margin of the
   whole block after layout is not known.
 - The Icarus check from X of the whole block has not run, because its
