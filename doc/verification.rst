@@ -399,9 +399,11 @@ for cosim), and the sweep ends with the ``N passed, N failed`` line of
 line of its own, as in ``make test``. To sweep other seeds, you can pass a
 list of your own with ``python3 scripts/run_tests.py --list <file>``.
 
-The sweep was run on the RTL of this tree, with its violation reports
-with ``precise`` set marking their loads, and took 13 min 24 s with four
-runs at a time. Every run passed:
+The sweep was run on the RTL of this tree with the constant registers, and
+took 14 min with four runs at a time. Every run passed but ``load_miss`` at
+seed 20, whose scripts never reach the case of a woken dependent held off
+behind an older micro-op, which the test requires. It has no mismatch and is
+listed in ``dv/known_failures.txt``:
 
 .. list-table::
    :header-rows: 1
@@ -424,8 +426,8 @@ runs at a time. Every run passed:
      - none
    * - ``load_miss``
      - 1 to 20
-     - 20
-     - none
+     - 19
+     - 20 (case not reached)
    * - ``nonrep_random``
      - 1 to 20
      - 20
@@ -435,6 +437,10 @@ runs at a time. Every run passed:
      - 20
      - none
    * - ``cosim``, ``dv/tests/cases/cosim_bind.S``
+     - 1 to 20
+     - 20
+     - none
+   * - ``cosim``, ``dv/tests/cases/cosim_idiom.S``
      - 1 to 20
      - 20
      - none
@@ -3378,10 +3384,18 @@ rtl/spk_recover.sv``. Each was applied to a copy and run against the
 cycle 1. The unmutated test passes with seeds 1 to 5. Row m01 now points at
 line 441, where its text moved.
 
-The table now holds 45 rows. The full ``make mutants`` of the last
-clean-clone CI run, on the RTL of this tree, killed 44 of them, and m40
-survived, waived as equivalent with the reason that its row of
-``dv/mutants/table.tsv`` gives.
+Rows m56 to m63 cover the constant registers, drawn from their lines in
+``spk_rat``, ``spk_freelist``, ``spk_dispatch`` and ``spk_ready``. m59 and
+m60 lie in ``spk_ready``, which has no testbench of its own, so
+``rand_stream`` at seed 11 is their test. Row m59 now carries the operand
+line of ``spk_ready`` without its constant test, which was taken out because
+``spk_rat`` sets a constant source ready itself.
+
+The table now holds 51 rows. The full ``make mutants`` of a clean-clone CI
+run on the RTL of this tree killed 48 of them, m40 survived, waived as
+equivalent with the reason that its row of ``dv/mutants/table.tsv`` gives,
+and m44, m62 and m63 did not run because their lines had moved or gone. m44
+and m63 were re-pointed and killed alone against the ``spk_rat`` unit test.
 
 ``make mutants`` runs the rows of every unit listed in
 ``dv/mutants/units_passing.txt``. It first checks that each named test passes
@@ -3398,7 +3412,7 @@ that text now stands, if it stands at exactly one place with the same
 meaning. Otherwise the row leaves the table, its id is not used again, and it
 is listed below. ``make mutants`` follows a moved line by itself only while
 its text is unique in the file. A row whose text also stands elsewhere (m06,
-m07 and m44) runs only at its recorded line, so you must re-point it by hand
+m07, m44 and m63) runs only at its recorded line, so you must re-point it by hand
 when that line moves.
 
 .. list-table:: Departed mutant rows
@@ -3445,8 +3459,16 @@ when that line moves.
      - ``rtl/spk_iq.sv``
      - line gone: ``ordered_is`` was removed, and the hold of a load under
        ordered replay is part of the eligibility term
+   * - m29
+     - ``rtl/spk_rat.sv``
+     - line gone: the dependence of an RN1 source also excludes a constant
+       source, and the line was rewritten with the constant registers
    * - m37
      - ``rtl/spk_rob.sv``
      - line gone: ``close_hold`` now reads the close request of RN2 without
        the restore, because the retire prefix is found before the restore
        and cleared by it afterwards
+   * - m62
+     - ``rtl/spk_rat.sv``
+     - line gone: a move mark is taken as constant 0 only when no source
+       names a register, so the copy of source 0 was removed

@@ -198,12 +198,16 @@ mutant of `spk_rat` (m58) hit on only 3 of 28 and took 14.5 s, because a
 mutant changes the model header that every other generated file includes,
 so mostly the Verilator run-time library is shared between builds.
 
-Before these changes, on a clean clone on this 8-core machine with an empty
-`HOME`, `bash .ci/run` passed lint in 116 s, elab in 116 s and formal in
-1,265 s one after the other, test in 1,463 s, coverage in 1,637 s and
-mutants in 3,098 s, and the whole run in 3,102 s. The present `.ci/run` has
-not yet had a clean-clone run on an otherwise idle machine, so its times are
-still to be measured (see Known issues).
+On a clean clone on this 8-core machine with an empty `HOME`, `bash .ci/run`
+took 1,623 s (27 min 3 s) and 10,046 s of processor time: lint 84 s, elab
+521 s, formal 571 s, test 836 s (110 runs passed), coverage 944 s and
+mutants 1,622 s. That run failed two targets on stale line numbers, not on
+the design: one coverage exclusion and the mutant rows m44 and m63 named
+lines of `spk_rat` that had moved, and m62 named a line that is gone.
+With the line numbers corrected and m62 taken out, the coverage report of
+the same run passed (99.3% of lines, 96.9% of branches, every reachable
+cover point hit) and m44 and m63 were killed alone. Before these changes
+the same run took 3,102 s, with the mutant lane ending last after 3,098 s.
 
 CI checks the same tests, seeds, mutants and proofs as when the targets ran
 one after the other. These are the changes to how it checks them:
@@ -247,14 +251,14 @@ OpenROAD-flow-scripts with the ASAP7 platform, with `FLOW_HOME` set to its
 
 | Command | Result | Time here |
 | --- | --- | --- |
-| `make synth` | synthesis of every unit alone (or of the units named in `UNIT`), two at a time, with cell, area and flop counts, worst setup and hold slack at 333 MHz from OpenSTA at the slow and fast corners, and the five worst setup paths of each unit, in `build/syn/summary.txt`, and each unit netlist under its run name in `build/syn/netlists` | 42 min 29 s for the 18 runs with `SYNTH_JOBS=5` |
-| `make sta` | the unit netlists of `make synth` linked into `spk_top` with a netlist of its own glue, and timed as one block at both corners, with the worst setup and hold slack, the ten worst setup paths with the units that each one crosses and the worst path of each named path of `syn/paths.tcl`, in `build/sta/summary.txt` | 7 min 36 s, 12.9 GB |
+| `make synth` | synthesis of every unit alone (or of the units named in `UNIT`), two at a time, with cell, area and flop counts, worst setup and hold slack at 333 MHz from OpenSTA at the slow and fast corners, and the five worst setup paths of each unit, in `build/syn/summary.txt`, and each unit netlist under its run name in `build/syn/netlists` | 53 min for the 18 runs with `SYNTH_JOBS=4` on five cores |
+| `make sta` | the unit netlists of `make synth` linked into `spk_top` with a netlist of its own glue, and timed as one block at both corners, with the worst setup and hold slack, the ten worst setup paths with the units that each one crosses and the worst path of each named path of `syn/paths.tcl`, in `build/sta/summary.txt` | 6 min 53 s, and 12.9 GB in an earlier run, so it must not run beside CI |
 | `make netsim UNIT=<unit>` | the named units from their netlists inside the RTL of `spk_top` (every unit when `UNIT` is empty), on the top-level tests of `TEST` (`b2b_alu` by default), with every unit from its netlist also the first test from two random initial states, which must give the same outputs at the top's ports, then an Icarus run of each netlist out of reset from X | 9 min 13 s for the whole block once its 18 libraries were built, which took 1 to 8 min each (see Netlist simulation) |
 | `make pnr UNIT=spk_prf_bank` | the stock flow on one unit from `syn/config.mk` and `syn/constraints.sdc`, reporting unrouted nets, router DRC and slack at both corners | 2 h 59 min on a loaded machine, at commit dfcc3d3 |
 
 `make sweep` also runs outside CI and needs only the tools of `make test`.
 It runs the top-level tests of `dv/top/sweep.txt` over their seed ranges,
-240 runs that took about 15 minutes with four at a time, and ends with
+260 runs that took 14 minutes with four at a time, and ends with
 `N passed, N failed` (see Seed sweep in the verification plan).
 
 ### Synthesis
@@ -588,8 +592,8 @@ Each figure below names the make target that measured it.
 | cosim replay of `dv/tests/cases/cosim_idiom.S` | every instruction retired in log order, every operand as the log implies | 1,199 of 1,199 instructions in log order at seeds 1, 2 and 3, 96 retired micro-ops renamed to a constant and checked against the log, 164 operands read from a constant, and at seed 1 1,471 operands checked against the log and 7,038 by the reference model | `make test TEST=cosim PROG=dv/tests/cases/cosim_idiom.S SEED=1` (and 2, 3) |
 | micro-ops eliminated as constants on the rate stream | none, so that every figure of the stream holds | 0, with 5.413 micro-ops a cycle, 40.1% of sources ready and 0.676% bank-conflict stalls as before | `make test TEST=rand_stream SEED=11` |
 | formal proofs at 16 registers and 4 checkpoints | register conservation, filter safety and arbiter order proved | all pass: `fl_conserve` unbounded (k-induction at depth 2), `reg_conserve` and `filter_safe` bounded at 5 steps with full groups, 6 with groups of two and 6 with groups of at most three, `arb_order` bounded at 4 steps, every cover reached within those depths, among them three checkpoints taken in one group and a restore to one of them, and the cover tasks of `fl_conserve` reach three allocation vectors opened in one cycle and a restore to one of them; with constant and move marks in the rename groups, the covers also reach a constant renamed in each file, a copy of x0 renamed, a constant previous mapping retired and a restore to a checkpoint that names a constant. On the final RTL of the constant registers, one property at a time on a loaded machine, the tasks of `reg_conserve` took 384 s with three at once, `filter_safe` 467 s with four, `fl_conserve` 64 s and `arb_order` 80 s. `room_equiv` proves the bank room count equal to its earlier form for the integer and FP files, in every state and for every input, in 325 s | `make formal PROP=reg_conserve` (and `filter_safe`, `fl_conserve`, `arb_order`, `room_equiv`) |
-| design lines and branches covered | 90% each, every cover point of the test plan hit | 99.3% of lines (2,758 of 2,778) and 96.8% of branches (11,747 of 12,132) after the 33 reasoned exclusions, 34 of 36 cover points hit (a history hit, a divide withheld by divide-ready and an FP-to-integer micro-op served past a booking among them) and the other two unreachable by design. Measured before the constant registers were added; `make coverage` has not run on this tree, which adds 8 cover points (42 of 44 reachable). A coverage build of the top level running `idiom_read`, `idiom_prev`, `idiom_mispredict` and `idiom_trap` hit each of the 8 (a constant source in RR 239 times, a restore to a checkpoint naming a constant 24 times) | `make coverage` |
-| mutants caught | 30, at most 2 waived | 52 rows. Before the constant registers 45 rows gave 44 killed and m40 waived as equivalent. Since then m29 has left the table because the rename rewrite removed its line, and m56 to m63 were drawn from the constant-register lines. Each of m56 to m63 was run alone against its test and killed (m59 by an assertion of the bypass checker). The whole `make mutants` has not run on this tree | `make mutants` |
+| design lines and branches covered | 90% each, every cover point of the test plan hit | 99.3% of lines (2,839 of 2,859) and 96.9% of branches (11,904 of 12,286) after the 33 reasoned exclusions, and 42 of 44 cover points hit (among them each of the five constants renamed, a constant source in RR, a constant previous mapping retired and a restore to a checkpoint naming a constant), the other two unreachable by design | `make coverage` |
+| mutants caught | 30, at most 2 waived | 51 rows: 50 killed and m40 waived as equivalent, 48 of them in a clean-clone `.ci/run` and m44 and m63 alone after their line numbers were corrected. m29 and m62 left the table because rename rewrites removed their lines, and m56 to m63 were drawn from the constant-register lines | `make mutants` |
 | three or more writes into a full write queue at the top level | the queue of one bank reaches 8 entries with three or more writes | 8 separate bursts filled a write queue to 8, 40 cycles of three or more writes to one bank, every result written in order | `make test TEST=wq_full_burst SEED=1` |
 | `spk_prf_bank` layout | routed, no DRC, no negative slack | every net routed, 0 router DRC, setup +592.3 ps and hold +63.9 ps at the slow corner, setup +1176.9 ps and hold +33.1 ps at the fast corner, 23,865 cells after synthesis and 59,793 instances after placement | `make pnr UNIT=spk_prf_bank` at commit dfcc3d3. Of the files that the layout reads, only `rtl/spk_pkg.sv` has changed since, and the flow's synthesis of `spk_prf_bank` from this tree gives the same netlist as from commit dfcc3d3 (23,865 cells, equal line for line once the source attributes are removed), so the layout was not run again |
 | unit synthesis at 333 MHz | no negative slack in every one of the 18 runs | met: every run has positive setup and hold slack at both corners, the least being +484.4 ps setup (`spk_iq_ld`) and +31.1 ps hold at the slow corner (see the table below). The 18 runs, made again with the constant registers, took 53 min four at a time | `make synth` |
@@ -656,25 +660,11 @@ Each line is a missed target, a failing check or a feature not built yet.
   of `spk_ready` off the late source tag, so that `spk_rat` alone sets
   constant sources ready from its early flags, brought it back to
   +125.5 ps. Where the rest of the margin went was not traced.
-- The closure runs of the constant registers are incomplete. `make test`
-  passed on the final tree (109 passed, 0 failed), and a run of
-  `make mutants` on it had killed the 23 rows that it reached (m01 to m31,
-  those whose lines moved among them) when it was stopped, with none
-  surviving. The rest of `make mutants`, `make coverage` and a whole
-  `.ci/run` have not run on it (a
-  clean-clone run was stopped when the machine ran out of memory beside
-  unit synthesis, because the `spk_live` unit test then needed 4 GB a
-  compiler, which is now fixed).
-  `make sweep` ran `redirect_storm` at seeds 1 to 70 on the final RTL, all
-  passing, and was stopped there. Before the last change to `spk_rat`, the
-  other recovery tests passed at seeds beyond those of the suite
-  (`redirect_replay` and `redirect_exc` 1 to 30, `load_miss` 2 to 12,
-  `nonrep_random` 2 to 8, the `cosim_idiom.S` replay 4 to 20 and
-  `sw/bsearch.S` 2 to 10).
-- No test checks the IA or IB choice of the ALU micro-ops around an
-  eliminated micro-op in DS, which takes no queue write and does not count in
-  the alternation (doc/design_review.rst, finding 65). The tests with
-  idioms check the operands and that no eliminated micro-op reaches a queue.
+- `make sweep` on the final RTL passed 259 of its 260 runs. `load_miss` at
+  seed 20 fails because its scripts never reach one case that the test
+  requires, a woken dependent of a missing load held off behind an older
+  micro-op, with no operand or retirement mismatch. Twelve rounds instead of
+  six did not reach it either. The run is listed in `dv/known_failures.txt`.
 - The bypass checker asserts that no result bus, result register or history
   entry names one of the five constant tags, rather than any tag at or above
   the registers, because the `spk_iq` unit test uses tags above the
@@ -748,10 +738,11 @@ Each line is a missed target, a failing check or a feature not built yet.
   one cycle (the RN1 freelist offer into rename, the wakeup broadcast from
   one queue into the others) is timed end to end only by `make sta`, from
   the unit netlists.
-- `.ci/run` took more than the 30 minutes aimed at (3,102 s, the mutant
-  lane ending last after 3,098 s) before its unit builds moved to `-O0`, its
-  compiles to `ccache` and its lanes to sizes from the cores. The present
-  `.ci/run` has not yet passed a clean-clone run, on 8 cores or on two.
+- `.ci/run` is not yet within 100 minutes on two cores. On 8 cores it took
+  1,623 s, within the half hour, but its targets took 10,046 s of processor
+  time, so two cores need at least 84 minutes even if no core ever waits.
+  A clean-clone run restricted to two cores (`taskset -c 0,1 bash .ci/run`)
+  @@TWOCORE@@
 - The whole-block timing of `make sta` meets the clock before placement by
   +71.5 ps at the slow corner, on the path from the ROB scan point through
   the select of an issue queue into the bank room count of a register file.
