@@ -742,7 +742,11 @@ Each line is a missed target, a failing check or a feature not built yet.
   1,623 s, within the half hour, but its targets took 10,046 s of processor
   time, so two cores need at least 84 minutes even if no core ever waits.
   A clean-clone run restricted to two cores (`taskset -c 0,1 bash .ci/run`)
-  @@TWOCORE@@
+  was stopped after 68 minutes. By then lint (181 s), elab (206 s), test
+  (3,363 s, 110 runs passed), formal (3,569 s, 26 tasks passed) and
+  coverage (3,968 s, passed) had ended, and the mutant lane had finished 20
+  of its 62 jobs. Once the other lanes end, the mutant lane runs one build
+  of one compile job at a time and leaves the second core idle.
 - The whole-block timing of `make sta` meets the clock before placement by
   +71.5 ps at the slow corner, on the path from the ROB scan point through
   the select of an issue queue into the bank room count of a register file.
