@@ -327,13 +327,24 @@ on a micro-op of another class or without a renamed destination, and an
 index that its file's table does not hold, and such a micro-op executes as
 its class.
 
-Move elimination is not built yet. A micro-op with an ``ID_MOVE`` mark
-executes as the class it carries, which the mark allows, unless its source 0
-is x0 and its other sources are x0 or unused: rename then completes it as a
-constant 0 of its destination's file, under the same conditions as an
-``ID_CONST`` mark. A move mark whose source 0 is x0 and whose source 1 names
-another register is ignored, so that a copy decoded with the sources in
-their table order still executes correctly.
+A micro-op with an ``ID_MOVE`` mark whose source 0 is x0 and whose other
+sources are x0 or unused is completed as a constant 0 of its destination's
+file, under the same conditions as an ``ID_CONST`` mark. A move mark whose
+source 0 is x0 and whose source 1 names another register is ignored, so that
+a copy decoded with the sources in their table order still executes
+correctly.
+
+Rename eliminates a ``UC_ALU`` or ``UC_FPU`` micro-op with an ``ID_MOVE``
+mark, a renamed destination and a source 0 of the destination's file other
+than x0, unless an older micro-op of the same rename group carries a move
+mark and has that source 0 as its destination. The destination then names
+the register that source 0 names, and the micro-op completes at rename as a
+constant does. A move of a register that holds a constant takes the
+constant. A move that follows another move of its group executes, which the
+mark allows, so you can count on elimination only for a move whose source
+was written outside its group or by an unmarked micro-op. Any reader of the
+destination, and every later reader of source 0, receives the same value
+on its issue port as if the move had executed.
 
 Recovery and the decode queue
 -----------------------------
@@ -1100,6 +1111,18 @@ cycle in which the named signal shows it.
      - micro-ops that RN1 takes and renames to a constant, as counted in
        ``UOPS_RENAMED`` (``rat_perf_const_rn1``, 0 to 6). Wrong-path
        micro-ops count
+   * - 0x25
+     - ``ELIM_MOVE``
+     - read/write
+     - move-marked micro-ops that RN1 takes and renames to the register or
+       constant of their source 0 (``rat_perf_move_rn1``, 0 to 6).
+       Wrong-path micro-ops count
+   * - 0x26
+     - ``MOVE_EXEC``
+     - read/write
+     - move-marked micro-ops that RN1 takes and that execute because an
+       older move-marked micro-op of their group writes their source 0
+       (``rat_perf_move_exec_rn1``, 0 to 5). Wrong-path micro-ops count
 
 .. list-table:: ``CTRL`` fields
    :header-rows: 1

@@ -208,6 +208,19 @@ stages is younger than any restore point.
      - a bank conflict holds back at least one AR slot this cycle
    * - ``rat_perf_const_rn1[s]``
      - slot s is taken by RN1 this cycle and renamed to a constant
+   * - ``rat_perf_move_rn1[s]``, ``rat_perf_move_exec_rn1[s]``
+     - slot s is taken by RN1 this cycle and is an eliminated move, or a
+       move that executes under the group rule
+   * - ``rat_rdy_inherit_rn1[s][i]``
+     - one-hot RN2 slot holding the eliminated move through which source i
+       of RN1 slot s takes its register. The RN2 snoop loads the source with
+       that slot's source-0 state. Zero for every other source
+   * - ``rat_fl_int_names_rt[b]``, ``rat_fl_fp_names_rt[b]``
+     - names that the retirement map holds in bank b of each file (0 to 32),
+       from the registered map, for the recount of a retirement-map restore
+   * - ``shr_all_int_free_rt``, ``shr_all_fp_free_rt``
+     - registers freed by the retire of the previous cycle (registered), which
+       the freelist and the reference masks apply in this cycle
 
 Testbench probe points
 ----------------------
@@ -702,6 +715,129 @@ constant replaces register P in a map, P's bit is cleared and its bank count
 lowered as for any other new mapping, and when a register replaces a
 constant, the register's bit is set and counted. ``spk_perf`` counts the eliminated micro-ops that
 RN1 takes in ``ELIM_CONST``.
+
+Move elimination
+----------------
+
+Decode marks a copy of one register into another (``ADDI`` with immediate 0,
+``ADD`` or ``OR`` with x0, ``FSGNJ.D`` with equal sources) as a move, with the
+copied register in source 0. ``spk_rat`` eliminates a move in RN1 when the
+micro-op is a ``UC_ALU`` or ``UC_FPU`` with a renamed destination, source 0
+is of the destination's file and is not x0, and no older slot of the group
+carries a move mark with source 0 as its destination. The last test reads
+only the marks and logical indices, so a move that follows another move of
+its group executes, and every RN1 source is at most one move deep. The
+group's register demand, bank pick and prefix take are therefore settled
+ahead of the freelist offer, as before. A move of x0 is constant 0 (see
+Constant registers), and ``spk_rat_chk`` asserts that no move with source x0
+reaches the map.
+
+An eliminated move requests no register. Its destination is renamed to the
+tag that its source 0 takes at its position: the map, the group in RN2, or a
+register picked in the same cycle by an older slot. When that tag is a
+constant, the move takes the constant and counts as nothing more. A source or
+previous mapping whose youngest older writer in the group is an eliminated
+move takes the resolution of the move's source 0 instead. That resolution
+never passes a second move, so the picks of every source are still formed
+from early signals, and the freelist offer still enters only through the last
+AND-OR level of the tag.
+
+A source is not ready at rename only when its tag comes from an allocating
+destination, in the group or in RN2. A source that reaches a register
+through an eliminated move reads the ready table like a map read, because
+the register may have been written long before. It also takes the snoop
+state of the move's own source when the move sits in RN2. ``spk_rat`` drives
+``rat_rdy_inherit_rn1`` with the RN2 slot of that move, and ``spk_ready``
+loads the source's RN2 snoop entry with that slot's source-0 entry (woken bit
+and load dependence) instead of an empty one. While a group sits in RN2, the
+snoop entry of source 0 of an eliminated move watches the move's register
+(its destination tag) from the ready bit that the move's source had at
+rename. The move's sources leave RN2 as unused sources, so it takes no bank
+port. Only a source whose snoop state is still empty misses a broadcast made
+while the move was held, and that source captures the value at WB.
+
+``ren_uop_t`` carries ``move`` (an eliminated move) and ``move_ready`` (the
+ready bit of its source at rename). ``retire_t`` carries ``move`` from the
+ROB to retire. ``spk_perf`` counts the eliminated moves (``ELIM_MOVE``) and
+the moves that execute under the group rule (``MOVE_EXEC``).
+
+Share counts
+~~~~~~~~~~~~
+
+A register named by more than one logical register must be freed only when
+its last name is gone. ``spk_share`` keeps a 5-bit share count for every
+register of both files, in the retirement domain only. The count is the
+number of names that the retirement map holds for the register less one, or
+zero when the map does not name it. In each retire cycle, for every register
+(P):
+
+- ``add`` is the number of retiring eliminated moves whose destination is P,
+- ``sub`` is the number of retiring micro-ops whose previous mapping is P,
+- P is freed when ``count + add - sub`` is below zero, and its count is then
+  zero. Otherwise the count takes that sum.
+
+The net change of the group decides, because retire is in order and a name
+can only be created from a name that exists at that point. A register that
+the retirement map did not name before the group and that an allocation in
+the group named reaches exactly -1 when its last name goes. Integer register
+0 is never freed, and a constant tag decodes to no register. No speculative
+count exists, so no restore changes a count.
+
+The decision is registered: ``shr_all_int_free_rt`` and
+``shr_all_fp_free_rt`` hold in cycle t+1 the registers freed by the retire
+of cycle t, and every follower applies them in t+1:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Applies the pending frees
+   * - ``spk_freelist``
+     - sets the free bits, clears the bits in every allocation vector, and
+       frees them with a retirement-map restore in the same cycle
+   * - ``spk_live``
+     - clears the retirement-map column, the speculative column, the
+       shared mark, and the column copied by a checkpoint in the same cycle
+
+The retirement-map column therefore no longer clears a previous mapping at
+retire. A retirement-map restore in t+1 takes the column without the
+pending frees, so the rewritten committed checkpoint and the recount never
+name them, and a checkpoint restore in t+1 keeps them. A register freed in
+t is offered by the freelist from t+2 at the earliest, one cycle later than
+before.
+
+The per-bank mapped counts of the freelist count names rather than
+registers: every destination that is a register adds one to its bank and
+every previous mapping that is a register takes one away, moves included.
+For a stream without moves the two are the same. A bank can hold up to 32
+names, so the counts are 6 bits wide. A retirement-map restore recounts from
+the retirement map itself, which ``spk_rat`` counts per bank for each file
+(``rat_fl_int_names_rt``, ``rat_fl_fp_names_rt``).
+
+Shared marks
+~~~~~~~~~~~~
+
+The filter keeps a write when any map names its register, and the
+speculative column of ``spk_live`` cannot learn when a shared register loses
+one of several names. ``spk_live`` therefore marks a register shared when an
+eliminated move names it. While marked, an overwrite of any of its names
+leaves its speculative bit set, so its writes are never filtered. The mark
+takes effect from the move's own slot: the move's own previous mapping and
+every younger slot of the group leave the bit set, and a checkpoint taken
+after the move in the same group copies it set. The mark is cleared when the
+pending free of the register is applied, and when the register is allocated
+again. A register returned by a restore keeps a stale mark until its next
+allocation, which is harmless because nothing names it.
+
+The conservation invariant reads as follows. A name is created by an
+allocation or by an eliminated move. At every moment each name is either in
+the speculative map or the previous mapping of exactly one ROB entry. A
+register is free exactly when it has no name, and a register whose free is
+pending counts as named until the free is applied. The share count of a
+register is its number of names in the retirement map less one when that map
+names it, and zero otherwise. ``spk_conserve_chk`` checks this every cycle of
+the top-level tests, and ``reg_conserve`` and ``filter_safe`` prove it with
+constant and move marks in the groups.
 
 Banked read
 -----------

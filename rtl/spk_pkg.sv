@@ -46,6 +46,10 @@ package spk_pkg;
   localparam int MAX_CKPT_PER_GROUP = 3;
   localparam int MAX_REGION_ENDS = 2;
   localparam int MAX_PREGS = 256;
+
+  // Share count of a register and the names that one bank can hold
+  localparam int SHARE_W = 5;
+  localparam int BANK_NAMES_W = LREG_W + 1;
   localparam int MAX_SLOTS = 33;
   localparam int MAX_HIST_DEPTH = 4;
 
@@ -246,9 +250,13 @@ package spk_pkg;
 
   // Renamed micro-op, carried from RN1 to DS with the same slot position in every stage
   // elim marks a micro-op completed at rename: it takes no register, queue entry or port.
+  // move marks an eliminated move, whose destination names the register of its source
+  // 0, and move_ready keeps that source's ready bit at rename for the RN2 snoop.
   typedef struct packed {
     logic valid;
     logic elim;
+    logic move;
+    logic move_ready;
     uclass_e uclass;
     logic [FUNC_W-1:0] func;
     logic [IMM_W-1:0] imm;
@@ -483,6 +491,7 @@ package spk_pkg;
   // Retire slot and checkpoint commit
   typedef struct packed {
     logic valid;
+    logic move;
     ptag_t dst;
     logic [LREG_W-1:0] dst_lreg;
     logic [PREG_W-1:0] prev;
