@@ -127,6 +127,12 @@ class spk_tb_uop;
   bit rtl_retired;
   bit ran;
   bit elim;
+
+  // Eliminated move, the tag that RN2 showed for the destination, and the eliminated moves
+  // that name this micro-op's register
+  bit move;
+  ptag_t rn_dst;
+  spk_tb_uop sharers[$];
   longint ask_cycle;
   longint accept_cycle;
   longint issue_cycle;
@@ -168,6 +174,7 @@ class spk_tb_uop;
     lq            = '0;
     sq            = '0;
     ptag          = '0;
+    rn_dst        = '0;
     accept_cycle  = -1;
     issue_cycle   = -1;
     result_cycle  = -1;

@@ -385,6 +385,8 @@ class spk_tb_cosim;
   longint constants;
   longint constant_reads;
   longint moves;
+  longint moves_eliminated;
+  longint move_reads;
 
   function new(spk_tb_log log_h, int mp_percent);
     log = log_h;
@@ -730,6 +732,7 @@ class spk_tb_cosim;
       end
       operands++;
       if (u.prod[i] != null && u.prod[i].elim) constant_reads++;
+      if (u.prod[i] != null && u.prod[i].move) move_reads++;
       if (iss.opnd[i] !== e.src_value[i])
         log.fail($sformatf(
                  "%s source %0d (%s %0d): operand %h, the log implies %h",
@@ -763,6 +766,26 @@ class spk_tb_cosim;
     if (u.dec.uclass inside {UC_FPU, UC_FDIV, UC_F2I}) u.fflags = e.new_fflags;
     if (u.is_load()) loads++;
     if (u.dec.idiom.kind == ID_MOVE) moves++;
+  endfunction
+
+  // Check that an eliminated correct-path move copies its source as the log does
+  function void moved(spk_tb_uop u);
+    spk_tb_commit e;
+    e = entry_of(u);
+    if (e == null) return;
+    moves_eliminated++;
+    if (!e.src_known[0])
+      log.fail($sformatf("%s moves %s %0d before the program wrote it", e.name(),
+                         e.uop.src[0].rclass.name(), e.uop.src[0].idx));
+    else if (!e.has_write || e.write_value !== e.src_value[0])
+      log.fail($sformatf(
+               "%s is eliminated as a move of %h, the log writes %s",
+               e.name(),
+               e.src_value[0],
+               e.has_write ? $sformatf("%h", e.write_value) : string'("nothing")
+               ));
+    if (e.new_fflags != '0)
+      log.fail($sformatf("%s raises fflags %b, but decode marked it", e.name(), e.new_fflags));
   endfunction
 
   // Check the constant of an eliminated correct-path micro-op against the log

@@ -100,6 +100,10 @@ class spk_tb_cosim_test;
     int min_bound;
     int min_constants;
     int min_constant_reads;
+    int min_moves;
+    int min_move_reads;
+    int replay_pm;
+    int precise_pct;
 
     if (!$value$plusargs("MP_PCT=%d", mp_pct)) mp_pct = 20;
     if (!$value$plusargs("PROG=%s", prog)) prog = "(no PROG)";
@@ -116,6 +120,15 @@ class spk_tb_cosim_test;
     stream = new(env.k, env.log, cosim);
     env.stream = stream;
     env.exec.cosim = cosim;
+    // Let a program ask for load replays, a share of them in precise mode
+    replay_pm = program_count(prog, "replay-pm");
+    precise_pct = program_count(prog, "precise-pct");
+    if (replay_pm > 0) begin
+      env.k.replay_pm = replay_pm;
+      env.k.precise_pct = precise_pct > 0 ? precise_pct : 0;
+      env.log.note($sformatf("cosim: replays on %0d per mille of stores, %0d%% of them precise",
+                             replay_pm, env.k.precise_pct));
+    end
     total = PROLOGUE_LEN + cosim.entries.size();
     next_pos = 0;
     seen_retired = env.model.retired_count;
@@ -182,6 +195,9 @@ class spk_tb_cosim_test;
     $display(
         "RESULT idioms of the program: %0d renamed to a constant and checked against the log, %0d operands read from one, %0d moves executed",
         cosim.constants, cosim.constant_reads, cosim.moves);
+    $display(
+        "RESULT moves of the program: %0d eliminated and checked against the log, %0d operands read through one",
+        cosim.moves_eliminated, cosim.move_reads);
 
     // A program written for idioms states how many constants and readers of them it needs
     min_constants = program_count(prog, "min-constants");
@@ -197,6 +213,29 @@ class spk_tb_cosim_test;
                    "%0d operands of the program read from a constant, the program states at least %0d",
                    cosim.constant_reads,
                    min_constant_reads
+                   ));
+
+    // A program that asks for replays must see a plain one and, when it asks, a precise one
+    $display("RESULT restores: replay %0d, exception in precise mode %0d",
+             env.flush_kind_count[RK_REPLAY], env.flush_kind_count[RK_EXCEPTION]);
+    if (replay_pm > 0) env.need(env.flush_kind_count[RK_REPLAY], "replay flush");
+    if (replay_pm > 0 && precise_pct > 0)
+      env.need(env.flush_kind_count[RK_EXCEPTION], "exception flush");
+
+    // A program written for moves states how many eliminated moves and readers it needs
+    min_moves = program_count(prog, "min-moves");
+    if (min_moves > 0 && cosim.moves_eliminated < longint'(min_moves))
+      env.log.fail($sformatf(
+                   "%0d moves of the program eliminated, the program states at least %0d",
+                   cosim.moves_eliminated,
+                   min_moves
+                   ));
+    min_move_reads = program_count(prog, "min-move-reads");
+    if (min_move_reads > 0 && cosim.move_reads < longint'(min_move_reads))
+      env.log.fail($sformatf(
+                   "%0d operands of the program read through a move, the program states at least %0d",
+                   cosim.move_reads,
+                   min_move_reads
                    ));
 
     $display("RESULT mispredicts restored from a bound checkpoint %0d (%0d branches bound for want of a slot, %0d by the group limit)",

@@ -345,8 +345,8 @@ class spk_tb_env;
     endcase
 
     // Give the recovery tests and the wrong paths of cosim a share of idiom marks
-    if (test inside {"redirect_storm", "redirect_replay", "redirect_exc", "nonrep_random",
-                     "load_miss", "cosim"})
+    if (test inside {"redirect_storm", "redirect_replay", "redirect_exc", "redirect_irq",
+                     "nonrep_random", "load_miss", "cosim"})
       k.idiom_pm = IDIOM_PM;
     k.idiom_insert = test == "load_miss";
     if ($value$plusargs("IDIOM_PM=%d", k.idiom_pm))
@@ -586,6 +586,10 @@ class spk_tb_env;
 
   // Time rename by the first cycle of each micro-op in RN2, and mark region ends
   function void note_rename();
+    spk_tb_uop group[$];
+    int slot[$];
+
+    // Gather the group that RN1 took in the previous cycle
     for (int s = 0; s < DEC_WIDTH; s++)
     if (vif.probe_group_rn2[s].valid && model.by_ftag.exists(
             tag_t'(vif.probe_group_rn2[s].ftag)
@@ -594,20 +598,33 @@ class spk_tb_env;
       u = model.by_ftag[tag_t'(vif.probe_group_rn2[s].ftag)];
       if (u.rn2_cycle < 0) begin
         u.rn2_cycle  = cycle;
+        u.rn_dst = vif.probe_group_rn2[s].dst;
         u.region_end = vif.probe_group_rn2[s].ckpt_valid;
-        check_elim(u, vif.probe_group_rn2[s]);
-        if (u.takes_ckpt() && !u.region_end && !u.squashed) note_bound(u, s);
-        if (measure) m_entered_rn2++;
-        count_ready(u, vif.probe_group_rn2[s], measure);
-        if (trace && u.is_load())
-          log.note($sformatf(
-                   "%s in RN2, source p%0d ready %b, destination p%0d",
-                   u.name(),
-                   vif.probe_group_rn2[s].src[0].tag.idx,
-                   vif.probe_group_rn2[s].src[0].ready,
-                   vif.probe_group_rn2[s].dst.idx
-                   ));
+        group.push_back(u);
+        slot.push_back(s);
       end
+    end
+
+    // Decide its moves, then check each micro-op
+    model.rename_group(group, cycle - 1);
+    foreach (group[g]) begin
+      spk_tb_uop u;
+      int s;
+      u = group[g];
+      s = slot[g];
+      check_elim(u, vif.probe_group_rn2[s]);
+      if (u.move && exec.cosim != null) exec.cosim.moved(u);
+      if (u.takes_ckpt() && !u.region_end && !u.squashed) note_bound(u, s);
+      if (measure) m_entered_rn2++;
+      count_ready(u, vif.probe_group_rn2[s], measure);
+      if (trace && u.is_load())
+        log.note($sformatf(
+                 "%s in RN2, source p%0d ready %b, destination p%0d",
+                 u.name(),
+                 vif.probe_group_rn2[s].src[0].tag.idx,
+                 vif.probe_group_rn2[s].src[0].ready,
+                 vif.probe_group_rn2[s].dst.idx
+                 ));
     end
 
     // A close ends the region at the youngest micro-op in the ROB
@@ -621,15 +638,30 @@ class spk_tb_env;
 
   // Check the elimination that RN1 decided, and the constant that it gave the destination
   function void check_elim(spk_tb_uop u, ren_uop_t ren);
-    if (ren.elim !== u.elim)
+    if (ren.elim !== (u.elim || u.move))
       log.fail($sformatf(
                "%s entered RN2 with elim %b, the model %s it (idiom %s, index %0d)",
                u.name(),
                ren.elim,
-               u.elim ? string'("eliminates") : string'("executes"),
+               u.elim || u.move ? string'("eliminates") : string'("executes"),
                u.dec.idiom.kind.name(),
                u.dec.idiom.const_idx
                ));
+    else if (u.move && ren.dst !== u.ptag)
+      log.fail($sformatf(
+               "%s entered RN2 as a move to %s p%0d, its source %s %0d has p%0d",
+               u.name(),
+               ren.dst.rclass.name(),
+               ren.dst.idx,
+               u.dec.src[0].rclass.name(),
+               u.dec.src[0].idx,
+               u.ptag.idx
+               ));
+    else if (u.move && ren.move !== !is_constant_tag(u.ptag))
+      log.fail($sformatf("%s entered RN2 with move %b to %s p%0d", u.name(), ren.move,
+                         ren.dst.rclass.name(), ren.dst.idx));
+    else if (!u.move && ren.move)
+      log.fail($sformatf("%s entered RN2 with move set, the model executes it", u.name()));
     else if (u.elim && ren.dst !== u.ptag)
       log.fail($sformatf(
                "%s entered RN2 with destination %s p%0d, expected constant p%0d",
@@ -695,7 +727,7 @@ class spk_tb_env;
     for (int i = 0; i < NUM_SRC; i++) begin
       spk_tb_uop p;
       bit ready;
-      p = u.prod[i];
+      p = model.source_of(u.prod[i]);
       if (p == null || p.reset_state) continue;
       ready = p.retired || p.has_result && p.result_cycle <= u.rn2_cycle - 2;
       if (!counted) continue;
@@ -2407,11 +2439,17 @@ class spk_tb_env;
         "RESULT idioms: %0d micro-ops renamed to a constant (%0d retired, %0d taken by RN1 by the counter probe), %0d operands issued from a constant, %0d marked micro-ops executed (%0d moves)",
         model.elim_count, model.elim_retired, elim_taken, model.const_operands,
         model.marked_executed, model.moves_executed);
+    $display(
+        "RESULT moves: %0d eliminated by the model (%0d retired), %0d operands read through one, %0d moves in chains, %0d overwrites of a move's source or destination",
+        model.move_count, model.move_retired, model.move_operands, stream.move_chains,
+        stream.move_overwrites);
     if (k.idiom_pm == 0 || k.test == "cosim") return;
     need(model.elim_retired, "micro-op renamed to a constant and retired");
     need(model.const_operands, "operand issued from a constant");
     need(model.marked_executed - model.moves_executed, "constant mark that rename ignores");
     need(model.moves_executed, "move that executes");
+    need(model.move_retired, "eliminated move retired");
+    need(model.move_operands, "operand read through an eliminated move");
   endfunction
 
   function void print_recovery();

@@ -52,6 +52,11 @@ class spk_tb_model;
   longint marked_executed;
   longint moves_executed;
 
+  // Moves that rename eliminates, those retired, and operands read through one
+  longint move_count;
+  longint move_retired;
+  longint move_operands;
+
   function new(spk_tb_log log_h);
     log = log_h;
     for (int key = 0; key < 64; key++) begin
@@ -63,6 +68,7 @@ class spk_tb_model;
       r.completed = 1'b1;
       r.dec.dst.rclass = key < 32 ? RC_INT : RC_FP;
       r.dec.dst.idx = LREG_W'(key % 32);
+      r.rn_dst = '{rclass: r.dec.dst.rclass, idx: PREG_W'(key % 32)};
       arch[key] = r;
     end
     for (int p = 0; p < 32; p++) begin
@@ -113,6 +119,9 @@ class spk_tb_model;
                  slots[k].dst_lreg,
                  u.ptag.idx
                  ));
+      if (slots[k].move !== (u.move && !is_constant_tag(u.ptag)))
+        log.fail($sformatf("%s retired with move %b, the model %s it", u.name(), slots[k].move,
+                           u.move ? string'("eliminates") : string'("does not eliminate")));
       u.rtl_retired = 1'b1;
       rtl_retired++;
       if (trace)
@@ -198,6 +207,57 @@ class spk_tb_model;
     kept_count++;
   endfunction
 
+  // Check whether rename may eliminate a move from its own decode fields
+  function bit movable(dec_uop_t d);
+    bit renamed;
+    renamed = d.dst.rclass == RC_FP || d.dst.rclass == RC_INT && d.dst.idx != '0;
+    if (!renamed || !(d.uclass inside {UC_ALU, UC_FPU}) || d.idiom.kind != ID_MOVE) return 1'b0;
+    if (d.src[0].rclass != d.dst.rclass) return 1'b0;
+    return !(d.src[0].rclass == RC_INT && d.src[0].idx == '0);
+  endfunction
+
+  // Producer whose result a source reads, past any eliminated moves
+  function spk_tb_uop source_of(spk_tb_uop p);
+    while (p != null && p.move) p = p.prod[0];
+    return p;
+  endfunction
+
+  // Tag that a producer's destination holds at rename of its readers
+  function ptag_t tag_of(spk_tb_uop p);
+    if (p.elim || p.move) return p.ptag;
+    if (!p.reset_state && p.rn2_cycle < 0)
+      log.fail($sformatf("model has no rename tag for %s", p.name()));
+    return p.rn_dst;
+  endfunction
+
+  // Decide the moves of one rename group, oldest slot first. A move executes when an older
+  // move-marked slot of its group writes its source 0, whether or not that slot was eliminated
+  function void rename_group(spk_tb_uop group[$], longint rn1_cycle);
+    for (int s = 0; s < group.size(); s++) begin
+      spk_tb_uop u;
+      spk_tb_uop root;
+      bit blocked;
+      u = group[s];
+      if (!movable(u.dec) || u.squashed) continue;
+      blocked = 1'b0;
+      for (int o = 0; o < s; o++)
+      if (group[o].dec.idiom.kind == ID_MOVE && group[o].dec.dst == u.dec.src[0]) blocked = 1'b1;
+      if (blocked) continue;
+
+      // Complete the move at rename with the tag of its source
+      u.move = 1'b1;
+      u.ptag = tag_of(u.prod[0]);
+      u.fflags = '0;
+      u.completed = 1'b1;
+      u.result_cycle = rn1_cycle;
+      move_count++;
+
+      // Keep the register of the source held while the move names it
+      root = source_of(u.prod[0]);
+      if (!root.elim) root.sharers.push_back(u);
+    end
+  endfunction
+
   // Remove the youngest kept micro-op
   function void squash_youngest(longint cycle);
     spk_tb_uop u;
@@ -242,6 +302,19 @@ class spk_tb_model;
     return 1'b0;
   endfunction
 
+  // Check that every name of a register is gone: its writer's and those of its moves
+  function bit all_released(spk_tb_uop h, output spk_tb_uop holder);
+    holder = h;
+    if (!released(h)) return 1'b0;
+    if (h == null) return 1'b1;
+    foreach (h.sharers[i])
+    if (!released(h.sharers[i])) begin
+      holder = h.sharers[i];
+      return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
   // Check an issued micro-op against the model. A killed micro-op is checked like any other
   // except for its operands, and it must be presented again without the kill exactly once
   function spk_tb_uop check_issue(int port, iss_uop_t iss, longint cycle, bit kill);
@@ -259,12 +332,13 @@ class spk_tb_model;
       dropped_at_flush++;
       return null;
     end
-    if (u.elim) begin
+    if (u.elim || u.move) begin
       log.fail($sformatf(
-               "port %0d %s %s, which rename completes as constant p%0d",
+               "port %0d %s %s, which rename completes as %s p%0d",
                port,
                kill ? string'("presented and killed") : string'("issued"),
                u.name(),
+               u.move ? string'("a move to") : string'("constant"),
                u.ptag.idx
                ));
       return null;
@@ -297,7 +371,7 @@ class spk_tb_model;
     for (int i = 0; i < NUM_SRC; i++) begin
       spk_tb_uop p;
       logic [XLEN-1:0] expected;
-      p = u.prod[i];
+      p = source_of(u.prod[i]);
       if (p == null) expected = '0;
       else if (p.reset_state) begin
         if (!kill) src_unchecked++;
@@ -336,6 +410,7 @@ class spk_tb_model;
       end
       checked_operands++;
       if (p != null && p.elim) const_operands++;
+      if (u.prod[i] != null && u.prod[i].move) move_operands++;
       if (iss.opnd[i] !== expected)
         log.fail($sformatf(
                  "%s source %0d (%s %0d): operand %h, expected %h from %s",
@@ -363,14 +438,16 @@ class spk_tb_model;
       log.fail($sformatf("%s destination p%0d is out of range", u.name(), iss.ctl.dst.idx));
     end else begin
       spk_tb_uop h;
+      spk_tb_uop name;
       h = iss.ctl.dst.rclass == RC_INT ? holder_int[iss.ctl.dst.idx] : holder_fp[iss.ctl.dst.idx];
-      if (h != null && h != u && !released(h))
+      if (h != null && h != u && !all_released(h, name))
         log.fail($sformatf(
                  "%s got %s p%0d, still held by %s",
                  u.name(),
                  iss.ctl.dst.rclass.name(),
                  iss.ctl.dst.idx,
-                 h.reset_state ? string'("the reset map") : h.name()
+                 name.reset_state ? string'("the reset map") :
+                 name.move ? {"the move ", name.name()} : name.name()
                  ));
       if (iss.ctl.dst.rclass == RC_INT) holder_int[iss.ctl.dst.idx] = u;
       else holder_fp[iss.ctl.dst.idx] = u;
@@ -449,6 +526,7 @@ class spk_tb_model;
       u.retired = 1'b1;
       retired_count++;
       if (u.elim) elim_retired++;
+      if (u.move) move_retired++;
       by_ftag.delete(ftag_key(u.ftag));
       last_popped = u;
       retire_log.push_front(u);

@@ -55,6 +55,12 @@ class spk_tb_stream;
   bit rewrite_pending;
   areg_t rewrite_reg;
 
+  // Micro-ops planned after a move, taken in order ahead of new draws. An entry without valid
+  // set stands for one ordinary micro-op between them
+  dec_uop_t move_plan[$];
+  longint move_chains;
+  longint move_overwrites;
+
   function new(spk_tb_knobs knobs, spk_tb_log log_h, longint unsigned first_ftag);
     k = knobs;
     log = log_h;
@@ -325,6 +331,7 @@ class spk_tb_stream;
         if (draw() % 2 != 0) u.src[1] = zero;
         u.dst = pick_dst(RC_INT);
       end
+      plan_after_move(u);
     end else begin
 
       // Marks that rename ignores: no renamed destination, or an index outside the table
@@ -350,6 +357,87 @@ class spk_tb_stream;
     end
     seq++;
     return u;
+  endfunction
+
+  // Move of one register into another of the same file, as decode marks it
+  function dec_uop_t make_move(areg_t from, areg_t to);
+    dec_uop_t u;
+    u = '0;
+    u.valid = 1'b1;
+    u.func = FUNC_W'(draw());
+    u.idiom.kind = ID_MOVE;
+    u.uclass = from.rclass == RC_FP ? UC_FPU : UC_ALU;
+    u.src[0] = from;
+    if (from.rclass == RC_FP) u.src[1] = from;
+    else if (draw() % 2 != 0) u.src[1] = '{rclass: RC_INT, idx: '0};
+    u.dst = to;
+    return u;
+  endfunction
+
+  // Destination of a planned micro-op, never x0 and never the stack pointer
+  function areg_t plan_dst(rclass_e rc);
+    areg_t r;
+    r = pick_dst(rc);
+    while (rc == RC_INT && (r.idx == '0 || r.idx == 5'd2)) r.idx = LREG_W'(draw());
+    return r;
+  endfunction
+
+  // Ordinary micro-op that overwrites a register and reads another
+  function dec_uop_t make_overwrite(areg_t target, areg_t reads);
+    dec_uop_t u;
+    u = make_uop(target.rclass == RC_FP ? UC_FPU : UC_ALU);
+    seq--;
+    if (target.rclass == RC_FP) begin
+      u.src[0] = reads.rclass == RC_FP ? reads : pick_src(RC_FP);
+      u.src[1] = pick_src(RC_FP);
+    end else u.src[0] = reads.rclass == RC_INT ? reads : pick_src(RC_INT);
+    u.dst = target;
+    return u;
+  endfunction
+
+  // Follow a move with a chain of moves, or with overwrites of its source and destination in
+  // either order, near it or a few micro-ops on so that both land in one rename group or
+  // in two. Every name of the register is read after the overwrites.
+  function void plan_after_move(dec_uop_t move);
+    areg_t from;
+    areg_t to;
+    areg_t next;
+    areg_t last;
+    int gap;
+    from = move.src[0];
+    to = move.dst;
+    if (move_plan.size() > 0 || from.rclass != to.rclass) return;
+    if (to.rclass == RC_INT && (to.idx == '0 || from.idx == '0)) return;
+    gap = draw() % 2 != 0 ? 0 : rand_range(2, 8);
+    repeat (gap) move_plan.push_back('0);
+    case (draw() % 5)
+      0, 1: begin
+        next = plan_dst(to.rclass);
+        move_plan.push_back(make_move(to, next));
+        if (draw() % 2 != 0) begin
+          last = plan_dst(to.rclass);
+          move_plan.push_back(make_move(next, last));
+        end else last = next;
+        move_plan.push_back(make_overwrite(to, from));
+        move_plan.push_back(make_overwrite(plan_dst(to.rclass), last));
+        move_chains++;
+      end
+      2: begin
+        move_plan.push_back(make_overwrite(from, to));
+        if (draw() % 2 != 0) move_plan.push_back('0);
+        move_plan.push_back(make_overwrite(to, from));
+        move_plan.push_back(make_overwrite(plan_dst(to.rclass), from));
+        move_overwrites++;
+      end
+      3: begin
+        move_plan.push_back(make_overwrite(to, from));
+        if (draw() % 2 != 0) move_plan.push_back('0);
+        move_plan.push_back(make_overwrite(from, to));
+        move_plan.push_back(make_overwrite(plan_dst(to.rclass), to));
+        move_overwrites++;
+      end
+      default: ;
+    endcase
   endfunction
 
   // Let a micro-op a few positions on read the destination of the last idiom. The reader takes
@@ -483,13 +571,20 @@ class spk_tb_stream;
     end else if (path != 0 && simple_wrong_path) begin
       it.uop = make_filler();
     end else begin
-      if (k.idiom_pm > 0 && chance_pm(k.idiom_pm)) begin
+      if (move_plan.size() > 0 && move_plan[0].valid) begin
+        it.uop = move_plan.pop_front();
+        seq++;
+      end else if (k.idiom_pm > 0 && chance_pm(k.idiom_pm)) begin
+        if (move_plan.size() > 0) void'(move_plan.pop_front());
         it.uop = make_idiom();
         reader_pending = it.uop.dst.rclass == RC_FP ||
             it.uop.dst.rclass == RC_INT && it.uop.dst.idx != '0;
         reader_reg = it.uop.dst;
         reader_wait = int'(draw() % 8);
-      end else it.uop = with_idiom_rewrite(with_idiom_reader(make_uop(pick_class())));
+      end else begin
+        if (move_plan.size() > 0) void'(move_plan.pop_front());
+        it.uop = with_idiom_rewrite(with_idiom_reader(make_uop(pick_class())));
+      end
 
       // Decode never marks a micro-op with a decode-time exception
       if (!(it.uop.uclass inside {UC_BRANCH, UC_JALR, UC_SYS, UC_NOP}) &&

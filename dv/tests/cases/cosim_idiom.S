@@ -2,7 +2,7 @@
 #
 # Makes every integer and FP constant that decode marks, in compressed and
 # 32-bit forms, and reads each one in the same decode group, in the next
-# group and near the end. Moves that execute and look-alikes that decode
+# group and near the end. Moves and look-alikes that decode
 # must not mark sit beside them. FP readers check the NaN-boxing of the
 # single-precision constant. A loop over a table takes data-dependent
 # branches with constants on both paths and behind them. Every result goes
@@ -129,7 +129,7 @@ _start:
         sd      t1, 96(s0)
         addi    s0, s0, 104
 
-        # Moves that execute, and look-alikes that decode does not mark
+        # Moves, and look-alikes that decode does not mark
         mv      t1, s1
         .option push
         .option norvc
