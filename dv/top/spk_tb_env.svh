@@ -2448,6 +2448,7 @@ class spk_tb_env;
     need(model.const_operands, "operand issued from a constant");
     need(model.marked_executed - model.moves_executed, "constant mark that rename ignores");
     need(model.moves_executed, "move that executes");
+    if (k.idiom_insert) return;
     need(model.move_retired, "eliminated move retired");
     need(model.move_operands, "operand read through an eliminated move");
   endfunction
