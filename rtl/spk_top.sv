@@ -73,6 +73,7 @@ module spk_top
   logic         [     DEC_WIDTH-1:0]                                rat_fl_take_rn1;
   logic         [     DEC_WIDTH-1:0][         CKPT_W-1:0]           rat_fl_bound_rn1;
   ptag_t        [     DEC_WIDTH-1:0][        NUM_SRC-1:0]           rat_rdy_src_rn1;
+  logic         [     DEC_WIDTH-1:0][        NUM_SRC-1:0][DEC_WIDTH-1:0] rat_rdy_inherit_rn1;
   logic         [     DEC_WIDTH-1:0][        NUM_SRC-1:0]           rdy_rat_ready_rn1;
   ren_uop_t     [     DEC_WIDTH-1:0]                                rat_all_group_rn2;
   close_t                                                           rat_rob_close_rn2;
@@ -123,6 +124,10 @@ module spk_top
   logic         [NUM_LOAD_PORTS-1:0]                                byp_all_cancel_is;
   logic         [     MAX_PREGS-1:0]                                live_fl_int_retire_map_rt;
   logic         [     MAX_PREGS-1:0]                                live_fl_fp_retire_map_rt;
+  logic         [     NUM_BANKS-1:0][   BANK_NAMES_W-1:0]           rat_fl_int_names_rt;
+  logic         [     NUM_BANKS-1:0][   BANK_NAMES_W-1:0]           rat_fl_fp_names_rt;
+  logic         [     MAX_PREGS-1:0]                                shr_all_int_free_rt;
+  logic         [     MAX_PREGS-1:0]                                shr_all_fp_free_rt;
 
   // Retire
   rob_id_t                                                          rob_all_head_rt;
@@ -150,9 +155,11 @@ module spk_top
   wake_t        [     NUM_PORTS-1:0]                                iq_wake_is;
   logic         [    NUM_QUEUES-1:0]                                iq_serial_issued_is;
 
-  // Rename stall reason and constant eliminations for the event counters
+  // Rename stall reason and eliminations for the event counters
   perf_stall_t                                                      rat_perf_stall_rn2;
   logic         [     DEC_WIDTH-1:0]                                rat_perf_const_rn1;
+  logic         [     DEC_WIDTH-1:0]                                rat_perf_move_rn1;
+  logic         [     DEC_WIDTH-1:0]                                rat_perf_move_exec_rn1;
 
   // Decode queue
   spk_decode_queue #(
@@ -184,6 +191,7 @@ module spk_top
       .rat_fl_bound_rn1    (rat_fl_bound_rn1),
       .rat_rdy_src_rn1     (rat_rdy_src_rn1),
       .rdy_rat_ready_rn1   (rdy_rat_ready_rn1),
+      .rat_rdy_inherit_rn1 (rat_rdy_inherit_rn1),
       .rob_rat_free_rn1    (rob_rat_free_rn1),
       .dsp_rat_lq_free_rn1 (dsp_rat_lq_free_rn1),
       .dsp_rat_sq_free_rn1 (dsp_rat_sq_free_rn1),
@@ -194,8 +202,12 @@ module spk_top
       .rob_all_retire_rt   (rob_all_retire_rt),
       .rob_all_commit_rt   (rob_all_commit_rt),
       .rat_rcv_committed_rt(rat_rcv_committed_rt),
+      .rat_fl_int_names_rt (rat_fl_int_names_rt),
+      .rat_fl_fp_names_rt  (rat_fl_fp_names_rt),
       .rat_perf_stall_rn2  (rat_perf_stall_rn2),
       .rat_perf_const_rn1  (rat_perf_const_rn1),
+      .rat_perf_move_rn1   (rat_perf_move_rn1),
+      .rat_perf_move_exec_rn1(rat_perf_move_exec_rn1),
       .rcv_all_restore_rs  (rcv_all_restore_rs)
   );
 
@@ -218,7 +230,22 @@ module spk_top
       .rat_rcv_committed_rt     (rat_rcv_committed_rt),
       .live_fl_int_retire_map_rt(live_fl_int_retire_map_rt),
       .live_fl_fp_retire_map_rt (live_fl_fp_retire_map_rt),
+      .rat_fl_int_names_rt      (rat_fl_int_names_rt),
+      .rat_fl_fp_names_rt       (rat_fl_fp_names_rt),
+      .shr_all_int_free_rt      (shr_all_int_free_rt),
+      .shr_all_fp_free_rt       (shr_all_fp_free_rt),
       .rcv_all_restore_rs       (rcv_all_restore_rs)
+  );
+
+  // Share counts and the registered free decision
+  spk_share #(
+      .CFG(CFG)
+  ) u_share (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .rob_all_retire_rt  (rob_all_retire_rt),
+      .shr_all_int_free_rt(shr_all_int_free_rt),
+      .shr_all_fp_free_rt (shr_all_fp_free_rt)
   );
 
   // Reference masks and write filter
@@ -240,7 +267,9 @@ module spk_top
       .live_prf_int_keep_wb     (live_prf_int_keep_wb),
       .live_prf_fp_keep_wb      (live_prf_fp_keep_wb),
       .live_fl_int_retire_map_rt(live_fl_int_retire_map_rt),
-      .live_fl_fp_retire_map_rt (live_fl_fp_retire_map_rt)
+      .live_fl_fp_retire_map_rt (live_fl_fp_retire_map_rt),
+      .shr_all_int_free_rt      (shr_all_int_free_rt),
+      .shr_all_fp_free_rt       (shr_all_fp_free_rt)
   );
 
   // Ready table and snoop
@@ -251,6 +280,7 @@ module spk_top
       .rst_n             (rst_n),
       .rat_rdy_src_rn1   (rat_rdy_src_rn1),
       .rdy_rat_ready_rn1 (rdy_rat_ready_rn1),
+      .rat_rdy_inherit_rn1(rat_rdy_inherit_rn1),
       .rat_fl_take_rn1   (rat_fl_take_rn1),
       .rat_all_group_rn2 (rat_all_group_rn2),
       .arb_rat_stall_rn2 (arb_rat_stall_rn2),
@@ -532,6 +562,8 @@ module spk_top
       .rst_n               (rst_n),
       .rat_dq_take_rn1     (rat_dq_take_rn1),
       .rat_perf_const_rn1  (rat_perf_const_rn1),
+      .rat_perf_move_rn1   (rat_perf_move_rn1),
+      .rat_perf_move_exec_rn1(rat_perf_move_exec_rn1),
       .rat_perf_stall_rn2  (rat_perf_stall_rn2),
       .arb_perf_conflict_ar(arb_perf_conflict_ar),
       .rob_all_retire_rt   (rob_all_retire_rt),

@@ -19,6 +19,7 @@ compiler=${NETSIM_CXX:-$(compgen -c clang++ | sort -V | tail -1)}
 table="spk_decode_queue spk_decode_queue 1 u_decode_queue
 spk_rat spk_rat 1 u_rat spk_rat_ckpt
 spk_freelist spk_freelist 1 u_freelist spk_freelist_file spk_live_ring spk_ckpt_pick
+spk_share spk_share 1 u_share
 spk_live spk_live 1 u_live spk_live_file spk_live_ring spk_ckpt_pick
 spk_ready spk_ready 1 u_ready spk_ready_table spk_ready_snoop
 spk_arb spk_arb 1 u_arb

@@ -13,6 +13,7 @@ instances=(
   "u_decode_queue spk_decode_queue"
   "u_rat spk_rat"
   "u_freelist spk_freelist"
+  "u_share spk_share"
   "u_live spk_live"
   "u_ready spk_ready"
   "u_arb spk_arb"

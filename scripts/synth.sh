@@ -13,6 +13,7 @@ units=(
   "spk_decode_queue spk_decode_queue"
   "spk_rat spk_rat"
   "spk_freelist spk_freelist"
+  "spk_share spk_share"
   "spk_live spk_live"
   "spk_ready spk_ready"
   "spk_arb spk_arb"

@@ -3,7 +3,7 @@
 yosys -import
 
 # Read the top with every unit as a black box
-set units {spk_decode_queue spk_rat spk_freelist spk_live spk_ready spk_arb spk_prf
+set units {spk_decode_queue spk_rat spk_freelist spk_share spk_live spk_ready spk_arb spk_prf
   spk_dispatch spk_iq spk_bypass spk_rob spk_recover spk_perf}
 set slang_args [list -f rtl/spk.f --top spk_top --unroll-limit 1000000]
 foreach unit $units {

@@ -11,6 +11,9 @@ set named_paths {
   freelist_offer_rename {
     -through u_rat/fl_rat_*_rn1*
   } *
+  share_free_decision {
+    -through u_rob/rob_all_retire_rt*
+  } u_share/*/D
   retire_take {
     -through u_rob/rob_all_retire_rt*
     -through u_rat/rat_fl_take_rn1*
