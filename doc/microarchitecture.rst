@@ -650,8 +650,9 @@ precise mode. That restore differs from a slot restore in three ways:
 - The speculative map and the speculative live column take the retirement
   map.
 - The freelist frees every register whose bit in the retirement-map live
-  column is clear, drops every allocation vector and recounts the mapped
-  registers of each bank from that column. Returning the committed slot's
+  column is clear, and every register whose free is pending (see Share
+  counts), drops every allocation vector and recounts the mapped names of
+  each bank from the retirement map itself, which ``spk_rat`` counts. Returning the committed slot's
   allocation vector would be wrong, because a micro-op renamed and retired
   in precise mode after the committed checkpoint has its register in that
   vector, and the retirement map still names it.
@@ -744,9 +745,13 @@ AND-OR level of the tag.
 
 A source is not ready at rename only when its tag comes from an allocating
 destination, in the group or in RN2. A source that reaches a register
-through an eliminated move reads the ready table like a map read, because
-the register may have been written long before. It also takes the snoop
-state of the move's own source when the move sits in RN2. ``spk_rat`` drives
+through an eliminated move takes the readiness of the move's own source 0:
+it is not ready when that source resolves to an allocating destination (an
+older slot's offer or an allocating RN2 slot), and otherwise it reads the
+ready table like a map read, because the register may have been written long
+before. It also takes the snoop state of the move's source when the move
+sits in RN2, or when it passes a move of its own group whose source 0 takes
+its register through a move in RN2. ``spk_rat`` drives
 ``rat_rdy_inherit_rn1`` with the RN2 slot of that move, and ``spk_ready``
 loads the source's RN2 snoop entry with that slot's source-0 entry (woken bit
 and load dependence) instead of an empty one. While a group sits in RN2, the
@@ -783,6 +788,10 @@ the group named reaches exactly -1 when its last name goes. Integer register
 0 is never freed, and a constant tag decodes to no register. No speculative
 count exists, so no restore changes a count.
 
+The sum ``count + add - sub`` lies between -6 and 37, so it is formed 7 bits
+wide and signed, and the stored count never exceeds 30 for the integer file
+or 31 for the FP file.
+
 The decision is registered: ``shr_all_int_free_rt`` and
 ``shr_all_fp_free_rt`` hold in cycle t+1 the registers freed by the retire
 of cycle t, and every follower applies them in t+1:
@@ -796,21 +805,23 @@ of cycle t, and every follower applies them in t+1:
      - sets the free bits, clears the bits in every allocation vector, and
        frees them with a retirement-map restore in the same cycle
    * - ``spk_live``
-     - clears the retirement-map column, the speculative column, the
-       shared mark, and the column copied by a checkpoint in the same cycle
+     - clears the retirement-map column, the speculative column, every
+       checkpoint column and the shared mark
 
 The retirement-map column therefore no longer clears a previous mapping at
 retire. A retirement-map restore in t+1 takes the column without the
 pending frees, so the rewritten committed checkpoint and the recount never
 name them, and a checkpoint restore in t+1 keeps them. A register freed in
 t is offered by the freelist from t+2 at the earliest, one cycle later than
-before.
+before, for every register, which can cost rate only when rename waits on
+free registers. ``rand_stream`` measures it.
 
 The per-bank mapped counts of the freelist count names rather than
 registers: every destination that is a register adds one to its bank and
 every previous mapping that is a register takes one away, moves included.
 For a stream without moves the two are the same. A bank can hold up to 32
-names, so the counts are 6 bits wide. A retirement-map restore recounts from
+names, so the counts are 6 bits wide. x0's entry names integer register 0 in
+bank 0 and counts, as at reset. A retirement-map restore recounts from
 the retirement map itself, which ``spk_rat`` counts per bank for each file
 (``rat_fl_int_names_rt``, ``rat_fl_fp_names_rt``).
 
@@ -826,8 +837,20 @@ takes effect from the move's own slot: the move's own previous mapping and
 every younger slot of the group leave the bit set, and a checkpoint taken
 after the move in the same group copies it set. The mark is cleared when the
 pending free of the register is applied, and when the register is allocated
-again. A register returned by a restore keeps a stale mark until its next
-allocation, which is harmless because nothing names it.
+again, and a move of a younger slot of the same group sets it again after
+the allocation (``mark = (mark & ~allocated & ~freed) | moved``). A register
+returned by a restore keeps a stale mark until its next allocation, which is
+harmless because nothing names it.
+
+A pending free is cleared from every checkpoint column too, not only from the
+speculative column. Outside precise mode no live checkpoint can name a
+register whose last name has retired, and in precise mode the committed slot
+is restored only through the retirement map, which rewrites it. The columns
+are therefore exact except for marked registers, whose speculative bit and
+copies can stay set after their last speculative name is gone. Such a bit
+only keeps writes. A move of a register to its own name (``mv x1, x1``)
+marks the register as well, so its writes are never filtered until it is
+freed.
 
 The conservation invariant reads as follows. A name is created by an
 allocation or by an eliminated move. At every moment each name is either in
