@@ -44,6 +44,15 @@ module spk_rat
     // Event counters
     output perf_stall_t                 rat_perf_stall_rn2,
     output logic        [DEC_WIDTH-1:0] rat_perf_const_rn1,
+    output logic        [DEC_WIDTH-1:0] rat_perf_move_rn1,
+    output logic        [DEC_WIDTH-1:0] rat_perf_move_exec_rn1,
+
+    // Snoop state taken through a move in RN2
+    output logic [DEC_WIDTH-1:0][NUM_SRC-1:0][DEC_WIDTH-1:0] rat_rdy_inherit_rn1,
+
+    // Names held by the retirement map, per bank
+    output logic [NUM_BANKS-1:0][BANK_NAMES_W-1:0] rat_fl_int_names_rt,
+    output logic [NUM_BANKS-1:0][BANK_NAMES_W-1:0] rat_fl_fp_names_rt,
 
     // Restore
     input restore_t rcv_all_restore_rs
@@ -65,6 +74,17 @@ module spk_rat
   typedef logic [CKPT_COUNT_W-1:0] ckpt_count_t;
   typedef logic [LREGS-1:0][PREG_W-1:0] map_t;
   typedef map_t [1:0] maps_t;
+
+  // Early part of a rename lookup: the tag without the offer, the older slots
+  // whose offer it takes, and what it says about readiness
+  typedef struct packed {
+    logic [PREG_W-1:0]    preg;
+    logic [DEC_WIDTH-1:0] offer;
+    logic [DEC_WIDTH-1:0] via_move;
+    logic                 const_tag;
+    logic                 dep;
+    logic [DEC_WIDTH-1:0] inherit;
+  } resolve_t;
 
   // Slot ring arithmetic
   function automatic slot_t slot_inc(slot_t slot);
@@ -139,125 +159,138 @@ module spk_rat
   endfunction
 
   // State
-  maps_t                                                rat_spec_q;
-  maps_t                                                rat_retire_q;
-  ren_uop_t     [         DEC_WIDTH-1:0]                rat_group_q;
-  close_t                                               rat_close_q;
-  slot_t                                                rat_committed_q;
-  slot_t                                                rat_young_q;
-  slot_t                                                rat_tail_q;
-  slot_t                                                rat_free_q;
-  region_t                                              rat_region_q;
+  maps_t                                                               rat_spec_q;
+  maps_t                                                               rat_retire_q;
+  ren_uop_t     [         DEC_WIDTH-1:0]                               rat_group_q;
+  close_t                                                              rat_close_q;
+  slot_t                                                               rat_committed_q;
+  slot_t                                                               rat_young_q;
+  slot_t                                                               rat_tail_q;
+  slot_t                                                               rat_free_q;
+  region_t                                                             rat_region_q;
 
   // Restart points
-  rob_id_t                                              rat_rob_tail_q;
-  logic         [            FTAG_W-1:0]                rat_last_ftag_q;
-  rob_id_t                                              rat_young_rob_q;
-  logic         [            FTAG_W-1:0]                rat_young_ftag_q;
-  logic                                                 rat_committed_wait_q;
-  logic                                                 rat_committed_at_q;
-  logic         [            FTAG_W-1:0]                rat_committed_ftag_q;
+  rob_id_t                                                             rat_rob_tail_q;
+  logic         [            FTAG_W-1:0]                               rat_last_ftag_q;
+  rob_id_t                                                             rat_young_rob_q;
+  logic         [            FTAG_W-1:0]                               rat_young_ftag_q;
+  logic                                                                rat_committed_wait_q;
+  logic                                                                rat_committed_at_q;
+  logic         [            FTAG_W-1:0]                               rat_committed_ftag_q;
 
   // RN1 decode
-  logic         [         DEC_WIDTH-1:0]                head_valid_rn1;
-  rclass_e      [         DEC_WIDTH-1:0]                head_dst_class_rn1;
-  logic         [         DEC_WIDTH-1:0]                elim_rn1;
-  logic         [         DEC_WIDTH-1:0][   PREG_W-1:0] const_preg_rn1;
-  logic         [         DEC_WIDTH-1:0]                head_load_rn1;
-  logic         [         DEC_WIDTH-1:0]                head_store_rn1;
-  logic         [         DEC_WIDTH-1:0]                head_natural_rn1;
-  logic         [         DEC_WIDTH-1:0]                head_cap_rn1;
-  logic         [         DEC_WIDTH-1:0]                head_forced_rn1;
-  logic         [         DEC_WIDTH-1:0]                head_need_rn1;
-  logic         [         DEC_WIDTH-1:0]                head_branch_rn1;
-  logic         [         DEC_WIDTH-1:0]                head_must_rn1;
-  group_count_t [         DEC_WIDTH-1:0]                head_ckpt_before_rn1;
+  logic         [         DEC_WIDTH-1:0]                               head_valid_rn1;
+  rclass_e      [         DEC_WIDTH-1:0]                               head_dst_class_rn1;
+  logic         [         DEC_WIDTH-1:0]                               elim_rn1;
+  logic         [         DEC_WIDTH-1:0][   PREG_W-1:0]                const_preg_rn1;
+  logic         [         DEC_WIDTH-1:0]                               move_mark_rn1;
+  logic         [         DEC_WIDTH-1:0]                               move_copy_rn1;
+  logic         [         DEC_WIDTH-1:0]                               move_blocked_rn1;
+  logic         [         DEC_WIDTH-1:0]                               move_rn1;
+  logic         [         DEC_WIDTH-1:0]                               head_load_rn1;
+  logic         [         DEC_WIDTH-1:0]                               head_store_rn1;
+  logic         [         DEC_WIDTH-1:0]                               head_natural_rn1;
+  logic         [         DEC_WIDTH-1:0]                               head_cap_rn1;
+  logic         [         DEC_WIDTH-1:0]                               head_forced_rn1;
+  logic         [         DEC_WIDTH-1:0]                               head_need_rn1;
+  logic         [         DEC_WIDTH-1:0]                               head_branch_rn1;
+  logic         [         DEC_WIDTH-1:0]                               head_must_rn1;
+  group_count_t [         DEC_WIDTH-1:0]                               head_ckpt_before_rn1;
 
   // RN1 rename
-  logic         [         DEC_WIDTH-1:0][  NUM_SRC-1:0] src_zero_rn1;
-  logic         [         DEC_WIDTH-1:0][  NUM_SRC-1:0] src_dep_rn1;
-  logic         [         DEC_WIDTH-1:0][  NUM_SRC-1:0] src_const_rn1;
-  ptag_t        [         DEC_WIDTH-1:0][  NUM_SRC-1:0] src_tag_rn1;
-  logic         [         DEC_WIDTH-1:0][   PREG_W-1:0] dst_prev_rn1;
+  logic         [         DEC_WIDTH-1:0][  NUM_SRC-1:0]                src_zero_rn1;
+  logic         [         DEC_WIDTH-1:0][  NUM_SRC-1:0]                src_dep_rn1;
+  logic         [         DEC_WIDTH-1:0][  NUM_SRC-1:0]                src_const_rn1;
+  ptag_t        [         DEC_WIDTH-1:0][  NUM_SRC-1:0]                src_tag_rn1;
+  logic         [         DEC_WIDTH-1:0][   PREG_W-1:0]                dst_prev_rn1;
+  resolve_t     [         DEC_WIDTH-1:0][  NUM_SRC-1:0]                src_direct_rn1;
+  resolve_t     [         DEC_WIDTH-1:0][  NUM_SRC-1:0]                src_flat_rn1;
+  resolve_t     [         DEC_WIDTH-1:0]                               prev_direct_rn1;
+  resolve_t     [         DEC_WIDTH-1:0]                               prev_flat_rn1;
+  resolve_t     [         DEC_WIDTH-1:0]                               move_src_rn1;
+  logic         [         DEC_WIDTH-1:0][  NUM_SRC-1:0][DEC_WIDTH-1:0] src_inherit_rn1;
+  logic         [         DEC_WIDTH-1:0][   PREG_W-1:0]                dst_early_rn1;
+  logic         [         DEC_WIDTH-1:0][   PREG_W-1:0]                dst_preg_rn1;
+  logic         [         DEC_WIDTH-1:0]                               move_ready_rn1;
 
   // RN1 prefix decision
-  logic                                                 rn2_busy_rn1;
-  logic                                                 rn1_open_rn1;
-  logic                                                 rob_drained_rn1;
-  logic                                                 rob_drains_rn1;
-  logic         [           COUNT_W-1:0]                retire_count_rt;
-  region_t                                              region_rn1;
-  logic                                                 sys_wait_rn1;
-  slot_t                                                slot_room_rn1;
-  logic         [               ROB_W:0]                rob_room_rn1;
-  group_count_t                                         ckpt_limit_rn1;
-  logic         [     MAX_REGION_ENDS:0][DEC_WIDTH-1:0] commit_fit_rn1;
-  logic         [     MAX_REGION_ENDS:0][DEC_WIDTH-1:0] commit_bind_rn1;
-  logic         [         DEC_WIDTH-1:0]                slot_fit_rn1;
-  logic         [         DEC_WIDTH-1:0]                slot_bind_rn1;
-  logic         [         DEC_WIDTH-1:0]                slot_ok_rn1;
-  logic         [         DEC_WIDTH-1:0]                slot_rob_ok_rn1;
-  logic         [         DEC_WIDTH-1:0]                slot_ckpt_ok_rn1;
-  logic         [         DEC_WIDTH-1:0]                take_rn1;
-  logic         [           COUNT_W-1:0]                take_count_rn1;
-  logic         [         DEC_WIDTH-1:0]                take_last_rn1;
-  logic         [         DEC_WIDTH-1:0]                head_taker_rn1;
-  logic         [         DEC_WIDTH-1:0]                take_ckpt_rn1;
-  ckpt_count_t                                          alloc_count_rn1;
-  slot_t        [MAX_CKPT_PER_GROUP-1:0]                ckpt_slot_rn1;
-  region_t      [         DEC_WIDTH-1:0]                region_after_rn1;
-  logic                                                 close_rn1;
-  ren_uop_t     [         DEC_WIDTH-1:0]                group_next_rn1;
+  logic                                                                rn2_busy_rn1;
+  logic                                                                rn1_open_rn1;
+  logic                                                                rob_drained_rn1;
+  logic                                                                rob_drains_rn1;
+  logic         [           COUNT_W-1:0]                               retire_count_rt;
+  region_t                                                             region_rn1;
+  logic                                                                sys_wait_rn1;
+  slot_t                                                               slot_room_rn1;
+  logic         [               ROB_W:0]                               rob_room_rn1;
+  group_count_t                                                        ckpt_limit_rn1;
+  logic         [     MAX_REGION_ENDS:0][DEC_WIDTH-1:0]                commit_fit_rn1;
+  logic         [     MAX_REGION_ENDS:0][DEC_WIDTH-1:0]                commit_bind_rn1;
+  logic         [         DEC_WIDTH-1:0]                               slot_fit_rn1;
+  logic         [         DEC_WIDTH-1:0]                               slot_bind_rn1;
+  logic         [         DEC_WIDTH-1:0]                               slot_ok_rn1;
+  logic         [         DEC_WIDTH-1:0]                               slot_rob_ok_rn1;
+  logic         [         DEC_WIDTH-1:0]                               slot_ckpt_ok_rn1;
+  logic         [         DEC_WIDTH-1:0]                               take_rn1;
+  logic         [           COUNT_W-1:0]                               take_count_rn1;
+  logic         [         DEC_WIDTH-1:0]                               take_last_rn1;
+  logic         [         DEC_WIDTH-1:0]                               head_taker_rn1;
+  logic         [         DEC_WIDTH-1:0]                               take_ckpt_rn1;
+  ckpt_count_t                                                         alloc_count_rn1;
+  slot_t        [MAX_CKPT_PER_GROUP-1:0]                               ckpt_slot_rn1;
+  region_t      [         DEC_WIDTH-1:0]                               region_after_rn1;
+  logic                                                                close_rn1;
+  ren_uop_t     [         DEC_WIDTH-1:0]                               group_next_rn1;
 
   // RN2 and restore
-  logic                                                 restore_rs;
-  logic                                                 fire_rn2;
-  logic         [         DEC_WIDTH-1:0]                group_ckpt_rn2;
-  logic         [MAX_CKPT_PER_GROUP-1:0][DEC_WIDTH-1:0] mask_ckpt_rn2;
-  logic         [MAX_CKPT_PER_GROUP-1:0]                has_ckpt_rn2;
-  slot_t        [MAX_CKPT_PER_GROUP-1:0]                slot_ckpt_rn2;
-  maps_t        [MAX_CKPT_PER_GROUP-1:0]                maps_ckpt_rn2;
-  maps_t                                                maps_group_rn2;
-  maps_t                                                maps_ckpt_rs;
-  logic         [MAX_CKPT_PER_GROUP-1:0]                ckpt_write_rn2;
-  slot_t        [MAX_CKPT_PER_GROUP-1:0]                ckpt_write_slot_rn2;
-  maps_t        [MAX_CKPT_PER_GROUP-1:0]                ckpt_write_maps_rn2;
-  rob_id_t      [MAX_CKPT_PER_GROUP-1:0]                ckpt_write_rob_rn2;
-  logic         [MAX_CKPT_PER_GROUP-1:0][   FTAG_W-1:0] ckpt_write_ftag_rn2;
+  logic                                                                restore_rs;
+  logic                                                                fire_rn2;
+  logic         [         DEC_WIDTH-1:0]                               group_ckpt_rn2;
+  logic         [MAX_CKPT_PER_GROUP-1:0][DEC_WIDTH-1:0]                mask_ckpt_rn2;
+  logic         [MAX_CKPT_PER_GROUP-1:0]                               has_ckpt_rn2;
+  slot_t        [MAX_CKPT_PER_GROUP-1:0]                               slot_ckpt_rn2;
+  maps_t        [MAX_CKPT_PER_GROUP-1:0]                               maps_ckpt_rn2;
+  maps_t                                                               maps_group_rn2;
+  maps_t                                                               maps_ckpt_rs;
+  logic         [MAX_CKPT_PER_GROUP-1:0]                               ckpt_write_rn2;
+  slot_t        [MAX_CKPT_PER_GROUP-1:0]                               ckpt_write_slot_rn2;
+  maps_t        [MAX_CKPT_PER_GROUP-1:0]                               ckpt_write_maps_rn2;
+  rob_id_t      [MAX_CKPT_PER_GROUP-1:0]                               ckpt_write_rob_rn2;
+  logic         [MAX_CKPT_PER_GROUP-1:0][   FTAG_W-1:0]                ckpt_write_ftag_rn2;
 
   // RN2 restart points
-  rob_id_t      [         DEC_WIDTH-1:0]                group_rob_rn2;
-  logic         [           COUNT_W-1:0]                group_count_rn2;
-  rob_id_t      [MAX_CKPT_PER_GROUP-1:0]                rob_ckpt_rn2;
-  logic         [MAX_CKPT_PER_GROUP-1:0][   FTAG_W-1:0] ftag_ckpt_rn2;
-  logic         [            FTAG_W-1:0]                ftag_last_rn2;
-  rob_id_t                                              close_rob_rn2;
-  logic                                                 committed_at_rn2;
-  logic         [            FTAG_W-1:0]                committed_ftag_rn2;
-  logic                                                 base_committed_rn2;
-  bound_pt_t    [         DEC_WIDTH-1:0]                bound_pt_rn2;
-  rob_id_t                                              restore_rob_rs;
-  logic         [            FTAG_W-1:0]                restore_ftag_rs;
-  logic                                                 committed_rewrite_rs;
-  logic         [            FTAG_W-1:0]                commit_ftag_rt;
-  logic         [            FTAG_W-1:0]                committed_ftag_next_rt;
+  rob_id_t      [         DEC_WIDTH-1:0]                               group_rob_rn2;
+  logic         [           COUNT_W-1:0]                               group_count_rn2;
+  rob_id_t      [MAX_CKPT_PER_GROUP-1:0]                               rob_ckpt_rn2;
+  logic         [MAX_CKPT_PER_GROUP-1:0][   FTAG_W-1:0]                ftag_ckpt_rn2;
+  logic         [            FTAG_W-1:0]                               ftag_last_rn2;
+  rob_id_t                                                             close_rob_rn2;
+  logic                                                                committed_at_rn2;
+  logic         [            FTAG_W-1:0]                               committed_ftag_rn2;
+  logic                                                                base_committed_rn2;
+  bound_pt_t    [         DEC_WIDTH-1:0]                               bound_pt_rn2;
+  rob_id_t                                                             restore_rob_rs;
+  logic         [            FTAG_W-1:0]                               restore_ftag_rs;
+  logic                                                                committed_rewrite_rs;
+  logic         [            FTAG_W-1:0]                               commit_ftag_rt;
+  logic         [            FTAG_W-1:0]                               committed_ftag_next_rt;
 
   // Retire
-  maps_t                                                retire_next_rt;
-  slot_t                                                committed_next_rt;
-  ckpt_count_t                                          commit_count_rt;
+  maps_t                                                               retire_next_rt;
+  slot_t                                                               committed_next_rt;
+  ckpt_count_t                                                         commit_count_rt;
 
   // Stall reason
-  perf_stall_t                                          stall_next_rn1;
-  perf_stall_t                                          rat_stall_q;
+  perf_stall_t                                                         stall_next_rn1;
+  perf_stall_t                                                         rat_stall_q;
 
   // Next state
-  logic                                                 retire_any_rt;
-  logic                                                 ring_update;
-  maps_t                                                spec_next;
-  slot_t                                                young_next;
-  slot_t                                                free_next;
-  region_t                                              region_next;
+  logic                                                                retire_any_rt;
+  logic                                                                ring_update;
+  maps_t                                                               spec_next;
+  slot_t                                                               young_next;
+  slot_t                                                               free_next;
+  region_t                                                             region_next;
 
   assign restore_rs = rcv_all_restore_rs.valid;
 
@@ -302,10 +335,37 @@ module spk_rat
     end
   end
 
+  // Find the copies of a register of the destination's file
+  always_comb begin
+    for (int s = 0; s < DEC_WIDTH; s++) begin
+      areg_t copied;
+      copied = dq_rat_head_rn1[s].src[0];
+      move_mark_rn1[s] = head_valid_rn1[s] && dq_rat_head_rn1[s].idiom.kind == ID_MOVE;
+      move_copy_rn1[s] = move_mark_rn1[s] && dq_rat_head_rn1[s].uclass inside {UC_ALU, UC_FPU} &&
+          head_dst_class_rn1[s] != RC_NONE && copied.rclass == head_dst_class_rn1[s] &&
+          !zero_or_none(copied);
+    end
+  end
+
+  // Execute a copy whose source an older move-marked slot of the group writes.
+  // Only marks and logical indices are compared, so every RN1 source is at most
+  // one move deep and the register demand is known ahead of the offer.
+  always_comb begin
+    for (int s = 0; s < DEC_WIDTH; s++) begin
+      move_blocked_rn1[s] = 1'b0;
+      for (int j = 0; j < s; j++) begin
+        move_blocked_rn1[s] |= move_mark_rn1[j] && head_dst_class_rn1[j] != RC_NONE &&
+            head_dst_class_rn1[j] == dq_rat_head_rn1[s].src[0].rclass &&
+            dq_rat_head_rn1[s].src[0].idx == dq_rat_head_rn1[j].dst.idx;
+      end
+    end
+    move_rn1 = move_copy_rn1 & ~move_blocked_rn1;
+  end
+
   // Request a register for every renamed destination that is not eliminated
   always_comb begin
     for (int s = 0; s < DEC_WIDTH; s++) begin
-      rat_fl_req_rn1[s] = elim_rn1[s] ? RC_NONE : head_dst_class_rn1[s];
+      rat_fl_req_rn1[s] = (elim_rn1[s] || move_rn1[s]) ? RC_NONE : head_dst_class_rn1[s];
     end
   end
 
@@ -356,124 +416,180 @@ module spk_rat
 
   // RN1 rename
 
-  // Compare every source and destination with the older slots of the group and
-  // with the RN2 group in parallel, then pick the youngest match.
-  // The freelist offer arrives late, so it enters only through the last AND-OR
-  // level. Every other choice, the constant of an eliminated older slot among
-  // them, is settled ahead of it from early signals.
+  // Resolve a name at slot s from the older slots of the group, the RN2 group
+  // and the map, leaving the freelist offer out. An eliminated move of the group
+  // is reported in via_move and resolved by the caller.
+  function automatic resolve_t resolve_early(
+      areg_t name, int s, dec_uop_t [DEC_WIDTH-1:0] head, rclass_e [DEC_WIDTH-1:0] dst_class,
+      logic [DEC_WIDTH-1:0] elim, logic [DEC_WIDTH-1:0] move,
+      logic [DEC_WIDTH-1:0][PREG_W-1:0] const_pregs, ren_uop_t [DEC_WIDTH-1:0] group, maps_t maps);
+    resolve_t                 result;
+    logic     [DEC_WIDTH-1:0] group_match;
+    logic     [DEC_WIDTH-1:0] rn2_match;
+    logic     [DEC_WIDTH-1:0] group_pick;
+    logic     [DEC_WIDTH-1:0] rn2_pick;
+    logic     [   PREG_W-1:0] group_const;
+    logic     [   PREG_W-1:0] rn2_preg;
+    logic                     rn2_alloc;
+    logic     [DEC_WIDTH-1:0] rn2_move;
+    logic     [   PREG_W-1:0] map_preg;
+    result = '0;
+
+    for (int j = 0; j < DEC_WIDTH; j++) begin
+      group_match[j] = j < s && dst_class[j] != RC_NONE && dst_class[j] == name.rclass &&
+          head[j].dst.idx == name.idx;
+      rn2_match[j] = group[j].valid && group[j].dst.rclass != RC_NONE &&
+          group[j].dst.rclass == name.rclass && group[j].dst_lreg == name.idx;
+    end
+    group_pick = youngest(group_match);
+    rn2_pick = youngest(rn2_match);
+
+    group_const = '0;
+    rn2_preg = '0;
+    rn2_alloc = 1'b0;
+    for (int j = 0; j < DEC_WIDTH; j++) begin
+      group_const |= const_pregs[j] & {PREG_W{group_pick[j] && elim[j]}};
+      rn2_preg |= group[j].dst.idx & {PREG_W{rn2_pick[j]}};
+      rn2_alloc |= rn2_pick[j] && !group[j].elim;
+      rn2_move[j] = group[j].move && !tag_is_const(CFG, group[j].dst);
+    end
+    map_preg = map_read(maps, name);
+
+    if (|group_match) begin
+      result.preg = group_const;
+      result.offer = group_pick & ~elim & ~move;
+      result.via_move = group_pick & move;
+      result.const_tag = |(group_pick & elim);
+      result.dep = |(group_pick & ~elim & ~move);
+    end else if (|rn2_match) begin
+      result.preg = rn2_preg;
+      result.const_tag = preg_is_const(CFG, name.rclass, rn2_preg);
+      result.dep = rn2_alloc;
+      result.inherit = rn2_pick & rn2_move;
+    end else begin
+      result.preg = map_preg;
+      result.const_tag = preg_is_const(CFG, name.rclass, map_preg);
+    end
+    return result;
+  endfunction
+
+  // Replace a resolution that ends on an eliminated move of the group by that
+  // move's own source-0 resolution. One level is enough, because a move whose
+  // source is written by an older move-marked slot is never eliminated.
+  function automatic resolve_t resolve_flat(resolve_t direct, resolve_t [DEC_WIDTH-1:0] move_src);
+    resolve_t result;
+    result = (direct.via_move == '0) ? direct : '0;
+    for (int j = 0; j < DEC_WIDTH; j++) begin
+      if (direct.via_move[j]) begin
+        result.preg |= move_src[j].preg;
+        result.offer |= move_src[j].offer;
+        result.const_tag |= move_src[j].const_tag;
+        result.dep |= move_src[j].dep;
+        result.inherit |= move_src[j].inherit;
+      end
+    end
+    result.via_move = '0;
+    return result;
+  endfunction
+
+  // Decide the early part of every source and previous mapping
+  always_comb begin
+    for (int s = 0; s < DEC_WIDTH; s++) begin
+      areg_t dst;
+      for (int i = 0; i < NUM_SRC; i++) begin
+        areg_t src;
+        src = dq_rat_head_rn1[s].src[i];
+        src_zero_rn1[s][i] = zero_or_none(src);
+        src_direct_rn1[s][i] = src_zero_rn1[s][i] ? '0 : resolve_early(
+          src,
+          s,
+          dq_rat_head_rn1,
+          head_dst_class_rn1,
+          elim_rn1,
+          move_rn1,
+          const_preg_rn1,
+          rat_group_q,
+          rat_spec_q
+        );
+      end
+      dst = '{rclass: head_dst_class_rn1[s], idx: dq_rat_head_rn1[s].dst.idx};
+      prev_direct_rn1[s] = (dst.rclass == RC_NONE) ? '0 : resolve_early(
+        dst,
+        s,
+        dq_rat_head_rn1,
+        head_dst_class_rn1,
+        elim_rn1,
+        move_rn1,
+        const_preg_rn1,
+        rat_group_q,
+        rat_spec_q
+      );
+      move_src_rn1[s] = src_direct_rn1[s][0];
+    end
+  end
+
   always_comb begin
     for (int s = 0; s < DEC_WIDTH; s++) begin
       for (int i = 0; i < NUM_SRC; i++) begin
-        areg_t                 src;
-        logic  [DEC_WIDTH-1:0] group_match;
-        logic  [DEC_WIDTH-1:0] rn2_match;
-        logic  [DEC_WIDTH-1:0] group_pick;
-        logic  [DEC_WIDTH-1:0] rn2_pick;
-        logic  [DEC_WIDTH-1:0] offer_pick;
-        logic  [   PREG_W-1:0] group_const;
-        logic  [   PREG_W-1:0] rn2_preg;
-        logic  [   PREG_W-1:0] map_preg;
-        logic  [   PREG_W-1:0] early_preg;
-        logic  [   PREG_W-1:0] offer_preg;
-        logic                  rn2_elim;
-        src = dq_rat_head_rn1[s].src[i];
-        src_zero_rn1[s][i] = src.rclass == RC_NONE || (src.rclass == RC_INT && src.idx == '0);
-
-        for (int j = 0; j < DEC_WIDTH; j++) begin
-          group_match[j] = j < s && head_dst_class_rn1[j] != RC_NONE &&
-              head_dst_class_rn1[j] == src.rclass && dq_rat_head_rn1[j].dst.idx == src.idx;
-          rn2_match[j] = rat_group_q[j].valid && rat_group_q[j].dst.rclass != RC_NONE &&
-              rat_group_q[j].dst.rclass == src.rclass && rat_group_q[j].dst_lreg == src.idx;
-        end
-        group_pick = youngest(group_match);
-        rn2_pick = youngest(rn2_match);
-        offer_pick = group_pick & ~elim_rn1;
-
-        group_const = '0;
-        rn2_preg = '0;
-        rn2_elim = 1'b0;
-        for (int j = 0; j < DEC_WIDTH; j++) begin
-          group_const |= const_preg_rn1[j] & {PREG_W{group_pick[j] && elim_rn1[j]}};
-          rn2_preg |= rat_group_q[j].dst.idx & {PREG_W{rn2_pick[j]}};
-          rn2_elim |= rat_group_q[j].elim && rn2_pick[j];
-        end
-        map_preg = map_read(rat_spec_q, src);
-
-        // Settle the early choice
-        if (src_zero_rn1[s][i]) begin
-          early_preg = '0;
-          src_const_rn1[s][i] = 1'b0;
-        end else if (|group_match) begin
-          early_preg = group_const;
-          src_const_rn1[s][i] = |(group_pick & elim_rn1);
-        end else if (|rn2_match) begin
-          early_preg = rn2_preg;
-          src_const_rn1[s][i] = rn2_elim;
-        end else begin
-          early_preg = map_preg;
-          src_const_rn1[s][i] = preg_is_const(CFG, src.rclass, map_preg);
-        end
-
-        // Merge the offer of an allocating older slot
-        offer_preg = '0;
-        for (int j = 0; j < DEC_WIDTH; j++) begin
-          offer_preg |= fl_rat_preg_rn1[j] & {PREG_W{offer_pick[j]}};
-        end
-
-        src_dep_rn1[s][i] = (|group_match || |rn2_match) && !src_const_rn1[s][i];
-        src_tag_rn1[s][i].rclass = src_zero_rn1[s][i] ? RC_NONE : src.rclass;
-        src_tag_rn1[s][i].idx = early_preg | offer_preg;
+        src_flat_rn1[s][i] = resolve_flat(src_direct_rn1[s][i], move_src_rn1);
       end
+      prev_flat_rn1[s] = resolve_flat(prev_direct_rn1[s], move_src_rn1);
+    end
+  end
+
+  // Merge the freelist offer last. This AND-OR is the only logic between the
+  // offer and the tags, because the offer is the latest RN1 input.
+  function automatic logic [PREG_W-1:0] merge_offer(logic [PREG_W-1:0] early,
+                                                    logic [DEC_WIDTH-1:0] pick,
+                                                    logic [DEC_WIDTH-1:0][PREG_W-1:0] offer);
+    logic [PREG_W-1:0] result;
+    result = early;
+    for (int j = 0; j < DEC_WIDTH; j++) begin
+      result |= offer[j] & {PREG_W{pick[j]}};
+    end
+    return result;
+  endfunction
+
+  always_comb begin
+    for (int s = 0; s < DEC_WIDTH; s++) begin
+      logic [DEC_WIDTH-1:0] dst_pick;
+      for (int i = 0; i < NUM_SRC; i++) begin
+        src_const_rn1[s][i] = !src_zero_rn1[s][i] && src_flat_rn1[s][i].const_tag;
+        src_dep_rn1[s][i] = !src_zero_rn1[s][i] && src_flat_rn1[s][i].dep;
+        src_inherit_rn1[s][i] = src_flat_rn1[s][i].inherit;
+        src_tag_rn1[s][i].rclass = src_zero_rn1[s][i] ? RC_NONE : dq_rat_head_rn1[s].src[i].rclass;
+        src_tag_rn1[s][i].idx =
+            merge_offer(src_flat_rn1[s][i].preg, src_flat_rn1[s][i].offer, fl_rat_preg_rn1);
+      end
+      dst_prev_rn1[s] = merge_offer(prev_flat_rn1[s].preg, prev_flat_rn1[s].offer, fl_rat_preg_rn1);
+
+      // Name the own offer, a constant, or the register of source 0 of a move
+      dst_pick = '0;
+      dst_pick[s] = rat_fl_req_rn1[s] != RC_NONE;
+      if (move_rn1[s]) dst_pick = src_flat_rn1[s][0].offer;
+      dst_early_rn1[s] = (const_preg_rn1[s] & {PREG_W{elim_rn1[s]}}) |
+          (src_flat_rn1[s][0].preg & {PREG_W{move_rn1[s]}});
+      dst_preg_rn1[s] = merge_offer(dst_early_rn1[s], dst_pick, fl_rat_preg_rn1);
     end
   end
 
   assign rat_rdy_src_rn1 = src_tag_rn1;
 
-  // Previous mapping: youngest older writer in the group, then RN2, then the map,
-  // with the offer merged last as for the sources
+  // Keep the readiness of the copied register for the RN2 snoop of a move
   always_comb begin
     for (int s = 0; s < DEC_WIDTH; s++) begin
-      areg_t                 dst;
-      logic  [DEC_WIDTH-1:0] group_match;
-      logic  [DEC_WIDTH-1:0] rn2_match;
-      logic  [DEC_WIDTH-1:0] group_pick;
-      logic  [DEC_WIDTH-1:0] rn2_pick;
-      logic  [DEC_WIDTH-1:0] offer_pick;
-      logic  [   PREG_W-1:0] group_const;
-      logic  [   PREG_W-1:0] rn2_preg;
-      logic  [   PREG_W-1:0] early_preg;
-      logic  [   PREG_W-1:0] offer_preg;
-      dst = '{rclass: head_dst_class_rn1[s], idx: dq_rat_head_rn1[s].dst.idx};
+      move_ready_rn1[s] = src_const_rn1[s][0] || (!src_dep_rn1[s][0] && rdy_rat_ready_rn1[s][0]);
+    end
+  end
 
-      for (int j = 0; j < DEC_WIDTH; j++) begin
-        group_match[j] = j < s && dst.rclass != RC_NONE && head_dst_class_rn1[j] == dst.rclass &&
-            dq_rat_head_rn1[j].dst.idx == dst.idx;
-        rn2_match[j] = rat_group_q[j].valid && dst.rclass != RC_NONE &&
-            rat_group_q[j].dst.rclass == dst.rclass && rat_group_q[j].dst_lreg == dst.idx;
+  // Point each source at the RN2 move whose snoop state it takes. Eliminated
+  // slots read nothing, except source 0 of a move, whose entry is watched in RN2.
+  always_comb begin
+    for (int s = 0; s < DEC_WIDTH; s++) begin
+      for (int i = 0; i < NUM_SRC; i++) begin
+        rat_rdy_inherit_rn1[s][i] = src_inherit_rn1[s][i];
+        if (elim_rn1[s] || (move_rn1[s] && i != 0)) rat_rdy_inherit_rn1[s][i] = '0;
       end
-      group_pick = youngest(group_match);
-      rn2_pick = youngest(rn2_match);
-      offer_pick = group_pick & ~elim_rn1;
-
-      group_const = '0;
-      rn2_preg = '0;
-      offer_preg = '0;
-      for (int j = 0; j < DEC_WIDTH; j++) begin
-        group_const |= const_preg_rn1[j] & {PREG_W{group_pick[j] && elim_rn1[j]}};
-        rn2_preg |= rat_group_q[j].dst.idx & {PREG_W{rn2_pick[j]}};
-        offer_preg |= fl_rat_preg_rn1[j] & {PREG_W{offer_pick[j]}};
-      end
-
-      if (dst.rclass == RC_NONE) begin
-        early_preg = '0;
-      end else if (|group_match) begin
-        early_preg = group_const;
-      end else if (|rn2_match) begin
-        early_preg = rn2_preg;
-      end else begin
-        early_preg = map_read(rat_spec_q, dst);
-      end
-      dst_prev_rn1[s] = early_preg | offer_preg;
     end
   end
 
@@ -633,7 +749,9 @@ module spk_rat
     for (int s = 0; s < DEC_WIDTH; s++) begin
       group_next_rn1[s] = '0;
       group_next_rn1[s].valid = take_rn1[s];
-      group_next_rn1[s].elim = elim_rn1[s];
+      group_next_rn1[s].elim = elim_rn1[s] || move_rn1[s];
+      group_next_rn1[s].move = move_rn1[s];
+      group_next_rn1[s].move_ready = move_rn1[s] && move_ready_rn1[s];
       group_next_rn1[s].uclass = dq_rat_head_rn1[s].uclass;
       group_next_rn1[s].func = dq_rat_head_rn1[s].func;
       group_next_rn1[s].imm = dq_rat_head_rn1[s].imm;
@@ -641,14 +759,13 @@ module spk_rat
       group_next_rn1[s].exc_valid = dq_rat_head_rn1[s].exc_valid;
       group_next_rn1[s].exc_cause = dq_rat_head_rn1[s].exc_cause;
       for (int i = 0; i < NUM_SRC; i++) begin
-        group_next_rn1[s].src[i].tag = elim_rn1[s] ? '0 : src_tag_rn1[s][i];
-        group_next_rn1[s].src[i].zero = src_zero_rn1[s][i] || elim_rn1[s];
-        group_next_rn1[s].src[i].ready = src_zero_rn1[s][i] || src_const_rn1[s][i] || elim_rn1[s] ||
-            (!src_dep_rn1[s][i] && rdy_rat_ready_rn1[s][i]);
+        group_next_rn1[s].src[i].tag = group_next_rn1[s].elim ? '0 : src_tag_rn1[s][i];
+        group_next_rn1[s].src[i].zero = src_zero_rn1[s][i] || group_next_rn1[s].elim;
+        group_next_rn1[s].src[i].ready = src_zero_rn1[s][i] || src_const_rn1[s][i] ||
+            group_next_rn1[s].elim || (!src_dep_rn1[s][i] && rdy_rat_ready_rn1[s][i]);
       end
       group_next_rn1[s].dst.rclass = head_dst_class_rn1[s];
-      group_next_rn1[s].dst.idx = (fl_rat_preg_rn1[s] & {PREG_W{rat_fl_req_rn1[s] != RC_NONE}}) |
-          (const_preg_rn1[s] & {PREG_W{elim_rn1[s]}});
+      group_next_rn1[s].dst.idx = dst_preg_rn1[s];
       group_next_rn1[s].dst_lreg = (head_dst_class_rn1[s] == RC_NONE) ? '0 : dq_rat_head_rn1[s].dst.idx;
       group_next_rn1[s].prev = dst_prev_rn1[s];
       group_next_rn1[s].ckpt_valid = take_ckpt_rn1[s];
@@ -1046,5 +1163,30 @@ module spk_rat
   assign rat_perf_stall_rn2 = rat_stall_q;
 
   assign rat_perf_const_rn1 = take_rn1 & elim_rn1;
+  assign rat_perf_move_rn1 = take_rn1 & move_rn1;
+  assign rat_perf_move_exec_rn1 = take_rn1 & move_copy_rn1 & move_blocked_rn1;
+
+  // Retirement map names
+
+  // Count the registers that the registered retirement map names in each bank.
+  // Integer x0 keeps register 0 and counts, as the freelist reset counts do.
+  always_comb begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      rat_fl_int_names_rt[b] = '0;
+      rat_fl_fp_names_rt[b]  = '0;
+      for (int l = 0; l < LREGS; l++) begin
+        rat_fl_int_names_rt[b] += BANK_NAMES_W'(!preg_is_const(
+            CFG, RC_INT, rat_retire_q[CLASS_INT][l]
+        ) && preg_bank(
+            rat_retire_q[CLASS_INT][l]
+        ) == BANK_W'(b));
+        rat_fl_fp_names_rt[b] += BANK_NAMES_W'(!preg_is_const(
+            CFG, RC_FP, rat_retire_q[CLASS_FP][l]
+        ) && preg_bank(
+            rat_retire_q[CLASS_FP][l]
+        ) == BANK_W'(b));
+      end
+    end
+  end
 
 endmodule

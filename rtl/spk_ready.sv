@@ -9,9 +9,10 @@ module spk_ready
     input logic rst_n,
 
     // Ready lookup in RN1
-    input  ptag_t [DEC_WIDTH-1:0][NUM_SRC-1:0] rat_rdy_src_rn1,
-    output logic  [DEC_WIDTH-1:0][NUM_SRC-1:0] rdy_rat_ready_rn1,
-    input  logic  [DEC_WIDTH-1:0]              rat_fl_take_rn1,
+    input  ptag_t [DEC_WIDTH-1:0][NUM_SRC-1:0]                rat_rdy_src_rn1,
+    output logic  [DEC_WIDTH-1:0][NUM_SRC-1:0]                rdy_rat_ready_rn1,
+    input  logic  [DEC_WIDTH-1:0]                             rat_fl_take_rn1,
+    input  logic  [DEC_WIDTH-1:0][NUM_SRC-1:0][DEC_WIDTH-1:0] rat_rdy_inherit_rn1,
 
     // Stage movement from RN2 to DS
     input ren_uop_t [DEC_WIDTH-1:0] rat_all_group_rn2,
@@ -54,6 +55,9 @@ module spk_ready
   logic        [DEC_WIDTH-1:0]              rr_valid;
 
   group_src_t                               rn2_src;
+  group_src_t                               rn2_watch;
+  group_opnd_t                              rn2_inherit;
+  group_opnd_t                              ar_load;
   group_src_t                               rr_src;
   group_opnd_t                              rn2_opnd;
   group_opnd_t                              ar_opnd;
@@ -75,6 +79,46 @@ module spk_ready
     group_take_rn1 = (|rat_fl_take_rn1) && !rcv_all_restore_rs.valid;
     group_move_rr  = (|rr_valid) && !dsp_arb_stall_rr && !rcv_all_restore_rs.valid;
     ds_load        = group_move_rr ? rr_valid : '0;
+  end
+
+  // Watch the register of an eliminated move from its source-0 slot while RN2
+  // holds it, so that a reader in the next group can take its state
+  always_comb begin
+    rn2_watch = rn2_src;
+    for (int s = 0; s < DEC_WIDTH; s++) begin
+      if (rat_all_group_rn2[s].move) begin
+        rn2_watch[s][0] = '{
+            tag: rat_all_group_rn2[s].dst,
+            zero: 1'b0,
+            ready: rat_all_group_rn2[s].move_ready
+        };
+      end
+    end
+  end
+
+  // Take the woken state of the move's source, never its value. A source that
+  // was ready at the move's rename is not watched, so its ready bit is added.
+  always_comb begin
+    for (int s = 0; s < DEC_WIDTH; s++) begin
+      for (int i = 0; i < NUM_SRC; i++) begin
+        rn2_inherit[s][i] = '0;
+        for (int m = 0; m < DEC_WIDTH; m++) begin
+          if (rat_rdy_inherit_rn1[s][i][m]) begin
+            rn2_inherit[s][i].ready = rn2_inherit[s][i].ready | rn2_opnd[m][0].ready |
+                rat_all_group_rn2[m].move_ready;
+            rn2_inherit[s][i].ldep = rn2_inherit[s][i].ldep | rn2_opnd[m][0].ldep;
+          end
+        end
+      end
+    end
+  end
+
+  // Give AR an empty entry for the unused sources of a move
+  always_comb begin
+    ar_load = rn2_opnd;
+    for (int s = 0; s < DEC_WIDTH; s++) begin
+      if (rat_all_group_rn2[s].move) ar_load[s][0] = '0;
+    end
   end
 
   // Gather the result registers of both files
@@ -157,9 +201,9 @@ module spk_ready
   ) u_snoop_rn2 (
       .clk              (clk),
       .rst_n            (rst_n),
-      .stage_src        (rn2_src),
+      .stage_src        (rn2_watch),
       .stage_load       ({DEC_WIDTH{group_take_rn1}}),
-      .stage_load_opnd  ('0),
+      .stage_load_opnd  (rn2_inherit),
       .stage_clear      (rcv_all_restore_rs.valid),
       .iq_all_wake_is   (iq_all_wake_is),
       .byp_all_result_wb(result_wb),
@@ -174,7 +218,7 @@ module spk_ready
       .rst_n            (rst_n),
       .stage_src        (ar_src_q),
       .stage_load       ({DEC_WIDTH{group_fire_rn2}}),
-      .stage_load_opnd  (rn2_opnd),
+      .stage_load_opnd  (ar_load),
       .stage_clear      (rcv_all_restore_rs.valid),
       .iq_all_wake_is   (iq_all_wake_is),
       .byp_all_result_wb(result_wb),

@@ -34,23 +34,24 @@ module spk_ready_snoop
   logic  [DEC_WIDTH-1:0][NUM_SRC-1:0]           captured_d;
   logic  [DEC_WIDTH-1:0][NUM_SRC-1:0][XLEN-1:0] value_d;
   logic  [DEC_WIDTH-1:0][NUM_SRC-1:0]           value_en;
+  logic  [DEC_WIDTH-1:0][NUM_SRC-1:0]           watch_hit;
+  logic  [DEC_WIDTH-1:0][NUM_SRC-1:0][XLEN-1:0] result_value;
 
   // Compare each waiting source with the broadcasts and the result registers
   always_comb begin
     for (int s = 0; s < DEC_WIDTH; s++) begin
       for (int i = 0; i < NUM_SRC; i++) begin
-        logic watch;
-        logic wake_hit;
-        logic result_hit;
-        logic cancel_hit;
-        logic kept;
-        logic [XLEN-1:0] result_value;
+        logic  watch;
+        logic  wake_hit;
+        logic  result_hit;
+        logic  cancel_hit;
+        logic  kept;
         ldep_t wake_ldep;
         watch = (stage_src[s][i].tag.rclass != RC_NONE) && !stage_src[s][i].zero &&
             !stage_src[s][i].ready && !tag_is_const(CFG, stage_src[s][i].tag);
         wake_hit = 1'b0;
         result_hit = 1'b0;
-        result_value = '0;
+        result_value[s][i] = '0;
         wake_ldep = '0;
         for (int b = 0; b < NUM_BUSES; b++) begin
           if (iq_all_wake_is[b].valid && (iq_all_wake_is[b].tag == stage_src[s][i].tag)) begin
@@ -58,8 +59,8 @@ module spk_ready_snoop
             wake_ldep = wake_ldep | iq_all_wake_is[b].ldep;
           end
           if (byp_all_result_wb[b].valid && (byp_all_result_wb[b].dst == stage_src[s][i].tag)) begin
-            result_hit   = 1'b1;
-            result_value = result_value | byp_all_result_wb[b].value;
+            result_hit = 1'b1;
+            result_value[s][i] = result_value[s][i] | byp_all_result_wb[b].value;
           end
         end
         // Drop a wakeup that the registered cancel hits
@@ -69,14 +70,22 @@ module spk_ready_snoop
         stage_opnd[s][i].tag = stage_src[s][i].tag;
         stage_opnd[s][i].captured = captured_q[s][i] || (watch && result_hit);
         stage_opnd[s][i].ready = kept || captured_q[s][i] || (watch && (wake_hit || result_hit));
-        stage_opnd[s][i].value = captured_q[s][i] ? value_q[s][i] : result_value;
+        stage_opnd[s][i].value = captured_q[s][i] ? value_q[s][i] : result_value[s][i];
         stage_opnd[s][i].ldep = '0;
         if (!stage_opnd[s][i].captured) begin
           stage_opnd[s][i].ldep = (kept ? ldep_age(ldep_q[s][i]) : '0) |
               (watch && wake_hit ? wake_ldep : '0);
         end
+        watch_hit[s][i] = watch && result_hit;
+      end
+    end
+  end
 
-        // Take new contents, or keep what this cycle adds
+  // Take new contents, or keep what this cycle adds. The load is a separate
+  // block because a stage can be loaded from its own snoop state.
+  always_comb begin
+    for (int s = 0; s < DEC_WIDTH; s++) begin
+      for (int i = 0; i < NUM_SRC; i++) begin
         if (stage_load[s]) begin
           woken_d[s][i] = stage_load_opnd[s][i].ready;
           captured_d[s][i] = stage_load_opnd[s][i].captured;
@@ -87,8 +96,8 @@ module spk_ready_snoop
           woken_d[s][i] = stage_opnd[s][i].ready;
           captured_d[s][i] = stage_opnd[s][i].captured;
           ldep_d[s][i] = stage_opnd[s][i].ldep;
-          value_d[s][i] = result_value;
-          value_en[s][i] = watch && result_hit && !captured_q[s][i];
+          value_d[s][i] = result_value[s][i];
+          value_en[s][i] = watch_hit[s][i] && !captured_q[s][i];
         end
       end
     end

@@ -32,7 +32,15 @@ module spk_rat_chk
     input logic         [                                CKPT_W-1:0]             rat_free_q,
     input logic         [                                CKPT_W-1:0]             committed_next_rt,
     input logic         [$clog2(CFG.region_max + DEC_WIDTH + 1)-1:0]             rat_region_q,
-    input logic                                                                  rob_drained_rn1
+    input logic                                                                  rob_drained_rn1,
+    input logic         [                             DEC_WIDTH-1:0]             move_rn1,
+    input logic         [                             DEC_WIDTH-1:0]             rat_perf_move_rn1,
+    input logic         [                             DEC_WIDTH-1:0]             rat_perf_move_exec_rn1,
+    input ptag_t        [                             DEC_WIDTH-1:0][NUM_SRC-1:0] rat_rdy_src_rn1,
+    input logic [DEC_WIDTH-1:0][NUM_SRC-1:0][DEC_WIDTH-1:0] rat_rdy_inherit_rn1,
+    input logic [1:0][CFG.lregs-1:0][PREG_W-1:0] rat_retire_q,
+    input logic [NUM_BANKS-1:0][BANK_NAMES_W-1:0] rat_fl_int_names_rt,
+    input logic [NUM_BANKS-1:0][BANK_NAMES_W-1:0] rat_fl_fp_names_rt
 );
 
   localparam int SLOTS = CFG.ckpt_slots;
@@ -60,6 +68,11 @@ module spk_rat_chk
   logic [DEC_WIDTH-1:0] rn2_const_ok;
   logic [DEC_WIDTH-1:0] request_ok;
   logic [DEC_WIDTH-1:0] marked_plain;
+  logic [DEC_WIDTH-1:0] copy;
+  logic [DEC_WIDTH-1:0] copy_blocked;
+  logic [DEC_WIDTH-1:0] inherit_ok;
+  int                   int_names;
+  int                   fp_names;
 
   // Walk the taken group in slot order to check its allocations and UC_SYS regions
   always_comb begin
@@ -147,16 +160,54 @@ module spk_rat_chk
           (renamed && idiom.kind == ID_CONST && const_idx_valid(dst.rclass, idiom.const_idx));
       marked_plain[s] = !dq_rat_head_rn1[s].exc_valid &&
           !class_takes_ckpt(dq_rat_head_rn1[s].uclass);
+      copy[s] = renamed && idiom.kind == ID_MOVE && copied.rclass == dst.rclass &&
+          !(copied.rclass == RC_INT && copied.idx == '0);
+      copy_blocked[s] = 1'b0;
+      for (int j = 0; j < s; j++) begin
+        if (dq_rat_head_rn1[j].valid && dq_rat_head_rn1[j].idiom.kind == ID_MOVE &&
+            dq_rat_head_rn1[j].dst == copied)
+          copy_blocked[s] = 1'b1;
+      end
+    end
+  end
+
+  // Check that each inherit select names one RN2 move that holds a register
+  always_comb begin
+    for (int s = 0; s < DEC_WIDTH; s++) begin
+      inherit_ok[s] = 1'b1;
+      for (int i = 0; i < NUM_SRC; i++) begin
+        if ($countones(rat_rdy_inherit_rn1[s][i]) > 1) inherit_ok[s] = 1'b0;
+        for (int m = 0; m < DEC_WIDTH; m++) begin
+          if (rat_rdy_inherit_rn1[s][i][m] && !(rat_all_group_rn2[m].valid &&
+              rat_all_group_rn2[m].move && !tag_is_const(CFG, rat_all_group_rn2[m].dst) &&
+              rat_all_group_rn2[m].dst == rat_rdy_src_rn1[s][i]))
+            inherit_ok[s] = 1'b0;
+        end
+      end
+    end
+  end
+
+  // Add the bank counts and the constant names of each file
+  always_comb begin
+    int_names = 0;
+    fp_names  = 0;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      int_names += int'(rat_fl_int_names_rt[b]);
+      fp_names  += int'(rat_fl_fp_names_rt[b]);
+    end
+    for (int l = 0; l < CFG.lregs; l++) begin
+      int_names += int'(preg_is_const(CFG, RC_INT, rat_retire_q[0][l]));
+      fp_names  += int'(preg_is_const(CFG, RC_FP, rat_retire_q[1][l]));
     end
   end
 
   // Check the destination of every RN2 slot and every freelist request of a taken slot
   always_comb begin
     for (int s = 0; s < DEC_WIDTH; s++) begin
-      rn2_const_ok[s] = !rat_all_group_rn2[s].valid ||
+      rn2_const_ok[s] = !rat_all_group_rn2[s].valid || rat_all_group_rn2[s].move ||
           rat_all_group_rn2[s].elim == tag_is_const(CFG, rat_all_group_rn2[s].dst);
-      request_ok[s] = !rat_fl_take_rn1[s] || (elim_rn1[s] ? rat_fl_req_rn1[s] == RC_NONE :
-          !preg_is_const(CFG, rat_fl_req_rn1[s], fl_rat_preg_rn1[s]));
+      request_ok[s] = !rat_fl_take_rn1[s] || ((elim_rn1[s] || move_rn1[s]) ?
+          rat_fl_req_rn1[s] == RC_NONE : !preg_is_const(CFG, rat_fl_req_rn1[s], fl_rat_preg_rn1[s]));
     end
   end
 
@@ -265,7 +316,7 @@ module spk_rat_chk
     a_zero_move_const :
     assert property (@(posedge clk) disable iff (!rst_n)
         rat_fl_take_rn1[s] && zero_move[s] |=>
-        rat_all_group_rn2[s].valid && rat_all_group_rn2[s].elim &&
+        rat_all_group_rn2[s].valid && rat_all_group_rn2[s].elim && !rat_all_group_rn2[s].move &&
         rat_all_group_rn2[s].dst.idx == const_preg(
         CFG, rat_all_group_rn2[s].dst.rclass, '0
     ));
@@ -276,11 +327,12 @@ module spk_rat_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       (rat_fl_take_rn1 & (elim_rn1 ^ marked)) == '0);
 
-  // An eliminated RN2 slot names a constant, and no other slot does
+  // A constant-marked RN2 slot names a constant, and no executing slot does
   a_elim_dst :
   assert property (@(posedge clk) disable iff (!rst_n) rn2_const_ok == '1);
 
-  // An eliminated slot requests no register, and the freelist never offers a constant
+  // An eliminated constant or move requests no register, and the freelist never
+  // offers a constant
   a_elim_request :
   assert property (@(posedge clk) disable iff (!rst_n) request_ok == '1);
 
@@ -309,6 +361,40 @@ module spk_rat_chk
   a_elim_plain :
   assert property (@(posedge clk) disable iff (!rst_n)
       (rat_fl_take_rn1 & marked & ~marked_plain) == '0);
+
+  // Every taken copy is eliminated exactly when no older move-marked slot writes its source
+  a_move_mark :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (rat_fl_take_rn1 & (move_rn1 ^ (copy & ~copy_blocked))) == '0);
+
+  a_move_perf :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rat_perf_move_rn1 == (rat_fl_take_rn1 & copy & ~copy_blocked) &&
+      rat_perf_move_exec_rn1 == (rat_fl_take_rn1 & copy & copy_blocked));
+
+  // An eliminated move names what its source 0 resolved to
+  for (genvar s = 0; s < DEC_WIDTH; s++) begin : g_move_dst
+    a_move_dst :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rat_fl_take_rn1[s] && move_rn1[s] |->
+        group_next_rn1[s].move && group_next_rn1[s].elim &&
+        group_next_rn1[s].dst == rat_rdy_src_rn1[s][0]);
+  end
+
+  // Only an eliminated move carries the move bits
+  a_move_only :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (rat_fl_take_rn1 & ~move_rn1 & {group_next_rn1[5].move, group_next_rn1[4].move,
+       group_next_rn1[3].move, group_next_rn1[2].move, group_next_rn1[1].move,
+       group_next_rn1[0].move}) == '0);
+
+  a_inherit :
+  assert property (@(posedge clk) disable iff (!rst_n) inherit_ok == '1);
+
+  // The retirement map holds one name per logical register of each file
+  a_names :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      int_names == CFG.lregs && fp_names == CFG.lregs);
 
 endmodule
 

@@ -30,7 +30,7 @@ module spk_ready_chk
     set_and_clear = 1'b0;
     for (int s = 0; s < DEC_WIDTH; s++) begin
       for (int b = 0; b < NUM_BUSES; b++) begin
-        if (group_fire_rn2 && rat_all_group_rn2[s].valid &&
+        if (group_fire_rn2 && rat_all_group_rn2[s].valid && !rat_all_group_rn2[s].elim &&
             (rat_all_group_rn2[s].dst.rclass != RC_NONE) && result_wb[b].valid &&
             (result_wb[b].dst == rat_all_group_rn2[s].dst)) begin
           set_and_clear = 1'b1;
@@ -39,7 +39,8 @@ module spk_ready_chk
     end
   end
 
-  // A register allocated this cycle has no producer in flight
+  // A register allocated this cycle has no producer in flight. An eliminated
+  // move names a register that may be written back in the same cycle.
   a_no_set_on_alloc :
   assert property (@(posedge clk) disable iff (!rst_n) !set_and_clear);
 

@@ -33,8 +33,16 @@ module tb_rat_bench
     M_RESTORE,
     M_DRAIN,
     M_BIND,
-    M_CONST
+    M_CONST,
+    M_MOVE
   } mode_e;
+
+  // Kind of the youngest writer of a logical register in RN1 or RN2
+  typedef enum int {
+    W_ALLOC,
+    W_CONST,
+    W_MOVE
+  } writer_e;
 
   typedef struct {
     int cls;
@@ -43,6 +51,7 @@ module tb_rat_bench
     int prev;
     bit writes;
     bit elim;
+    bit move;
     bit ckpt;
     int slot;
     bit sys;
@@ -83,6 +92,11 @@ module tb_rat_bench
   ckpt_commit_t                              rob_all_commit_rt;
   logic         [   CKPT_W-1:0]              rat_rcv_committed_rt;
   logic         [DEC_WIDTH-1:0]              rat_perf_const_rn1;
+  logic         [DEC_WIDTH-1:0]              rat_perf_move_rn1;
+  logic         [DEC_WIDTH-1:0]              rat_perf_move_exec_rn1;
+  logic         [DEC_WIDTH-1:0][NUM_SRC-1:0][DEC_WIDTH-1:0] rat_rdy_inherit_rn1;
+  logic         [NUM_BANKS-1:0][BANK_NAMES_W-1:0] rat_fl_int_names_rt;
+  logic         [NUM_BANKS-1:0][BANK_NAMES_W-1:0] rat_fl_fp_names_rt;
   restore_t                                  rcv_all_restore_rs;
 
   spk_rat #(
@@ -110,6 +124,11 @@ module tb_rat_bench
       .rob_all_commit_rt   (rob_all_commit_rt),
       .rat_rcv_committed_rt(rat_rcv_committed_rt),
       .rat_perf_const_rn1  (rat_perf_const_rn1),
+      .rat_perf_move_rn1   (rat_perf_move_rn1),
+      .rat_perf_move_exec_rn1(rat_perf_move_exec_rn1),
+      .rat_rdy_inherit_rn1 (rat_rdy_inherit_rn1),
+      .rat_fl_int_names_rt (rat_fl_int_names_rt),
+      .rat_fl_fp_names_rt  (rat_fl_fp_names_rt),
       .rcv_all_restore_rs  (rcv_all_restore_rs)
   );
 
@@ -137,6 +156,10 @@ module tb_rat_bench
   dec_uop_t stream                       [        $];
   map_t     m_map;
   int       m_writer                     [        2] [LREGS];
+  writer_e  m_wkind                      [        2] [LREGS];
+  int       m_wslot                      [        2] [LREGS];
+  bit       m_wsrc_dep                   [        2] [LREGS];
+  int       m_wsrc_inherit               [        2] [LREGS];
   map_t     m_ret;
   map_t     m_ckpt                       [    SLOTS];
   bit       m_ckpt_from_ret              [    SLOTS];
@@ -235,6 +258,16 @@ module tb_rat_bench
   int       cov_const_restore_retire_map;
   int       cov_const_retire_prev;
   int       cov_const_flushed;
+  int       cov_move_elim                [        2];
+  int       cov_move_exec;
+  int       cov_move_class;
+  int       cov_move_const;
+  int       cov_move_read_group;
+  int       cov_move_read_rn2;
+  int       cov_move_chain_groups;
+  int       cov_move_inherit;
+  int       cov_move_prev;
+  int       cov_move_shared_free;
 
   // Checkpoint positions of three-taker groups, one pattern per block of six micro-ops
   int       patterns                     [        $];
@@ -298,6 +331,28 @@ module tb_rat_bench
     return areg.rclass == RC_NONE || (areg.rclass == RC_INT && areg.idx == 0);
   endfunction
 
+  // Copy of a register of the destination's file, eliminated or not
+  function automatic bit is_copy(dec_uop_t uop);
+    if (!uop.valid || uop.idiom.kind != ID_MOVE || !(uop.uclass inside {UC_ALU, UC_FPU})) return 0;
+    if (!(uop.dst.rclass == RC_FP || (uop.dst.rclass == RC_INT && uop.dst.idx != 0))) return 0;
+    return uop.src[0].rclass == uop.dst.rclass && !zero_or_none(uop.src[0]);
+  endfunction
+
+  // A copy executes when an older move-marked slot of the head writes its source
+  function automatic bit copy_blocked(int s);
+    for (int j = 0; j < s; j++) begin
+      if (dq_rat_head_rn1[j].valid && dq_rat_head_rn1[j].idiom.kind == ID_MOVE &&
+          dq_rat_head_rn1[j].dst == dq_rat_head_rn1[s].src[0] &&
+          !zero_or_none(dq_rat_head_rn1[j].dst))
+        return 1;
+    end
+    return 0;
+  endfunction
+
+  function automatic bit move_elim(int s);
+    return is_copy(dq_rat_head_rn1[s]) && !copy_blocked(s);
+  endfunction
+
   // Return a register to the model freelist, which never takes a constant
   task automatic free_preg(int cls, int preg);
     if (is_const(cls, preg)) return;
@@ -336,6 +391,7 @@ module tb_rat_bench
         m_map[c][l] = l;
         m_ret[c][l] = l;
         m_writer[c][l] = 0;
+        m_wkind[c][l] = W_ALLOC;
       end
     end
     m_ckpt[0] = m_map;
@@ -449,7 +505,8 @@ module tb_rat_bench
     end
 
     // Mark some micro-ops as decode would, never one that takes its own checkpoint
-    if (!class_takes_ckpt(uop.uclass) && $urandom_range(99, 0) < ((mode == M_CONST) ? 50 : 8)) begin
+    if (!class_takes_ckpt(uop.uclass) && $urandom_range(99, 0) <
+        ((mode == M_CONST || mode == M_MOVE) ? 50 : 8)) begin
       add_mark(uop, narrow);
     end
     return uop;
@@ -459,6 +516,7 @@ module tb_rat_bench
     int roll;
     bit fp;
     roll = $urandom_range(99, 0);
+    if (mode == M_MOVE) roll = ($urandom_range(99, 0) < 70) ? 70 + $urandom_range(9, 0) : roll;
     fp = $urandom_range(2, 0) == 0;
     uop.exc_valid = 1'b0;
     uop.idiom.const_idx = CONST_IDX_W'($urandom);
@@ -487,10 +545,13 @@ module tb_rat_bench
         uop.src[1] = '{RC_INT, LREG_W'($urandom_range(LREGS - 1, 1))};
       end
     end else if (roll < 80) begin
-      // Copy of a register, which executes until moves are eliminated
+      // Copy of a register, now and then of the other file, which executes
       uop.idiom.kind = ID_MOVE;
-      uop.src[0] = '{fp ? RC_FP : RC_INT, LREG_W'($urandom_range(fp ? LREGS - 1 : 7, fp ? 0 : 1))};
+      uop.src[0] = '{fp ? RC_FP : RC_INT, LREG_W'(pick_lreg(narrow))};
+      if ($urandom_range(9, 0) == 0) uop.src[0].rclass = fp ? RC_INT : RC_FP;
       if (uop.src[0].rclass == RC_INT && uop.src[0].idx == 0) uop.src[0].idx = 1;
+      uop.src[1] = fp ? uop.src[0] : '{RC_INT, '0};
+      uop.src[2] = '{RC_NONE, '0};
     end else begin
       // Mark on a micro-op whose destination is x0 or absent
       uop.idiom.kind = ($urandom_range(1, 0) == 0) ? ID_CONST : ID_MOVE;
@@ -520,6 +581,7 @@ module tb_rat_bench
       if (m_rob[e].ckpt && ends == MAX_REGION_ENDS) break;
       if (m_close_valid && e == m_rob.size() - 1 && ends == MAX_REGION_ENDS) break;
       rob_all_retire_rt[ret_count].valid = 1'b1;
+      rob_all_retire_rt[ret_count].move = m_rob[e].move;
       if (m_rob[e].writes) begin
         rob_all_retire_rt[ret_count].dst = '{m_rob[e].cls ? RC_FP : RC_INT, PREG_W'(m_rob[e].preg)};
         rob_all_retire_rt[ret_count].dst_lreg = LREG_W'(m_rob[e].lreg);
@@ -782,6 +844,23 @@ module tb_rat_bench
     end
   endtask
 
+  // Compare the per-bank name counts with the reference retirement map
+  task automatic check_names();
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      int names[2];
+      names = '{0, 0};
+      for (int c = 0; c < 2; c++) begin
+        for (int l = 0; l < LREGS; l++) begin
+          if (!is_const(c, m_ret[c][l]) && m_ret[c][l] % NUM_BANKS == b) names[c]++;
+        end
+      end
+      if (int'(rat_fl_int_names_rt[b]) != names[0] || int'(rat_fl_fp_names_rt[b]) != names[1]) begin
+        fail($sformatf("bank %0d names: got int %0d FP %0d, expected %0d %0d", b,
+                       rat_fl_int_names_rt[b], rat_fl_fp_names_rt[b], names[0], names[1]));
+      end
+    end
+  endtask
+
   task automatic check_group(int s, ren_uop_t got, ren_uop_t exp);
     string where;
     where = $sformatf("RN2 slot %0d (ftag %0d)", s, exp.ftag);
@@ -790,6 +869,9 @@ module tb_rat_bench
     if (!exp.valid) return;
     if (got.elim != exp.elim)
       fail($sformatf("%s elim %0b, expected %0b", where, got.elim, exp.elim));
+    if (got.move != exp.move || got.move_ready != exp.move_ready)
+      fail($sformatf("%s move %0b ready %0b, expected %0b %0b", where, got.move, got.move_ready,
+                     exp.move, exp.move_ready));
     if (got.uclass != exp.uclass || got.func != exp.func || got.imm != exp.imm ||
         got.ftag != exp.ftag || got.exc_valid != exp.exc_valid || got.exc_cause != exp.exc_cause)
       fail($sformatf("%s payload differs", where));
@@ -894,6 +976,7 @@ module tb_rat_bench
            ));
     end
     check_map("retirement map", u_rat.rat_retire_q, m_ret);
+    check_names();
     if (m_rn2.size() == 0) check_map("speculative map", u_rat.rat_spec_q, m_map);
 
     // Freelist requests
@@ -903,7 +986,7 @@ module tb_rat_bench
       req[s] = RC_NONE;
       if (uop.valid && uop.dst.rclass == RC_FP) req[s] = RC_FP;
       if (uop.valid && uop.dst.rclass == RC_INT && uop.dst.idx != 0) req[s] = RC_INT;
-      if (const_tag(uop) >= 0) req[s] = RC_NONE;
+      if (const_tag(uop) >= 0 || move_elim(s)) req[s] = RC_NONE;
       if (rat_fl_req_rn1[s] != req[s]) begin
         fail($sformatf("slot %0d request class %0d, expected %0d", s, rat_fl_req_rn1[s], req[s]));
       end
@@ -1014,25 +1097,49 @@ module tb_rat_bench
       if (rat_perf_const_rn1[s] != (s < take && const_tag(dq_rat_head_rn1[s]) >= 0)) begin
         fail($sformatf("slot %0d constant count %0b", s, rat_perf_const_rn1[s]));
       end
+      if (rat_perf_move_rn1[s] != (s < take && move_elim(s))) begin
+        fail($sformatf("slot %0d move count %0b", s, rat_perf_move_rn1[s]));
+      end
+      if (s < take && is_copy(dq_rat_head_rn1[s]) && copy_blocked(s)) cov_move_exec++;
+      if (rat_perf_move_exec_rn1[s] != (s < take && is_copy(dq_rat_head_rn1[s]) && copy_blocked(s)))
+      begin
+        fail($sformatf("slot %0d executed-move count %0b", s, rat_perf_move_exec_rn1[s]));
+      end
     end
 
     // No close while the ROB reports that this cycle retires its last micro-op
     close = !r_valid && !rn2_busy && take == 0 && region != 0 && ckpt_free > 0 &&
         (rob_rat_close_req_rt || sys_wait) && int'(rob_rat_free_rn1) + ret_count != ROB_CAP;
 
-    // Retire in this cycle
-    for (int k = 0; k < ret_count; k++) begin
-      rob_ent_t ent;
-      ent = m_rob.pop_front();
-      if (ent.writes) begin
-        m_ret[ent.cls][ent.lreg] = ent.preg;
-        if (is_const(ent.cls, ent.prev)) cov_const_retire_prev++;
-        free_preg(ent.cls, ent.prev);
+    // Retire in this cycle. A previous mapping is freed once the retirement map
+    // no longer names it, as the share counts decide.
+    begin
+      int gone[$];
+      int gone_cls[$];
+      for (int k = 0; k < ret_count; k++) begin
+        rob_ent_t ent;
+        ent = m_rob.pop_front();
+        if (ent.writes) begin
+          m_ret[ent.cls][ent.lreg] = ent.preg;
+          if (is_const(ent.cls, ent.prev)) cov_const_retire_prev++;
+          gone.push_back(ent.prev);
+          gone_cls.push_back(ent.cls);
+        end
+        if (ent.ckpt) begin
+          if (m_slots.size() < 2 || m_slots[1] != ent.slot) fail("commit out of ring order");
+          void'(m_slots.pop_front());
+          commit_point();
+        end
       end
-      if (ent.ckpt) begin
-        if (m_slots.size() < 2 || m_slots[1] != ent.slot) fail("commit out of ring order");
-        void'(m_slots.pop_front());
-        commit_point();
+      foreach (gone[k]) begin
+        bit named;
+        bit seen;
+        named = 0;
+        seen = 0;
+        for (int l = 0; l < LREGS; l++) if (m_ret[gone_cls[k]][l] == gone[k]) named = 1;
+        for (int j = 0; j < k; j++) if (gone[j] == gone[k] && gone_cls[j] == gone_cls[k]) seen = 1;
+        if (named && !seen && !is_const(gone_cls[k], gone[k])) cov_move_shared_free++;
+        if (!named && !seen) free_preg(gone_cls[k], gone[k]);
       end
     end
     if (r_valid) r_rob_keep -= ret_count;
@@ -1131,11 +1238,11 @@ module tb_rat_bench
       rob_ent_t ent;
       ent = m_rob.pop_back();
       if (ent.elim) cov_const_flushed++;
-      if (ent.writes) free_preg(ent.cls, ent.preg);
+      if (ent.writes && !ent.move) free_preg(ent.cls, ent.preg);
     end
     foreach (m_rn2[k]) begin
       if (m_rn2[k].elim) cov_const_flushed++;
-      if (m_rn2[k].writes) free_preg(m_rn2[k].cls, m_rn2[k].preg);
+      if (m_rn2[k].writes && !m_rn2[k].move) free_preg(m_rn2[k].cls, m_rn2[k].preg);
     end
     m_rn2.delete();
     for (int s = 0; s < DEC_WIDTH; s++) m_rn2_exp[s] = '0;
@@ -1168,6 +1275,9 @@ module tb_rat_bench
       dec_uop_t uop;
       ren_uop_t exp;
       rob_ent_t ent;
+      bit       is_move;
+      bit       src_dep[NUM_SRC];
+      int       src_inherit[NUM_SRC];
       uop = stream.pop_front();
       exp = '0;
       exp.valid = 1'b1;
@@ -1178,12 +1288,19 @@ module tb_rat_bench
       exp.exc_valid = uop.exc_valid;
       exp.exc_cause = uop.exc_cause;
 
-      // Sources
+      // Sources. Only an allocating writer in the group or in RN2 makes a
+      // source wait, and a source that reaches a register through a move in
+      // RN2 takes that move's snoop state.
+      is_move = move_elim(s);
       for (int i = 0; i < NUM_SRC; i++) begin
-        areg_t src;
-        int    c;
+        areg_t                src;
+        int                   c;
+        logic [DEC_WIDTH-1:0] inherit;
         src = uop.src[i];
         c   = cls_of(src.rclass);
+        inherit = '0;
+        src_dep[i] = 0;
+        src_inherit[i] = -1;
         if (src.rclass == RC_NONE || (src.rclass == RC_INT && src.idx == 0)) begin
           exp.src[i] = '{tag: '{RC_NONE, '0}, zero: 1'b1, ready: 1'b1};
         end else begin
@@ -1194,14 +1311,33 @@ module tb_rat_bench
           in_group = m_writer[c][src.idx] == seq;
           in_rn2 = !in_group && rn2_seq != 0 && m_writer[c][src.idx] == rn2_seq;
           named_const = is_const(c, m_map[c][src.idx]);
-          dep = (in_group || in_rn2) && !named_const;
+          dep = 0;
+          if (in_group && m_wkind[c][src.idx] == W_ALLOC) dep = 1;
+          if (in_group && m_wkind[c][src.idx] == W_MOVE) begin
+            dep = m_wsrc_dep[c][src.idx];
+            src_inherit[i] = m_wsrc_inherit[c][src.idx];
+            cov_move_read_group++;
+          end
+          if (in_rn2 && m_wkind[c][src.idx] == W_ALLOC) dep = 1;
+          if (in_rn2 && m_wkind[c][src.idx] == W_MOVE && !named_const) begin
+            src_inherit[i] = m_wslot[c][src.idx];
+            cov_move_read_rn2++;
+          end
           if (in_rn2) cov_same_reg_rn2++;
           if (named_const && in_group) cov_const_read_group++;
           else if (named_const && in_rn2) cov_const_read_rn2++;
           else if (named_const) cov_const_read_map++;
+          src_dep[i] = dep;
           exp.src[i].tag   = '{src.rclass, PREG_W'(m_map[c][src.idx])};
           exp.src[i].zero  = 1'b0;
           exp.src[i].ready = named_const || (!dep && rdy_rat_ready_rn1[s][i]);
+        end
+        if (src_inherit[i] >= 0) inherit[src_inherit[i]] = 1'b1;
+        if (const_tag(uop) >= 0 || (is_move && i != 0)) inherit = '0;
+        if (src_inherit[i] >= 0 && inherit != '0) cov_move_inherit++;
+        if (rat_rdy_inherit_rn1[s][i] != inherit) begin
+          fail($sformatf("inherit slot %0d src %0d: got %b, expected %b", s, i,
+                         rat_rdy_inherit_rn1[s][i], inherit));
         end
         if (rat_rdy_src_rn1[s][i] != exp.src[i].tag) begin
           fail($sformatf(
@@ -1228,8 +1364,22 @@ module tb_rat_bench
         ent.cls = c;
         ent.lreg = uop.dst.idx;
         ent.prev = m_map[c][uop.dst.idx];
-        ent.elim = const_tag(uop) >= 0;
-        if (ent.elim) ent.preg = const_tag(uop);
+        ent.elim = const_tag(uop) >= 0 || is_move;
+        ent.move = is_move;
+        if (const_tag(uop) >= 0) ent.preg = const_tag(uop);
+        if (is_move) begin
+          ent.preg = m_map[c][uop.src[0].idx];
+          exp.move = 1'b1;
+          exp.move_ready = exp.src[0].ready;
+          cov_move_elim[c]++;
+          if (is_const(c, ent.preg)) cov_move_const++;
+          if (m_writer[c][uop.src[0].idx] == rn2_seq && rn2_seq != 0 &&
+              m_wkind[c][uop.src[0].idx] == W_MOVE)
+            cov_move_chain_groups++;
+        end
+        if (m_writer[c][uop.dst.idx] != 0 && m_wkind[c][uop.dst.idx] == W_MOVE &&
+            (m_writer[c][uop.dst.idx] == seq || m_writer[c][uop.dst.idx] == rn2_seq))
+          cov_move_prev++;
         if (ent.elim) begin
           for (int i = 0; i < NUM_SRC; i++) begin
             exp.src[i] = '{tag: '{RC_NONE, '0}, zero: 1'b1, ready: 1'b1};
@@ -1244,6 +1394,10 @@ module tb_rat_bench
         written[c][uop.dst.idx] = 1;
         m_map[c][uop.dst.idx] = ent.preg;
         m_writer[c][uop.dst.idx] = seq;
+        m_wkind[c][uop.dst.idx] = is_move ? W_MOVE : ent.elim ? W_CONST : W_ALLOC;
+        m_wslot[c][uop.dst.idx] = s;
+        m_wsrc_dep[c][uop.dst.idx] = src_dep[0];
+        m_wsrc_inherit[c][uop.dst.idx] = src_inherit[0];
         if (!ent.elim && c == 1) remove_free(m_free_fp, ent.preg);
         if (!ent.elim && c == 0) remove_free(m_free_int, ent.preg);
         exp.elim = ent.elim;
@@ -1324,6 +1478,8 @@ module tb_rat_bench
     if (!renamed) cov_ignored_dst++;
     else if (uop.idiom.kind == ID_MOVE && const_tag(uop) >= 0)
       cov_zero_move[cls_of(uop.dst.rclass)]++;
+    else if (is_copy(uop)) return;
+    else if (uop.idiom.kind == ID_MOVE && uop.src[0].rclass != uop.dst.rclass) cov_move_class++;
     else if (uop.idiom.kind == ID_MOVE) cov_ignored_move++;
     else if (const_tag(uop) < 0) cov_ignored_index++;
     else cov_const_kind[cls_of(uop.dst.rclass)][uop.idiom.const_idx]++;
@@ -1434,6 +1590,10 @@ module tb_rat_bench
         stall_pct = 30;
         restore_pct = 20;
       end
+      M_MOVE: begin
+        stall_pct = 30;
+        restore_pct = 10;
+      end
       default: ;
     endcase
     if (precise) $display("[rename] cycle %0d: phase %s with precise retire", cycle, mode.name());
@@ -1465,7 +1625,8 @@ module tb_rat_bench
         M_RESTORE,
         M_DRAIN,
         M_BIND,
-        M_CONST
+        M_CONST,
+        M_MOVE
     };
     while (cycle < CYCLES) begin
       @(negedge clk);
@@ -1482,7 +1643,7 @@ module tb_rat_bench
       in_reset = 0;
       if (cycle % PHASE_CYCLES == 0) begin
         if (cycle / PHASE_CYCLES < order.size()) set_mode(order[cycle/PHASE_CYCLES]);
-        else set_mode(mode_e'($urandom_range(M_CONST, 0)));
+        else set_mode(mode_e'($urandom_range(M_MOVE, 0)));
       end
       drive_inputs();
       #1;
@@ -1589,6 +1750,17 @@ module tb_rat_bench
              cov_const_restore_ckpt);
     $display("  retirement-map restore of a map naming a constant:      %0d",
              cov_const_restore_retire_map);
+    $display("  int move eliminated:                                    %0d", cov_move_elim[0]);
+    $display("  FP move eliminated:                                     %0d", cov_move_elim[1]);
+    $display("  move executed under the group rule:                     %0d", cov_move_exec);
+    $display("  move of another file left to execute:                   %0d", cov_move_class);
+    $display("  move that took a constant:                              %0d", cov_move_const);
+    $display("  source read through a move of the group:                %0d", cov_move_read_group);
+    $display("  source read through a move in RN2:                      %0d", cov_move_read_rn2);
+    $display("  source taking RN2 snoop state through a move:           %0d", cov_move_inherit);
+    $display("  move of a move in the RN2 group:                        %0d", cov_move_chain_groups);
+    $display("  overwrite of a move destination in RN1 or RN2:          %0d", cov_move_prev);
+    $display("  retired previous mapping still named by a move:         %0d", cov_move_shared_free);
     $display("  reset in mid-traffic:                                   %0d", cov_reset_mid);
     $display("  group taken in the first cycle after reset:             %0d",
              cov_first_after_reset);
@@ -1636,6 +1808,14 @@ module tb_rat_bench
     if (cov_const_ckpt == 0 || cov_const_flushed == 0) missing = {missing, " constant-checkpoint"};
     if (cov_const_restore_ckpt == 0 || cov_const_restore_retire_map == 0) begin
       missing = {missing, " constant-restore"};
+    end
+    if (cov_move_elim[0] == 0 || cov_move_elim[1] == 0 || cov_move_exec == 0 ||
+        cov_move_class == 0 || cov_move_const == 0) begin
+      missing = {missing, " move-elimination"};
+    end
+    if (cov_move_read_group == 0 || cov_move_read_rn2 == 0 || cov_move_inherit == 0 ||
+        cov_move_chain_groups == 0 || cov_move_prev == 0 || cov_move_shared_free == 0) begin
+      missing = {missing, " move-readers"};
     end
     if (cov_pt_branch_older == 0 || cov_pt_branch_group == 0) missing = {missing, " branch-point"};
     if (cov_pt_wait.num() != 3 || cov_pt_wait_later == 0) missing = {missing, " committed-forward"};
