@@ -5,38 +5,38 @@ module spk_rat_chk
 #(
     parameter cfg_t CFG = CFG_SERVER
 ) (
-    input logic                                                                  clk,
-    input logic                                                                  rst_n,
-    input dec_uop_t     [                             DEC_WIDTH-1:0]             dq_rat_head_rn1,
-    input logic         [                               COUNT_W-1:0]             rat_dq_take_rn1,
-    input logic         [                             DEC_WIDTH-1:0]             rat_fl_take_rn1,
-    input rclass_e      [                             DEC_WIDTH-1:0]             rat_fl_req_rn1,
-    input logic         [                             DEC_WIDTH-1:0][PREG_W-1:0] fl_rat_preg_rn1,
-    input logic         [                             DEC_WIDTH-1:0]             elim_rn1,
-    input logic         [                             DEC_WIDTH-1:0]             take_ckpt_rn1,
-    input ren_uop_t     [                             DEC_WIDTH-1:0]             group_next_rn1,
-    input ren_uop_t     [                             DEC_WIDTH-1:0]             rat_all_group_rn2,
+    input logic clk,
+    input logic rst_n,
+    input dec_uop_t [DEC_WIDTH-1:0] dq_rat_head_rn1,
+    input logic [COUNT_W-1:0] rat_dq_take_rn1,
+    input logic [DEC_WIDTH-1:0] rat_fl_take_rn1,
+    input rclass_e [DEC_WIDTH-1:0] rat_fl_req_rn1,
+    input logic [DEC_WIDTH-1:0][PREG_W-1:0] fl_rat_preg_rn1,
+    input logic [DEC_WIDTH-1:0] elim_rn1,
+    input logic [DEC_WIDTH-1:0] take_ckpt_rn1,
+    input ren_uop_t [DEC_WIDTH-1:0] group_next_rn1,
+    input ren_uop_t [DEC_WIDTH-1:0] rat_all_group_rn2,
     // Only some fields are checked
     /* verilator lint_off UNUSEDSIGNAL */
-    input close_t                                                                rat_rob_close_rn2,
+    input close_t rat_rob_close_rn2,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic                                                                  close_rn1,
-    input ckpt_commit_t                                                          rob_all_commit_rt,
+    input logic close_rn1,
+    input ckpt_commit_t rob_all_commit_rt,
     // Only some fields are checked
     /* verilator lint_off UNUSEDSIGNAL */
-    input restore_t                                                              rcv_all_restore_rs,
+    input restore_t rcv_all_restore_rs,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic         [                                CKPT_W-1:0]             rat_committed_q,
-    input logic         [                                CKPT_W-1:0]             rat_young_q,
-    input logic         [                                CKPT_W-1:0]             rat_tail_q,
-    input logic         [                                CKPT_W-1:0]             rat_free_q,
-    input logic         [                                CKPT_W-1:0]             committed_next_rt,
-    input logic         [$clog2(CFG.region_max + DEC_WIDTH + 1)-1:0]             rat_region_q,
-    input logic                                                                  rob_drained_rn1,
-    input logic         [                             DEC_WIDTH-1:0]             move_rn1,
-    input logic         [                             DEC_WIDTH-1:0]             rat_perf_move_rn1,
-    input logic         [                             DEC_WIDTH-1:0]             rat_perf_move_exec_rn1,
-    input ptag_t        [                             DEC_WIDTH-1:0][NUM_SRC-1:0] rat_rdy_src_rn1,
+    input logic [CKPT_W-1:0] rat_committed_q,
+    input logic [CKPT_W-1:0] rat_young_q,
+    input logic [CKPT_W-1:0] rat_tail_q,
+    input logic [CKPT_W-1:0] rat_free_q,
+    input logic [CKPT_W-1:0] committed_next_rt,
+    input logic [$clog2(CFG.region_max + DEC_WIDTH + 1)-1:0] rat_region_q,
+    input logic rob_drained_rn1,
+    input logic [DEC_WIDTH-1:0] move_rn1,
+    input logic [DEC_WIDTH-1:0] rat_perf_move_rn1,
+    input logic [DEC_WIDTH-1:0] rat_perf_move_exec_rn1,
+    input ptag_t [DEC_WIDTH-1:0][NUM_SRC-1:0] rat_rdy_src_rn1,
     input logic [DEC_WIDTH-1:0][NUM_SRC-1:0][DEC_WIDTH-1:0] rat_rdy_inherit_rn1,
     input logic [1:0][CFG.lregs-1:0][PREG_W-1:0] rat_retire_q,
     input logic [NUM_BANKS-1:0][BANK_NAMES_W-1:0] rat_fl_int_names_rt,
@@ -71,6 +71,7 @@ module spk_rat_chk
   logic [DEC_WIDTH-1:0] copy;
   logic [DEC_WIDTH-1:0] copy_blocked;
   logic [DEC_WIDTH-1:0] inherit_ok;
+  logic [DEC_WIDTH-1:0] offer_wait_ok;
   int                   int_names;
   int                   fp_names;
 
@@ -179,9 +180,27 @@ module spk_rat_chk
         if ($countones(rat_rdy_inherit_rn1[s][i]) > 1) inherit_ok[s] = 1'b0;
         for (int m = 0; m < DEC_WIDTH; m++) begin
           if (rat_rdy_inherit_rn1[s][i][m] && !(rat_all_group_rn2[m].valid &&
-              rat_all_group_rn2[m].move && !tag_is_const(CFG, rat_all_group_rn2[m].dst) &&
-              rat_all_group_rn2[m].dst == rat_rdy_src_rn1[s][i]))
+              rat_all_group_rn2[m].move && !tag_is_const(
+                  CFG, rat_all_group_rn2[m].dst
+              ) && rat_all_group_rn2[m].dst == rat_rdy_src_rn1[s][i]))
             inherit_ok[s] = 1'b0;
+        end
+      end
+    end
+  end
+
+  // Find sources that name a register offered to an older slot in this cycle
+  always_comb begin
+    for (int s = 0; s < DEC_WIDTH; s++) begin
+      offer_wait_ok[s] = 1'b1;
+      for (int i = 0; i < NUM_SRC; i++) begin
+        for (int j = 0; j < s; j++) begin
+          if (rat_fl_take_rn1[s] && rat_fl_req_rn1[j] != RC_NONE &&
+              rat_rdy_src_rn1[s][i].rclass == rat_fl_req_rn1[j] &&
+              rat_rdy_src_rn1[s][i].idx == fl_rat_preg_rn1[j] &&
+              (group_next_rn1[s].elim ? (group_next_rn1[s].move && i == 0 &&
+               group_next_rn1[s].move_ready) : group_next_rn1[s].src[i].ready))
+            offer_wait_ok[s] = 1'b0;
         end
       end
     end
@@ -193,11 +212,11 @@ module spk_rat_chk
     fp_names  = 0;
     for (int b = 0; b < NUM_BANKS; b++) begin
       int_names += int'(rat_fl_int_names_rt[b]);
-      fp_names  += int'(rat_fl_fp_names_rt[b]);
+      fp_names += int'(rat_fl_fp_names_rt[b]);
     end
     for (int l = 0; l < CFG.lregs; l++) begin
       int_names += int'(preg_is_const(CFG, RC_INT, rat_retire_q[0][l]));
-      fp_names  += int'(preg_is_const(CFG, RC_FP, rat_retire_q[1][l]));
+      fp_names += int'(preg_is_const(CFG, RC_FP, rat_retire_q[1][l]));
     end
   end
 
@@ -207,7 +226,8 @@ module spk_rat_chk
       rn2_const_ok[s] = !rat_all_group_rn2[s].valid || rat_all_group_rn2[s].move ||
           rat_all_group_rn2[s].elim == tag_is_const(CFG, rat_all_group_rn2[s].dst);
       request_ok[s] = !rat_fl_take_rn1[s] || ((elim_rn1[s] || move_rn1[s]) ?
-          rat_fl_req_rn1[s] == RC_NONE : !preg_is_const(CFG, rat_fl_req_rn1[s], fl_rat_preg_rn1[s]));
+          rat_fl_req_rn1[s] == RC_NONE : !preg_is_const(CFG, rat_fl_req_rn1[s], fl_rat_preg_rn1[s]))
+          ;
     end
   end
 
@@ -341,8 +361,9 @@ module spk_rat_chk
     for (genvar i = 0; i < NUM_SRC; i++) begin : g_src
       a_const_src_ready :
       assert property (@(posedge clk) disable iff (!rst_n)
-          rat_all_group_rn2[s].valid && tag_is_const(CFG, rat_all_group_rn2[s].src[i].tag) |->
-          rat_all_group_rn2[s].src[i].ready);
+          rat_all_group_rn2[s].valid && tag_is_const(
+          CFG, rat_all_group_rn2[s].src[i].tag
+      ) |-> rat_all_group_rn2[s].src[i].ready);
     end
   end
 
@@ -390,6 +411,10 @@ module spk_rat_chk
 
   a_inherit :
   assert property (@(posedge clk) disable iff (!rst_n) inherit_ok == '1);
+
+  // A source that takes an offer of this cycle, directly or through a move, waits
+  a_offer_not_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) offer_wait_ok == '1);
 
   // The retirement map holds one name per logical register of each file
   a_names :

@@ -264,6 +264,8 @@ module tb_rat_bench
   int       cov_move_const;
   int       cov_move_read_group;
   int       cov_move_read_rn2;
+  int       cov_move_read_alloc;
+  int       cov_move_two_moves;
   int       cov_move_chain_groups;
   int       cov_move_inherit;
   int       cov_move_prev;
@@ -356,6 +358,8 @@ module tb_rat_bench
   // Return a register to the model freelist, which never takes a constant
   task automatic free_preg(int cls, int preg);
     if (is_const(cls, preg)) return;
+    if (cls == 1 && m_free_fp.find_first_index(x) with (x == preg).size() != 0) return;
+    if (cls == 0 && m_free_int.find_first_index(x) with (x == preg).size() != 0) return;
     if (cls == 1) m_free_fp.push_back(preg);
     else m_free_int.push_back(preg);
   endtask
@@ -779,11 +783,24 @@ module tb_rat_bench
       if (m_free_int.size() > 0) m_free_int.push_back(m_free_int.pop_front());
       if (m_free_fp.size() > 0) m_free_fp.push_back(m_free_fp.pop_front());
     end
+    // Offer only registers that no map entry names, as a real freelist does
+    begin
+      int offer_int[$];
+      int offer_fp[$];
+      foreach (m_free_int[k]) begin
+        if (m_map[0].sum() with (int'(item == m_free_int[k])) == 0) offer_int.push_back(m_free_int[k]);
+      end
+      foreach (m_free_fp[k]) begin
+        if (m_map[1].sum() with (int'(item == m_free_fp[k])) == 0) offer_fp.push_back(m_free_fp[k]);
+      end
+      for (int s = 0; s < DEC_WIDTH; s++) begin
+        pick_int_ok[s] = s < offer_int.size();
+        pick_fp_ok[s] = s < offer_fp.size();
+        pick_int[s] = pick_int_ok[s] ? PREG_W'(offer_int[s]) : '0;
+        pick_fp[s] = pick_fp_ok[s] ? PREG_W'(offer_fp[s]) : '0;
+      end
+    end
     for (int s = 0; s < DEC_WIDTH; s++) begin
-      pick_int_ok[s] = s < m_free_int.size();
-      pick_fp_ok[s] = s < m_free_fp.size();
-      pick_int[s] = pick_int_ok[s] ? PREG_W'(m_free_int[s]) : '0;
-      pick_fp[s] = pick_fp_ok[s] ? PREG_W'(m_free_fp[s]) : '0;
       pick_fail[s] = $urandom_range(99, 0) < fail_pct && !first_after_reset;
       pick_noise[s] = PREG_W'($urandom);
     end
@@ -1317,6 +1334,8 @@ module tb_rat_bench
             dep = m_wsrc_dep[c][src.idx];
             src_inherit[i] = m_wsrc_inherit[c][src.idx];
             cov_move_read_group++;
+            if (dep) cov_move_read_alloc++;
+            if (src_inherit[i] >= 0) cov_move_two_moves++;
           end
           if (in_rn2 && m_wkind[c][src.idx] == W_ALLOC) dep = 1;
           if (in_rn2 && m_wkind[c][src.idx] == W_MOVE && !named_const) begin
@@ -1756,6 +1775,8 @@ module tb_rat_bench
     $display("  move of another file left to execute:                   %0d", cov_move_class);
     $display("  move that took a constant:                              %0d", cov_move_const);
     $display("  source read through a move of the group:                %0d", cov_move_read_group);
+    $display("  source through a group move to an allocation:           %0d", cov_move_read_alloc);
+    $display("  source through a group move to a move in RN2:           %0d", cov_move_two_moves);
     $display("  source read through a move in RN2:                      %0d", cov_move_read_rn2);
     $display("  source taking RN2 snoop state through a move:           %0d", cov_move_inherit);
     $display("  move of a move in the RN2 group:                        %0d", cov_move_chain_groups);
@@ -1814,6 +1835,7 @@ module tb_rat_bench
       missing = {missing, " move-elimination"};
     end
     if (cov_move_read_group == 0 || cov_move_read_rn2 == 0 || cov_move_inherit == 0 ||
+        cov_move_read_alloc == 0 || cov_move_two_moves == 0 ||
         cov_move_chain_groups == 0 || cov_move_prev == 0 || cov_move_shared_free == 0) begin
       missing = {missing, " move-readers"};
     end
