@@ -86,7 +86,7 @@ module spk_ready
   always_comb begin
     rn2_watch = rn2_src;
     for (int s = 0; s < DEC_WIDTH; s++) begin
-      if (rat_all_group_rn2[s].move) begin
+      if (rat_all_group_rn2[s].valid && rat_all_group_rn2[s].move) begin
         rn2_watch[s][0] = '{
             tag: rat_all_group_rn2[s].dst,
             zero: 1'b0,
@@ -117,7 +117,7 @@ module spk_ready
   always_comb begin
     ar_load = rn2_opnd;
     for (int s = 0; s < DEC_WIDTH; s++) begin
-      if (rat_all_group_rn2[s].move) ar_load[s][0] = '0;
+      if (rat_all_group_rn2[s].valid && rat_all_group_rn2[s].move) ar_load[s][0] = '0;
     end
   end
 

@@ -421,6 +421,38 @@ module spk_rat_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       int_names == CFG.lregs && fp_names == CFG.lregs);
 
+  // Move elimination cases
+  logic [DEC_WIDTH-1:0] taken_int_move;
+  logic [DEC_WIDTH-1:0] taken_fp_move;
+  logic [DEC_WIDTH-1:0] taken_const_move;
+  logic [DEC_WIDTH-1:0] taken_inherit;
+
+  always_comb begin
+    for (int s = 0; s < DEC_WIDTH; s++) begin
+      taken_int_move[s] = rat_perf_move_rn1[s] && group_next_rn1[s].dst.rclass == RC_INT &&
+          !tag_is_const(CFG, group_next_rn1[s].dst);
+      taken_fp_move[s] = rat_perf_move_rn1[s] && group_next_rn1[s].dst.rclass == RC_FP &&
+          !tag_is_const(CFG, group_next_rn1[s].dst);
+      taken_const_move[s] = rat_perf_move_rn1[s] && tag_is_const(CFG, group_next_rn1[s].dst);
+      taken_inherit[s] = rat_fl_take_rn1[s] && rat_rdy_inherit_rn1[s] != '0;
+    end
+  end
+
+  c_move_int :
+  cover property (@(posedge clk) disable iff (!rst_n) taken_int_move != '0);
+
+  c_move_fp :
+  cover property (@(posedge clk) disable iff (!rst_n) taken_fp_move != '0);
+
+  c_move_const :
+  cover property (@(posedge clk) disable iff (!rst_n) taken_const_move != '0);
+
+  c_move_exec :
+  cover property (@(posedge clk) disable iff (!rst_n) rat_perf_move_exec_rn1 != '0);
+
+  c_move_inherit :
+  cover property (@(posedge clk) disable iff (!rst_n) taken_inherit != '0);
+
 endmodule
 
 bind spk_rat spk_rat_chk #(.CFG(CFG)) u_rat_chk (.*);

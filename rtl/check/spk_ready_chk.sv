@@ -17,6 +17,8 @@ module spk_ready_chk
     input logic     [DEC_WIDTH-1:0]              arb_all_adv_ar,
     input logic     [DEC_WIDTH-1:0]              dsp_all_adv_ds,
     input result_t  [NUM_BUSES-1:0]              result_wb,
+    input logic                                  group_take_rn1,
+    input opnd_t    [DEC_WIDTH-1:0][NUM_SRC-1:0] rn2_inherit,
     // Only the valid bit is checked
     /* verilator lint_off UNUSEDSIGNAL */
     input restore_t                              rcv_all_restore_rs
@@ -99,6 +101,21 @@ module spk_ready_chk
     ))
     else $error("%m: result names a constant");
   end
+
+  // Reader of a held move that takes a woken source state
+  logic inherit_woken;
+
+  always_comb begin
+    inherit_woken = 1'b0;
+    for (int s = 0; s < DEC_WIDTH; s++) begin
+      for (int i = 0; i < NUM_SRC; i++) begin
+        inherit_woken |= group_take_rn1 && rn2_inherit[s][i].ready;
+      end
+    end
+  end
+
+  c_inherit_woken :
+  cover property (@(posedge clk) disable iff (!rst_n) inherit_woken);
 
 endmodule
 
