@@ -25,10 +25,14 @@ module spk_freelist
     input ckpt_commit_t                 rob_all_commit_rt,
     input logic         [   CKPT_W-1:0] rat_rcv_committed_rt,
 
-    // Retirement map and restore
-    input logic     [MAX_PREGS-1:0] live_fl_int_retire_map_rt,
-    input logic     [MAX_PREGS-1:0] live_fl_fp_retire_map_rt,
-    input restore_t                 rcv_all_restore_rs
+    // Pending frees, retirement map and restore
+    input logic     [MAX_PREGS-1:0]                   shr_all_int_free_rt,
+    input logic     [MAX_PREGS-1:0]                   shr_all_fp_free_rt,
+    input logic     [MAX_PREGS-1:0]                   live_fl_int_retire_map_rt,
+    input logic     [MAX_PREGS-1:0]                   live_fl_fp_retire_map_rt,
+    input logic     [NUM_BANKS-1:0][BANK_NAMES_W-1:0] rat_fl_int_names_rt,
+    input logic     [NUM_BANKS-1:0][BANK_NAMES_W-1:0] rat_fl_fp_names_rt,
+    input restore_t                                   rcv_all_restore_rs
 );
 
   logic                                                 group_fire_rn2;
@@ -105,9 +109,11 @@ module spk_freelist
       .rat_fl_close_rn2     (rat_fl_close_rn2),
       .ring_committed_rs    (ring_committed_rs),
       .rob_all_retire_rt    (rob_all_retire_rt),
+      .shr_all_free_rt      (shr_all_int_free_rt),
+      .live_fl_retire_map_rt(live_fl_int_retire_map_rt),
       .rob_all_commit_rt    (rob_all_commit_rt),
       .rat_rcv_committed_rt (rat_rcv_committed_rt),
-      .live_fl_retire_map_rt(live_fl_int_retire_map_rt),
+      .rat_fl_names_rt      (rat_fl_int_names_rt),
       .rcv_all_restore_rs   (rcv_all_restore_rs)
   );
 
@@ -132,9 +138,11 @@ module spk_freelist
       .rat_fl_close_rn2     (rat_fl_close_rn2),
       .ring_committed_rs    (ring_committed_rs),
       .rob_all_retire_rt    (rob_all_retire_rt),
+      .shr_all_free_rt      (shr_all_fp_free_rt),
+      .live_fl_retire_map_rt(live_fl_fp_retire_map_rt),
       .rob_all_commit_rt    (rob_all_commit_rt),
       .rat_rcv_committed_rt (rat_rcv_committed_rt),
-      .live_fl_retire_map_rt(live_fl_fp_retire_map_rt),
+      .rat_fl_names_rt      (rat_fl_fp_names_rt),
       .rcv_all_restore_rs   (rcv_all_restore_rs)
   );
 

@@ -26,11 +26,17 @@ module spk_freelist_file
     input close_t                                                   rat_fl_close_rn2,
     input logic     [            CKPT_W-1:0]                        ring_committed_rs,
 
-    // Retire, commit and restore
+    // Pending frees, commit and restore
+    // Retire reaches the freelist only through the share counts, and the bound
+    // checker reads the retire slots
+    /* verilator lint_off UNUSEDSIGNAL */
     input retire_t      [RET_WIDTH-1:0] rob_all_retire_rt,
+    input logic         [MAX_PREGS-1:0] shr_all_free_rt,
+    input logic         [MAX_PREGS-1:0] live_fl_retire_map_rt,
+    /* verilator lint_on UNUSEDSIGNAL */
     input ckpt_commit_t                 rob_all_commit_rt,
     input logic         [   CKPT_W-1:0] rat_rcv_committed_rt,
-    input logic         [MAX_PREGS-1:0] live_fl_retire_map_rt,
+    input logic         [NUM_BANKS-1:0][BANK_NAMES_W-1:0] rat_fl_names_rt,
     // Restore kind and flush id are not needed here
     /* verilator lint_off UNUSEDSIGNAL */
     input restore_t                     rcv_all_restore_rs
@@ -39,12 +45,11 @@ module spk_freelist_file
 
   localparam int SLOTS = CFG.ckpt_slots;
   localparam int ROWS = ENTRIES / NUM_BANKS;
-  localparam int MAPPED_W = $clog2(ROWS + 1);
   localparam int ORDINAL_W = $clog2(DEC_WIDTH + 1);
 
   typedef logic [ENTRIES-1:0] regs_t;
   typedef logic [ROWS-1:0] rows_t;
-  typedef logic [NUM_BANKS-1:0][MAPPED_W-1:0] counts_t;
+  typedef logic [NUM_BANKS-1:0][BANK_NAMES_W-1:0] counts_t;
 
   // Reset state
   function automatic regs_t reset_free();
@@ -110,7 +115,7 @@ module spk_freelist_file
         gained = gained + ORDINAL_W'(gain[s][b] && slots[s]);
         lost   = lost + ORDINAL_W'(loss[s][b] && slots[s]);
       end
-      counts[b] = base[b] + MAPPED_W'(gained) - MAPPED_W'(lost);
+      counts[b] = base[b] + BANK_NAMES_W'(gained) - BANK_NAMES_W'(lost);
     end
     return counts;
   endfunction
@@ -156,17 +161,14 @@ module spk_freelist_file
   regs_t   [             SLOTS-1:0]                alloc_set;
 
   // Returns and recovery
-  logic                                            retire_any;
-  regs_t                                           retire_free;
-  regs_t                                           retire_dst;
-  regs_t                                           retire_map_next;
+  regs_t                                           pending_free;
+  logic                                            pending_any;
   logic                                            restore_retire_map;
   logic    [             SLOTS-1:0]                restore_slot_return;
   logic    [             SLOTS-1:0]                commit_slot_free;
   regs_t                                           restore_free;
   regs_t                                           retire_map_free;
   regs_t                                           free_keep;
-  counts_t                                         retire_map_counts;
   counts_t                                         restore_counts;
 
   // Mapped counts in RN2
@@ -266,30 +268,9 @@ module spk_freelist_file
     end
   end
 
-  // Decode the registers that retire
-  always_comb begin
-    retire_any = 1'b0;
-    for (int k = 0; k < RET_WIDTH; k++) begin
-      retire_any |= rob_all_retire_rt[k].valid && (rob_all_retire_rt[k].dst.rclass == FILE_CLASS);
-    end
-  end
-
-  // A constant tag lies at or above ENTRIES and decodes to no bit, so a constant
-  // previous mapping returns nothing without a separate test on the free path.
-  always_comb begin
-    retire_free = '0;
-    retire_dst  = '0;
-    for (int k = 0; k < RET_WIDTH; k++) begin
-      for (int p = 0; p < ENTRIES; p++) begin
-        if (rob_all_retire_rt[k].valid && (rob_all_retire_rt[k].dst.rclass == FILE_CLASS)) begin
-          if (rob_all_retire_rt[k].prev == PREG_W'(p)) retire_free[p] = 1'b1;
-          if (rob_all_retire_rt[k].dst.idx == PREG_W'(p)) retire_dst[p] = 1'b1;
-        end
-      end
-    end
-    // Integer register 0 belongs to x0 for good
-    if (FILE_CLASS == RC_INT) retire_free[0] = 1'b0;
-  end
+  // Take the frees that the share counts decided in the previous cycle
+  assign pending_free = shr_all_free_rt[ENTRIES-1:0];
+  assign pending_any  = |pending_free;
 
   // Select the allocation vectors that a restore returns or a commit drops
   always_comb begin
@@ -308,21 +289,19 @@ module spk_freelist_file
     end
   end
 
-  // Free every register the retirement map does not name, counting the
-  // micro-ops that retire in the restore cycle itself
+  // Free every register the retirement map does not name. The column still
+  // names the pending frees, which spk_live clears only at the end of this
+  // cycle, so they are freed here as well.
   always_comb begin
-    for (int p = 0; p < ENTRIES; p++) begin
-      retire_map_next[p] = (live_fl_retire_map_rt[p] || retire_dst[p]) && !retire_free[p];
-    end
-    retire_map_free = ~retire_map_next;
+    retire_map_free = ~live_fl_retire_map_rt[ENTRIES-1:0] | pending_free;
     if (FILE_CLASS == RC_INT) retire_map_free[0] = 1'b0;
   end
 
   // Update the free vector
   always_comb begin
-    free_keep = restore_retire_map ? retire_map_free : (free_q | retire_free | restore_free);
+    free_keep = restore_retire_map ? retire_map_free : (free_q | pending_free | restore_free);
     free_d = free_keep & ~alloc_mask;
-    free_en = rcv_all_restore_rs.valid || retire_any || (|consumed);
+    free_en = rcv_all_restore_rs.valid || pending_any || (|consumed);
   end
 
   // Pick the next register of each bank. Both candidates are ready before the take
@@ -349,17 +328,8 @@ module spk_freelist_file
     for (int j = 0; j < SLOTS; j++) begin
       logic drop;
       drop = restore_retire_map || restore_slot_return[j] || commit_slot_free[j];
-      alloc_d[j] = ((drop ? '0 : alloc_q[j]) & ~retire_free) | alloc_set[j];
-      alloc_en[j] = drop || retire_any || slot_allocates[j];
-    end
-  end
-
-  // Count the retirement map per bank
-  always_comb begin
-    retire_map_counts = '0;
-    for (int p = 0; p < ENTRIES; p++) begin
-      retire_map_counts[p[BANK_W-1:0]] = retire_map_counts[p[BANK_W-1:0]] +
-          MAPPED_W'(retire_map_next[p]);
+      alloc_d[j] = ((drop ? '0 : alloc_q[j]) & ~pending_free) | alloc_set[j];
+      alloc_en[j] = drop || pending_any || slot_allocates[j];
     end
   end
 
@@ -402,7 +372,7 @@ module spk_freelist_file
     count_en = 1'b0;
     if (rcv_all_restore_rs.valid) begin
       count_en = 1'b1;
-      count_d  = rcv_all_restore_rs.retire_map ? retire_map_counts : restore_counts;
+      count_d  = rcv_all_restore_rs.retire_map ? rat_fl_names_rt : restore_counts;
     end else if (group_fire_rn2) begin
       count_en = 1'b1;
       count_d  = counts_final;
@@ -430,7 +400,7 @@ module spk_freelist_file
         saved_d[j]  = copy_data;
       end else if (restore_retire_map && (ring_committed_rs == CKPT_W'(j))) begin
         saved_en[j] = 1'b1;
-        saved_d[j]  = retire_map_counts;
+        saved_d[j]  = rat_fl_names_rt;
       end else if (close_write && (rat_fl_close_rn2.slot == CKPT_W'(j))) begin
         saved_en[j] = 1'b1;
         saved_d[j]  = count_q;

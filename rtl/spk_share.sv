@@ -34,11 +34,11 @@ module spk_share
 
   logic [  INT_REGS-1:0][SHARE_W-1:0] int_count_q;
   logic [  INT_REGS-1:0][SHARE_W-1:0] int_count_d;
-  sum_t [  INT_REGS-1:0]              int_sum;
+  logic [  INT_REGS-1:0][  SUM_W-1:0] int_sum;
   logic [  INT_REGS-1:0]              int_free_d;
   logic [   FP_REGS-1:0][SHARE_W-1:0] fp_count_q;
   logic [   FP_REGS-1:0][SHARE_W-1:0] fp_count_d;
-  sum_t [   FP_REGS-1:0]              fp_sum;
+  logic [   FP_REGS-1:0][  SUM_W-1:0] fp_sum;
   logic [   FP_REGS-1:0]              fp_free_d;
 
   // Net change of one register over a retire group

@@ -31,8 +31,8 @@ if os.environ.get("BUILD_JOBS") and "-j" in VFLAGS[:-1]:
     VFLAGS[VFLAGS.index("-j") + 1] = str(max(1, int(os.environ["BUILD_JOBS"])))
 
 # Unit testbenches in the order of their build and run time, longest first
-UNIT_ORDER = ["spk_freelist", "spk_iq", "spk_arb", "spk_rob", "spk_dispatch", "spk_share", "spk_live",
-              "spk_recover", "spk_rat", "spk_prf_bank", "spk_decode_queue"]
+UNIT_ORDER = ["spk_freelist", "spk_iq", "spk_arb", "spk_rob", "spk_dispatch", "spk_share",
+              "spk_live", "spk_recover", "spk_rat", "spk_prf_bank", "spk_decode_queue"]
 
 # Unit testbenches compiled at -O0. Each runs for seconds but takes minutes
 # to compile at -O1, so the lower level cuts the build far more than it slows

@@ -28,6 +28,7 @@ module spk_conserve_chk
 
   typedef logic [PREG_W-1:0] preg_t;
   typedef logic [7:0] owners_t;
+  typedef logic signed [9:0] balance_t;
 
   // Registers of each file
   function automatic int file_regs(int file);
@@ -85,6 +86,8 @@ module spk_conserve_chk
   logic    [CKPT_W-1:0]                            committed_view;
   logic    [CKPT_W-1:0]                            young_view;
   close_t                                          close_view;
+  logic    [ FILES-1:0][MAX_PREGS-1:0]             pending_view;
+  logic    [ FILES-1:0][MAX_PREGS-1:0][SHARE_W-1:0] share_view;
 
   assign free_view[FILE_INT] = MAX_PREGS'(u_freelist.u_int.free_q);
   assign free_view[FILE_FP]  = MAX_PREGS'(u_freelist.u_fp.free_q);
@@ -93,6 +96,14 @@ module spk_conserve_chk
   assign committed_view      = u_rat.rat_committed_q;
   assign young_view          = u_rat.rat_young_q;
   assign close_view          = u_rat.rat_close_q;
+  assign pending_view[FILE_INT] = u_share.shr_all_int_free_rt;
+  assign pending_view[FILE_FP] = u_share.shr_all_fp_free_rt;
+
+  always_comb begin
+    share_view = '0;
+    for (int p = 0; p < int'(CFG.int_pregs); p++) share_view[FILE_INT][p] = u_share.int_count_q[p];
+    for (int p = 0; p < int'(CFG.fp_pregs); p++) share_view[FILE_FP][p] = u_share.fp_count_q[p];
+  end
 
   for (genvar row = 0; row < ROB_ROWS; row++) begin : g_rob_row
     for (genvar bank = 0; bank < ROB_BANKS; bank++) begin : g_rob_bank
@@ -107,32 +118,32 @@ module spk_conserve_chk
     end
   end
 
-  // Count the owners of every register
+  // Count the names of every register
   //
-  // A register picked in RN1 leaves the free vector in the cycle RN1 takes it
-  // and is owned by the RN2 group until the group fires, when the map names
-  // it. A retiring previous mapping leaves the ROB and enters the free vector
-  // at the same clock edge, so no stage needs a correction here.
-  owners_t [FILES-1:0][MAX_PREGS-1:0] owners_free;
-  owners_t [FILES-1:0][MAX_PREGS-1:0] owners_map;
-  owners_t [FILES-1:0][MAX_PREGS-1:0] owners_rn2;
-  owners_t [FILES-1:0][MAX_PREGS-1:0] owners_rob;
-  logic    [FILES-1:0]                range_bad;
+  // A name is created by an allocation or an eliminated move and sits in the
+  // speculative map or in the previous mapping of one ROB entry. A register
+  // picked in RN1 leaves the free vector in the cycle RN1 takes it and is held
+  // by the RN2 group until the group fires, so an allocating RN2 destination
+  // counts as a name, and an RN2 move does not until it reaches the map. A
+  // register whose last name retired in the previous cycle waits one cycle in
+  // the pending frees of spk_share and counts as named until then.
+  owners_t  [FILES-1:0][MAX_PREGS-1:0] owners_map;
+  owners_t  [FILES-1:0][MAX_PREGS-1:0] owners_rn2;
+  owners_t  [FILES-1:0][MAX_PREGS-1:0] owners_rob;
+  owners_t  [FILES-1:0][MAX_PREGS-1:0] written_rob;
+  balance_t [FILES-1:0][MAX_PREGS-1:0] retire_names;
+  logic     [FILES-1:0]                range_bad;
 
   always_comb begin
     int occupancy;
-    owners_free = '0;
     owners_map  = '0;
     owners_rn2  = '0;
     owners_rob  = '0;
+    written_rob = '0;
     range_bad   = '0;
     occupancy   = rob_dist(rob_all_head_rt, tail_view);
 
     for (int f = 0; f < FILES; f++) begin
-      for (int p = 0; p < file_regs(f); p++) begin
-        owners_free[f][p] = owners_t'(free_view[f][p]);
-      end
-
       for (int l = 0; l < LREGS; l++) begin
         if (!name_valid(f, spec_view[f][l])) range_bad[f] = 1'b1;
         else if (!is_const(f, spec_view[f][l])) owners_map[f][spec_view[f][l]] += 1'b1;
@@ -141,7 +152,7 @@ module spk_conserve_chk
       for (int s = 0; s < DEC_WIDTH; s++) begin
         if (rat_all_group_rn2[s].valid && rat_all_group_rn2[s].dst.rclass == file_class(f)) begin
           if (!name_valid(f, rat_all_group_rn2[s].dst.idx)) range_bad[f] = 1'b1;
-          else if (!is_const(f, rat_all_group_rn2[s].dst.idx)) begin
+          else if (!is_const(f, rat_all_group_rn2[s].dst.idx) && !rat_all_group_rn2[s].move) begin
             owners_rn2[f][rat_all_group_rn2[s].dst.idx] += 1'b1;
           end
         end
@@ -154,24 +165,47 @@ module spk_conserve_chk
         if (k < occupancy && rob_dst_view[index].rclass == file_class(f)) begin
           if (!name_valid(f, rob_prev_view[index])) range_bad[f] = 1'b1;
           else if (!is_const(f, rob_prev_view[index])) owners_rob[f][rob_prev_view[index]] += 1'b1;
+          if (!name_valid(f, rob_dst_view[index].idx)) range_bad[f] = 1'b1;
+          else if (!is_const(f, rob_dst_view[index].idx)) begin
+            written_rob[f][rob_dst_view[index].idx] += 1'b1;
+          end
         end
+      end
+
+      // Undo every ROB entry on the speculative map to get the retirement map
+      for (int p = 0; p < MAX_PREGS; p++) begin
+        retire_names[f][p] = balance_t'(owners_map[f][p]) + balance_t'(owners_rob[f][p]) -
+            balance_t'(written_rob[f][p]);
       end
     end
   end
 
-  // Find the first register that is not owned exactly once
+  // Find the first register whose free bit, names or share count is wrong
   logic  [FILES-1:0] owner_bad;
   preg_t [FILES-1:0] owner_bad_preg;
+  logic  [FILES-1:0] share_bad;
+  preg_t [FILES-1:0] share_bad_preg;
 
   always_comb begin
     owner_bad = '0;
     owner_bad_preg = '0;
+    share_bad = '0;
+    share_bad_preg = '0;
     for (int f = 0; f < FILES; f++) begin
       for (int p = file_regs(f) - 1; p >= 0; p--) begin
-        if (owners_free[f][p] + owners_map[f][p] + owners_rn2[f][p] + owners_rob[f][p] != 8'd1)
-        begin
+        logic named;
+        int expected_share;
+        named = (owners_map[f][p] + owners_rn2[f][p] + owners_rob[f][p] != '0) ||
+            pending_view[f][p];
+        if (free_view[f][p] == named || (pending_view[f][p] && owners_map[f][p] + owners_rn2[f][p] +
+            owners_rob[f][p] != '0)) begin
           owner_bad[f] = 1'b1;
           owner_bad_preg[f] = preg_t'(p);
+        end
+        expected_share = (retire_names[f][p] > 0) ? int'(retire_names[f][p]) - 1 : 0;
+        if (retire_names[f][p] < 0 || int'(share_view[f][p]) != expected_share) begin
+          share_bad[f] = 1'b1;
+          share_bad_preg[f] = preg_t'(p);
         end
       end
     end
@@ -215,19 +249,31 @@ module spk_conserve_chk
     end
   end
 
-  // Own every register exactly once, in both files
+  // Keep a register free exactly when it has no name, in both files
   for (genvar f = 0; f < FILES; f++) begin : g_file
-    a_owned_once :
+    a_free_unnamed :
     assert property (@(posedge clk) disable iff (!checking) !owner_bad[f])
     else
       $error(
-          "file %0d register %0d: free %0d, map %0d, RN2 %0d, ROB previous %0d",
+          "file %0d register %0d: free %0d, pending %0d, map %0d, RN2 %0d, ROB previous %0d",
           f,
           owner_bad_preg[f],
-          owners_free[f][owner_bad_preg[f]],
+          free_view[f][owner_bad_preg[f]],
+          pending_view[f][owner_bad_preg[f]],
           owners_map[f][owner_bad_preg[f]],
           owners_rn2[f][owner_bad_preg[f]],
           owners_rob[f][owner_bad_preg[f]]
+      );
+
+    a_share_count :
+    assert property (@(posedge clk) disable iff (!checking) !share_bad[f])
+    else
+      $error(
+          "file %0d register %0d: share count %0d, retirement map names %0d",
+          f,
+          share_bad_preg[f],
+          share_view[f][share_bad_preg[f]],
+          retire_names[f][share_bad_preg[f]]
       );
 
     a_names_in_range :

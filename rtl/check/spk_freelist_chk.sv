@@ -15,7 +15,7 @@ module spk_freelist_chk
     input logic [CFG.ckpt_slots-1:0][                        ENTRIES-1:0] alloc_q,
     input logic [     NUM_BANKS-1:0]                                      pick_valid_q,
     input logic [     NUM_BANKS-1:0][                          ROW_W-1:0] pick_row_q,
-    input logic [     NUM_BANKS-1:0][$clog2(ENTRIES / NUM_BANKS + 1)-1:0] count_q,
+    input logic [     NUM_BANKS-1:0][                   BANK_NAMES_W-1:0] count_q,
 
     // Pick and allocation in RN1
     input logic [DEC_WIDTH-1:0]             rat_fl_req_rn1,
@@ -34,12 +34,13 @@ module spk_freelist_chk
     input logic     [MAX_CKPT_PER_GROUP-1:0][$clog2(DEC_WIDTH)-1:0] pick_index_rn2,
     input close_t                                                   rat_fl_close_rn2,
 
-    // Retire and restore
-    input retire_t  [RET_WIDTH-1:0] rob_all_retire_rt,
-    input logic     [  ENTRIES-1:0] retire_free,
-    input logic     [  ENTRIES-1:0] retire_dst,
-    input logic     [MAX_PREGS-1:0] live_fl_retire_map_rt,
-    input logic     [   CKPT_W-1:0] ring_committed_rs,
+    // Retire, pending frees and restore
+    input retire_t  [RET_WIDTH-1:0]                   rob_all_retire_rt,
+    input logic     [MAX_PREGS-1:0]                   shr_all_free_rt,
+    input logic     [  ENTRIES-1:0]                   pending_free,
+    input logic     [MAX_PREGS-1:0]                   live_fl_retire_map_rt,
+    input logic     [NUM_BANKS-1:0][BANK_NAMES_W-1:0] rat_fl_names_rt,
+    input logic     [   CKPT_W-1:0]                   ring_committed_rs,
     // Kind and flush id are not checked
     /* verilator lint_off UNUSEDSIGNAL */
     input restore_t                 rcv_all_restore_rs
@@ -56,6 +57,7 @@ module spk_freelist_chk
   logic [ENTRIES-1:0] pick_regs;
   logic               banks_distinct;
   logic [       31:0] mapped_total;
+  logic [       31:0] retire_names_total;
   logic               picks_distinct;
 
   // Compare the checkpoint slots of the group, which the count save merges by OR
@@ -121,8 +123,10 @@ module spk_freelist_chk
 
   always_comb begin
     mapped_total = '0;
+    retire_names_total = '0;
     for (int b = 0; b < NUM_BANKS; b++) begin
       mapped_total = mapped_total + 32'(count_q[b]);
+      retire_names_total = retire_names_total + 32'(rat_fl_names_rt[b]);
     end
   end
 
@@ -131,8 +135,7 @@ module spk_freelist_chk
   logic [DEC_WIDTH-1:0] group_const_prev;
   logic [RET_WIDTH-1:0] retire_const_dst;
   logic [RET_WIDTH-1:0] retire_const_prev;
-  logic [RET_WIDTH-1:0] retire_reg_dst;
-  logic [RET_WIDTH-1:0] retire_reg_prev;
+  logic                 retire_any;
   logic                 const_counted;
 
   always_comb begin
@@ -152,18 +155,10 @@ module spk_freelist_chk
       retires = rob_all_retire_rt[k].valid && (rob_all_retire_rt[k].dst.rclass == FILE_CLASS);
       retire_const_dst[k] = retires && preg_is_const(CFG, FILE_CLASS, rob_all_retire_rt[k].dst.idx);
       retire_const_prev[k] = retires && preg_is_const(CFG, FILE_CLASS, rob_all_retire_rt[k].prev);
-      retire_reg_dst[k] = retires && !retire_const_dst[k];
-      retire_reg_prev[k] = retires && !retire_const_prev[k] &&
-          !((FILE_CLASS == RC_INT) && (rob_all_retire_rt[k].prev == '0));
     end
+    retire_any = 1'b0;
+    for (int k = 0; k < RET_WIDTH; k++) retire_any |= rob_all_retire_rt[k].valid;
   end
-
-  // Compare the bits that retire decodes with the slots that name a register
-  logic freed_match;
-  logic retired_match;
-
-  assign freed_match   = $countones(retire_free) == $countones(retire_reg_prev);
-  assign retired_match = $countones(retire_dst) == $countones(retire_reg_dst);
 
   // Count the logical registers that each map points at a constant, so that the
   // bank counts can be held to the number of logical registers
@@ -243,7 +238,19 @@ module spk_freelist_chk
 
   // Registers are freed once and allocated only while free
   a_no_double_free :
-  assert property (@(posedge clk) disable iff (!rst_n) (retire_free & free_q) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) (pending_free & free_q) == '0);
+
+  // A pending free is never offered or allocated before it is applied
+  a_pending_not_offered :
+  assert property (@(posedge clk) disable iff (!rst_n) (pending_free & pick_regs) == '0);
+
+  a_pending_not_allocated :
+  assert property (@(posedge clk) disable iff (!rst_n) (pending_free & alloc_mask) == '0);
+
+  // The share counts free only registers of this file
+  a_pending_in_file :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (shr_all_free_rt >> ENTRIES) == '0 && ((FILE_CLASS != RC_INT) || !shr_all_free_rt[0]));
 
   a_allocate_free :
   assert property (@(posedge clk) disable iff (!rst_n) (alloc_mask & ~free_q) == '0);
@@ -268,10 +275,19 @@ module spk_freelist_chk
   a_picks_distinct :
   assert property (@(posedge clk) disable iff (!rst_n) !group_fire_rn2 || picks_distinct);
 
-  // The speculative map names exactly one register or constant per logical register
+  // Every logical register is one name, of a register or a constant, in the
+  // speculative map and in the retirement map
   a_mapped_total :
   assert property (@(posedge clk) disable iff (!rst_n)
       mapped_total + 32'(const_spec_q) == 32'(CFG.lregs));
+
+  a_retire_names_total :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      retire_names_total + 32'(const_retire_q) == 32'(CFG.lregs));
+
+  // The recount reads the registered retirement map, which misses a group retiring with it
+  a_no_retire_at_restore :
+  assert property (@(posedge clk) disable iff (!rst_n) !(rcv_all_restore_rs.valid && retire_any));
 
   // A constant is never offered, freed, counted or named by the retirement map input
   a_offer_in_file :
@@ -280,14 +296,17 @@ module spk_freelist_chk
   a_const_not_counted :
   assert property (@(posedge clk) disable iff (!rst_n) !const_counted);
 
-  a_const_prev_kept :
-  assert property (@(posedge clk) disable iff (!rst_n) freed_match);
-
-  a_const_dst_unnamed :
-  assert property (@(posedge clk) disable iff (!rst_n) retired_match);
-
   a_retire_map_in_file :
   assert property (@(posedge clk) disable iff (!rst_n) (live_fl_retire_map_rt >> ENTRIES) == '0);
+
+  // Restores that meet a pending free
+  c_pending_retire_map :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      rcv_all_restore_rs.valid && rcv_all_restore_rs.retire_map && pending_free != '0);
+
+  c_pending_ckpt_restore :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      rcv_all_restore_rs.valid && !rcv_all_restore_rs.retire_map && pending_free != '0);
 
 endmodule
 

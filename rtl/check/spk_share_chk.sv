@@ -175,6 +175,35 @@ module spk_share_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       (shr_all_int_free_rt >> INT_REGS) == '0 && (shr_all_fp_free_rt >> FP_REGS) == '0);
 
+  // Cases the tests must reach
+  logic fp_count_full;
+  logic shared_free;
+  logic group_alloc_free;
+
+  always_comb begin
+    fp_count_full = 1'b0;
+    shared_free = 1'b0;
+    group_alloc_free = 1'b0;
+    for (int p = 0; p < FP_REGS; p++) begin
+      fp_count_full |= fp_count_q[p] == SHARE_W'(SHARE_MAX);
+      shared_free |= fp_free_d[p] && fp_count_q[p] != '0;
+      group_alloc_free |= fp_free_d[p] && !fp_named_q[p];
+    end
+    for (int p = 0; p < INT_REGS; p++) begin
+      shared_free |= int_free_d[p] && int_count_q[p] != '0;
+      group_alloc_free |= int_free_d[p] && !int_named_q[p];
+    end
+  end
+
+  c_fp_count_full :
+  cover property (@(posedge clk) disable iff (!rst_n) fp_count_full);
+
+  c_shared_free :
+  cover property (@(posedge clk) disable iff (!rst_n) shared_free);
+
+  c_group_alloc_free :
+  cover property (@(posedge clk) disable iff (!rst_n) group_alloc_free);
+
 endmodule
 
 bind spk_share spk_share_chk #(.CFG(CFG)) u_share_chk (.*);

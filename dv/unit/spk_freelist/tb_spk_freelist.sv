@@ -21,6 +21,8 @@ module tb_spk_freelist;
     int     dst;
     int     prev;
     bit     elim;
+    bit     move;
+    int     src;
     int     bound;
     bit     ckpt_valid;
     int     ckpt;
@@ -32,6 +34,8 @@ module tb_spk_freelist;
     int lreg;
     bit ckpt;
     bit elim;
+    bit move;
+    int src;
     int const_idx;
   } pending_t;
 
@@ -53,6 +57,10 @@ module tb_spk_freelist;
   logic         [   CKPT_W-1:0]             rat_rcv_committed_rt;
   logic         [MAX_PREGS-1:0]             live_fl_int_retire_map_rt;
   logic         [MAX_PREGS-1:0]             live_fl_fp_retire_map_rt;
+  logic         [MAX_PREGS-1:0]             shr_all_int_free_rt;
+  logic         [MAX_PREGS-1:0]             shr_all_fp_free_rt;
+  logic         [NUM_BANKS-1:0][BANK_NAMES_W-1:0] rat_fl_int_names_rt;
+  logic         [NUM_BANKS-1:0][BANK_NAMES_W-1:0] rat_fl_fp_names_rt;
   restore_t                                 rcv_all_restore_rs;
 
   spk_freelist #(
@@ -73,6 +81,10 @@ module tb_spk_freelist;
       .rat_rcv_committed_rt     (rat_rcv_committed_rt),
       .live_fl_int_retire_map_rt(live_fl_int_retire_map_rt),
       .live_fl_fp_retire_map_rt (live_fl_fp_retire_map_rt),
+      .shr_all_int_free_rt      (shr_all_int_free_rt),
+      .shr_all_fp_free_rt       (shr_all_fp_free_rt),
+      .rat_fl_int_names_rt      (rat_fl_int_names_rt),
+      .rat_fl_fp_names_rt       (rat_fl_fp_names_rt),
       .rcv_all_restore_rs       (rcv_all_restore_rs)
   );
 
@@ -96,6 +108,7 @@ module tb_spk_freelist;
   longint   next_seq;
   counts_t  counts_prev;
   bit       alloc_m                 [    2] [    SLOTS] [MAX_PREGS];
+  bit       pending_m               [    2] [MAX_PREGS];
 
   // Knobs for the directed phases
   bit       knob_restore;
@@ -107,6 +120,7 @@ module tb_spk_freelist;
   int       knob_int_pct;
   int       knob_fp_pct;
   int       knob_const_pct;
+  int       knob_move_pct;
   bit       knob_full;
   int       knob_force_slot;
 
@@ -119,6 +133,8 @@ module tb_spk_freelist;
   bit       plan_fire;
   bit       plan_close;
   op_t      plan_taken              [    $];
+  op_t      retired_ops             [    $];
+  bit       shared_m                [    2] [MAX_PREGS];
   counts_t  counts_start;
 
   // Statistics
@@ -138,6 +154,11 @@ module tb_spk_freelist;
   int       stat_const_prev_retired;
   int       stat_const_over_const;
   int       stat_retire_map_consts;
+  int       stat_moves;
+  int       stat_move_consts;
+  int       stat_shared_frees;
+  int       stat_pending_restores;
+  int       stat_pending_retire_map;
   int       cycle;
 
   function automatic void fail(input string message);
@@ -220,6 +241,10 @@ module tb_spk_freelist;
     counts_prev = counts_of(map_fired);
     for (int f = 0; f < 2; f++) begin
       for (int j = 0; j < SLOTS; j++) for (int p = 0; p < MAX_PREGS; p++) alloc_m[f][j][p] = 1'b0;
+      for (int p = 0; p < MAX_PREGS; p++) begin
+        pending_m[f][p] = 1'b0;
+        shared_m[f][p]  = 1'b0;
+      end
     end
   endtask
 
@@ -236,13 +261,17 @@ module tb_spk_freelist;
       // Eliminated micro-ops never take a checkpoint of their own
       entry.elim = (entry.file != 2) && !entry.ckpt && (urange(0, 99) < knob_const_pct);
       entry.const_idx = (entry.file != 2) ? urange(0, const_count(entry.file) - 1) : 0;
+      // A move names the register of its source and requests nothing
+      entry.move = (entry.file != 2) && !entry.ckpt && !entry.elim &&
+          (urange(0, 99) < knob_move_pct);
+      entry.src = (entry.file == FILE_INT) ? urange(1, LREGS - 1) : urange(0, LREGS - 1);
       pending.push_back(entry);
     end
   endtask
 
   // Rename slot that asks the freelist for a register
   function automatic int request_file(input int s, input int present);
-    if (s >= present || pending[s].elim) return 2;
+    if (s >= present || pending[s].elim || pending[s].move) return 2;
     return pending[s].file;
   endfunction
 
@@ -373,9 +402,9 @@ module tb_spk_freelist;
     if (limit > rob.size()) limit = rob.size();
     plan_retire = 0;
     ckpts = 0;
+    // Nothing retires in a restore cycle
+    if (plan_restore != 0) limit = 0;
     for (int k = 0; k < limit; k++) begin
-      if (plan_restore == 1 && rob[k].seq >= slot_seq[plan_slot]) break;
-      if (plan_restore == 1 && plan_slot == committed) break;
       if (rob[k].ckpt_valid && ckpts == MAX_REGION_ENDS) break;
       if (rob[k].ckpt_valid) ckpts++;
       plan_retire++;
@@ -393,6 +422,7 @@ module tb_spk_freelist;
       rob_all_retire_rt[k].valid = 1'b0;
       if (k < plan_retire) begin
         rob_all_retire_rt[k].valid = 1'b1;
+        rob_all_retire_rt[k].move = rob[k].move;
         rob_all_retire_rt[k].dst.rclass = file_class(rob[k].file);
         rob_all_retire_rt[k].dst.idx = PREG_W'(rob[k].dst);
         rob_all_retire_rt[k].dst_lreg = LREG_W'(rob[k].lreg);
@@ -409,7 +439,8 @@ module tb_spk_freelist;
       live_fl_int_retire_map_rt[p] = 1'b0;
       live_fl_fp_retire_map_rt[p]  = 1'b0;
     end
-    // The live masks have no row for a constant
+    // The live masks have no row for a constant. The column keeps a pending free
+    // until the cycle in which it is applied.
     for (int l = 0; l < LREGS; l++) begin
       if (!is_const(FILE_INT, map_retire[FILE_INT][l])) begin
         live_fl_int_retire_map_rt[map_retire[FILE_INT][l]] = 1'b1;
@@ -417,6 +448,20 @@ module tb_spk_freelist;
       if (!is_const(FILE_FP, map_retire[FILE_FP][l])) begin
         live_fl_fp_retire_map_rt[map_retire[FILE_FP][l]] = 1'b1;
       end
+    end
+    begin
+      counts_t names;
+      names = counts_of(map_retire);
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        rat_fl_int_names_rt[b] = BANK_NAMES_W'(names[FILE_INT][b]);
+        rat_fl_fp_names_rt[b]  = BANK_NAMES_W'(names[FILE_FP][b]);
+      end
+    end
+    for (int p = 0; p < MAX_PREGS; p++) begin
+      shr_all_int_free_rt[p] = pending_m[FILE_INT][p];
+      shr_all_fp_free_rt[p]  = pending_m[FILE_FP][p];
+      live_fl_int_retire_map_rt[p] |= pending_m[FILE_INT][p];
+      live_fl_fp_retire_map_rt[p] |= pending_m[FILE_FP][p];
     end
     rcv_all_restore_rs = restore_t'($urandom);
     rcv_all_restore_rs.valid = (plan_restore != 0);
@@ -428,7 +473,8 @@ module tb_spk_freelist;
       rat_all_group_rn2[s] = '0;
       if (s < rn2.size()) begin
         rat_all_group_rn2[s].valid = 1'b1;
-        rat_all_group_rn2[s].elim = rn2[s].elim;
+        rat_all_group_rn2[s].elim = rn2[s].elim || rn2[s].move;
+        rat_all_group_rn2[s].move = rn2[s].move;
         rat_all_group_rn2[s].dst.rclass = file_class(rn2[s].file);
         rat_all_group_rn2[s].dst.idx = PREG_W'(rn2[s].dst);
         rat_all_group_rn2[s].dst_lreg = LREG_W'(rn2[s].lreg);
@@ -469,7 +515,9 @@ module tb_spk_freelist;
         op.file = pending[s].file;
         op.lreg = pending[s].lreg;
         op.elim = pending[s].elim;
-        op.dst = (op.file == 2) ? 0 :
+        op.move = pending[s].move;
+        op.src = pending[s].src;
+        op.dst = (op.file == 2 || op.move) ? 0 :
             op.elim ? file_size[op.file] + pending[s].const_idx : int'(fl_rat_preg_rn1[s]);
         op.prev = 0;
         op.bound = young;
@@ -503,6 +551,7 @@ module tb_spk_freelist;
   // is never freed.
   task automatic model_free(input int file, input int preg, input string why);
     if (file == 2 || is_const(file, preg)) return;
+    if (pending_m[file][preg]) fail($sformatf("%s frees pending register %0d", why, preg));
     if (free_m[file][preg])
       fail($sformatf("%s frees file %0d register %0d twice", why, file, preg));
     free_m[file][preg] = 1'b1;
@@ -512,6 +561,18 @@ module tb_spk_freelist;
   task automatic model_update();
     int committed_start;
     committed_start = committed;
+
+    // Apply the frees that the retire of the previous cycle decided
+    for (int f = 0; f < 2; f++) begin
+      for (int p = 0; p < MAX_PREGS; p++) begin
+        if (!pending_m[f][p]) continue;
+        if (plan_restore == 1) stat_pending_restores++;
+        if (plan_restore == 2) stat_pending_retire_map++;
+        pending_m[f][p] = 1'b0;
+        model_free(f, p, "pending free");
+        for (int j = 0; j < SLOTS; j++) alloc_m[f][j][p] = 1'b0;
+      end
+    end
 
     // Drop the allocation vectors that a restore returns
     if (plan_restore == 2) begin
@@ -530,15 +591,13 @@ module tb_spk_freelist;
     end
 
     // Retire
+    retired_ops.delete();
     for (int k = 0; k < plan_retire; k++) begin
       op_t op;
       op = rob.pop_front();
+      retired_ops.push_back(op);
       if (op.file != 2) begin
-        model_free(op.file, op.prev, "retire");
         map_retire[op.file][op.lreg] = op.dst;
-        if (!is_const(op.file, op.prev)) begin
-          for (int j = 0; j < SLOTS; j++) alloc_m[op.file][j][op.prev] = 1'b0;
-        end
         stat_const_dst_retired += is_const(op.file, op.dst);
         stat_const_prev_retired += is_const(op.file, op.prev);
       end
@@ -555,6 +614,21 @@ module tb_spk_freelist;
       stat_retired++;
     end
 
+    // Free in the next cycle every previous mapping that has lost its last name
+    for (int k = 0; k < plan_retire; k++) begin
+      op_t op;
+      bit named;
+      op = retired_ops[k];
+      if (op.file == 2 || is_const(op.file, op.prev)) continue;
+      named = 1'b0;
+      for (int l = 0; l < LREGS; l++) named |= (map_retire[op.file][l] == op.prev);
+      if (!named) begin
+        pending_m[op.file][op.prev] = 1'b1;
+        stat_shared_frees += shared_m[op.file][op.prev];
+        shared_m[op.file][op.prev] = 1'b0;
+      end
+    end
+
     // Fire
     if (plan_fire) begin
       foreach (rn2[s]) begin
@@ -569,7 +643,13 @@ module tb_spk_freelist;
     for (int s = 0; s < plan_take; s++) begin
       op_t op;
       op = plan_taken[s];
-      if (op.file != 2 && !op.elim) begin
+      if (op.move) begin
+        op.dst = map_rename[op.file][op.src];
+        if (is_const(op.file, op.dst)) stat_move_consts++;
+        else shared_m[op.file][op.dst] = 1'b1;
+        stat_moves++;
+      end
+      if (op.file != 2 && !op.elim && !op.move) begin
         if (!free_m[op.file][op.dst]) fail($sformatf("allocated register %0d is not free", op.dst));
         free_m[op.file][op.dst] = 1'b0;
         alloc_m[op.file][op.bound][op.dst] = 1'b1;
@@ -606,9 +686,9 @@ module tb_spk_freelist;
       while (rob.size() != 0 && rob[rob.size()-1].seq > slot_seq[plan_slot]) begin
         op_t op;
         op = rob.pop_back();
-        model_free(op.file, op.dst, "restore");
+        if (!op.move) model_free(op.file, op.dst, "restore");
       end
-      foreach (rn2[s]) model_free(rn2[s].file, rn2[s].dst, "restore");
+      foreach (rn2[s]) if (!rn2[s].move) model_free(rn2[s].file, rn2[s].dst, "restore");
       rn2.delete();
       pending.delete();
       map_rename = saved_map[plan_slot];
@@ -619,8 +699,8 @@ module tb_spk_freelist;
 
     // Restore to the retirement map: everything in flight is flushed
     if (plan_restore == 2) begin
-      foreach (rob[k]) model_free(rob[k].file, rob[k].dst, "retirement-map restore");
-      foreach (rn2[s]) model_free(rn2[s].file, rn2[s].dst, "retirement-map restore");
+      foreach (rob[k]) if (!rob[k].move) model_free(rob[k].file, rob[k].dst, "retirement-map restore");
+      foreach (rn2[s]) if (!rn2[s].move) model_free(rn2[s].file, rn2[s].dst, "retirement-map restore");
       rob.delete();
       rn2.delete();
       pending.delete();
@@ -817,8 +897,8 @@ module tb_spk_freelist;
     knob_ckpt_pct = 10;
     knob_const_pct = 70;
 
-    // Retire until half of each retirement map names constants, then restore it while a
-    // group retires in the same cycle
+    // Retire until half of each retirement map names constants, then restore it in the
+    // cycle after a group retires
     limit = cycle + 3000;
     forever begin
       if (consts_reach(map_retire, LREGS / 2, LREGS / 2)) break;
@@ -950,6 +1030,7 @@ module tb_spk_freelist;
     knob_int_pct = 45;
     knob_fp_pct = 30;
     knob_const_pct = 12;
+    knob_move_pct = 12;
     rst_n = 1'b0;
     for (int s = 0; s < DEC_WIDTH; s++) rat_fl_req_rn1[s] = RC_NONE;
     rat_fl_take_rn1 = '0;
@@ -962,6 +1043,12 @@ module tb_spk_freelist;
     rat_rcv_committed_rt = '0;
     live_fl_int_retire_map_rt = '0;
     live_fl_fp_retire_map_rt = '0;
+    shr_all_int_free_rt = '0;
+    shr_all_fp_free_rt = '0;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      rat_fl_int_names_rt[b] = BANK_NAMES_W'(counts_prev[FILE_INT][b]);
+      rat_fl_fp_names_rt[b]  = BANK_NAMES_W'(counts_prev[FILE_FP][b]);
+    end
     rcv_all_restore_rs = '0;
     repeat (3) @(posedge clk);
     @(negedge clk);
@@ -1016,6 +1103,14 @@ module tb_spk_freelist;
     if (stat_const_renamed < 1000 || stat_const_over_const < 100 ||
         stat_const_prev_retired < 100 || stat_retire_map_consts < 5) begin
       fail("too few constant renames, constant previous mappings or restores with constants");
+    end
+    $display(
+        "%0d eliminated moves, %0d of a constant, %0d frees of moved registers, %0d pending frees applied with a checkpoint restore and %0d with a retirement-map restore",
+        stat_moves, stat_move_consts, stat_shared_frees, stat_pending_restores,
+        stat_pending_retire_map);
+    if (stat_moves < 1000 || stat_move_consts < 20 || stat_shared_frees < 200 ||
+        stat_pending_restores < 10 || stat_pending_retire_map < 10) begin
+      fail("too few moves, frees of moved registers or restores that meet a pending free");
     end
     if (stat_restores < 50 || stat_retire_map < 10 || stat_closes < 20 || stat_short < 100 ||
         stat_commits < 100 || stat_three_reuse == 0) begin
