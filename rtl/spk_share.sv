@@ -25,8 +25,11 @@ module spk_share
 
   typedef logic signed [SUM_W-1:0] sum_t;
 
+  logic [ RET_WIDTH-1:0]              retire_valid;
   logic [ RET_WIDTH-1:0]              int_retire;
   logic [ RET_WIDTH-1:0]              fp_retire;
+  logic [ RET_WIDTH-1:0]              int_slot;
+  logic [ RET_WIDTH-1:0]              fp_slot;
   logic [ RET_WIDTH-1:0]              int_move;
   logic [ RET_WIDTH-1:0]              fp_move;
   logic                               int_retire_any;
@@ -57,15 +60,20 @@ module spk_share
   endfunction
 
   // Qualify the retire slots by file
+  // The valid bits arrive last, so every slot field is decoded without them and
+  // the valid bit is the final AND ahead of the population counts.
   always_comb begin
     for (int k = 0; k < RET_WIDTH; k++) begin
-      int_retire[k] = rob_all_retire_rt[k].valid && (rob_all_retire_rt[k].dst.rclass == RC_INT);
-      fp_retire[k]  = rob_all_retire_rt[k].valid && (rob_all_retire_rt[k].dst.rclass == RC_FP);
-      int_move[k]   = int_retire[k] && rob_all_retire_rt[k].move;
-      fp_move[k]    = fp_retire[k] && rob_all_retire_rt[k].move;
+      retire_valid[k] = rob_all_retire_rt[k].valid;
+      int_slot[k] = rob_all_retire_rt[k].dst.rclass == RC_INT;
+      fp_slot[k] = rob_all_retire_rt[k].dst.rclass == RC_FP;
+      int_move[k] = int_slot[k] && rob_all_retire_rt[k].move;
+      fp_move[k] = fp_slot[k] && rob_all_retire_rt[k].move;
     end
+    int_retire = retire_valid & int_slot;
+    fp_retire = retire_valid & fp_slot;
     int_retire_any = |int_retire;
-    fp_retire_any  = |fp_retire;
+    fp_retire_any = |fp_retire;
   end
 
   // Count the integer registers. A constant tag lies above INT_REGS and
@@ -75,10 +83,10 @@ module spk_share
       logic [RET_WIDTH-1:0] gains;
       logic [RET_WIDTH-1:0] losses;
       for (int k = 0; k < RET_WIDTH; k++) begin
-        gains[k]  = int_move[k] && (rob_all_retire_rt[k].dst.idx == PREG_W'(p));
-        losses[k] = int_retire[k] && (rob_all_retire_rt[k].prev == PREG_W'(p));
+        gains[k] = int_move[k] && (rob_all_retire_rt[k].dst.idx == PREG_W'(p));
+        losses[k] = int_slot[k] && (rob_all_retire_rt[k].prev == PREG_W'(p));
       end
-      int_sum[p] = group_sum(int_count_q[p], gains, losses);
+      int_sum[p] = group_sum(int_count_q[p], gains & retire_valid, losses & retire_valid);
       int_free_d[p] = int_sum[p][SUM_W-1] && (p != 0);
       if (int_sum[p][SUM_W-1]) int_count_d[p] = '0;
       else if (int_sum[p][SUM_W-2:SHARE_W] != '0) int_count_d[p] = SHARE_MAX;
@@ -92,10 +100,10 @@ module spk_share
       logic [RET_WIDTH-1:0] gains;
       logic [RET_WIDTH-1:0] losses;
       for (int k = 0; k < RET_WIDTH; k++) begin
-        gains[k]  = fp_move[k] && (rob_all_retire_rt[k].dst.idx == PREG_W'(p));
-        losses[k] = fp_retire[k] && (rob_all_retire_rt[k].prev == PREG_W'(p));
+        gains[k] = fp_move[k] && (rob_all_retire_rt[k].dst.idx == PREG_W'(p));
+        losses[k] = fp_slot[k] && (rob_all_retire_rt[k].prev == PREG_W'(p));
       end
-      fp_sum[p] = group_sum(fp_count_q[p], gains, losses);
+      fp_sum[p] = group_sum(fp_count_q[p], gains & retire_valid, losses & retire_valid);
       fp_free_d[p] = fp_sum[p][SUM_W-1];
       if (fp_sum[p][SUM_W-1]) fp_count_d[p] = '0;
       else if (fp_sum[p][SUM_W-2:SHARE_W] != '0) fp_count_d[p] = SHARE_MAX;

@@ -88,6 +88,7 @@ module spk_conserve_chk
   close_t                                          close_view;
   logic    [ FILES-1:0][MAX_PREGS-1:0]             pending_view;
   logic    [ FILES-1:0][MAX_PREGS-1:0][SHARE_W-1:0] share_view;
+  logic    [ FILES-1:0][NUM_BANKS-1:0][BANK_NAMES_W-1:0] bank_view;
 
   assign free_view[FILE_INT] = MAX_PREGS'(u_freelist.u_int.free_q);
   assign free_view[FILE_FP]  = MAX_PREGS'(u_freelist.u_fp.free_q);
@@ -96,6 +97,8 @@ module spk_conserve_chk
   assign committed_view      = u_rat.rat_committed_q;
   assign young_view          = u_rat.rat_young_q;
   assign close_view          = u_rat.rat_close_q;
+  assign bank_view[FILE_INT] = u_freelist.u_int.count_q;
+  assign bank_view[FILE_FP] = u_freelist.u_fp.count_q;
   assign pending_view[FILE_INT] = u_share.shr_all_int_free_rt;
   assign pending_view[FILE_FP] = u_share.shr_all_fp_free_rt;
 
@@ -211,6 +214,26 @@ module spk_conserve_chk
     end
   end
 
+  // Compare the mapped count of every bank with the names of the speculative map
+  logic [FILES-1:0] bank_bad;
+  logic [BANK_W-1:0] bank_bad_bank;
+
+  always_comb begin
+    bank_bad = '0;
+    bank_bad_bank = '0;
+    for (int f = 0; f < FILES; f++) begin
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        int names;
+        names = 0;
+        for (int p = b; p < file_regs(f); p += NUM_BANKS) names += int'(owners_map[f][p]);
+        if (int'(bank_view[f][b]) != names) begin
+          bank_bad[f] = 1'b1;
+          bank_bad_bank = BANK_W'(b);
+        end
+      end
+    end
+  end
+
   // Find a live checkpoint that names a free register
   //
   // The committed checkpoint is left out, because a region that retires over
@@ -275,6 +298,10 @@ module spk_conserve_chk
           share_view[f][share_bad_preg[f]],
           retire_names[f][share_bad_preg[f]]
       );
+
+    a_bank_names :
+    assert property (@(posedge clk) disable iff (!checking) !bank_bad[f])
+    else $error("file %0d bank %0d: mapped count differs from the speculative map", f, bank_bad_bank);
 
     a_names_in_range :
     assert property (@(posedge clk) disable iff (!checking) !range_bad[f]);

@@ -49,6 +49,8 @@ module spk_share_chk
   logic [ FP_REGS-1:0] fp_move_unnamed;
   logic [INT_REGS-1:0] int_count_unnamed;
   logic [ FP_REGS-1:0] fp_count_unnamed;
+  logic [INT_REGS-1:0] int_count_high;
+  logic [ FP_REGS-1:0] fp_count_high;
 
   // Follow one register through a retire group in program order
   // A register whose last event in the group is a destination keeps a name,
@@ -92,6 +94,7 @@ module spk_share_chk
       int_free_unused[p] = int_free_d[p] && !any_loss;
       int_written_free[p] = int_free_d[p] && last_write;
       int_count_unnamed[p] = (int_count_q[p] != '0) && !int_named_q[p];
+      int_count_high[p] = int'(int_count_q[p]) > int'(CFG.lregs) - 2;
       int_named_d[p] = last_write || (int_named_q[p] && !int_free_d[p]) ||
           (any_loss && !int_free_d[p]);
     end
@@ -104,6 +107,7 @@ module spk_share_chk
       fp_free_unused[p] = fp_free_d[p] && !any_loss;
       fp_written_free[p] = fp_free_d[p] && last_write;
       fp_count_unnamed[p] = (fp_count_q[p] != '0) && !fp_named_q[p];
+      fp_count_high[p] = int'(fp_count_q[p]) > int'(CFG.lregs) - 1;
       fp_named_d[p] = last_write || (fp_named_q[p] && !fp_free_d[p]) ||
           (any_loss && !fp_free_d[p]);
     end
@@ -120,7 +124,14 @@ module spk_share_chk
     end
   end
 
-  // A count never passes 31, so the saturation never acts
+  // A count never passes the logical registers of its file less one, so the
+  // saturation at 31 never acts. x0 never shares register 0.
+  a_int_count_max :
+  assert property (@(posedge clk) disable iff (!rst_n) int_count_high == '0);
+
+  a_fp_count_max :
+  assert property (@(posedge clk) disable iff (!rst_n) fp_count_high == '0);
+
   a_int_count_fits :
   assert property (@(posedge clk) disable iff (!rst_n) int_over == '0);
 
