@@ -9,6 +9,8 @@ module spk_perf
     // Rename, bank arbitration and retire (only the valid bits of retire)
     input logic        [  COUNT_W-1:0] rat_dq_take_rn1,
     input logic        [DEC_WIDTH-1:0] rat_perf_const_rn1,
+    input logic        [DEC_WIDTH-1:0] rat_perf_move_rn1,
+    input logic        [DEC_WIDTH-1:0] rat_perf_move_exec_rn1,
     input perf_stall_t                 rat_perf_stall_rn2,
     input logic                        arb_perf_conflict_ar,
     /* verilator lint_off UNUSEDSIGNAL */
@@ -55,10 +57,12 @@ module spk_perf
     PC_PRECISE_CYCLES  = 5'd17,
     PC_STALL_LSQ       = 5'd18,
     PC_STALL_SERIAL    = 5'd19,
-    PC_ELIM_CONST      = 5'd20
+    PC_ELIM_CONST      = 5'd20,
+    PC_ELIM_MOVE       = 5'd21,
+    PC_MOVE_EXEC       = 5'd22
   } counter_e;
 
-  localparam int NUM_COUNTERS = 21;
+  localparam int NUM_COUNTERS = 23;
   localparam int INC_W = 4;
   localparam logic [PERF_ADDR_W-1:0] ADDR_CTRL = 8'h00;
   localparam logic [PERF_ADDR_W-1:0] ADDR_FIRST_COUNTER = 8'h10;
@@ -73,6 +77,8 @@ module spk_perf
     logic cycle;
     logic [COUNT_W-1:0] renamed;
     logic [DEC_WIDTH-1:0] elim_const;
+    logic [DEC_WIDTH-1:0] elim_move;
+    logic [DEC_WIDTH-1:0] move_exec;
     logic [RET_WIDTH-1:0] retired;
     logic conflict;
     logic [NUM_BUSES-1:0] dst_write;
@@ -105,6 +111,8 @@ module spk_perf
     events_ev.cycle = 1'b1;
     events_ev.renamed = rat_dq_take_rn1;
     events_ev.elim_const = rat_perf_const_rn1;
+    events_ev.elim_move = rat_perf_move_rn1;
+    events_ev.move_exec = rat_perf_move_exec_rn1;
     for (int k = 0; k < RET_WIDTH; k++) begin
       events_ev.retired[k] = rob_all_retire_rt[k].valid;
     end
@@ -170,6 +178,8 @@ module spk_perf
     inc_ct[PC_STALL_LSQ] = inc_t'(rat_perf_stall_rn2.lsq);
     inc_ct[PC_STALL_SERIAL] = inc_t'(rat_perf_stall_rn2.serial);
     inc_ct[PC_ELIM_CONST] = inc_t'($countones(ev.elim_const));
+    inc_ct[PC_ELIM_MOVE] = inc_t'($countones(ev.elim_move));
+    inc_ct[PC_MOVE_EXEC] = inc_t'($countones(ev.move_exec));
   end
 
   // Decode the registered access

@@ -79,6 +79,7 @@ module spk_rob
     ptag_t dst;
     logic [LREG_W-1:0] dst_lreg;
     logic [PREG_W-1:0] prev;
+    logic move;
     kind_e kind;
     logic [FTAG_W-1:0] ftag;
     logic [CKPT_W-1:0] bound;
@@ -228,6 +229,7 @@ module spk_rob
       alloc_payload_rn2[b].dst = rat_all_group_rn2[alloc_pick_rn2[b]].dst;
       alloc_payload_rn2[b].dst_lreg = rat_all_group_rn2[alloc_pick_rn2[b]].dst_lreg;
       alloc_payload_rn2[b].prev = rat_all_group_rn2[alloc_pick_rn2[b]].prev;
+      alloc_payload_rn2[b].move = rat_all_group_rn2[alloc_pick_rn2[b]].move;
       alloc_payload_rn2[b].ftag = rat_all_group_rn2[alloc_pick_rn2[b]].ftag;
       alloc_payload_rn2[b].bound = rat_all_group_rn2[alloc_pick_rn2[b]].bound;
       alloc_payload_rn2[b].own_ckpt = rat_all_group_rn2[alloc_pick_rn2[b]].ckpt_valid;
@@ -629,6 +631,7 @@ module spk_rob
       rob_all_retire_rt[k].dst = ret_payload[k].dst;
       rob_all_retire_rt[k].dst_lreg = ret_payload[k].dst_lreg;
       rob_all_retire_rt[k].prev = ret_payload[k].prev;
+      rob_all_retire_rt[k].move = ret_payload[k].move;
     end
     rob_all_commit_rt = commit_list;
     rob_dsp_commit_rt = commit_rec;

@@ -16,14 +16,16 @@ module spk_perf_chk
     input perf_stall_t                           rat_perf_stall_rn2,
     input logic        [  COUNT_W-1:0]           rat_dq_take_rn1,
     input logic        [DEC_WIDTH-1:0]           rat_perf_const_rn1,
+    input logic        [DEC_WIDTH-1:0]           rat_perf_move_rn1,
+    input logic        [DEC_WIDTH-1:0]           rat_perf_move_exec_rn1,
     input logic                                  freeze_ct,
     input logic                                  clear_ct,
-    input logic        [         20:0]           count_write_ct,
-    input logic        [         20:0][     3:0] inc_ct,
-    input logic        [         20:0][XLEN-1:0] perf_count_q
+    input logic        [         22:0]           count_write_ct,
+    input logic        [         22:0][     3:0] inc_ct,
+    input logic        [         22:0][XLEN-1:0] perf_count_q
 );
 
-  localparam int NUM_COUNTERS = 21;
+  localparam int NUM_COUNTERS = 23;
   localparam int CYCLES = 0;
   localparam int STALL_RN2_HELD = 6;
   localparam int STALL_ROB = 7;
@@ -32,6 +34,8 @@ module spk_perf_chk
   localparam int STALL_LSQ = 18;
   localparam int STALL_SERIAL = 19;
   localparam int ELIM_CONST = 20;
+  localparam int ELIM_MOVE = 21;
+  localparam int MOVE_EXEC = 22;
   localparam logic [PERF_ADDR_W-1:0] ADDR_CTRL = 8'h00;
   localparam logic [PERF_ADDR_W-1:0] ADDR_FIRST_COUNTER = 8'h10;
 
@@ -158,6 +162,26 @@ module spk_perf_chk
   assert property (@(posedge clk) disable iff (!checking)
                    1'b1 |=> inc_ct[ELIM_CONST] == 4'($countones(
       $past(rat_perf_const_rn1)
+  )));
+
+  // Count the eliminated and the executed moves of the taken slots the same way
+  a_move_taken :
+  assert property (@(posedge clk) disable iff (!checking)
+                   ((rat_perf_move_rn1 | rat_perf_move_exec_rn1) >> rat_dq_take_rn1) == '0)
+  else
+    $error("%m: move slot %b or %b beyond the %0d taken", rat_perf_move_rn1,
+           rat_perf_move_exec_rn1, rat_dq_take_rn1);
+
+  a_move_one_kind :
+  assert property (@(posedge clk) disable iff (!checking)
+                   (rat_perf_move_rn1 & rat_perf_move_exec_rn1) == '0);
+
+  a_move_inc :
+  assert property (@(posedge clk) disable iff (!checking)
+                   1'b1 |=> inc_ct[ELIM_MOVE] == 4'($countones(
+      $past(rat_perf_move_rn1)
+  )) && inc_ct[MOVE_EXEC] == 4'($countones(
+      $past(rat_perf_move_exec_rn1)
   )));
 
 endmodule

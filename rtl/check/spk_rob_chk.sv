@@ -22,7 +22,7 @@ module spk_rob_chk
     input logic    [CFG.rob_entries-1:0] mark_valid_view,
     input logic    [CFG.rob_entries-1:0] serial_view,
     input logic                          fire_rn2,
-    // Only the valid and exception bits of the group are checked
+    // Only the valid, exception and move fields of the group are checked
     /* verilator lint_off UNUSEDSIGNAL */
     input ren_uop_t [     DEC_WIDTH-1:0] rat_all_group_rn2,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -149,6 +149,33 @@ module spk_rob_chk
   a_alloc_room :
   assert property (@(posedge clk) disable iff (!rst_n)
       fire_rn2 |-> dist_t'(group_count_rn2) <= free_q);
+
+  // Moves
+  logic move_ok_rn2;
+  logic move_ok_rt;
+
+  always_comb begin
+    move_ok_rn2 = 1'b1;
+    for (int s = 0; s < DEC_WIDTH; s++) begin
+      if (rat_all_group_rn2[s].valid && rat_all_group_rn2[s].move &&
+          (!rat_all_group_rn2[s].elim || tag_is_const(CFG, rat_all_group_rn2[s].dst))) begin
+        move_ok_rn2 = 1'b0;
+      end
+    end
+    move_ok_rt = 1'b1;
+    for (int k = 0; k < RET_WIDTH; k++) begin
+      if (rob_all_retire_rt[k].valid && rob_all_retire_rt[k].move &&
+          tag_is_const(CFG, rob_all_retire_rt[k].dst)) begin
+        move_ok_rt = 1'b0;
+      end
+    end
+  end
+
+  // A move is eliminated and names a register, at allocation and at retire
+  a_move_alloc :
+  assert property (@(posedge clk) disable iff (!rst_n) fire_rn2 |-> move_ok_rn2);
+  a_move_retire :
+  assert property (@(posedge clk) disable iff (!rst_n) move_ok_rt);
 
   // Retire
   a_retire_tail :

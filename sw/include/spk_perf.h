@@ -26,10 +26,12 @@
 #define SPK_PERF_STALL_LSQ       0x22u
 #define SPK_PERF_STALL_SERIAL    0x23u
 #define SPK_PERF_ELIM_CONST      0x24u
+#define SPK_PERF_ELIM_MOVE       0x25u
+#define SPK_PERF_MOVE_EXEC       0x26u
 
 /* Counter range */
 #define SPK_PERF_FIRST_COUNTER   SPK_PERF_CYCLES
-#define SPK_PERF_NUM_COUNTERS    21u
+#define SPK_PERF_NUM_COUNTERS    23u
 #define SPK_PERF_COUNTER_BITS    64u
 
 /* CTRL fields */

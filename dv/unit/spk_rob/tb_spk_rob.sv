@@ -165,6 +165,7 @@ module tb_spk_rob;
   int count_precise_retired;
   int count_full;
   int count_elim_retired;
+  int count_move_retired;
   int count_elim_const_prev;
 
   function automatic void fail(string reason);
@@ -244,10 +245,18 @@ module tb_spk_rob;
 
   // Rename a micro-op to a constant of its destination's file, as a constant mark does
   // Its previous mapping can be a constant too, when the map already named one.
+  // One in three becomes an eliminated move instead, which keeps its register destination.
   function automatic ren_uop_t eliminate(ren_uop_t uop);
     int consts;
     consts = (uop.dst.rclass == RC_FP) ? NUM_FP_CONSTS : NUM_INT_CONSTS;
     uop.elim = 1'b1;
+    if (rand_pct() < 33) begin
+      uop.move = 1'b1;
+      uop.move_ready = rand_pct() < 50;
+      uop.dst.idx = PREG_W'($urandom_range(
+          ((uop.dst.rclass == RC_FP) ? CFG.fp_pregs : CFG.int_pregs) - 1, 0));
+      return uop;
+    end
     uop.dst.idx = const_preg(CFG, uop.dst.rclass, CONST_IDX_W'($urandom_range(consts - 1, 0)));
     if (rand_pct() < 30) begin
       uop.prev = const_preg(CFG, uop.dst.rclass, CONST_IDX_W'($urandom_range(consts - 1, 0)));
@@ -632,7 +641,8 @@ module tb_spk_rob;
         if (ends == MAX_REGION_ENDS) fail("retire crossed a third region end");
         if (rob_all_retire_rt[k].dst != entry.uop.dst ||
             rob_all_retire_rt[k].dst_lreg != entry.uop.dst_lreg ||
-            rob_all_retire_rt[k].prev != entry.uop.prev)
+            rob_all_retire_rt[k].prev != entry.uop.prev ||
+            rob_all_retire_rt[k].move != entry.uop.move)
           fail($sformatf("retire slot %0d mapping differs for id %0h", k, entry.id));
         if (!model.ok_at(k, cycle))
           fail($sformatf("retired id %0h before it completed cleanly", entry.id));
@@ -649,6 +659,7 @@ module tb_spk_rob;
               rob_rcv_serial_rob_rt != entry.id)
             fail("serial pulse missing or wrong");
         end
+        if (entry.uop.move) count_move_retired++;
         if (entry.uop.elim) begin
           count_elim_retired++;
           if (preg_is_const(CFG, entry.uop.dst.rclass, entry.uop.prev)) count_elim_const_prev++;
@@ -1731,6 +1742,8 @@ module tb_spk_rob;
              $time, count_elim_retired, count_elim_const_prev);
     if (count_elim_retired == 0 || count_elim_const_prev == 0)
       fail("no eliminated micro-op retired with a constant previous mapping");
+    $display("[%0t] eliminated moves retired %0d", $time, count_move_retired);
+    if (count_move_retired == 0) fail("no eliminated move retired");
     if (errors != 0) begin
       $display("TEST FAILED: %0d errors", errors);
       $fatal(1, "spk_rob unit test failed");
