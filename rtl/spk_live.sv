@@ -22,6 +22,10 @@ module spk_live
     input restore_t rcv_all_restore_rs,
     input logic     rcv_all_precise_rt,
 
+    // Pending frees of the share counts
+    input logic [MAX_PREGS-1:0] shr_all_int_free_rt,
+    input logic [MAX_PREGS-1:0] shr_all_fp_free_rt,
+
     // Write filter
     input  result_t [NUM_INT_BUSES-1:0] byp_all_int_wb,
     input  result_t [ NUM_FP_BUSES-1:0] byp_all_fp_wb,
@@ -92,6 +96,7 @@ module spk_live
       .ring_idle_rs         (ring_idle_rs),
       .ring_committed_rs    (ring_committed_rs),
       .rcv_all_precise_rt   (rcv_all_precise_rt),
+      .shr_all_free_rt      (shr_all_int_free_rt),
       .byp_all_result_wb    (byp_all_int_wb),
       .live_prf_keep_wb     (live_prf_int_keep_wb),
       .live_fl_retire_map_rt(live_fl_int_retire_map_rt)
@@ -117,6 +122,7 @@ module spk_live
       .ring_idle_rs         (ring_idle_rs),
       .ring_committed_rs    (ring_committed_rs),
       .rcv_all_precise_rt   (rcv_all_precise_rt),
+      .shr_all_free_rt      (shr_all_fp_free_rt),
       .byp_all_result_wb    (byp_all_fp_wb),
       .live_prf_keep_wb     (live_prf_fp_keep_wb),
       .live_fl_retire_map_rt(live_fl_fp_retire_map_rt)

@@ -25,6 +25,10 @@ module spk_live_file
     input logic     [         MAX_SLOTS-1:0]                        ring_idle_rs,
     input logic     [            CKPT_W-1:0]                        ring_committed_rs,
     input logic                                                     rcv_all_precise_rt,
+    // Only the rows of this file are freed
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic     [         MAX_PREGS-1:0]                        shr_all_free_rt,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     input  result_t [WRITERS-1:0] byp_all_result_wb,
     output logic    [WRITERS-1:0] live_prf_keep_wb,
@@ -58,9 +62,16 @@ module spk_live_file
   logic    [             SLOTS-1:0] slot_en;
   column_t                          named_q;
   column_t                          named_d;
+  column_t                          shared_q;
+  column_t                          shared_d;
+  column_t                          free_rt;
+  logic                             free_any;
 
   column_t [         DEC_WIDTH-1:0] group_set;
   column_t [         DEC_WIDTH-1:0] group_clear;
+  column_t [         DEC_WIDTH-1:0] group_move;
+  column_t [         DEC_WIDTH-1:0] shared_at;
+  column_t [         DEC_WIDTH-1:0] clear_kept;
   column_t [         DEC_WIDTH-1:0] spec_after;
   column_t [MAX_CKPT_PER_GROUP-1:0] copy_column;
   logic                             close_write;
@@ -70,6 +81,8 @@ module spk_live_file
   logic                             restore_retire_map;
 
   assign restore_retire_map = rcv_all_restore_rs.valid && rcv_all_restore_rs.retire_map;
+  assign free_rt = shr_all_free_rt[ENTRIES-1:0];
+  assign free_any = free_rt != '0;
 
   // Decode the destinations and previous mappings of the group
   // A constant tag lies at or above ENTRIES, so a constant destination or previous
@@ -84,6 +97,20 @@ module spk_live_file
             (rat_all_group_rn2[s].dst.rclass == FILE_CLASS) &&
             (rat_all_group_rn2[s].prev == PREG_W'(p));
       end
+      group_move[s] = group_set[s] & {ENTRIES{rat_all_group_rn2[s].move}};
+    end
+  end
+
+  // Follow the shared marks through the group
+  // A move marks its register before its own previous mapping is cleared, because
+  // a move onto its own source (mv x1, x1) has the register as both.
+  always_comb begin
+    column_t mark;
+    mark = shared_q & ~free_rt;
+    for (int s = 0; s < DEC_WIDTH; s++) begin
+      mark = (mark & ~(group_set[s] & ~group_move[s])) | group_move[s];
+      shared_at[s] = mark;
+      clear_kept[s] = group_clear[s] & ~mark;
     end
   end
 
@@ -96,8 +123,8 @@ module spk_live_file
     clear_acc = '0;
     for (int s = 0; s < DEC_WIDTH; s++) begin
       set_acc = set_acc | group_set[s];
-      clear_acc = clear_acc | group_clear[s];
-      spec_after[s] = (spec_q | set_acc) & ~clear_acc;
+      clear_acc = clear_acc | clear_kept[s];
+      spec_after[s] = ((spec_q & ~free_rt) | set_acc) & ~clear_acc;
     end
   end
 
@@ -120,30 +147,41 @@ module spk_live_file
     spec_en = 1'b0;
     if (rcv_all_restore_rs.valid) begin
       spec_en = 1'b1;
-      spec_d  = rcv_all_restore_rs.retire_map ? retire_d : restore_column;
+      spec_d  = rcv_all_restore_rs.retire_map ? retire_d : (restore_column & ~free_rt);
     end else if (group_fire_rn2) begin
       spec_en = 1'b1;
       spec_d  = spec_after[DEC_WIDTH-1];
+    end else if (free_any) begin
+      spec_en = 1'b1;
+      spec_d  = spec_q & ~free_rt;
     end
   end
 
-  // Update the retirement column in retire order, where constants decode to no row too
+  // Update the shared marks, which no restore changes
+  assign shared_d = group_fire_rn2 ? shared_at[DEC_WIDTH-1] : (shared_q & ~free_rt);
+
+  // Update the retirement column, where constants decode to no row too
+  // A previous mapping leaves its bit set at retire, since the register can
+  // still have other names. Only the pending free of the next cycle clears it.
   always_comb begin
-    retire_set   = '0;
-    retire_clear = '0;
+    retire_set = '0;
     for (int k = 0; k < RET_WIDTH; k++) begin
       for (int p = 0; p < ENTRIES; p++) begin
-        if (rob_all_retire_rt[k].valid && (rob_all_retire_rt[k].dst.rclass == FILE_CLASS)) begin
-          if (rob_all_retire_rt[k].dst.idx == PREG_W'(p)) retire_set[p] = 1'b1;
-          if (rob_all_retire_rt[k].prev == PREG_W'(p)) retire_clear[p] = 1'b1;
+        if (rob_all_retire_rt[k].valid && (rob_all_retire_rt[k].dst.rclass == FILE_CLASS) &&
+            (rob_all_retire_rt[k].dst.idx == PREG_W'(p))) begin
+          retire_set[p] = 1'b1;
         end
       end
     end
+    retire_clear = free_rt;
     retire_en = |(retire_set | retire_clear);
     retire_d  = (retire_q | retire_set) & ~retire_clear;
   end
 
   // Update the checkpoint columns
+  // Pending frees leave every column, so that a checkpoint column names a
+  // register only while a map can, apart from the kept bits of shared registers.
+  // No live checkpoint can restore a register whose last name has retired.
   // A checkpoint taken while rename is idle copies the speculative column as
   // it stands, because no group fires in that cycle.
   assign close_write = rat_live_close_rn2.valid && !rcv_all_restore_rs.valid;
@@ -168,7 +206,10 @@ module spk_live_file
         slot_d[j]  = retire_d;
       end else if (close_write && (rat_live_close_rn2.slot == CKPT_W'(j))) begin
         slot_en[j] = 1'b1;
-        slot_d[j]  = spec_q;
+        slot_d[j]  = spec_q & ~free_rt;
+      end else if (free_any) begin
+        slot_en[j] = 1'b1;
+        slot_d[j]  = slot_q[j] & ~free_rt;
       end
     end
   end
@@ -189,10 +230,12 @@ module spk_live_file
       spec_q   <= RESET_COLUMN;
       retire_q <= RESET_COLUMN;
       named_q  <= RESET_COLUMN;
+      shared_q <= '0;
     end else begin
       if (spec_en) spec_q <= spec_d;
       if (retire_en) retire_q <= retire_d;
       named_q <= named_d;
+      shared_q <= shared_d;
     end
   end
 

@@ -20,6 +20,12 @@ module spk_live_cover_chk
     input logic    [           ENTRIES-1:0]              retire_d,
     input logic    [    CFG.ckpt_slots-1:0][ENTRIES-1:0] slot_d,
     input logic    [         MAX_SLOTS-1:0]              ring_idle_rs,
+    input logic    [MAX_CKPT_PER_GROUP-1:0][$clog2(DEC_WIDTH)-1:0] pick_index_rn2,
+    input logic    [         DEC_WIDTH-1:0][ENTRIES-1:0] group_move,
+    input logic    [           ENTRIES-1:0]              shared_q,
+    input logic    [           ENTRIES-1:0]              retire_q,
+    input logic    [           ENTRIES-1:0]              free_rt,
+    input logic                                          restore_retire_map,
     input result_t [           WRITERS-1:0]              byp_all_result_wb,
     input logic    [           WRITERS-1:0]              live_prf_keep_wb
 );
@@ -49,6 +55,33 @@ module spk_live_cover_chk
 
   c_kept_for_new_ckpt :
   cover property (@(posedge clk) disable iff (!rst_n) kept_for_new_ckpt);
+
+  // Free a register that an eliminated move shared
+  c_shared_freed :
+  cover property (@(posedge clk) disable iff (!rst_n) (shared_q & free_rt) != '0);
+
+  // Apply a pending free of a retirement-column register in a retirement-map restore
+  c_free_retire_restore :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      restore_retire_map && ((retire_q & free_rt) != '0));
+
+  // Copy the column at a checkpoint after a move of the same group
+  logic copy_after_move;
+
+  always_comb begin
+    copy_after_move = 1'b0;
+    for (int k = 0; k < MAX_CKPT_PER_GROUP; k++) begin
+      for (int s = 0; s < DEC_WIDTH; s++) begin
+        if (group_fire_rn2 && pick_valid_rn2[k] && (s <= int'(pick_index_rn2[k])) &&
+            (group_move[s] != '0)) begin
+          copy_after_move = 1'b1;
+        end
+      end
+    end
+  end
+
+  c_copy_after_move :
+  cover property (@(posedge clk) disable iff (!rst_n) copy_after_move);
 
   // Write every checkpoint column of a full group in one cycle
   c_all_columns :

@@ -22,6 +22,8 @@ module tb_spk_live;
   logic         [       CKPT_W-1:0] rat_rcv_committed_rt;
   restore_t                         rcv_all_restore_rs;
   logic                             rcv_all_precise_rt;
+  logic         [    MAX_PREGS-1:0] shr_all_int_free_rt;
+  logic         [    MAX_PREGS-1:0] shr_all_fp_free_rt;
   result_t      [NUM_INT_BUSES-1:0] byp_all_int_wb;
   result_t      [ NUM_FP_BUSES-1:0] byp_all_fp_wb;
   logic         [NUM_INT_BUSES-1:0] live_prf_int_keep_wb;
@@ -42,6 +44,8 @@ module tb_spk_live;
       .rat_rcv_committed_rt     (rat_rcv_committed_rt),
       .rcv_all_restore_rs       (rcv_all_restore_rs),
       .rcv_all_precise_rt       (rcv_all_precise_rt),
+      .shr_all_int_free_rt      (shr_all_int_free_rt),
+      .shr_all_fp_free_rt       (shr_all_fp_free_rt),
       .byp_all_int_wb           (byp_all_int_wb),
       .byp_all_fp_wb            (byp_all_fp_wb),
       .live_prf_int_keep_wb     (live_prf_int_keep_wb),
@@ -63,6 +67,7 @@ module tb_spk_live;
     int     dst;
     int     prev;
     bit     elim;
+    bit     move;
     bit     ckpt_valid;
     int     ckpt;
   } op_t;
@@ -80,9 +85,23 @@ module tb_spk_live;
   int     young_m;
   bit     named_m                 [    2] [MAX_PREGS];
 
+  // Reference model: the columns and shared marks by the rules of the masks, and the
+  // frees of the share counts, applied one cycle after the retire that decides them
+  bit     spec_col                [    2] [MAX_PREGS];
+  bit     retire_col              [    2] [MAX_PREGS];
+  bit     slot_col                [SLOTS] [    2] [MAX_PREGS];
+  bit     mark_col                [    2] [MAX_PREGS];
+  bit     pending_m               [    2] [MAX_PREGS];
+  bit     column_named_m          [    2] [MAX_PREGS];
+  bit     slot_freed              [SLOTS] [    2] [MAX_PREGS];
+
   // Random phase: micro-ops in flight and free registers
   op_t    rob_r                   [    $];
   op_t    rn2_r                   [    $];
+  int     release_step            [    $];
+  int     release_file            [    $];
+  int     release_preg            [    $];
+  bit     random_mode;
   bit     free_r                  [    2] [MAX_PREGS];
   longint slot_seq                [SLOTS];
   longint next_seq;
@@ -98,6 +117,13 @@ module tb_spk_live;
   int     stat_kept;
   int     stat_filtered;
   int     stat_restores;
+  int     stat_moves_fired;
+  int     stat_moves_retired;
+  int     stat_shared_freed;
+  int     stat_free_retire_restore;
+  int     stat_free_ckpt_restore;
+  int     stat_free_copy;
+  int     stat_shared_kept;
 
   function automatic void fail(input string message);
     $display("TEST FAILED: %s (step %0d)", message, step);
@@ -165,17 +191,49 @@ module tb_spk_live;
     for (int j = 0; j < SLOTS; j++) saved_m[j] = spec_m;
     committed_m = 0;
     young_m = 0;
+    for (int f = 0; f < 2; f++) begin
+      for (int p = 0; p < MAX_PREGS; p++) begin
+        spec_col[f][p]   = (p < LREGS);
+        retire_col[f][p] = (p < LREGS);
+        mark_col[f][p]   = 1'b0;
+        pending_m[f][p]  = 1'b0;
+        for (int j = 0; j < SLOTS; j++) slot_freed[j][f][p] = 1'b0;
+        for (int j = 0; j < SLOTS; j++) slot_col[j][f][p] = (p < LREGS);
+      end
+    end
   endtask
 
+  // Registers the model columns name, which is what the filter must keep
+  task automatic model_column_named();
+    for (int f = 0; f < 2; f++) begin
+      for (int p = 0; p < MAX_PREGS; p++) begin
+        column_named_m[f][p] = spec_col[f][p] || retire_col[f][p];
+        for (int j = 0; j < SLOTS; j++) if (in_ring(j)) column_named_m[f][p] |= slot_col[j][f][p];
+      end
+    end
+  endtask
+
+  function automatic int retire_names(input int file, input int preg);
+    int names;
+    names = 0;
+    for (int l = 0; l < LREGS; l++) names += (retire_m[file][l] == preg);
+    return names;
+  endfunction
+
   // A register is named while the speculative map, the retirement map or a live
-  // checkpoint names it
+  // checkpoint names it. A checkpoint that names a register freed after it was
+  // taken can no longer be restored, so that name does not count.
   task automatic model_named();
     for (int f = 0; f < 2; f++) begin
       for (int p = 0; p < MAX_PREGS; p++) named_m[f][p] = 1'b0;
       for (int l = 0; l < LREGS; l++) begin
         named_m[f][spec_m[f][l]]   = 1'b1;
         named_m[f][retire_m[f][l]] = 1'b1;
-        for (int j = 0; j < SLOTS; j++) if (in_ring(j)) named_m[f][saved_m[j][f][l]] = 1'b1;
+        for (int j = 0; j < SLOTS; j++) begin
+          if (in_ring(j) && !slot_freed[j][f][saved_m[j][f][l]]) begin
+            named_m[f][saved_m[j][f][l]] = 1'b1;
+          end
+        end
       end
       for (int p = file_size[f]; p < MAX_PREGS; p++) named_m[f][p] = 1'b0;
     end
@@ -184,6 +242,7 @@ module tb_spk_live;
   // Compare the filter outputs with the model on the masks at the start of the cycle
   task automatic check_filter();
     model_named();
+    model_column_named();
     for (int i = 0; i < NUM_INT_BUSES + NUM_FP_BUSES; i++) begin
       result_t result;
       logic keep;
@@ -193,7 +252,14 @@ module tb_spk_live;
       keep = (i < NUM_INT_BUSES) ? live_prf_int_keep_wb[i] : live_prf_fp_keep_wb[i-NUM_INT_BUSES];
       f = (i < NUM_INT_BUSES) ? FILE_INT : FILE_FP;
       expected = result.valid && (file_of(result.dst.rclass) == f) &&
-          (rcv_all_precise_rt || named_m[f][result.dst.idx]);
+          (rcv_all_precise_rt || column_named_m[f][result.dst.idx]);
+      if (result.valid && file_of(result.dst.rclass) == f && named_m[f][result.dst.idx] &&
+          keep !== 1'b1) begin
+        fail($sformatf("bus %0d register %0d is named by a map and filtered", i, result.dst.idx));
+      end
+      if (named_m[f][result.dst.idx] && !column_named_m[f][result.dst.idx]) begin
+        fail($sformatf("model columns lost file %0d register %0d", f, result.dst.idx));
+      end
       if (keep !== expected) begin
         fail($sformatf(
              "bus %0d register %0d: keep %0b, model %0b", i, result.dst.idx, keep, expected));
@@ -210,17 +276,36 @@ module tb_spk_live;
   task automatic model_step();
     bit restore;
     bit fire;
+    bit free_now[2][MAX_PREGS];
+    bit touched[2][MAX_PREGS];
+    bit any_free;
     restore = rcv_all_restore_rs.valid;
     fire = 1'b0;
     for (int s = 0; s < DEC_WIDTH; s++) fire |= rat_all_group_rn2[s].valid;
     fire = fire && !arb_rat_stall_rn2 && !restore;
 
+    // Take the pending frees that the share counts present in this cycle
+    any_free = 1'b0;
+    for (int p = 0; p < MAX_PREGS; p++) begin
+      free_now[FILE_INT][p] = shr_all_int_free_rt[p];
+      free_now[FILE_FP][p]  = shr_all_fp_free_rt[p];
+      for (int f = 0; f < 2; f++) begin
+        touched[f][p] = 1'b0;
+        any_free |= free_now[f][p];
+        if (free_now[f][p] && mark_col[f][p]) stat_shared_freed++;
+      end
+    end
+
     // Retire in order, then commit
     for (int k = 0; k < RET_WIDTH; k++) begin
       int f;
+      int dst;
+      int prev;
       f = file_of(rob_all_retire_rt[k].dst.rclass);
       if (!rob_all_retire_rt[k].valid || f < 0) continue;
-      if (int'(rob_all_retire_rt[k].prev) != retire_m[f][rob_all_retire_rt[k].dst_lreg]) begin
+      dst  = int'(rob_all_retire_rt[k].dst.idx);
+      prev = int'(rob_all_retire_rt[k].prev);
+      if (prev != retire_m[f][rob_all_retire_rt[k].dst_lreg]) begin
         fail($sformatf(
              "stimulus: retire slot %0d previous mapping %0d, retirement map has %0d",
              k,
@@ -228,33 +313,80 @@ module tb_spk_live;
              retire_m[f][rob_all_retire_rt[k].dst_lreg]
              ));
       end
-      retire_m[f][rob_all_retire_rt[k].dst_lreg] = int'(rob_all_retire_rt[k].dst.idx);
-      stat_const_retired += is_const(f, int'(rob_all_retire_rt[k].dst.idx));
-      stat_const_prev_retired += is_const(f, int'(rob_all_retire_rt[k].prev));
+      retire_m[f][rob_all_retire_rt[k].dst_lreg] = dst;
+      if (!is_const(f, dst)) begin
+        touched[f][dst] = 1'b1;
+        retire_col[f][dst] = 1'b1;
+      end
+      if (!is_const(f, prev)) touched[f][prev] = 1'b1;
+      stat_const_retired += is_const(f, dst);
+      stat_const_prev_retired += is_const(f, prev);
+      stat_moves_retired += rob_all_retire_rt[k].move;
+    end
+    for (int f = 0; f < 2; f++) begin
+      for (int p = 0; p < MAX_PREGS; p++) if (free_now[f][p]) retire_col[f][p] = 1'b0;
     end
     for (int c = 0; c < MAX_REGION_ENDS; c++) begin
       if (rob_all_commit_rt.valid[c]) committed_m = int'(rob_all_commit_rt.slot[c]);
     end
 
+    // Free a register whose last retirement name went in this cycle, from the next cycle
+    for (int f = 0; f < 2; f++) begin
+      for (int p = 0; p < MAX_PREGS; p++) begin
+        pending_m[f][p] = touched[f][p] && !(f == FILE_INT && p == 0) && (retire_names(f, p) == 0);
+        if (pending_m[f][p] && random_mode) begin
+          release_step.push_back(step + 3);
+          release_file.push_back(f);
+          release_preg.push_back(p);
+        end
+      end
+    end
+
+    // Drop the pending frees from the marks and every column
+    for (int f = 0; f < 2; f++) begin
+      for (int p = 0; p < MAX_PREGS; p++) begin
+        if (free_now[f][p]) begin
+          for (int j = 0; j < SLOTS; j++) slot_freed[j][f][p] = 1'b1;
+          mark_col[f][p] = 1'b0;
+          spec_col[f][p] = 1'b0;
+          for (int j = 0; j < SLOTS; j++) slot_col[j][f][p] = 1'b0;
+        end
+      end
+    end
+
     if (restore && rcv_all_restore_rs.retire_map) begin
       spec_m = retire_m;
       saved_m[committed_m] = retire_m;
+      spec_col = retire_col;
+      for (int f = 0; f < 2; f++) slot_col[committed_m][f] = retire_col[f];
+      slot_freed[committed_m] = '{default: '{default: 1'b0}};
       young_m = committed_m;
       if (map_consts(retire_m) != 0) stat_retire_map_consts++;
+      if (any_free) stat_free_retire_restore++;
       stat_restores++;
     end else if (restore) begin
       spec_m  = saved_m[rcv_all_restore_rs.slot];
       young_m = int'(rcv_all_restore_rs.slot);
+      for (int f = 0; f < 2; f++) begin
+        for (int p = 0; p < MAX_PREGS; p++) begin
+          spec_col[f][p] = slot_col[rcv_all_restore_rs.slot][f][p] && !free_now[f][p];
+        end
+      end
+      if (any_free) stat_free_ckpt_restore++;
       stat_restores++;
     end else if (fire) begin
       for (int s = 0; s < DEC_WIDTH; s++) begin
         int f;
         int lreg;
+        int dst;
+        int prev;
         if (!rat_all_group_rn2[s].valid) continue;
         f = file_of(rat_all_group_rn2[s].dst.rclass);
         lreg = int'(rat_all_group_rn2[s].dst_lreg);
         if (f >= 0) begin
-          if (int'(rat_all_group_rn2[s].prev) != spec_m[f][lreg]) begin
+          dst  = int'(rat_all_group_rn2[s].dst.idx);
+          prev = int'(rat_all_group_rn2[s].prev);
+          if (prev != spec_m[f][lreg]) begin
             fail($sformatf(
                  "stimulus: RN2 slot %0d previous mapping %0d, map has %0d",
                  s,
@@ -262,23 +394,49 @@ module tb_spk_live;
                  spec_m[f][lreg]
                  ));
           end
-          spec_m[f][lreg] = int'(rat_all_group_rn2[s].dst.idx);
-          stat_const_fired += is_const(f, int'(rat_all_group_rn2[s].dst.idx));
-          stat_const_prev_fired += is_const(f, int'(rat_all_group_rn2[s].prev));
+          if (rat_all_group_rn2[s].move && dst != spec_m[f][lreg] && !is_const(f, dst)) begin
+            bit named;
+            named = 1'b0;
+            for (int l = 0; l < LREGS; l++) named |= (spec_m[f][l] == dst);
+            if (!named) fail($sformatf("stimulus: RN2 slot %0d moves an unnamed register", s));
+          end
+          spec_m[f][lreg] = dst;
+
+          // Mark before clearing, so that a move onto its own source keeps its register
+          if (!is_const(f, dst)) begin
+            mark_col[f][dst] = rat_all_group_rn2[s].move;
+            spec_col[f][dst] = 1'b1;
+            stat_moves_fired += rat_all_group_rn2[s].move;
+          end
+          if (!is_const(f, prev)) begin
+            if (mark_col[f][prev]) stat_shared_kept += (prev != dst);
+            else spec_col[f][prev] = 1'b0;
+          end
+          stat_const_fired += is_const(f, dst);
+          stat_const_prev_fired += is_const(f, prev);
         end
         if (rat_all_group_rn2[s].ckpt_valid) begin
           saved_m[rat_all_group_rn2[s].ckpt] = spec_m;
+          slot_col[rat_all_group_rn2[s].ckpt] = spec_col;
+          slot_freed[rat_all_group_rn2[s].ckpt] = '{default: '{default: 1'b0}};
           young_m = int'(rat_all_group_rn2[s].ckpt);
           if (map_consts(spec_m) != 0) stat_const_ckpts++;
+          if (any_free) stat_free_copy++;
         end
       end
     end else if (rat_live_close_rn2.valid) begin
       saved_m[rat_live_close_rn2.slot] = spec_m;
+      slot_col[rat_live_close_rn2.slot] = spec_col;
+      slot_freed[rat_live_close_rn2.slot] = '{default: '{default: 1'b0}};
       young_m = int'(rat_live_close_rn2.slot);
+      if (any_free) stat_free_copy++;
     end
   endtask
 
   // Compare the columns and the retirement map output with the model
+  // The retirement column holds the retirement map's names and the frees still
+  // pending. The other columns follow the model's rules exactly and must
+  // hold every name of their maps.
   task automatic compare_state();
     for (int f = 0; f < 2; f++) begin
       bit spec_named[MAX_PREGS];
@@ -286,7 +444,7 @@ module tb_spk_live;
       logic [MAX_PREGS-1:0] retire_out;
       for (int p = 0; p < MAX_PREGS; p++) begin
         spec_named[p]   = 1'b0;
-        retire_named[p] = 1'b0;
+        retire_named[p] = pending_m[f][p];
       end
       for (int l = 0; l < LREGS; l++) begin
         if (!is_const(f, spec_m[f][l])) spec_named[spec_m[f][l]] = 1'b1;
@@ -294,7 +452,7 @@ module tb_spk_live;
       end
       retire_out = (f == FILE_INT) ? live_fl_int_retire_map_rt : live_fl_fp_retire_map_rt;
       for (int p = 0; p < MAX_PREGS; p++) begin
-        if (retire_out[p] !== retire_named[p]) begin
+        if (retire_out[p] !== retire_named[p] || retire_col[f][p] != retire_named[p]) begin
           fail($sformatf(
                "file %0d retirement map output bit %0d is %0b, model %0b",
                f,
@@ -306,18 +464,20 @@ module tb_spk_live;
       end
       for (int p = 0; p < file_size[f]; p++) begin
         logic spec_bit;
-        logic retire_bit;
+        logic shared_bit;
         spec_bit   = (f == FILE_INT) ? dut.u_int.spec_q[p] : dut.u_fp.spec_q[p];
-        retire_bit = (f == FILE_INT) ? dut.u_int.retire_q[p] : dut.u_fp.retire_q[p];
-        if (spec_bit !== spec_named[p] || retire_bit !== retire_named[p]) begin
+        shared_bit = (f == FILE_INT) ? dut.u_int.shared_q[p] : dut.u_fp.shared_q[p];
+        if (spec_bit !== spec_col[f][p] || shared_bit !== mark_col[f][p] ||
+            (spec_named[p] && !spec_col[f][p])) begin
           fail($sformatf(
-               "file %0d register %0d: speculative %0b retirement %0b, model %0b %0b",
+               "file %0d register %0d: speculative %0b shared %0b, model %0b %0b, named %0b",
                f,
                p,
                spec_bit,
-               retire_bit,
-               spec_named[p],
-               retire_named[p]
+               shared_bit,
+               spec_col[f][p],
+               mark_col[f][p],
+               spec_named[p]
                ));
         end
       end
@@ -326,18 +486,21 @@ module tb_spk_live;
         if (!in_ring(j)) continue;
         for (int p = 0; p < MAX_PREGS; p++) slot_named[p] = 1'b0;
         for (int l = 0; l < LREGS; l++) begin
-          if (!is_const(f, saved_m[j][f][l])) slot_named[saved_m[j][f][l]] = 1'b1;
+          if (!is_const(f, saved_m[j][f][l]) && !slot_freed[j][f][saved_m[j][f][l]]) begin
+            slot_named[saved_m[j][f][l]] = 1'b1;
+          end
         end
         for (int p = 0; p < file_size[f]; p++) begin
           logic slot_bit;
           slot_bit = (f == FILE_INT) ? dut.u_int.slot_q[j][p] : dut.u_fp.slot_q[j][p];
-          if (slot_bit !== slot_named[p]) begin
+          if (slot_bit !== slot_col[j][f][p] || (slot_named[p] && !slot_col[j][f][p])) begin
             fail($sformatf(
-                 "file %0d slot %0d register %0d: column %0b, model %0b",
+                 "file %0d slot %0d register %0d: column %0b, model %0b, named %0b",
                  f,
                  j,
                  p,
                  slot_bit,
+                 slot_col[j][f][p],
                  slot_named[p]
                  ));
           end
@@ -368,6 +531,10 @@ module tb_spk_live;
     rcv_all_precise_rt = 1'b0;
     byp_all_int_wb = '0;
     byp_all_fp_wb = '0;
+    for (int p = 0; p < MAX_PREGS; p++) begin
+      shr_all_int_free_rt[p] = pending_m[FILE_INT][p];
+      shr_all_fp_free_rt[p]  = pending_m[FILE_FP][p];
+    end
   endtask
 
   task automatic group_op(input int s, input rclass_e rclass, input int lreg, input int dst,
@@ -387,6 +554,14 @@ module tb_spk_live;
                              input int prev, input int bound);
     group_op(s, rclass, lreg, const_tag(file_of(rclass), index), prev, bound, 1'b0, 0);
     rat_all_group_rn2[s].elim = 1'b1;
+  endtask
+
+  // Eliminated move, renamed to the register of its source
+  task automatic group_move(input int s, input rclass_e rclass, input int lreg, input int dst,
+                            input int prev, input int bound);
+    group_op(s, rclass, lreg, dst, prev, bound, 1'b0, 0);
+    rat_all_group_rn2[s].elim = 1'b1;
+    rat_all_group_rn2[s].move = 1'b1;
   endtask
 
   task automatic retire_op(input int k, input rclass_e rclass, input int dst, input int lreg,
@@ -455,11 +630,181 @@ module tb_spk_live;
     step++;
   endtask
 
+  task automatic move_cycle();
+    next_cycle();
+    rat_rcv_committed_rt = CKPT_W'(committed_m);
+  endtask
+
+  // Check the speculative bit and the shared mark of an integer register
+  task automatic expect_shared(input int preg, input bit spec, input bit shared, input string what);
+    if (dut.u_int.spec_q[preg] !== spec || dut.u_int.shared_q[preg] !== shared) begin
+      fail($sformatf("%s: register %0d speculative %0b shared %0b, expected %0b %0b", what, preg,
+                     dut.u_int.spec_q[preg], dut.u_int.shared_q[preg], spec, shared));
+    end
+    $display("step %0d: %s", step, what);
+  endtask
+
+  // Run ld x1 to P, then mv x2, x1 and li x1, 5 in one group, overwrite x2, retire up to
+  // the last name of P and meet its pending free with a retirement-map restore (kind 0),
+  // a checkpoint restore (kind 1) or a checkpoint copy in a group (kind 2). Kinds 1 and
+  // 2 take a checkpoint in slot 2 of the move's group.
+  task automatic directed_move(input int kind);
+    int preg;
+    int x1_old;
+    int x2_old;
+    int first_slot;
+    int second_slot;
+    int third_slot;
+    int bound;
+    preg = 100 + 10 * kind;
+    rat_rcv_committed_rt = CKPT_W'(committed_m);
+    for (int p = preg; p < preg + 3; p++) require_named(FILE_INT, p, 1'b0, "move case starts free");
+    x1_old = spec_m[FILE_INT][1];
+    x2_old = spec_m[FILE_INT][2];
+    bound = young_m;
+
+    // Allocate P to x1 for the load
+    group_op(0, RC_INT, 1, preg, x1_old, bound, 1'b0, 0);
+    move_cycle();
+
+    // Move x1 to x2 in slot 0 and overwrite x1 in slot 1
+    first_slot = slot_after(bound);
+    group_move(0, RC_INT, 2, preg, x2_old, bound);
+    group_const(1, RC_INT, 1, 1, preg, bound);
+    if (kind != 0) group_op(2, RC_NONE, 0, 0, 0, bound, 1'b1, first_slot);
+    write_int(0, preg);
+    expect_keep(6'b000001, 4'b0000, "load result kept in the cycle of the move");
+    move_cycle();
+    if (kind != 0) bound = first_slot;
+    write_int(0, preg);
+    expect_keep(6'b000001, 4'b0000, "load result kept after an overwrite younger than the move");
+    expect_shared(preg, 1'b1, 1'b1, "moved register stays in the speculative column");
+    if (kind != 0 && dut.u_int.slot_q[first_slot][preg] !== 1'b1) begin
+      fail("checkpoint after the move lost the moved register");
+    end
+
+    // Overwrite x2, so only the kept bit and the in-flight readers hold P
+    second_slot = slot_after(bound);
+    group_op(0, RC_INT, 2, preg + 1, preg, bound, 1'b0, 0);
+    if (kind == 1) group_op(1, RC_NONE, 0, 0, 0, bound, 1'b1, second_slot);
+    write_int(0, preg);
+    expect_keep(6'b000001, 4'b0000, "load result kept in the cycle x2 is overwritten");
+    move_cycle();
+    if (kind == 1) bound = second_slot;
+    write_int(0, preg);
+    expect_keep(6'b000001, 4'b0000, "shared register kept with no name left in the map");
+    expect_shared(preg, 1'b1, 1'b1, "overwritten shared register keeps its bit");
+
+    // Retire the load, then the move, the constant and the overwrite of x2
+    retire_op(0, RC_INT, preg, 1, x1_old);
+    move_cycle();
+    retire_op(0, RC_INT, preg, 2, x2_old);
+    rob_all_retire_rt[0].move = 1'b1;
+    retire_op(1, RC_INT, const_tag(FILE_INT, 1), 1, preg);
+    if (kind != 0) begin
+      rob_all_retire_rt[2].valid = 1'b1;
+      rob_all_commit_rt.valid[0] = 1'b1;
+      rob_all_commit_rt.slot[0]  = CKPT_W'(first_slot);
+      retire_op(3, RC_INT, preg + 1, 2, preg);
+    end else begin
+      retire_op(2, RC_INT, preg + 1, 2, preg);
+    end
+    write_int(0, preg);
+    expect_keep(6'b000001, 4'b0000, "shared register kept in the retire of its last name");
+    move_cycle();
+    if (!pending_m[FILE_INT][preg]) fail("the model does not free the shared register");
+
+    // Meet the pending free
+    third_slot = slot_after(bound);
+    case (kind)
+      0: begin
+        rcv_all_restore_rs.valid = 1'b1;
+        rcv_all_restore_rs.retire_map = 1'b1;
+      end
+      1: begin
+        rcv_all_restore_rs.valid = 1'b1;
+        rcv_all_restore_rs.slot  = CKPT_W'(second_slot);
+      end
+      default: begin
+        group_op(0, RC_NONE, 0, 0, 0, bound, 1'b1, third_slot);
+        group_op(1, RC_INT, 3, preg + 2, spec_m[FILE_INT][3], third_slot, 1'b0, 0);
+      end
+    endcase
+    write_int(0, preg);
+    expect_keep(6'b000001, 4'b0000, "shared register kept in the cycle its free is applied");
+    move_cycle();
+    write_int(0, preg);
+    expect_keep(6'b000000, 4'b0000, "freed shared register filtered");
+    expect_shared(preg, 1'b0, 1'b0, "pending free clears the bit and the mark");
+    for (int j = 0; j < SLOTS; j++) begin
+      if (dut.u_int.slot_q[j][preg] !== 1'b0) begin
+        fail($sformatf("checkpoint slot %0d still names the freed register", j));
+      end
+    end
+    move_cycle();
+
+    // Return to the retirement map
+    rcv_all_restore_rs.valid = 1'b1;
+    rcv_all_restore_rs.retire_map = 1'b1;
+    move_cycle();
+  endtask
+
+  // Allocate P to x1 in slot 0 and move it to x2 in slot 1, so P ends marked, and
+  // overwrite x1 in the next group. Then move x3 onto itself and retire it.
+  task automatic directed_move_same_group();
+    int preg;
+    int x1_old;
+    int x2_old;
+    int x3_reg;
+    int bound;
+    preg = 140;
+    rat_rcv_committed_rt = CKPT_W'(committed_m);
+    require_named(FILE_INT, preg, 1'b0, "allocate-then-move case starts free");
+    x1_old = spec_m[FILE_INT][1];
+    x2_old = spec_m[FILE_INT][2];
+    bound = young_m;
+    group_op(0, RC_INT, 1, preg, x1_old, bound, 1'b0, 0);
+    group_move(1, RC_INT, 2, preg, x2_old, bound);
+    move_cycle();
+    expect_shared(preg, 1'b1, 1'b1, "move after the allocation of its group marks the register");
+    group_const(0, RC_INT, 1, 2, preg, bound);
+    move_cycle();
+    write_int(0, preg);
+    expect_keep(6'b000001, 4'b0000, "overwrite in the next group leaves the moved register kept");
+    expect_shared(preg, 1'b1, 1'b1, "overwrite in the next group keeps the bit");
+
+    // Move x3 onto itself: its own previous mapping is its destination
+    x3_reg = spec_m[FILE_INT][3];
+    if (is_const(FILE_INT, x3_reg)) fail("x3 holds a constant before its self move");
+    group_move(0, RC_INT, 3, x3_reg, x3_reg, bound);
+    move_cycle();
+    expect_shared(x3_reg, 1'b1, 1'b1, "move onto itself keeps its register");
+    retire_op(0, RC_INT, x3_reg, 3, x3_reg);
+    rob_all_retire_rt[0].move = 1'b1;
+    move_cycle();
+    if (pending_m[FILE_INT][x3_reg]) fail("the model frees the register of a self move");
+    move_cycle();
+    write_int(0, x3_reg);
+    expect_keep(6'b000001, 4'b0000, "retired self move leaves its register named");
+
+    // Return to the retirement map
+    rcv_all_restore_rs.valid = 1'b1;
+    rcv_all_restore_rs.retire_map = 1'b1;
+    move_cycle();
+  endtask
+
   // Start the random phase from the retirement map, with nothing in flight
   task automatic random_start();
     rcv_all_restore_rs.valid = 1'b1;
     rcv_all_restore_rs.retire_map = 1'b1;
     next_cycle();
+
+    // Let the last pending frees of the directed phase drain
+    repeat (2) next_cycle();
+    release_step.delete();
+    release_file.delete();
+    release_preg.delete();
+    random_mode = 1'b1;
     for (int f = 0; f < 2; f++) begin
       for (int p = 0; p < MAX_PREGS; p++) free_r[f][p] = (p < file_size[f]);
       for (int l = 0; l < LREGS; l++) free_r[f][retire_m[f][l]] = 1'b0;
@@ -491,7 +836,7 @@ module tb_spk_live;
   endtask
 
   // Build a rename group for RN2 from the model's speculative map
-  task automatic build_group(input int const_pct);
+  task automatic build_group(input int const_pct, input int move_pct);
     map_t rename;
     int   ckpts;
     int   bound;
@@ -510,9 +855,19 @@ module tb_spk_live;
       op.ckpt_valid = (urange(0, 99) < 12) && (ckpts < MAX_CKPT_PER_GROUP) &&
           (ring_used() + ckpts < SLOTS);
       op.elim = (op.file >= 0) && !op.ckpt_valid && (urange(0, 99) < const_pct);
+      op.move = 1'b0;
       op.dst = 0;
       op.prev = 0;
-      if (op.elim) begin
+
+      // Copy a register, or its constant, from a source that can be the destination itself
+      if (op.file >= 0 && !op.ckpt_valid && !op.elim && urange(0, 99) < move_pct) begin
+        int source;
+        source = (op.file == FILE_INT) ? urange(1, LREGS - 1) : urange(0, LREGS - 1);
+        if (urange(0, 99) < 10) source = op.lreg;
+        op.elim = 1'b1;
+        op.dst = rename[op.file][source];
+        op.move = !is_const(op.file, op.dst);
+      end else if (op.elim) begin
         op.dst = const_tag(op.file, urange(0, const_count(op.file) - 1));
       end else if (op.file >= 0) begin
         op.dst = pick_free(op.file);
@@ -558,7 +913,8 @@ module tb_spk_live;
   endfunction
 
   // One cycle of random traffic with restores, retire, commits, closes and writes
-  task automatic random_cycle(input int restore_permille, input int const_pct);
+  task automatic random_cycle(input int restore_permille, input int const_pct,
+                              input int move_pct);
     int plan_restore;
     int plan_slot;
     int plan_retire;
@@ -568,6 +924,12 @@ module tb_spk_live;
     bit plan_close;
 
     rat_rcv_committed_rt = CKPT_W'(committed_m);
+
+    // Return the registers whose frees the freelist can offer by now
+    while (release_step.size() != 0 && release_step[0] <= step) begin
+      release_reg(release_file.pop_front(), release_preg.pop_front());
+      void'(release_step.pop_front());
+    end
 
     // Restore
     plan_restore = 0;
@@ -594,6 +956,7 @@ module tb_spk_live;
         break;
       if (rob_r[k].ckpt_valid && ckpts == MAX_REGION_ENDS) break;
       retire_op(k, file_class(rob_r[k].file), rob_r[k].dst, rob_r[k].lreg, rob_r[k].prev);
+      rob_all_retire_rt[k].move = rob_r[k].move;
       if (rob_r[k].ckpt_valid) begin
         rob_all_commit_rt.valid[ckpts] = 1'b1;
         rob_all_commit_rt.slot[ckpts]  = CKPT_W'(rob_r[k].ckpt);
@@ -603,7 +966,9 @@ module tb_spk_live;
     end
 
     // Rename group in RN2, held while the arbiter stalls
-    if (plan_restore == 0 && rn2_r.size() == 0 && urange(0, 99) < 85) build_group(const_pct);
+    if (plan_restore == 0 && rn2_r.size() == 0 && urange(0, 99) < 85) begin
+      build_group(const_pct, move_pct);
+    end
     foreach (rn2_r[s]) begin
       int bound;
       bound = young_m;
@@ -611,6 +976,7 @@ module tb_spk_live;
       group_op(s, file_class(rn2_r[s].file), rn2_r[s].lreg, rn2_r[s].dst, rn2_r[s].prev, bound,
                rn2_r[s].ckpt_valid, rn2_r[s].ckpt);
       rat_all_group_rn2[s].elim = rn2_r[s].elim;
+      rat_all_group_rn2[s].move = rn2_r[s].move;
     end
     arb_rat_stall_rn2 = (rn2_r.size() != 0) && (urange(0, 99) < 20);
     plan_fire = (rn2_r.size() != 0) && !arb_rat_stall_rn2 && (plan_restore == 0);
@@ -632,7 +998,6 @@ module tb_spk_live;
     for (int k = 0; k < plan_retire; k++) begin
       op_t op;
       op = rob_r.pop_front();
-      release_reg(op.file, op.prev);
       region_retired = !op.ckpt_valid;
     end
     if (plan_close) begin
@@ -703,16 +1068,20 @@ module tb_spk_live;
     next_cycle();
 
     // Rename and retire x13, so the committed slot alone names p13, then fire a group
-    // without a checkpoint, which must leave the committed column alone
+    // without a checkpoint while the free of p13 is pending. The committed column
+    // drops p13 only when the free is applied.
     group_op(0, RC_INT, 13, 46, 13, 0, 1'b0, 0);
     next_cycle();
     retire_op(0, RC_INT, 46, 13, 13);
     next_cycle();
     group_op(0, RC_INT, 14, 47, 14, 0, 1'b0, 0);
+    write_int(0, 13);
+    write_int(1, 46);
+    expect_keep(6'b000011, 4'b0000, "register named only by the committed slot kept until freed");
     next_cycle();
     write_int(0, 13);
     write_int(1, 46);
-    expect_keep(6'b000011, 4'b0000, "register named only by the committed slot stays kept");
+    expect_keep(6'b000010, 4'b0000, "applied free leaves the committed column");
     next_cycle();
 
     // Branch with a checkpoint in slot 0 and a rewrite of x5 in slot 1 of one group
@@ -782,6 +1151,12 @@ module tb_spk_live;
     rob_all_commit_rt.slot[0]  = CKPT_W'(1);
     next_cycle();
     rat_rcv_committed_rt = CKPT_W'(1);
+    write_int(0, 5);
+    expect_keep(6'b000001, 4'b0000, "old x5 stays kept while its free is pending");
+    if (live_fl_int_retire_map_rt[5] !== 1'b1 || live_fl_int_retire_map_rt[40] !== 1'b1) begin
+      fail("retirement map drops the old x5 before its free is applied");
+    end
+    next_cycle();
     write_int(0, 5);
     expect_keep(6'b000000, 4'b0000, "old x5 freed by retire and commit is filtered");
     if (live_fl_int_retire_map_rt[5] !== 1'b0 || live_fl_int_retire_map_rt[40] !== 1'b1) begin
@@ -957,18 +1332,24 @@ module tb_spk_live;
     $display("%0d directed filter checks, %0d model checks at step %0d", checks, model_checks,
              step);
 
+    // Shared registers and their frees
+    for (int kind = 0; kind < 3; kind++) directed_move(kind);
+    directed_move_same_group();
+    $display("%0d directed filter checks after the move cases", checks);
+
     // Random traffic against the model, in phases with few and with many constants
     random_start();
     for (int n = 0; n < RANDOM_CYCLES; n++) begin
       case ((n / 2000) % 3)
-        0: random_cycle(20, 20);
-        1: random_cycle(20, 60);
-        default: random_cycle(5, 5);
+        0: random_cycle(20, 20, 15);
+        1: random_cycle(20, 60, 5);
+        default: random_cycle(5, 5, 40);
       endcase
       if ((n + 1) % 5000 == 0) begin
         $display(
-            "random cycle %0d: %0d model checks, %0d kept, %0d filtered, %0d restores, %0d constant destinations fired",
-            n + 1, model_checks, stat_kept, stat_filtered, stat_restores, stat_const_fired);
+            "random cycle %0d: %0d model checks, %0d kept, %0d filtered, %0d restores, %0d constant destinations and %0d moves fired",
+            n + 1, model_checks, stat_kept, stat_filtered, stat_restores, stat_const_fired,
+            stat_moves_fired);
       end
     end
 
@@ -981,6 +1362,17 @@ module tb_spk_live;
         stat_const_prev_retired < 500 || stat_const_ckpts < 500 || stat_retire_map_consts < 20 ||
         stat_filtered < 1000 || stat_restores < 100) begin
       fail("too few constants, restores or filtered writes in the random phase");
+    end
+    $display(
+        "moves: %0d fired, %0d retired, %0d overwrites of a shared register kept, %0d shared registers freed",
+        stat_moves_fired, stat_moves_retired, stat_shared_kept, stat_shared_freed);
+    $display(
+        "pending frees met %0d retirement-map restores, %0d checkpoint restores and %0d checkpoint copies",
+        stat_free_retire_restore, stat_free_ckpt_restore, stat_free_copy);
+    if (stat_moves_fired < 1000 || stat_moves_retired < 500 || stat_shared_kept < 200 ||
+        stat_shared_freed < 100 || stat_free_retire_restore < 5 || stat_free_ckpt_restore < 5 ||
+        stat_free_copy < 20) begin
+      fail("too few moves, shared frees or pending frees meeting a restore or a copy");
     end
     $display("%0d filter checks, %0d model checks", checks, model_checks);
     $display("TEST PASSED");
