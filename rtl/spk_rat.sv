@@ -526,9 +526,9 @@ module spk_rat
       );
       move_src_rn1[s] = src_direct_rn1[s][0];
     end
-  end
 
-  always_comb begin
+    // Flatten in the same block as the direct resolution, because with two
+    // blocks the simulator left the flattened picks stale in some builds
     for (int s = 0; s < DEC_WIDTH; s++) begin
       for (int i = 0; i < NUM_SRC; i++) begin
         src_flat_rn1[s][i] = resolve_flat(src_direct_rn1[s][i], move_src_rn1);
