@@ -750,8 +750,8 @@ module spk_rat
       group_next_rn1[s] = '0;
       group_next_rn1[s].valid = take_rn1[s];
       group_next_rn1[s].elim = elim_rn1[s] || move_rn1[s];
-      group_next_rn1[s].move = move_rn1[s];
-      group_next_rn1[s].move_ready = move_rn1[s] && move_ready_rn1[s];
+      group_next_rn1[s].move = move_rn1[s] && !src_const_rn1[s][0];
+      group_next_rn1[s].move_ready = group_next_rn1[s].move && move_ready_rn1[s];
       group_next_rn1[s].uclass = dq_rat_head_rn1[s].uclass;
       group_next_rn1[s].func = dq_rat_head_rn1[s].func;
       group_next_rn1[s].imm = dq_rat_head_rn1[s].imm;

@@ -393,13 +393,15 @@ module spk_rat_chk
       rat_perf_move_rn1 == (rat_fl_take_rn1 & copy & ~copy_blocked) &&
       rat_perf_move_exec_rn1 == (rat_fl_take_rn1 & copy & copy_blocked));
 
-  // An eliminated move names what its source 0 resolved to
+  // An eliminated move names what its source 0 resolved to, and keeps move only
+  // when that is a register
   for (genvar s = 0; s < DEC_WIDTH; s++) begin : g_move_dst
     a_move_dst :
     assert property (@(posedge clk) disable iff (!rst_n)
         rat_fl_take_rn1[s] && move_rn1[s] |->
-        group_next_rn1[s].move && group_next_rn1[s].elim &&
-        group_next_rn1[s].dst == rat_rdy_src_rn1[s][0]);
+        group_next_rn1[s].move == !tag_is_const(
+        CFG, rat_rdy_src_rn1[s][0]
+    ) && group_next_rn1[s].elim && group_next_rn1[s].dst == rat_rdy_src_rn1[s][0]);
   end
 
   // Only an eliminated move carries the move bits

@@ -1388,8 +1388,8 @@ module tb_rat_bench
         if (const_tag(uop) >= 0) ent.preg = const_tag(uop);
         if (is_move) begin
           ent.preg = m_map[c][uop.src[0].idx];
-          exp.move = 1'b1;
-          exp.move_ready = exp.src[0].ready;
+          exp.move = !is_const(c, ent.preg);
+          exp.move_ready = exp.move && exp.src[0].ready;
           cov_move_elim[c]++;
           if (is_const(c, ent.preg)) cov_move_const++;
           if (m_writer[c][uop.src[0].idx] == rn2_seq && rn2_seq != 0 &&
