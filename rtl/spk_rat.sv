@@ -526,9 +526,9 @@ module spk_rat
       );
       move_src_rn1[s] = src_direct_rn1[s][0];
     end
-  end
 
-  always_comb begin
+    // Flatten in the same block as the direct resolution, because with two
+    // blocks the simulator left the flattened picks stale in some builds
     for (int s = 0; s < DEC_WIDTH; s++) begin
       for (int i = 0; i < NUM_SRC; i++) begin
         src_flat_rn1[s][i] = resolve_flat(src_direct_rn1[s][i], move_src_rn1);
@@ -750,8 +750,8 @@ module spk_rat
       group_next_rn1[s] = '0;
       group_next_rn1[s].valid = take_rn1[s];
       group_next_rn1[s].elim = elim_rn1[s] || move_rn1[s];
-      group_next_rn1[s].move = move_rn1[s];
-      group_next_rn1[s].move_ready = move_rn1[s] && move_ready_rn1[s];
+      group_next_rn1[s].move = move_rn1[s] && !src_const_rn1[s][0];
+      group_next_rn1[s].move_ready = group_next_rn1[s].move && move_ready_rn1[s];
       group_next_rn1[s].uclass = dq_rat_head_rn1[s].uclass;
       group_next_rn1[s].func = dq_rat_head_rn1[s].func;
       group_next_rn1[s].imm = dq_rat_head_rn1[s].imm;
