@@ -949,7 +949,7 @@ a load that has not started, report it again with ``precise`` set.
 Event counters
 --------------
 
-The block counts its events in 21 counters of 64 bits, which software reads,
+The block counts its events in 23 counters of 64 bits, which software reads,
 clears and presets through one register port. At 333 MHz and ten events a
 cycle, the most that any counter takes, a counter wraps only after 170
 years, so software need not handle a wrap.

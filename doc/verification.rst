@@ -3412,7 +3412,7 @@ that text now stands, if it stands at exactly one place with the same
 meaning. Otherwise the row leaves the table, its id is not used again, and it
 is listed below. ``make mutants`` follows a moved line by itself only while
 its text is unique in the file. A row whose text also stands elsewhere (m06,
-m07, m44 and m63) runs only at its recorded line, so you must re-point it by hand
+m07 and m44) runs only at its recorded line, so you must re-point it by hand
 when that line moves.
 
 .. list-table:: Departed mutant rows
@@ -3472,3 +3472,8 @@ when that line moves.
      - ``rtl/spk_rat.sv``
      - line gone: a move mark is taken as constant 0 only when no source
        names a register, so the copy of source 0 was removed
+   * - m63
+     - ``rtl/spk_rat.sv``
+     - line gone: the offer pick of a rename lookup leaves out eliminated
+       moves as well as constants, and is formed inside the lookup function
+       (m72 to m75 cover the new lookup lines)
