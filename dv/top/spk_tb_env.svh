@@ -303,7 +303,7 @@ class spk_tb_env;
         k.port_bp_pct = 5;
         k.commit_bp_pct = 5;
       end
-      "perf_counters", "perf_reset", "perf_bound_lsq":                  perf_configure();
+      "perf_counters", "perf_reset", "perf_bound_lsq", "perf_move":     perf_configure();
       "ckpt3_mispredict", "ckpt3_filter", "ckpt3_replay", "ckpt3_committed",
           "precise_retired_trap", "precise_retired_replay", "irq_region_retire":
       configure_ckpt(test);
@@ -325,6 +325,8 @@ class spk_tb_env;
       "idiom_read", "idiom_copy", "idiom_prev", "idiom_mispredict", "idiom_trap", "idiom_conflict",
           "idiom_ignored", "idiom_steer":
       configure_idiom(test);
+      "move_x0", "move_read", "move_filter", "move_chain", "move_precise", "move_share":
+      configure_move(test);
       "precise_sys_close": begin
         k.allow_replay  = 1;
         k.allow_exc     = 1;
@@ -2545,6 +2547,13 @@ class spk_tb_env;
         "idiom_conflict": test_idiom_conflict();
         "idiom_ignored": test_idiom_ignored();
         "idiom_steer": test_idiom_steer();
+        "move_x0": test_move_x0();
+        "move_read": test_move_read();
+        "move_filter": test_move_filter();
+        "move_chain": test_move_chain();
+        "move_precise": test_move_precise();
+        "move_share": test_move_share();
+        "perf_move": test_perf_move();
         default: ;
       endcase
 
@@ -2584,4 +2593,5 @@ class spk_tb_env;
   `include "spk_tb_test_restart.svh"
   `include "spk_tb_test_precise.svh"
   `include "spk_tb_test_idiom.svh"
+  `include "spk_tb_test_move.svh"
 endclass

@@ -1,6 +1,6 @@
 // Event counter register driver and counts
 
-localparam int PERF_COUNTERS = 21;
+localparam int PERF_COUNTERS = 23;
 localparam int PERF_CTRL = 'h00;
 localparam int PERF_BASE = 'h10;
 localparam int PERF_FREEZE = 0;
@@ -28,8 +28,27 @@ typedef enum int {
   PC_PRECISE_CYCLES  = 17,
   PC_STALL_LSQ       = 18,
   PC_STALL_SERIAL    = 19,
-  PC_ELIM_CONST      = 20
+  PC_ELIM_CONST      = 20,
+  PC_ELIM_MOVE       = 21,
+  PC_MOVE_EXEC       = 22
 } perf_counter_e;
+
+// Check whether a micro-op is a move that rename eliminates, apart from the group rule
+function automatic bit move_candidate(dec_uop_t u);
+  bit renamed;
+  renamed = u.dst.rclass == RC_FP || u.dst.rclass == RC_INT && u.dst.idx != '0;
+  if (!renamed || !(u.uclass inside {UC_ALU, UC_FPU}) || u.idiom.kind != ID_MOVE) return 1'b0;
+  if (u.src[0].rclass != u.dst.rclass) return 1'b0;
+  if (u.src[0].rclass == RC_INT && u.src[0].idx == '0) return 1'b0;
+  return 1'b1;
+endfunction
+
+// Check whether an older move-marked slot of the same group writes source 0
+function automatic bit move_blocked(dec_uop_t u, dec_uop_t older[$]);
+  foreach (older[i])
+  if (older[i].valid && older[i].idiom.kind == ID_MOVE && older[i].dst == u.src[0]) return 1'b1;
+  return 1'b0;
+endfunction
 
 // Stall counter of each lost-cycle reason, in priority order from reason 1
 localparam int PERF_STALL_COUNTER[6] = '{
@@ -285,6 +304,7 @@ class spk_tb_perf;
   function void count_events(longint cycle, spk_tb_model model,
                              output longint unsigned events[PERF_COUNTERS]);
     flush_t fl;
+    dec_uop_t older[$];
     foreach (events[i]) events[i] = 0;
     events[PC_CYCLES] = 1;
     events[PC_UOPS_RENAMED] = longint'(vif.probe_take_rn1);
@@ -292,6 +312,16 @@ class spk_tb_perf;
     if (s < int'(vif.probe_take_rn1) && vif.probe_head_rn1[s].valid &&
         idiom_constant(vif.probe_head_rn1[s]) >= 0)
       events[PC_ELIM_CONST]++;
+
+    // Split the taken moves by the group rule
+    for (int s = 0; s < DEC_WIDTH && s < int'(vif.probe_take_rn1); s++) begin
+      if (!vif.probe_head_rn1[s].valid) continue;
+      if (move_candidate(vif.probe_head_rn1[s])) begin
+        if (move_blocked(vif.probe_head_rn1[s], older)) events[PC_MOVE_EXEC]++;
+        else events[PC_ELIM_MOVE]++;
+      end
+      older.push_back(vif.probe_head_rn1[s]);
+    end
     for (int k = 0; k < RET_WIDTH; k++) if (vif.probe_retire_rt[k].valid) events[PC_UOPS_RETIRED]++;
     events[PC_BANK_CONFLICT] = longint'(vif.probe_conflict_ar);
 

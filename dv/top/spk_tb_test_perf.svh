@@ -27,6 +27,14 @@
         k.idiom_pm = IDIOM_PM;
       end
       "perf_bound_lsq": k.load_miss_pm = 0;
+      "perf_move": begin
+        k.cycles = 4000;
+        k.full_width = 0;
+        k.mp_pm = 100;
+        perf.random_pct = 30;
+        perf.event_pct = 25;
+        k.idiom_pm = IDIOM_PM;
+      end
       "perf_reset": begin
         k.cycles = 2000;
         k.full_width = 0;
@@ -340,6 +348,71 @@
     perf.event_pct  = event_pct;
     drain(3000);
     stream.script.delete();
+  endtask
+
+  // Queue groups of moves. Each round has two moves that rename eliminates, a move behind a
+  // move-marked writer of its source that executes, and an FP move of each kind
+  function void perf_move_groups(int rounds, int last_mark);
+    spk_tb_item it;
+    for (int r = 0; r < rounds; r++) begin
+      stream.script.push_back(item(UC_ALU, xr(2), xr(3), xr(5), 0));
+      it = item(UC_FPU, fr(2), fr(3), fr(5), 0);
+      it.end_group = 1;
+      stream.script.push_back(it);
+      stream.script.push_back(idiom(item(UC_ALU, xr(5), xr(0), xr(6), 0), ID_MOVE, 0));
+      stream.script.push_back(idiom(item(UC_ALU, xr(6), none(), xr(7), 0), ID_MOVE, 0));
+      stream.script.push_back(idiom(item(UC_ALU, xr(5), none(), xr(8), 0), ID_MOVE, 0));
+      stream.script.push_back(idiom(item(UC_FPU, fr(5), fr(5), fr(6), 0), ID_MOVE, 0));
+      it = idiom(item(UC_FPU, fr(6), fr(6), fr(7), 0), ID_MOVE, 0);
+      it.end_group = 1;
+      stream.script.push_back(it);
+    end
+    it = item(UC_ALU, xr(7), xr(8), xr(9), last_mark);
+    it.end_group = 1;
+    stream.script.push_back(it);
+  endfunction
+
+  // Read ELIM_MOVE and MOVE_EXEC around a scripted run with no branch and no other access
+  task perf_elim_move();
+    localparam int ROUNDS = 6;
+    longint unsigned elim_first;
+    longint unsigned elim_last;
+    longint unsigned exec_first;
+    longint unsigned exec_last;
+    log.note("perf: ELIM_MOVE and MOVE_EXEC around a scripted run of moves");
+    stream.enabled = 1;
+    stream.script_only = 1;
+    stream.simple_wrong_path = 1;
+    perf.random_pct = 0;
+    perf.event_pct = 0;
+    if (perf.freeze) void'(perf.write(PERF_CTRL, 64'd0));
+    perf_settle();
+    perf_read(spk_tb_perf::counter_addr(PC_ELIM_MOVE), elim_first);
+    perf_read(spk_tb_perf::counter_addr(PC_MOVE_EXEC), exec_first);
+    perf_move_groups(ROUNDS, 73);
+    wait_retired(73, 3000);
+    perf_read(spk_tb_perf::counter_addr(PC_ELIM_MOVE), elim_last);
+    perf_read(spk_tb_perf::counter_addr(PC_MOVE_EXEC), exec_last);
+    if (elim_last - elim_first != 3 * ROUNDS)
+      log.fail($sformatf("perf: ELIM_MOVE counted %0d over %0d scripted eliminated moves",
+                         elim_last - elim_first, 3 * ROUNDS));
+    else log.note($sformatf("perf: ELIM_MOVE counted the %0d scripted moves", elim_last - elim_first));
+    if (exec_last - exec_first != 2 * ROUNDS)
+      log.fail($sformatf("perf: MOVE_EXEC counted %0d over %0d scripted moves that execute",
+                         exec_last - exec_first, 2 * ROUNDS));
+    else log.note($sformatf("perf: MOVE_EXEC counted the %0d scripted moves", exec_last - exec_first));
+    drain(3000);
+    stream.script.delete();
+  endtask
+
+  // Move counters with random accesses and a random stream of marks, then a scripted run
+  task test_perf_move();
+    log.note("perf_move: move counters under random accesses, then a scripted count");
+    run_cycles(k.cycles);
+    drain(8000);
+    perf_elim_move();
+    if (perf.events_seen[PC_ELIM_MOVE] == 0 || perf.events_seen[PC_MOVE_EXEC] == 0)
+      log.fail("perf: no move of one of the two kinds in the run");
   endtask
 
   // Check whether the RN1 head holds the branch and the load of a round in slots 0 and 1, with
