@@ -29,7 +29,9 @@ found in the plan for zero idioms and constant registers before design
 began, finding 61 by the ``spk_rat`` unit test while that feature was built,
 and findings 62 to 66 by a fresh review of the constant-register text of
 the interface and microarchitecture guides, which worked from the
-requirements, the architecture and that text alone.
+requirements, the architecture and that text alone. Findings 67 to 72 came
+from a review of the plan for move elimination with share counts, which
+worked from the requirements and the changed plan alone.
 
 A finding is closed when the test or run in the last column passes. Where
 that column says "not built yet", no test covers the case so far, and the
@@ -894,3 +896,92 @@ performance target or timing budget, and minor otherwise.
      - ``reg_conserve`` and ``filter_safe``, whose decode stimulus puts marks
        on every class that takes no checkpoint and whose
        ``a_elim_as_marked`` expects the class rule
+   * - 67
+     - ``ADD x5, x0, x0`` is marked a move with source 0 = x0. x0 has no map
+       entry, so x5 is renamed to physical register 0, a free rename
+       register. ``x6 = x5 + x5`` reads a stale or foreign value or hangs,
+       and the share count later frees register 0 while its new owner names
+       it.
+     - critical
+     - Every copy of x0 is constant 0, never a move. Rename treats a move
+       mark with source 0 = x0 as constant 0, and ``spk_rat_chk`` asserts
+       that no such move reaches the map.
+     - ``move_x0`` (ADD, OR and ADDI copies of x0 marked as moves and as
+       constants, with readers checked by the reference model, and moves of
+       the copy's destination) and the assertion in every top-level test
+   * - 68
+     - The share count cannot fit the retire free's +43.8 ps, so the free
+       decision lands one cycle after retire. In precise mode ``li x5, 1``
+       retires in t with previous mapping P7, and in t+1 a head exception
+       restores the retirement map from a column that still names P7. P7 is
+       either lost for good or free while the rewritten committed
+       checkpoint names it.
+     - critical
+     - The free decision is registered, and a restore in the next cycle sees
+       the pending frees. A retirement-map restore frees them and leaves them
+       out of the recount and the committed-checkpoint rewrite, and a
+       checkpoint restore keeps them.
+     - ``move_precise`` (a trap in precise mode and a mispredict restore in
+       the cycle after a retire of an eliminated move and a writer, with
+       conservation checked and every register handed out again) and
+       ``reg_conserve`` with a retire followed by a restore
+   * - 69
+     - ``mv x2, x1`` (x1 long ready in P) is eliminated in group G1. In the
+       next cycle ``add x3, x2, x2`` in RN1 matches G1's destination in RN2,
+       takes P and is marked not ready as for an allocating destination. The
+       wakeup of P happened long ago, so the add waits forever and the ROB
+       head stops.
+     - critical
+     - A source that takes a register through an eliminated move, in its
+       own group or the group in RN2, takes the readiness and load
+       dependence of the move's own source. RN2 keeps them for each
+       eliminated move and snoops them while held, and only a match on an
+       allocating destination is not ready.
+     - ``move_read`` (readers in the move's group and the next, with the
+       source written long before, around the move's RN1 cycle, while a
+       bank conflict holds RN2, and by a load that misses and is cancelled)
+   * - 70
+     - ``ld x1`` allocates P and misses. A later group has ``mv x2, x1`` in
+       slot 0 and ``li x1, 5`` in slot 1. The shared mark is a flop written
+       at the end of RN2, so slot 1's overwrite clears P's speculative-map
+       column, no checkpoint or retirement bit names P, the load's write is
+       filtered, and ``add x3, x2, x2`` reads a stale bank value.
+     - critical
+     - The mark takes effect from the move's slot position. A younger slot
+       of the same group that overwrites a name of the register leaves the
+       column set, and a checkpoint taken inside the group after the move
+       copies it set.
+     - ``move_filter`` (that group with and without a branch in slot 2, the
+       filter decision of the load's write and the operand check) and
+       ``filter_safe`` with move marks in the groups
+   * - 71
+     - The invariant "share count equals retirement names less one" is false
+       for a free register at reset, a register whose last name retired is
+       neither free nor named while its free is pending, and "one or more
+       in-flight micro-ops" drops the requirement's "exactly one", so an
+       early free from a wrong previous mapping would pass the proof.
+     - minor
+     - Each name, from an allocation or an eliminated move, is in the
+       speculative map or the previous mapping of exactly one ROB entry. A
+       register is free exactly when it has no name, a pending free counts
+       as named, and the count is retirement names less one when that map
+       names the register and zero otherwise.
+     - ``reg_conserve`` with the restated invariant, ``spk_conserve_chk`` in
+       every top-level test, and ``move_share`` (one register named by x1
+       to x31 and overwritten name by name, both names of a register
+       overwritten in one retire group, squashed moves, a trap after a
+       retired move)
+   * - 72
+     - The rule "a move executes when its source is written by an older
+       eliminated move of the group" is recursive, and it sets the group's
+       register demand, bank pick and prefix take, all ahead of the
+       freelist offer, so the plan's one added mux level understates the
+       RN1 path.
+     - major
+     - The rule is decided from the marks and logical indices alone. A move
+       executes when its source 0 is the destination of an older
+       move-marked micro-op of the same group.
+     - ``move_chain`` (chains of three moves in one group and across two,
+       with ``ELIM_MOVE`` and ``MOVE_EXEC`` checked against the script),
+       ``perf_move`` and ``make sta`` with the ``freelist_offer_rename``
+       path reported

@@ -1160,6 +1160,78 @@ Every test checks each operand against the reference model with register
 conservation on, and ``perf_counters`` checks ``ELIM_CONST`` against the
 count of its script and of the testbench probes.
 
+Move elimination
+----------------
+
+The move tests decide in the testbench, from the marks and logical indices
+of each rename group, which moves rename must eliminate and which must
+execute under the group rule. In the first RN2 cycle of every micro-op they
+compare the destination of an eliminated move with the tag that its source
+0 names, and every source and previous mapping with the renamed
+destination of its writer, so a reader through a move must name the
+move's register. A source that reaches a register through an eliminated
+move must be ready at rename when the register was written more than ten
+cycles earlier. The tests follow the names that the retirement map holds
+for each register from the retire slots, and fail when rename hands out a
+register that a retired name still holds, or offers one earlier than two
+cycles after the retire that freed it. The retire slots must carry
+``move`` exactly for the eliminated moves that name a register, and no
+eliminated move may reach an issue port. Each test writes every logical
+register of both files at its end until rename has handed out every
+register again, and fails if it cannot.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+   * - ``move_x0``
+     - ADD, OR and ADDI copies of x0 marked as moves and as constants, with
+       readers in their own group and the next, a move of the copy's
+       destination in the same group (which executes when the copy carries
+       a move mark) and moves that take constant 0 in the next group
+   * - ``move_read``
+     - readers of an eliminated move in its own group and in the group
+       behind it, with the move's source written long before, written at a
+       gap of 0 to 9 cycles ahead of the move (which reaches the move's RN1
+       cycle), written while a bank conflict holds the move's group in RN2,
+       and loaded by a load that misses and is cancelled
+   * - ``move_filter``
+     - ``ld x1`` misses, then ``mv x2, x1`` in slot 0 and ``li x1, 5`` in slot
+       1 of one group, with and without a branch in slot 2. The load's write
+       must not be filtered, and ``add x3, x2, x2`` must read the loaded
+       value
+   * - ``move_chain``
+     - three moves in a chain in one group and across two groups, in both
+       files. ``ELIM_MOVE`` and ``MOVE_EXEC`` are read through the register
+       port before and after the rounds and must differ by the counts of the
+       script
+   * - ``move_precise``
+     - in precise mode an eliminated move and an ordinary writer retire
+       ahead of a faulting load, whose trap restores the retirement map, and
+       a mispredicted branch behind a region that retires a move and a
+       writer. The load or branch is released 0 to 23 cycles after the move
+       renamed, and the test must see a retirement-map restore in the cycle
+       after a retire that freed registers and retired a move and a writer,
+       and a checkpoint restore in the cycle after such a retire
+   * - ``move_share``
+     - one register named by x1 to x31 through moves and overwritten name by
+       name (it must stay out of rename until its last name retires and be
+       handed out again later), both names of a register overwritten in one
+       retire group, moves squashed by a mispredict before they retire, a
+       trap in precise mode right after a retired move, and a move of a
+       load that misses
+   * - ``perf_move``
+     - random counter accesses over a random stream with move marks, whose
+       ``ELIM_MOVE`` and ``MOVE_EXEC`` the counter model predicts from the
+       RN1 head by the group rule, then a scripted run of three eliminated
+       and two executed moves a round, read back through the register port
+
+A move whose source 0 is written by an older move-marked micro-op of its
+group executes, and the tests expect it on a port. A move whose source
+holds a constant is eliminated and counted in ``ELIM_MOVE``, but it carries
+``move`` clear in RN2 and at retire, because it names no register.
+
 Cosim test
 ----------
 

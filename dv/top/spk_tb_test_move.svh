@@ -108,6 +108,12 @@
     return move_elim_of[u.ftag];
   endfunction
 
+  // Check whether an eliminated move names a register rather than a constant
+  function bit move_shares(spk_tb_uop u);
+    if (!move_eliminated(u)) return 1'b0;
+    return !is_constant_tag(move_ren[u.ftag].dst);
+  endfunction
+
   // Tag that a reader of a producer must get: the constant, or the producer's renamed
   // destination, which for an eliminated move is the register of its own source
   function bit move_expected_tag(spk_tb_uop p, output ptag_t tag);
@@ -174,9 +180,9 @@
 
       // Destination of a move: the tag of its source 0, or a register of its own
       if (elim) begin
-        if (!ren.elim || !ren.move)
-          log.fail($sformatf("%s entered RN2 with elim %0d move %0d, the move rule eliminates it",
-                             u.name(), ren.elim, ren.move));
+        if (!ren.elim || ren.move != !is_constant_tag(ren.dst))
+          log.fail($sformatf("%s entered RN2 with elim %0d move %0d to p%0d, the move rule eliminates it",
+                             u.name(), ren.elim, ren.move, ren.dst.idx));
         else if (move_expected_tag(u.prod[0], tag) && ren.dst != tag)
           log.fail($sformatf(
                    "eliminated %s renamed to %s p%0d, its source %s names p%0d",
@@ -285,9 +291,9 @@
       slot = vif.probe_retire_rt[n];
       if (!slot.valid) break;
       u = retiring[n];
-      if (slot.move !== move_eliminated(u))
+      if (slot.move !== move_shares(u))
         log.fail($sformatf("%s retired with move %0d, the move rule gives %0d", u.name(), slot.move,
-                           move_eliminated(u)));
+                           move_shares(u)));
       if (move_eliminated(u)) any_move = 1;
       else if (u.writes_reg() && idiom_constant(u.dec) < 0) any_plain = 1;
       if (slot.dst.rclass == RC_NONE) continue;
