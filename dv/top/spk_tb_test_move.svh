@@ -435,7 +435,8 @@
     return found;
   endfunction
 
-  // Write every logical register of both files until rename has handed out every register
+  // Write every logical register of both files until rename has handed out again every
+  // register that the test was given
   task move_reuse(string test);
     int start_alloc[2][MAX_PREGS];
     int missing;
@@ -455,8 +456,10 @@
       end
       move_run(40);
       missing = 0;
-      for (int p = 1; p < INT_PREGS; p++) if (move_alloc[0][p] == start_alloc[0][p]) missing++;
-      for (int p = 0; p < FP_PREGS; p++) if (move_alloc[1][p] == start_alloc[1][p]) missing++;
+      for (int p = 1; p < INT_PREGS; p++)
+      if (start_alloc[0][p] > 0 && move_alloc[0][p] == start_alloc[0][p]) missing++;
+      for (int p = 0; p < FP_PREGS; p++)
+      if (start_alloc[1][p] > 0 && move_alloc[1][p] == start_alloc[1][p]) missing++;
     end
     stream.enabled = 0;
     for (int waited = 0; waited < 3000 && !aborted && model.kept.size() > 0; waited++) move_tick();
@@ -475,6 +478,17 @@
              move_elim_total, move_exec_total, line);
     foreach (needed[i]) need(move_seen(needed[i]), needed[i]);
   endfunction
+
+  // Read a counter through the port while the checks follow every cycle
+  task move_counter_read(int index, output longint unsigned data);
+    int tag;
+    tag = perf.read(spk_tb_perf::counter_addr(index));
+    for (int waited = 0; waited < 100 && !perf.done(tag); waited++) move_tick();
+    if (!perf.result.exists(tag)) begin
+      log.fail($sformatf("read of %s got no response", spk_tb_perf::counter_name(index)));
+      data = 0;
+    end else data = perf.result[tag];
+  endtask
 
   //--------------------------------------------------------------------------
   // move_x0
@@ -619,7 +633,8 @@
         if (variant == 0) move_bump("source written long before the move");
         else if (variant == 3 && producer.cancel_cycle >= 0) move_bump("source from a cancelled load");
         else if (producer.result_cycle == move.rn2_cycle - 1) move_bump("source written in the move's RN1 cycle");
-        else if (producer.result_cycle >= move.rn2_cycle && producer.result_cycle < move.rn2_last)
+        else if (move.rn2_last > move.rn2_cycle && producer.result_cycle >= move.rn2_cycle &&
+                 producer.result_cycle <= move.rn2_last)
           move_bump("source written while the move is held in RN2");
       end
       log.note($sformatf("round %0d: variant %0d delay %0d, %0d operands checked so far", r,
@@ -723,9 +738,8 @@
     elim_expected = 0;
     exec_expected = 0;
     move_run(20);
-    perf_settle();
-    perf_read(spk_tb_perf::counter_addr(PC_ELIM_MOVE), elim_first);
-    perf_read(spk_tb_perf::counter_addr(PC_MOVE_EXEC), exec_first);
+    move_counter_read(PC_ELIM_MOVE, elim_first);
+    move_counter_read(PC_MOVE_EXEC, exec_first);
     for (int r = 0; r < ROUNDS && !aborted; r++) begin
       spk_tb_item group[$];
       rclass_e rclass;
@@ -774,8 +788,8 @@
 
     // Read the counters after the last round has renamed
     move_run(10);
-    perf_read(spk_tb_perf::counter_addr(PC_ELIM_MOVE), elim_last);
-    perf_read(spk_tb_perf::counter_addr(PC_MOVE_EXEC), exec_last);
+    move_counter_read(PC_ELIM_MOVE, elim_last);
+    move_counter_read(PC_MOVE_EXEC, exec_last);
     if (elim_last - elim_first != longint'(elim_expected) || exec_last - exec_first != longint'(exec_expected))
       log.fail($sformatf("ELIM_MOVE counted %0d and MOVE_EXEC %0d, the script has %0d and %0d",
                          elim_last - elim_first, exec_last - exec_first, elim_expected, exec_expected));
