@@ -908,7 +908,8 @@ performance target or timing budget, and minor otherwise.
        that no such move reaches the map.
      - ``move_x0`` (ADD, OR and ADDI copies of x0 marked as moves and as
        constants, with readers checked by the reference model, and moves of
-       the copy's destination) and the assertion in every top-level test
+       the copy's destination) and the assertion in every top-level test.
+       Fails, because a move of a constant reaches RN2 with ``move`` set
    * - 68
      - The share count cannot fit the retire free's +43.8 ps, so the free
        decision lands one cycle after retire. In precise mode ``li x5, 1``
@@ -924,7 +925,8 @@ performance target or timing budget, and minor otherwise.
      - ``move_precise`` (a trap in precise mode and a mispredict restore in
        the cycle after a retire of an eliminated move and a writer, with
        conservation checked and every register handed out again) and
-       ``reg_conserve`` with a retire followed by a restore
+       ``reg_conserve`` with a retire followed by a restore. Fails on
+       coverage, because no restore reached the cycle after the retire
    * - 69
      - ``mv x2, x1`` (x1 long ready in P) is eliminated in group G1. In the
        next cycle ``add x3, x2, x2`` in RN1 matches G1's destination in RN2,
@@ -939,7 +941,8 @@ performance target or timing budget, and minor otherwise.
        allocating destination is not ready.
      - ``move_read`` (readers in the move's group and the next, with the
        source written long before, around the move's RN1 cycle, while a
-       bank conflict holds RN2, and by a load that misses and is cancelled)
+       bank conflict holds RN2, and by a load that misses and is cancelled).
+       Fails on coverage of the write during the hold in RN2
    * - 70
      - ``ld x1`` allocates P and misses. A later group has ``mv x2, x1`` in
        slot 0 and ``li x1, 5`` in slot 1. The shared mark is a flop written
@@ -952,8 +955,8 @@ performance target or timing budget, and minor otherwise.
        column set, and a checkpoint taken inside the group after the move
        copies it set.
      - ``move_filter`` (that group with and without a branch in slot 2, the
-       filter decision of the load's write and the operand check) and
-       ``filter_safe`` with move marks in the groups
+       filter decision of the load's write and the operand check), which
+       passes, and ``filter_safe`` with move marks in the groups
    * - 71
      - The invariant "share count equals retirement names less one" is false
        for a free register at reset, a register whose last name retired is
@@ -970,7 +973,8 @@ performance target or timing budget, and minor otherwise.
        every top-level test, and ``move_share`` (one register named by x1
        to x31 and overwritten name by name, both names of a register
        overwritten in one retire group, squashed moves, a trap after a
-       retired move)
+       retired move), which fails on the trap coverage and on registers not
+       handed out again
    * - 72
      - The rule "a move executes when its source is written by an older
        eliminated move of the group" is recursive, and it sets the group's
@@ -983,5 +987,5 @@ performance target or timing budget, and minor otherwise.
        move-marked micro-op of the same group.
      - ``move_chain`` (chains of three moves in one group and across two,
        with ``ELIM_MOVE`` and ``MOVE_EXEC`` checked against the script),
-       ``perf_move`` and ``make sta`` with the ``freelist_offer_rename``
+       which passes, ``perf_move`` and ``make sta`` with the ``freelist_offer_rename``
        path reported

@@ -1227,6 +1227,38 @@ register again, and fails if it cannot.
        RN1 head by the group rule, then a scripted run of three eliminated
        and two executed moves a round, read back through the register port
 
+These results were taken at seed 1 on the integrated RTL with every unit
+of move elimination in place:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Result
+   * - ``move_chain``
+     - passes, with ``ELIM_MOVE`` 18 and ``MOVE_EXEC`` 18 as scripted
+   * - ``move_filter``
+     - passes, with all 16 load writes kept
+   * - ``move_x0``, ``perf_move``
+     - fail: a move whose source holds a constant reaches RN2 with ``move``
+       set, and ``a_move_alloc`` of ``spk_rob_chk`` stops the run
+   * - ``move_read``
+     - fails on coverage: no write of the move's source landed while a bank
+       conflict held its group in RN2
+   * - ``move_precise``
+     - fails on coverage: no restore came in the cycle after the retire,
+       because the release times of the load and the branch do not reach it,
+       and one register was not handed out again in 200 filler rounds
+   * - ``move_share``
+     - fails: no trap followed a retired move within four cycles, and 77
+       registers that the test was given were not handed out again in 200
+       filler rounds. The conservation checker passed throughout
+
+To show that the checks can fail, a scratch copy of the testbench expected
+one eliminated move too many in ``move_chain``, a filtered load write in
+``move_filter`` and one name left on the shared register in ``move_share``,
+and each of the three runs failed on that check.
+
 A move whose source 0 is written by an older move-marked micro-op of its
 group executes, and the tests expect it on a port. A move whose source
 holds a constant is eliminated and counted in ``ELIM_MOVE``, but it carries
