@@ -31,7 +31,10 @@ and findings 62 to 66 by a fresh review of the constant-register text of
 the interface and microarchitecture guides, which worked from the
 requirements, the architecture and that text alone. Findings 67 to 72 came
 from a review of the plan for move elimination with share counts, which
-worked from the requirements and the changed plan alone.
+worked from the requirements and the changed plan alone. Findings 73 to 80 came
+from a fresh review of the move-elimination text of the microarchitecture
+guide, which worked from the requirements, the architecture and that text
+alone.
 
 A finding is closed when the test or run in the last column passes. Where
 that column says "not built yet", no test covers the case so far, and the
@@ -989,3 +992,87 @@ performance target or timing budget, and minor otherwise.
        with ``ELIM_MOVE`` and ``MOVE_EXEC`` checked against the script),
        which passes, ``perf_move`` and ``make sta`` with the ``freelist_offer_rename``
        path reported
+   * - 73
+     - Slot 0 ``mul x1, x3, x4`` picks P40, whose ready bit is still set from
+       its last owner, slot 1 ``mv x2, x1`` is eliminated, and slot 2
+       ``add x5, x2, x2`` reads the ready table for P40 "like a map read".
+       The add is ready at rename and reads P40's old value.
+     - critical
+     - A source through an eliminated move is not ready when the move's
+       source resolves to an allocating destination of the group or of RN2,
+       and reads the ready table only otherwise.
+     - the ``spk_rat`` unit test (a source through an in-group move whose
+       source takes an older slot's offer, expected not ready) and
+       ``a_offer_not_ready`` of ``spk_rat_chk`` in every top-level test
+   * - 74
+     - Slot 0 ``ld x1`` allocates P and slot 1 ``mv x2, x1`` marks it. A mark
+       update that clears on allocation after setting on a move leaves P
+       unmarked, ``li x1, 5`` in the next group clears P's bit, and the
+       load's miss result is filtered.
+     - critical
+     - The mark is cleared on allocation and on its free, and set again by a
+       younger move of the same group.
+     - the ``spk_live`` unit test (an allocation in slot 0 and a move of that
+       register in slot 1, then an overwrite in the next group) and
+       ``a_move_marks`` of ``spk_live_chk``
+   * - 75
+     - A checkpoint copied P's bit set because P was marked, P is freed and
+       allocated again, and the stale bit breaks the exactness assertions of
+       ``spk_live_chk`` and keeps filtering off P's next owner.
+     - minor
+     - A pending free is cleared from every checkpoint column, which is exact
+       because no live checkpoint can name a register whose last name has
+       retired outside precise mode.
+     - the ``spk_live`` unit test, whose model compares every column bit
+       exactly, and ``a_fire_fresh``, restated for marked registers
+   * - 76
+     - The guide recounted a retirement-map restore from the live column
+       (registers) in one place and from the names of the retirement map in
+       another. With x1 and x2 on P in bank 3 the column gives 1, two
+       overwrites take 2, and the 6-bit count wraps to 63.
+     - minor
+     - The bank counts count names, and a retirement-map restore recounts
+       them from the retirement map, with x0's entry counted in bank 0 as at
+       reset.
+     - the ``spk_freelist`` unit test (retirement-map restores with shared
+       registers) and ``a_bank_names`` of ``spk_conserve_chk``, which
+       compares every bank count with the names of the speculative map in
+       every top-level test
+   * - 77
+     - Every free lands one cycle later, idioms or not, so a window short of
+       free registers could lose rate on a stream without moves.
+     - major
+     - ``rand_stream`` is measured on the final RTL against the figures
+       before the change.
+     - ``make test TEST=rand_stream SEED=11``, which gives 5.415 micro-ops
+       a cycle with 40.0% of sources ready and 0.718% bank-conflict stalls
+       against 5.413, 40.1% and 0.676% before, with no cycle lost to free
+       registers. The figures moved, so this finding is listed in the
+       README's known issues
+   * - 78
+     - The registered free leaves the sum ``count + add - sub`` on the path
+       from the late retire valid bits to the count flops.
+     - major
+     - ``make sta`` reports that path by name (``share_free_decision``).
+     - ``make sta`` with the ``share_free_decision`` path reported
+   * - 79
+     - ``mv x2, x1`` waits in RN2 while x1's producer broadcasts, and the
+       next group is ``mv x3, x2`` with ``add x4, x3, x3``. The add passes a
+       move of its own group to the move in RN2, starts with an empty snoop
+       entry and is woken only by the result.
+     - minor
+     - The inheritance select also names the RN2 move when the source passes
+       a move of its own group whose source takes its register through that
+       move.
+     - the ``spk_rat`` unit test, which checks the inheritance select of
+       every source against its model. No top-level test times the
+       add's issue
+   * - 80
+     - With f0 to f31 on one register (count 31), six moves and six
+       overwrites retire in one group, and a sum formed 5 or 6 bits wide
+       wraps, so the register is freed early.
+     - critical
+     - The sum is formed 7 bits wide and signed.
+     - the ``spk_share`` unit test, whose FP count reaches 31 with moves and
+       overwrites retiring together, and ``a_fp_count_fits`` of
+       ``spk_share_chk``
