@@ -10,10 +10,10 @@ and a 224-entry ROB, and it is built for one clock at 333 MHz in ASAP7. The
 register organization follows the paper "Decoupled State-Execute
 Architecture" (Sections 3, 3.1 and 3.2).
 
-This is release 1.0 with zero idioms and constant registers added. Every
-unit and feature below is built and runs at the top level, and no test or
-review finding shows data corruption or a hang. Move elimination is not
-built yet, so a micro-op marked as a move executes. The results below give each measured figure with the
+This is release 1.0 with zero idioms, constant registers and move
+elimination added. Every unit and feature below is built and runs at the
+top level, and no test or review finding shows data corruption or a hang.
+The results below give each measured figure with the
 make target that measured it, and the known issues list what is met only
 narrowly, what was checked in another way than asked, and what the tests
 leave out.
@@ -99,12 +99,18 @@ is in `rtl/` (file list `rtl/spk.f`) and its bound assertion checkers in
   registers (integer 0, 1 and -1, FP +0.0 and the NaN-boxed single +0.0).
   It takes no register, bank port, queue entry, port or result bus, and its
   readers get the constant's value on their issue port. Copies of x0 marked
-  as moves are taken as constant 0, and other moves execute (the interface
-  guide, Idiom marks, lists what decode marks).
-- Twenty-one 64-bit event counters (cycles, micro-ops renamed and retired,
+  as moves are taken as constant 0 (the interface guide, Idiom marks, lists
+  what decode marks).
+- Move elimination. Rename completes a register move marked by decode by
+  renaming its destination to the register of its source, so the register
+  has several names. A 5-bit share count per register in the retirement
+  domain (`spk_share`) frees it when its last name retires, one cycle after
+  the retire, and a shared mark keeps its writes from being filtered. A move
+  whose source another move of its rename group writes executes instead.
+- Twenty-three 64-bit event counters (cycles, micro-ops renamed and retired,
   bank conflicts, writes and filtered writes, lost rename cycles by reason,
-  each recovery kind, load-miss cancels, precise-mode cycles and micro-ops
-  eliminated as constants), which
+  each recovery kind, load-miss cancels, precise-mode cycles, micro-ops
+  eliminated as constants, moves eliminated and moves left to execute), which
   software reads, presets, clears and freezes through a register port. The
   register numbers are in `sw/include/spk_perf.h`.
 
@@ -651,9 +657,8 @@ the select and the tag broadcast. The ROB holds 14,830 flops, against the
 
 Each line is a missed target, a failing check or a feature not built yet.
 
-- Of the later work, move elimination, two-way SMT, the RVV register class
-  and per-thread checkpoint quotas are not built yet. A micro-op that decode
-  marks as a move executes, except a copy of x0, which is taken as constant 0.
+- Of the later work, two-way SMT, the RVV register class and per-thread
+  checkpoint quotas are not built yet.
 - The constant registers took part of the margin of the RN1 path from the
   freelist offer: `freelist_offer_rename` fell from +433.7 ps to +44.5 ps at
   the slow corner before placement (`make sta`). Taking the constant test
