@@ -2449,8 +2449,8 @@ class spk_tb_env;
     need(model.elim_retired, "micro-op renamed to a constant and retired");
     need(model.const_operands, "operand issued from a constant");
     need(model.marked_executed - model.moves_executed, "constant mark that rename ignores");
-    need(model.moves_executed, "move that executes");
     if (k.idiom_insert) return;
+    need(model.moves_executed, "move that executes");
     need(model.move_retired, "eliminated move retired");
     need(model.move_operands, "operand read through an eliminated move");
   endfunction

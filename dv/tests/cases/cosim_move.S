@@ -13,7 +13,7 @@
 # cosim-min-moves: 150
 # cosim-min-move-reads: 150
 # cosim-replay-pm: 250
-# cosim-precise-pct: 30
+# cosim-precise-pct: 60
 
         .equ    LOOPS, 40
         .equ    TABLE, 24
