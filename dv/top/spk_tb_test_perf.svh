@@ -372,13 +372,18 @@
     stream.script.push_back(it);
   endfunction
 
-  // Read ELIM_MOVE and MOVE_EXEC around a scripted run with no branch and no other access
+  // Read ELIM_MOVE and MOVE_EXEC around a scripted run with no branch and no other access.
+  // Rename groups are six decode-queue entries, not the scripted decode groups, so the
+  // split between the two counters follows the reference model's group rule, and only
+  // their sum is fixed by the script.
   task perf_elim_move();
     localparam int ROUNDS = 6;
     longint unsigned elim_first;
     longint unsigned elim_last;
     longint unsigned exec_first;
     longint unsigned exec_last;
+    longint model_elim;
+    longint model_exec;
     log.note("perf: ELIM_MOVE and MOVE_EXEC around a scripted run of moves");
     stream.enabled = 1;
     stream.script_only = 1;
@@ -389,18 +394,26 @@
     perf_settle();
     perf_read(spk_tb_perf::counter_addr(PC_ELIM_MOVE), elim_first);
     perf_read(spk_tb_perf::counter_addr(PC_MOVE_EXEC), exec_first);
+    model_elim = model.move_count;
+    model_exec = model.moves_executed;
     perf_move_groups(ROUNDS, 73);
     wait_retired(73, 3000);
     perf_read(spk_tb_perf::counter_addr(PC_ELIM_MOVE), elim_last);
     perf_read(spk_tb_perf::counter_addr(PC_MOVE_EXEC), exec_last);
-    if (elim_last - elim_first != 3 * ROUNDS)
-      log.fail($sformatf("perf: ELIM_MOVE counted %0d over %0d scripted eliminated moves",
-                         elim_last - elim_first, 3 * ROUNDS));
-    else log.note($sformatf("perf: ELIM_MOVE counted the %0d scripted moves", elim_last - elim_first));
-    if (exec_last - exec_first != 2 * ROUNDS)
-      log.fail($sformatf("perf: MOVE_EXEC counted %0d over %0d scripted moves that execute",
-                         exec_last - exec_first, 2 * ROUNDS));
-    else log.note($sformatf("perf: MOVE_EXEC counted the %0d scripted moves", exec_last - exec_first));
+    model_elim = model.move_count - model_elim;
+    model_exec = model.moves_executed - model_exec;
+    if (model_elim + model_exec != 5 * ROUNDS)
+      log.fail($sformatf("perf: the model renamed %0d and executed %0d of %0d scripted moves",
+                         model_elim, model_exec, 5 * ROUNDS));
+    if (elim_last - elim_first != model_elim)
+      log.fail($sformatf("perf: ELIM_MOVE counted %0d over %0d moves that the model eliminated",
+                         elim_last - elim_first, model_elim));
+    else log.note($sformatf("perf: ELIM_MOVE counted the %0d eliminated moves", model_elim));
+    if (exec_last - exec_first != model_exec)
+      log.fail($sformatf("perf: MOVE_EXEC counted %0d over %0d moves that the model executed",
+                         exec_last - exec_first, model_exec));
+    else log.note($sformatf("perf: MOVE_EXEC counted the %0d executed moves", model_exec));
+    if (model_exec == 0) log.fail("perf: no scripted move executed under the group rule");
     drain(3000);
     stream.script.delete();
   endtask
