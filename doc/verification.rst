@@ -1155,10 +1155,31 @@ micro-ops, which must be zero.
        mispredicts, copies of x0 and moves, FP readers that check the
        NaN-boxing, and constants stored to memory and read back, at seeds 1
        to 3
+   * - ``cosim`` of ``dv/tests/cases/cosim_move.S``
+     - move chains in one decode group and across groups, overwrites of a
+       move's source and destination in either order next to the move and
+       behind a divide, a shared register kept through a loop that
+       allocates the others again, FP moves, moves on both paths of
+       data-dependent branches and behind replayed loads, some of them in
+       precise mode, at seeds 1 to 3. The program header asks for load
+       replays (``cosim-replay-pm``) and a share of precise replays
+       (``cosim-precise-pct``), and every eliminated correct-path move is
+       checked against the log
 
 Every test checks each operand against the reference model with register
 conservation on, and ``perf_counters`` checks ``ELIM_CONST`` against the
 count of its script and of the testbench probes.
+
+The reference model decides move elimination itself, from the rename groups
+that it sees enter RN2 and the group rule, and checks the destination tag,
+``elim`` and ``move`` of every move at RN2, the ``move`` bit at retire, that no
+eliminated move issues, and every reader through any number of moves
+against the value and timing of the real producer. The random recovery
+streams (``redirect_storm``, ``redirect_replay``, ``redirect_exc``,
+``redirect_irq`` and the others with idiom marks) follow a move with a chain
+of two or three moves or with overwrites of its source and destination in
+either order, next to it or a few micro-ops later, in both files.
+``rand_stream`` draws no move, so its stream is unchanged.
 
 Move elimination
 ----------------
