@@ -18,9 +18,9 @@ group_triple: depth 6
 cover: smtbmc yices
 
 [script]
-group_wide: read_slang -D FORMAL -D FORMAL_WIDE -G HEAD_SLOTS=6 --top fv_filter_safe spk_pkg.sv spk_rat_ckpt.sv spk_rat.sv spk_freelist_file.sv spk_freelist.sv spk_live_ring.sv spk_ckpt_pick.sv spk_live_file.sv spk_live.sv spk_formal_reset.sv spk_formal_env.sv spk_formal_rename.sv fv_filter_safe.sv
-group_narrow: read_slang -D FORMAL -D FORMAL_NARROW -G HEAD_SLOTS=2 --top fv_filter_safe spk_pkg.sv spk_rat_ckpt.sv spk_rat.sv spk_freelist_file.sv spk_freelist.sv spk_live_ring.sv spk_ckpt_pick.sv spk_live_file.sv spk_live.sv spk_formal_reset.sv spk_formal_env.sv spk_formal_rename.sv fv_filter_safe.sv
-group_triple: read_slang -D FORMAL -D FORMAL_TRIPLE -G HEAD_SLOTS=3 --top fv_filter_safe spk_pkg.sv spk_rat_ckpt.sv spk_rat.sv spk_freelist_file.sv spk_freelist.sv spk_live_ring.sv spk_ckpt_pick.sv spk_live_file.sv spk_live.sv spk_formal_reset.sv spk_formal_env.sv spk_formal_rename.sv fv_filter_safe.sv
+group_wide: read_slang -D FORMAL -D FORMAL_WIDE -G HEAD_SLOTS=6 --top fv_filter_safe spk_pkg.sv spk_rat_ckpt.sv spk_rat.sv spk_freelist_file.sv spk_freelist.sv spk_share.sv spk_live_ring.sv spk_ckpt_pick.sv spk_live_file.sv spk_live.sv spk_formal_reset.sv spk_formal_env.sv spk_formal_rename.sv fv_filter_safe.sv
+group_narrow: read_slang -D FORMAL -D FORMAL_NARROW -G HEAD_SLOTS=2 --top fv_filter_safe spk_pkg.sv spk_rat_ckpt.sv spk_rat.sv spk_freelist_file.sv spk_freelist.sv spk_share.sv spk_live_ring.sv spk_ckpt_pick.sv spk_live_file.sv spk_live.sv spk_formal_reset.sv spk_formal_env.sv spk_formal_rename.sv fv_filter_safe.sv
+group_triple: read_slang -D FORMAL -D FORMAL_TRIPLE -G HEAD_SLOTS=3 --top fv_filter_safe spk_pkg.sv spk_rat_ckpt.sv spk_rat.sv spk_freelist_file.sv spk_freelist.sv spk_share.sv spk_live_ring.sv spk_ckpt_pick.sv spk_live_file.sv spk_live.sv spk_formal_reset.sv spk_formal_env.sv spk_formal_rename.sv fv_filter_safe.sv
 prep -top fv_filter_safe
 
 [files]
@@ -29,6 +29,7 @@ prep -top fv_filter_safe
 ../../rtl/spk_rat.sv
 ../../rtl/spk_freelist_file.sv
 ../../rtl/spk_freelist.sv
+../../rtl/spk_share.sv
 ../../rtl/spk_live_ring.sv
 ../../rtl/spk_ckpt_pick.sv
 ../../rtl/spk_live_file.sv

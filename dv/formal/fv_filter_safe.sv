@@ -40,6 +40,10 @@ module fv_filter_safe
   logic         [        SLOTS-1:0][      1:0][ LREGS-1:0][PREG_W-1:0] ckpt_maps;
   logic         [        SLOTS-1:0]                                    ckpt_written;
   logic                                                                check_en;
+  logic         [  ROB_ENTRIES-1:0]                                    rob_live;
+  rclass_e      [  ROB_ENTRIES-1:0]                                    rob_class;
+  logic         [  ROB_ENTRIES-1:0][PREG_W-1:0]                        rob_prev;
+  logic         [              1:0][MAX_PREGS-1:0]                     pending_free;
   result_t      [NUM_INT_BUSES-1:0]                                    int_wb;
   result_t      [ NUM_FP_BUSES-1:0]                                    fp_wb;
   logic         [NUM_INT_BUSES-1:0]                                    int_keep_wb;
@@ -70,9 +74,10 @@ module fv_filter_safe
       .restore_rs          (restore_rs),
       .precise_rt          (precise_rt),
       .fire_rn2            (fire_rn2),
-      .rob_live            (),
-      .rob_class           (),
-      .rob_prev            (),
+      .rob_live            (rob_live),
+      .rob_class           (rob_class),
+      .rob_prev            (rob_prev),
+      .rob_dst             (),
       .spec_maps           (spec_maps),
       .retire_maps         (retire_maps),
       .ckpt_maps           (ckpt_maps),
@@ -82,8 +87,14 @@ module fv_filter_safe
       .ckpt_written        (ckpt_written),
       .free_regs           (),
       .mapped_counts       (),
+      .model_retire_maps   (),
+      .share_counts        (),
+      .pending_free        (pending_free),
       .elim_expect_rn2     (),
-      .const_expect_rn2    ()
+      .move_mark_rn2       (),
+      .move_expect_rn2     (),
+      .dst_expect_rn2      (),
+      .prev_as_map_rn2     ()
   );
 
   // Unit under proof
@@ -105,18 +116,21 @@ module fv_filter_safe
       .live_prf_int_keep_wb     (int_keep_wb),
       .live_prf_fp_keep_wb      (fp_keep_wb),
       .live_fl_int_retire_map_rt(),
-      .live_fl_fp_retire_map_rt ()
+      .live_fl_fp_retire_map_rt (),
+      .shr_all_int_free_rt      (pending_free[0]),
+      .shr_all_fp_free_rt       (pending_free[1])
   );
 
   // Drop a result for a register that the RN2 group is allocating, because
-  // such a register was free until RN1 and no micro-op in flight can write it
+  // such a register was free until RN1 and no micro-op in flight can write it.
+  // An eliminated move allocates nothing, so its register keeps its writes.
   function automatic result_t legal_result(result_t result, rclass_e file);
     result_t legal;
     legal = result;
     legal.dst.rclass = file;
     legal.dst.idx = PREG_W'(result.dst.idx[3:0]);
     for (int s = 0; s < DEC_WIDTH; s++) begin
-      if (group_rn2[s].valid && group_rn2[s].dst.rclass == file &&
+      if (group_rn2[s].valid && !group_rn2[s].elim && group_rn2[s].dst.rclass == file &&
           group_rn2[s].dst.idx == legal.dst.idx) begin
         legal.valid = 1'b0;
       end
@@ -218,6 +232,31 @@ module fv_filter_safe
     end
   end
 
+  // Find writes to a register that the speculative map still names after
+  // an older name of it was overwritten, which only an eliminated move allows
+  logic write_shared_overwritten;
+
+  always_comb begin
+    logic [1:0][MAX_PREGS-1:0] spec_named;
+    logic [1:0][MAX_PREGS-1:0] prev_named;
+    spec_named = names_of(spec_maps);
+    prev_named = '0;
+    for (int e = 0; e < ROB_ENTRIES; e++) begin
+      if (rob_live[e] && rob_class[e] != RC_NONE) prev_named[rob_class[e]==RC_FP][rob_prev[e]] = 1'b1;
+    end
+    write_shared_overwritten = 1'b0;
+    for (int i = 0; i < NUM_INT_BUSES; i++) begin
+      if (int_wb[i].valid && spec_named[0][int_wb[i].dst.idx] && prev_named[0][int_wb[i].dst.idx]) begin
+        write_shared_overwritten = 1'b1;
+      end
+    end
+    for (int i = 0; i < NUM_FP_BUSES; i++) begin
+      if (fp_wb[i].valid && spec_named[1][fp_wb[i].dst.idx] && prev_named[1][fp_wb[i].dst.idx]) begin
+        write_shared_overwritten = 1'b1;
+      end
+    end
+  end
+
   // Properties
   a_int_kept :
   assert property (@(posedge clk) !check_en || &int_safe);
@@ -231,5 +270,8 @@ module fv_filter_safe
 
   c_write_named_by_ckpt :
   cover property (@(posedge clk) check_en && write_named_by_ckpt);
+
+  c_write_shared_overwritten :
+  cover property (@(posedge clk) check_en && write_shared_overwritten);
 
 endmodule

@@ -22,14 +22,12 @@ module fv_fl_conserve
     input close_t                                                 any_close_rn2,
     input logic   [            CKPT_W-1:0]                        any_ring_committed_rs,
 
-    input logic [RET_WIDTH-1:0]             any_retire_valid_rt,
-    input logic [RET_WIDTH-1:0]             any_retire_file_rt,
-    input logic [RET_WIDTH-1:0][PREG_W-1:0] any_retire_dst_rt,
-    input logic [RET_WIDTH-1:0][PREG_W-1:0] any_retire_prev_rt,
     input logic [          1:0]             any_commit_valid_rt,
     input logic [   CKPT_W-1:0]             any_commit_slot_rt,
     input logic [   CKPT_W-1:0]             any_committed_rt,
     input logic [MAX_PREGS-1:0]             any_retire_map_rt,
+    input logic [MAX_PREGS-1:0]             any_free_rt,
+    input logic [NUM_BANKS-1:0][BANK_NAMES_W-1:0] any_names_rt,
     input logic                             any_restore_rs,
     input logic                             any_restore_map_rs,
     input logic [   CKPT_W-1:0]             any_restore_slot_rs
@@ -68,10 +66,10 @@ module fv_fl_conserve
   ren_uop_t     [         DEC_WIDTH-1:0]             group_rn2;
   logic         [MAX_CKPT_PER_GROUP-1:0][CKPT_W-1:0] pick_slot_rn2;
   close_t                                            close_rn2;
-  retire_t      [         RET_WIDTH-1:0]             retire_rt;
   ckpt_commit_t                                      commit_rt;
   logic         [            CKPT_W-1:0]             committed_rt;
   restore_t                                          restore_rs;
+  logic         [         MAX_PREGS-1:0]             free_rt;
 
   always_comb begin
     for (int s = 0; s < DEC_WIDTH; s++) begin
@@ -88,13 +86,6 @@ module fv_fl_conserve
     end
     close_rn2 = any_close_rn2;
     close_rn2.slot = slot_of(any_close_rn2.slot);
-    for (int k = 0; k < RET_WIDTH; k++) begin
-      retire_rt[k] = '0;
-      retire_rt[k].valid = any_retire_valid_rt[k];
-      retire_rt[k].dst.rclass = any_retire_file_rt[k] ? FILE_CLASS : RC_NONE;
-      retire_rt[k].dst.idx = name_of(any_retire_dst_rt[k]);
-      retire_rt[k].prev = name_of(any_retire_prev_rt[k]);
-    end
     commit_rt.valid = any_commit_valid_rt;
     commit_rt.slot[0] = slot_of(any_commit_slot_rt);
     commit_rt.slot[1] = '0;
@@ -103,6 +94,11 @@ module fv_fl_conserve
     restore_rs.valid = any_restore_rs;
     restore_rs.retire_map = any_restore_map_rs;
     restore_rs.slot = slot_of(any_restore_slot_rs);
+
+    // Free only registers of the file, and never integer register 0, which
+    // the share unit keeps for x0
+    free_rt = any_free_rt & MAX_PREGS'((1 << ENTRIES) - 1);
+    if (FILE_CLASS == RC_INT) free_rt[0] = 1'b0;
   end
 
   // Unit under proof
@@ -125,10 +121,12 @@ module fv_fl_conserve
       .pick_index_rn2       (any_pick_index_rn2),
       .rat_fl_close_rn2     (close_rn2),
       .ring_committed_rs    (slot_of(any_ring_committed_rs)),
-      .rob_all_retire_rt    (retire_rt),
+      .rob_all_retire_rt    ('0),
       .rob_all_commit_rt    (commit_rt),
       .rat_rcv_committed_rt (committed_rt),
       .live_fl_retire_map_rt(any_retire_map_rt),
+      .rat_fl_names_rt      (any_names_rt),
+      .shr_all_free_rt      (free_rt),
       .rcv_all_restore_rs   (restore_rs)
   );
 
@@ -158,22 +156,13 @@ module fv_fl_conserve
 
   always_comb begin
     for (int p = 0; p < ENTRIES; p++) begin
-      logic retired;
-      logic named;
+      logic freed;
       logic returned;
       logic dropped;
 
-      // Decode retire for this register. A constant is none of the registers,
-      // so a constant previous mapping returns nothing.
-      retired = 1'b0;
-      named   = 1'b0;
-      for (int k = 0; k < RET_WIDTH; k++) begin
-        if (retire_rt[k].valid && retire_rt[k].dst.rclass == FILE_CLASS) begin
-          if (retire_rt[k].prev == PREG_W'(p)) retired = 1'b1;
-          if (retire_rt[k].dst.idx == PREG_W'(p)) named = 1'b1;
-        end
-      end
-      if (FILE_CLASS == RC_INT && p == 0) retired = 1'b0;
+      // Retire reaches the freelist only as the frees that the share unit
+      // decided a cycle earlier
+      freed = free_rt[p];
 
       // Return young registers of the slots a restore drops
       returned = restore_rs.valid && !restore_rs.retire_map && young_q[p] &&
@@ -182,11 +171,11 @@ module fv_fl_conserve
                                ((&commit_rt.valid) && tag_q[p] == commit_rt.slot[0]));
 
       if (restore_rs.valid && restore_rs.retire_map) begin
-        held_d[p]  = (any_retire_map_rt[p] || named) && !retired;
+        held_d[p]  = any_retire_map_rt[p] && !freed;
         young_d[p] = 1'b0;
       end else begin
-        held_d[p]  = held_q[p] && !retired && !returned;
-        young_d[p] = young_q[p] && !retired && !returned && !dropped;
+        held_d[p]  = held_q[p] && !freed && !returned;
+        young_d[p] = young_q[p] && !freed && !returned && !dropped;
       end
       if (FILE_CLASS == RC_INT && p == 0) held_d[p] = 1'b1;
       tag_d[p] = tag_q[p];
@@ -346,23 +335,16 @@ module fv_fl_conserve
     end
   end
 
-  // Find a constant previous mapping at retire
-  logic const_prev_retired;
+  // Find a pending free of a register that the retirement column still
+  // names, applied with a restore of the retirement map
+  logic free_at_map_restore;
 
-  always_comb begin
-    const_prev_retired = 1'b0;
-    for (int k = 0; k < RET_WIDTH; k++) begin
-      logic const_prev;
-      const_prev = preg_is_const(CFG, FILE_CLASS, retire_rt[k].prev);
-      if (retire_rt[k].valid && retire_rt[k].dst.rclass == FILE_CLASS && const_prev) begin
-        const_prev_retired = 1'b1;
-      end
-    end
-  end
+  assign free_at_map_restore = restore_rs.valid && restore_rs.retire_map &&
+      |(free_rt & any_retire_map_rt);
 
   // States that the cover task must reach
-  c_const_prev_retired :
-  cover property (@(posedge clk) rst_n && const_prev_retired);
+  c_free_at_map_restore :
+  cover property (@(posedge clk) rst_n && free_at_map_restore);
 
   c_three_vectors_opened :
   cover property (@(posedge clk) rst_n && three_fired_rn2);

@@ -30,15 +30,22 @@ module fv_reg_conserve
   logic     [ROB_ENTRIES-1:0]                                        rob_live;
   rclass_e  [ROB_ENTRIES-1:0]                                        rob_class;
   logic     [ROB_ENTRIES-1:0][   PREG_W-1:0]                         rob_prev;
+  logic     [ROB_ENTRIES-1:0][   PREG_W-1:0]                         rob_dst;
   logic     [            1:0][    LREGS-1:0][PREG_W-1:0]             spec_maps;
   logic     [            1:0][    LREGS-1:0][PREG_W-1:0]             retire_maps;
   logic     [      SLOTS-1:0][          1:0][ LREGS-1:0][PREG_W-1:0] ckpt_maps;
   logic     [     CKPT_W-1:0]                                        ring_committed;
   logic     [      SLOTS-1:0]                                        ckpt_written;
   logic     [      FILES-1:0][MAX_PREGS-1:0]                         free_view;
-  logic     [      FILES-1:0][NUM_BANKS-1:0][       3:0]             mapped_counts;
+  logic     [      FILES-1:0][NUM_BANKS-1:0][BANK_NAMES_W-1:0]      mapped_counts;
+  logic     [      FILES-1:0][    LREGS-1:0][PREG_W-1:0]             model_retire_maps;
+  logic     [      FILES-1:0][MAX_PREGS-1:0][SHARE_W-1:0]            share_counts;
+  logic     [      FILES-1:0][MAX_PREGS-1:0]                         pending_free;
   logic     [  DEC_WIDTH-1:0]                                        elim_expect;
-  ptag_t    [  DEC_WIDTH-1:0]                                        const_expect;
+  logic     [  DEC_WIDTH-1:0]                                        move_mark;
+  logic     [  DEC_WIDTH-1:0]                                        move_expect;
+  ptag_t    [  DEC_WIDTH-1:0]                                        dst_expect;
+  logic     [  DEC_WIDTH-1:0]                                        prev_as_map;
   logic                                                              check_en;
 
   // Environment and units under proof
@@ -69,6 +76,7 @@ module fv_reg_conserve
       .rob_live            (rob_live),
       .rob_class           (rob_class),
       .rob_prev            (rob_prev),
+      .rob_dst             (rob_dst),
       .spec_maps           (spec_maps),
       .retire_maps         (retire_maps),
       .ckpt_maps           (ckpt_maps),
@@ -78,14 +86,19 @@ module fv_reg_conserve
       .ckpt_written        (ckpt_written),
       .free_regs           (free_view),
       .mapped_counts       (mapped_counts),
+      .model_retire_maps   (model_retire_maps),
+      .share_counts        (share_counts),
+      .pending_free        (pending_free),
       .elim_expect_rn2     (elim_expect),
-      .const_expect_rn2    (const_expect)
+      .move_mark_rn2       (move_mark),
+      .move_expect_rn2     (move_expect),
+      .dst_expect_rn2      (dst_expect),
+      .prev_as_map_rn2     (prev_as_map)
   );
 
-  // Collect the owners of every register, one bit each
-  localparam int OWNERS = 1 + LREGS + DEC_WIDTH + ROB_ENTRIES;
+  localparam int COUNT_W = $clog2(LREGS + ROB_ENTRIES + 1);
 
-  typedef logic [OWNERS-1:0] owners_t;
+  typedef logic [COUNT_W-1:0] count_t;
 
   function automatic int file_regs(int file);
     return (file == 0) ? int'(CFG.int_pregs) : int'(CFG.fp_pregs);
@@ -100,28 +113,60 @@ module fv_reg_conserve
     return int'(name) - file_regs(file) < ((file == 0) ? NUM_INT_CONSTS : NUM_FP_CONSTS);
   endfunction
 
-  logic [FILES-1:0] owned_once;
-  logic [FILES-1:0] names_in_range;
+  // Count the names of every register. The speculative map and the previous
+  // mappings of the live ROB entries must hold exactly the names that the
+  // retirement map and the destinations of those entries created, because
+  // each entry moved one name from the map into its previous mapping.
+  logic [FILES-1:0] names_once;
+  logic [FILES-1:0] free_exact;
+  logic [FILES-1:0] pending_unnamed;
+  logic [FILES-1:0] share_exact;
   logic [FILES-1:0] ckpt_held;
+  logic [FILES-1:0] names_in_range;
 
   always_comb begin
     for (int f = 0; f < FILES; f++) begin
-      owned_once[f] = 1'b1;
+      names_once[f] = 1'b1;
+      free_exact[f] = 1'b1;
+      pending_unnamed[f] = 1'b1;
+      share_exact[f] = 1'b1;
       for (int p = 0; p < file_regs(f); p++) begin
-        owners_t owners;
-        owners[0] = free_view[f][p];
+        count_t spec_names;
+        count_t prev_names;
+        count_t retire_names;
+        count_t dst_names;
+        logic   group_named;
+        logic   named;
+        spec_names = '0;
+        prev_names = '0;
+        retire_names = '0;
+        dst_names = '0;
+        group_named = 1'b0;
         for (int l = 0; l < LREGS; l++) begin
-          owners[1+l] = spec_maps[f][l] == PREG_W'(p);
-        end
-        for (int s = 0; s < DEC_WIDTH; s++) begin
-          owners[1+LREGS+s] = group_rn2[s].valid && group_rn2[s].dst.rclass == file_class(f) &&
-              group_rn2[s].dst.idx == PREG_W'(p);
+          spec_names += count_t'(spec_maps[f][l] == PREG_W'(p));
+          retire_names += count_t'(model_retire_maps[f][l] == PREG_W'(p));
         end
         for (int e = 0; e < ROB_ENTRIES; e++) begin
-          owners[1+LREGS+DEC_WIDTH+e] = rob_live[e] && rob_class[e] == file_class(f) &&
-              rob_prev[e] == PREG_W'(p);
+          logic mine;
+          mine = rob_live[e] && rob_class[e] == file_class(f);
+          prev_names += count_t'(mine && rob_prev[e] == PREG_W'(p));
+          dst_names += count_t'(mine && rob_dst[e] == PREG_W'(p));
         end
-        if (owners == '0 || (owners & (owners - 1'b1)) != '0) owned_once[f] = 1'b0;
+        for (int s = 0; s < DEC_WIDTH; s++) begin
+          if (group_rn2[s].valid && group_rn2[s].dst.rclass == file_class(f) &&
+              group_rn2[s].dst.idx == PREG_W'(p)) begin
+            group_named = 1'b1;
+          end
+        end
+        named = spec_names != '0 || prev_names != '0 || group_named;
+
+        // A pending free counts as a name until the freelist applies it
+        if (spec_names + prev_names != retire_names + dst_names) names_once[f] = 1'b0;
+        if (free_view[f][p] != (!named && !pending_free[f][p])) free_exact[f] = 1'b0;
+        if (pending_free[f][p] && named) pending_unnamed[f] = 1'b0;
+        if (share_counts[f][p] != ((retire_names == '0) ? '0 : SHARE_W'(retire_names - 1'b1))) begin
+          share_exact[f] = 1'b0;
+        end
       end
     end
   end
@@ -156,28 +201,33 @@ module fv_reg_conserve
   end
 
   // An RN2 slot is eliminated exactly when its marks call for it, and then
-  // names the constant of its mark
+  // names the constant of its mark or what its source 0 names. A move that
+  // takes a constant may leave its move bit either way.
   logic elim_as_marked;
+  logic group_as_map;
 
   always_comb begin
     elim_as_marked = 1'b1;
+    group_as_map = 1'b1;
     for (int s = 0; s < DEC_WIDTH; s++) begin
-      if (group_rn2[s].valid && (group_rn2[s].elim != elim_expect[s] ||
-                                 (elim_expect[s] && group_rn2[s].dst != const_expect[s]))) begin
-        elim_as_marked = 1'b0;
+      if (group_rn2[s].valid) begin
+        if (group_rn2[s].elim != elim_expect[s]) elim_as_marked = 1'b0;
+        if (elim_expect[s] && group_rn2[s].dst != dst_expect[s]) elim_as_marked = 1'b0;
+        if (group_rn2[s].move ? !move_mark[s] : move_expect[s]) elim_as_marked = 1'b0;
+        if (!prev_as_map[s]) group_as_map = 1'b0;
       end
     end
   end
 
-  // The mapped count of each bank is the number of registers of that bank
-  // that the speculative map names, which leaves out every constant
+  // The mapped count of each bank is the number of speculative map entries
+  // that name a register of that bank, which leaves out every constant
   logic [FILES-1:0] counts_mapped;
 
   always_comb begin
     for (int f = 0; f < FILES; f++) begin
       counts_mapped[f] = 1'b1;
       for (int b = 0; b < NUM_BANKS; b++) begin
-        logic [3:0] named;
+        logic [BANK_NAMES_W-1:0] named;
         named = '0;
         for (int l = 0; l < LREGS; l++) begin
           logic in_bank;
@@ -190,6 +240,7 @@ module fv_reg_conserve
   end
 
   // No written checkpoint other than the committed one names a free register
+  // or one whose free is pending
   always_comb begin
     for (int f = 0; f < FILES; f++) ckpt_held[f] = 1'b1;
     for (int j = 0; j < SLOTS; j++) begin
@@ -197,7 +248,8 @@ module fv_reg_conserve
       checked = ckpt_written[j] && ring_committed != CKPT_W'(j);
       for (int f = 0; f < FILES; f++) begin
         for (int l = 0; l < LREGS; l++) begin
-          if (checked && !(f == 0 && l == 0) && free_view[f][ckpt_maps[j][f][l]]) begin
+          if (checked && !(f == 0 && l == 0) && (free_view[f][ckpt_maps[j][f][l]] ||
+                                                 pending_free[f][ckpt_maps[j][f][l]])) begin
             ckpt_held[f] = 1'b0;
           end
         end
@@ -207,8 +259,17 @@ module fv_reg_conserve
 
   // Properties
   for (genvar f = 0; f < FILES; f++) begin : g_file
-    a_owned_once :
-    assert property (@(posedge clk) !check_en || owned_once[f]);
+    a_names_once :
+    assert property (@(posedge clk) !check_en || names_once[f]);
+
+    a_free_unnamed :
+    assert property (@(posedge clk) !check_en || free_exact[f]);
+
+    a_pending_unnamed :
+    assert property (@(posedge clk) !check_en || pending_unnamed[f]);
+
+    a_share_count :
+    assert property (@(posedge clk) !check_en || share_exact[f]);
 
     a_names_in_range :
     assert property (@(posedge clk) !check_en || names_in_range[f]);
@@ -222,5 +283,8 @@ module fv_reg_conserve
 
   a_elim_as_marked :
   assert property (@(posedge clk) !check_en || elim_as_marked);
+
+  a_group_as_map :
+  assert property (@(posedge clk) !check_en || group_as_map);
 
 endmodule

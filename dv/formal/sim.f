@@ -3,6 +3,7 @@ rtl/spk_rat_ckpt.sv
 rtl/spk_rat.sv
 rtl/spk_freelist_file.sv
 rtl/spk_freelist.sv
+rtl/spk_share.sv
 rtl/spk_live_ring.sv
 rtl/spk_ckpt_pick.sv
 rtl/spk_live_file.sv

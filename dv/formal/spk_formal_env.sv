@@ -45,6 +45,11 @@ module spk_formal_env
     output logic    [CFG.rob_entries-1:0]             env_live,
     output rclass_e [CFG.rob_entries-1:0]             env_dst_class,
     output logic    [CFG.rob_entries-1:0][PREG_W-1:0] env_prev,
+    output logic    [CFG.rob_entries-1:0][PREG_W-1:0] env_dst,
+    output logic    [CFG.rob_entries-1:0]             env_move,
+
+    // Logical retirement map, for the name counts
+    output logic [1:0][CFG.lregs-1:0][PREG_W-1:0] env_retire_maps_rt,
 
     // Restore of a branch without a checkpoint
     output logic env_bound_restore,
@@ -70,6 +75,7 @@ module spk_formal_env
     logic [PREG_W-1:0] dst;
     logic [LIDX_W-1:0] lreg;
     logic [PREG_W-1:0] prev;
+    logic move;
     logic ckpt_valid;
     logic [CKPT_W-1:0] ckpt;
     logic branch;
@@ -159,7 +165,8 @@ module spk_formal_env
   assign rob_rat_close_req_rt = any_close_rt && !precise_q && !retired_q;
 
   // Retire a prefix: whole regions and at most two region ends, or one
-  // micro-op at a time in precise mode
+  // micro-op at a time in precise mode. Nothing retires in a restore cycle,
+  // as in spk_rob.
   always_comb begin
     int ends;
     ends = 0;
@@ -172,11 +179,12 @@ module spk_formal_env
     retire_map_next = retire_map_q;
     for (int k = 0; k < RET_WIDTH; k++) begin
       retire[k] = rel_live[k] && (3'(k) < any_retire_rt) && (k == 0 || retire[k-1]) &&
-          !rob_rat_close_req_rt && !rat_rob_close_rn2.valid &&
+          !rob_rat_close_req_rt && !rat_rob_close_rn2.valid && !restore &&
           (precise_q ? (k == 0) : (end_from[k] && ends < MAX_REGION_ENDS));
       if (retire[k]) begin
         retire_count = retire_count + 1'b1;
         rob_all_retire_rt[k].valid = 1'b1;
+        rob_all_retire_rt[k].move = rel[k].move;
         rob_all_retire_rt[k].dst = '{rclass: rel[k].cls, idx: rel[k].dst};
         rob_all_retire_rt[k].dst_lreg = LREG_W'(rel[k].lreg);
         rob_all_retire_rt[k].prev = rel[k].prev;
@@ -194,12 +202,11 @@ module spk_formal_env
     end
   end
 
-  // Find the checkpoint that a branch without one is bound to, among the
-  // entries that stay past this cycle's retire
+  // Find the checkpoint that a branch without one is bound to
   always_comb begin
     for (int k = 0; k < ENTRIES; k++) begin
       bound_owner[k] = rel_live[k] && rel[k].ckpt_valid && (k < int'(any_restore_entry_rs)) &&
-          ((ENTRY_W + 1)'(k) >= retire_count) && rel[k].ckpt == rel[any_restore_entry_rs].bound;
+          rel[k].ckpt == rel[any_restore_entry_rs].bound;
     end
     bound_live = |bound_owner;
   end
@@ -210,41 +217,40 @@ module spk_formal_env
   // that slot's micro-op.
   always_comb begin
     rcv_all_restore_rs = '0;
-    keep_count = count_q - retire_count;
+    keep_count = '0;
     restore = 1'b0;
     env_bound_restore = 1'b0;
     env_bound_committed = 1'b0;
     if (any_restore_rs) begin
       unique case (int'(any_restore_kind_rs))
         KIND_COMMITTED: begin
-          restore = !precise_q && !partial_next;
-          rcv_all_restore_rs.slot = committed_next;
+          restore = !precise_q && !partial_q;
+          rcv_all_restore_rs.slot = committed_q;
           rcv_all_restore_rs.kind = RK_INTERRUPT;
           keep_count = '0;
         end
         KIND_RETIRE_MAP: begin
           restore = precise_q;
           rcv_all_restore_rs.retire_map = 1'b1;
-          rcv_all_restore_rs.slot = committed_next;
+          rcv_all_restore_rs.slot = committed_q;
           rcv_all_restore_rs.kind = RK_TRAP;
           keep_count = '0;
         end
         KIND_BOUND: begin
           restore = rel_live[any_restore_entry_rs] && rel[any_restore_entry_rs].branch &&
-              !rel[any_restore_entry_rs].ckpt_valid &&
-              ((ENTRY_W + 1)'(any_restore_entry_rs) >= retire_count);
+              !rel[any_restore_entry_rs].ckpt_valid;
           rcv_all_restore_rs.slot = rel[any_restore_entry_rs].bound;
           rcv_all_restore_rs.kind = RK_BOUND;
           keep_count = '0;
           for (int k = 0; k < ENTRIES; k++) begin
-            if (bound_owner[k]) keep_count = (ENTRY_W + 1)'(k) + 1'b1 - retire_count;
+            if (bound_owner[k]) keep_count = (ENTRY_W + 1)'(k) + 1'b1;
           end
 
           // Without a live owner the bound slot is the committed one, which
           // precise mode replaces with the retirement map
           if (!bound_live) begin
-            restore &= rel[any_restore_entry_rs].bound == committed_next &&
-                (precise_q || !partial_next);
+            restore &= rel[any_restore_entry_rs].bound == committed_q &&
+                (precise_q || !partial_q);
             rcv_all_restore_rs.retire_map = precise_q;
             if (precise_q) rcv_all_restore_rs.kind = RK_TRAP;
           end
@@ -252,15 +258,14 @@ module spk_formal_env
           env_bound_committed = restore && !bound_live;
         end
         default: begin
-          restore = rel_live[any_restore_entry_rs] && rel[any_restore_entry_rs].ckpt_valid &&
-              ((ENTRY_W + 1)'(any_restore_entry_rs) >= retire_count);
+          restore = rel_live[any_restore_entry_rs] && rel[any_restore_entry_rs].ckpt_valid;
           rcv_all_restore_rs.slot = rel[any_restore_entry_rs].ckpt;
           rcv_all_restore_rs.kind = RK_MISPREDICT;
-          keep_count = (ENTRY_W + 1)'(any_restore_entry_rs) + 1'b1 - retire_count;
+          keep_count = (ENTRY_W + 1)'(any_restore_entry_rs) + 1'b1;
         end
       endcase
-      if (!restore) keep_count = count_q - retire_count;
     end
+    if (!restore) keep_count = '0;
     rcv_all_restore_rs.valid = restore;
   end
 
@@ -311,7 +316,7 @@ module spk_formal_env
         precise_q <= 1'b0;
         partial_q <= 1'b0;
       end
-      count_q <= keep_count;
+      count_q <= restore ? keep_count : count_q - retire_count;
       if (close_mark) begin
         rob_q[ENTRY_W'(head_q+count_q-1'b1)].ckpt_valid <= 1'b1;
         rob_q[ENTRY_W'(head_q+count_q-1'b1)].ckpt <= rat_rob_close_rn2.slot;
@@ -325,6 +330,7 @@ module spk_formal_env
                 dst: rat_all_group_rn2[s].dst.idx,
                 lreg: rat_all_group_rn2[s].dst_lreg[LIDX_W-1:0],
                 prev: rat_all_group_rn2[s].prev,
+                move: rat_all_group_rn2[s].move,
                 ckpt_valid: rat_all_group_rn2[s].ckpt_valid,
                 ckpt: rat_all_group_rn2[s].ckpt,
                 branch: rat_all_group_rn2[s].uclass inside {UC_BRANCH, UC_JALR},
@@ -333,7 +339,7 @@ module spk_formal_env
             tail = tail + 1'b1;
           end
         end
-        count_q <= keep_count + group_count;
+        count_q <= count_q - retire_count + group_count;
       end
     end
   end
@@ -354,6 +360,8 @@ module spk_formal_env
     end
   end
 
+  assign env_retire_maps_rt = retire_map_q;
+
   // Export the retirement map and the live entries. A constant has no column
   // in spk_live, so a map entry naming one sets no bit.
   always_comb begin
@@ -369,6 +377,8 @@ module spk_formal_env
       env_live[e] = ENTRY_W'(ENTRY_W'(e) - head_q) < ENTRY_W'(count_q) || count_q == (ENTRY_W + 1)'(ENTRIES);
       env_dst_class[e] = rob_q[e].cls;
       env_prev[e] = rob_q[e].prev;
+      env_dst[e] = rob_q[e].dst;
+      env_move[e] = rob_q[e].move;
     end
   end
 

@@ -35,6 +35,7 @@ module spk_formal_rename
     output logic         [CFG.rob_entries-1:0]             rob_live,
     output rclass_e      [CFG.rob_entries-1:0]             rob_class,
     output logic         [CFG.rob_entries-1:0][PREG_W-1:0] rob_prev,
+    output logic         [CFG.rob_entries-1:0][PREG_W-1:0] rob_dst,
 
     // Rename state for the properties
     output logic [               1:0][CFG.lregs-1:0][   PREG_W-1:0]             spec_maps,
@@ -45,11 +46,19 @@ module spk_formal_rename
     output logic [        CKPT_W-1:0]                                           ring_free,
     output logic [CFG.ckpt_slots-1:0]                                           ckpt_written,
     output logic [               1:0][MAX_PREGS-1:0]                            free_regs,
-    output logic [               1:0][NUM_BANKS-1:0][          3:0]             mapped_counts,
+    output logic [               1:0][NUM_BANKS-1:0][BANK_NAMES_W-1:0]        mapped_counts,
+    output logic [               1:0][CFG.lregs-1:0][   PREG_W-1:0]             model_retire_maps,
+
+    // Share counts and the frees that this cycle applies
+    output logic [               1:0][MAX_PREGS-1:0][  SHARE_W-1:0]             share_counts,
+    output logic [               1:0][MAX_PREGS-1:0]                            pending_free,
 
     // Elimination that the marks of the RN2 group call for
     output logic  [DEC_WIDTH-1:0] elim_expect_rn2,
-    output ptag_t [DEC_WIDTH-1:0] const_expect_rn2
+    output logic  [DEC_WIDTH-1:0] move_mark_rn2,
+    output logic  [DEC_WIDTH-1:0] move_expect_rn2,
+    output ptag_t [DEC_WIDTH-1:0] dst_expect_rn2,
+    output logic  [DEC_WIDTH-1:0] prev_as_map_rn2
 );
 
   localparam int LREGS = CFG.lregs;
@@ -67,8 +76,16 @@ module spk_formal_rename
   logic        [      ROB_W:0]              rob_free_rn1;
   logic                                     close_req_rt;
   perf_stall_t                              stall_reason_rn2;
+  logic        [MAX_PREGS-1:0]              int_retire_names_rt;
+  logic        [MAX_PREGS-1:0]              fp_retire_names_rt;
   logic        [MAX_PREGS-1:0]              int_retire_map_rt;
   logic        [MAX_PREGS-1:0]              fp_retire_map_rt;
+  logic        [MAX_PREGS-1:0]              int_free_rt;
+  logic        [MAX_PREGS-1:0]              fp_free_rt;
+  logic        [NUM_BANKS-1:0][BANK_NAMES_W-1:0] int_names_rt;
+  logic        [NUM_BANKS-1:0][BANK_NAMES_W-1:0] fp_names_rt;
+  logic        [DEC_WIDTH-1:0]              perf_move_rn1;
+  logic        [DEC_WIDTH-1:0]              perf_move_exec_rn1;
   logic                                     env_overflow;
   logic                                     env_close_bad;
   logic                                     env_bound_bad;
@@ -99,11 +116,14 @@ module spk_formal_rename
       .rob_all_commit_rt    (commit_rt),
       .rcv_all_restore_rs   (restore_rs),
       .rcv_all_precise_rt   (precise_rt),
-      .env_int_retire_map_rt(int_retire_map_rt),
-      .env_fp_retire_map_rt (fp_retire_map_rt),
+      .env_int_retire_map_rt(int_retire_names_rt),
+      .env_fp_retire_map_rt (fp_retire_names_rt),
       .env_live             (rob_live),
       .env_dst_class        (rob_class),
       .env_prev             (rob_prev),
+      .env_dst              (rob_dst),
+      .env_move             (),
+      .env_retire_maps_rt   (model_retire_maps),
       .env_bound_restore    (env_bound_restore),
       .env_bound_committed  (env_bound_committed),
       .env_overflow         (env_overflow),
@@ -126,6 +146,7 @@ module spk_formal_rename
       .rat_fl_bound_rn1    (bound_rn1),
       .rat_rdy_src_rn1     (src_rn1),
       .rdy_rat_ready_rn1   (any_ready_rn1),
+      .rat_rdy_inherit_rn1 (),
       .rob_rat_free_rn1    (rob_free_rn1),
       .dsp_rat_lq_free_rn1 ((LQ_W + 1)'(CFG.lq_entries)),
       .dsp_rat_sq_free_rn1 ((SQ_W + 1)'(CFG.sq_entries)),
@@ -136,8 +157,12 @@ module spk_formal_rename
       .rob_all_retire_rt   (retire_rt),
       .rob_all_commit_rt   (commit_rt),
       .rat_rcv_committed_rt(committed_rt),
+      .rat_fl_int_names_rt (int_names_rt),
+      .rat_fl_fp_names_rt  (fp_names_rt),
       .rat_perf_stall_rn2  (stall_reason_rn2),
       .rat_perf_const_rn1  (),
+      .rat_perf_move_rn1   (perf_move_rn1),
+      .rat_perf_move_exec_rn1(perf_move_exec_rn1),
       .rcv_all_restore_rs  (restore_rs)
   );
 
@@ -159,8 +184,29 @@ module spk_formal_rename
       .rat_rcv_committed_rt     (committed_rt),
       .live_fl_int_retire_map_rt(int_retire_map_rt),
       .live_fl_fp_retire_map_rt (fp_retire_map_rt),
+      .rat_fl_int_names_rt      (int_names_rt),
+      .rat_fl_fp_names_rt       (fp_names_rt),
+      .shr_all_int_free_rt      (int_free_rt),
+      .shr_all_fp_free_rt       (fp_free_rt),
       .rcv_all_restore_rs       (restore_rs)
   );
+
+  spk_share #(
+      .CFG(CFG)
+  ) u_share (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .rob_all_retire_rt  (retire_rt),
+      .shr_all_int_free_rt(int_free_rt),
+      .shr_all_fp_free_rt (fp_free_rt)
+  );
+
+  // Keep a register in the retirement column until its free is applied, as
+  // spk_live does, so that the freelist sees the pending frees in the column
+  assign int_retire_map_rt = int_retire_names_rt | int_free_rt;
+  assign fp_retire_map_rt  = fp_retire_names_rt | fp_free_rt;
+  assign pending_free[0]   = int_free_rt;
+  assign pending_free[1]   = fp_free_rt;
 
   assign fire_rn2       = u_env.fire;
 
@@ -176,9 +222,15 @@ module spk_formal_rename
 
   always_comb begin
     for (int b = 0; b < NUM_BANKS; b++) begin
-      mapped_counts[0][b] = 4'(u_freelist.u_int.count_q[b]);
-      mapped_counts[1][b] = 4'(u_freelist.u_fp.count_q[b]);
+      mapped_counts[0][b] = BANK_NAMES_W'(u_freelist.u_int.count_q[b]);
+      mapped_counts[1][b] = BANK_NAMES_W'(u_freelist.u_fp.count_q[b]);
     end
+  end
+
+  always_comb begin
+    share_counts = '0;
+    for (int p = 0; p < CFG.int_pregs; p++) share_counts[0][p] = u_share.int_count_q[p];
+    for (int p = 0; p < CFG.fp_pregs; p++) share_counts[1][p] = u_share.fp_count_q[p];
   end
 
   always_comb begin
@@ -251,35 +303,60 @@ module spk_formal_rename
     end
   end
 
-  // Decide from the marks alone which slots rename to a constant. A copy of
-  // x0 marked as a move, with no other source register, is constant 0 of the
-  // destination's file. Marks count only on ALU and FP arithmetic micro-ops.
+  // Decide from the marks alone which slots are eliminated. A copy of x0
+  // marked as a move, with no other source register, is constant 0 of the
+  // destination's file. Any other move of a register of its own file is
+  // eliminated unless an older move-marked slot of the group writes its
+  // source 0. Marks count only on ALU and FP arithmetic micro-ops.
   logic  [DEC_WIDTH-1:0] elim_mark_rn1;
+  logic  [DEC_WIDTH-1:0] zero_move_rn1;
   logic  [DEC_WIDTH-1:0] move_mark_rn1;
+  logic  [DEC_WIDTH-1:0] move_exec_rn1;
   ptag_t [DEC_WIDTH-1:0] const_mark_rn1;
   logic  [DEC_WIDTH-1:0] elim_expect_q;
-  logic  [DEC_WIDTH-1:0] move_expect_q;
+  logic  [DEC_WIDTH-1:0] zero_move_q;
+  logic  [DEC_WIDTH-1:0] move_mark_q;
+  logic  [DEC_WIDTH-1:0] move_exec_q;
+  areg_t [DEC_WIDTH-1:0] move_src_q;
   ptag_t [DEC_WIDTH-1:0] const_expect_q;
 
   always_comb begin
     for (int s = 0; s < DEC_WIDTH; s++) begin
       rclass_e file;
+      areg_t   src;
       logic    renamed;
       logic    const_ok;
+      logic    move_copy;
+      logic    written;
       file = head_rn1[s].dst.rclass;
+      src = head_rn1[s].src[0];
       renamed = (file == RC_FP || (file == RC_INT && head_rn1[s].dst.idx != '0)) &&
           head_rn1[s].uclass inside {UC_ALU, UC_FPU};
       const_ok = head_rn1[s].idiom.kind == ID_CONST &&
           const_idx_valid(file, head_rn1[s].idiom.const_idx);
-      move_mark_rn1[s] = renamed && head_rn1[s].idiom.kind == ID_MOVE &&
-          head_rn1[s].src[0].rclass == RC_INT && head_rn1[s].src[0].idx == '0;
+      zero_move_rn1[s] = renamed && head_rn1[s].idiom.kind == ID_MOVE &&
+          src.rclass == RC_INT && src.idx == '0;
       for (int i = 1; i < NUM_SRC; i++) begin
         if (!(head_rn1[s].src[i].rclass == RC_NONE ||
               (head_rn1[s].src[i].rclass == RC_INT && head_rn1[s].src[i].idx == '0))) begin
-          move_mark_rn1[s] = 1'b0;
+          zero_move_rn1[s] = 1'b0;
         end
       end
-      elim_mark_rn1[s] = renamed && (const_ok || move_mark_rn1[s]);
+
+      // Find an older move-marked writer of source 0
+      move_copy = renamed && head_rn1[s].idiom.kind == ID_MOVE && src.rclass == file &&
+          !(src.rclass == RC_INT && src.idx == '0);
+      written = 1'b0;
+      for (int j = 0; j < s; j++) begin
+        if (head_rn1[j].idiom.kind == ID_MOVE && head_rn1[j].dst.rclass == src.rclass &&
+            head_rn1[j].dst.idx == src.idx) begin
+          written = 1'b1;
+        end
+      end
+      move_mark_rn1[s] = move_copy && !written;
+      move_exec_rn1[s] = move_copy && written;
+
+      elim_mark_rn1[s] = renamed && (const_ok || zero_move_rn1[s] || move_mark_rn1[s]);
       const_mark_rn1[s].rclass = file;
       const_mark_rn1[s].idx = const_preg(CFG, file, const_ok ? head_rn1[s].idiom.const_idx : '0);
     end
@@ -289,34 +366,71 @@ module spk_formal_rename
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       elim_expect_q  <= '0;
-      move_expect_q  <= '0;
+      zero_move_q    <= '0;
+      move_mark_q    <= '0;
+      move_exec_q    <= '0;
+      move_src_q     <= '0;
       const_expect_q <= '0;
     end else if (take_rn1 != '0 && !restore_rs.valid) begin
       elim_expect_q  <= elim_mark_rn1;
-      move_expect_q  <= move_mark_rn1;
+      zero_move_q    <= zero_move_rn1;
+      move_mark_q    <= move_mark_rn1;
+      move_exec_q    <= move_exec_rn1;
       const_expect_q <= const_mark_rn1;
+      for (int s = 0; s < DEC_WIDTH; s++) begin
+        move_src_q[s] <= '{rclass: head_rn1[s].src[0].rclass, idx: head_rn1[s].src[0].idx};
+      end
     end
   end
 
-  assign elim_expect_rn2  = elim_expect_q;
-  assign const_expect_rn2 = const_expect_q;
+  // Read a logical register as the map stands just before an RN2 slot
+  function automatic logic [PREG_W-1:0] mapped_before(int slot, rclass_e rclass,
+                                                      logic [LREG_W-1:0] idx);
+    logic [PREG_W-1:0] preg;
+    preg = spec_maps[rclass==RC_FP][idx[$clog2(LREGS)-1:0]];
+    for (int j = 0; j < slot; j++) begin
+      if (group_rn2[j].valid && group_rn2[j].dst.rclass == rclass &&
+          group_rn2[j].dst_lreg == idx) begin
+        preg = group_rn2[j].dst.idx;
+      end
+    end
+    return preg;
+  endfunction
+
+  // Expect an eliminated move to name what its source 0 names at its slot,
+  // and every previous mapping to be the map entry it replaces
+  always_comb begin
+    for (int s = 0; s < DEC_WIDTH; s++) begin
+      logic [PREG_W-1:0] source;
+      source = mapped_before(s, move_src_q[s].rclass, move_src_q[s].idx);
+      dst_expect_rn2[s] = const_expect_q[s];
+      if (move_mark_q[s]) dst_expect_rn2[s] = '{rclass: move_src_q[s].rclass, idx: source};
+      move_expect_rn2[s] = move_mark_q[s] && !preg_is_const(CFG, move_src_q[s].rclass, source);
+      prev_as_map_rn2[s] = !group_rn2[s].valid || group_rn2[s].dst.rclass == RC_NONE ||
+          group_rn2[s].prev ==
+          mapped_before(s, group_rn2[s].dst.rclass, group_rn2[s].dst_lreg);
+    end
+  end
+
+  assign elim_expect_rn2 = elim_expect_q;
+  assign move_mark_rn2   = move_mark_q;
 
   // Find a constant renamed, one retired as a previous mapping, and a restore
   // of a checkpoint whose map names one, with the cycle after it, in which the
   // restored map is checked
   logic [1:0] const_renamed_rn2;
-  logic       move_renamed_rn2;
+  logic       zero_move_renamed_rn2;
   logic       const_prev_retired_rt;
   logic       const_restore_rs;
   logic       const_restored_q;
 
   always_comb begin
     const_renamed_rn2 = '0;
-    move_renamed_rn2  = 1'b0;
+    zero_move_renamed_rn2 = 1'b0;
     for (int s = 0; s < DEC_WIDTH; s++) begin
       if (fire_rn2 && group_rn2[s].valid && tag_is_const(CFG, group_rn2[s].dst)) begin
         const_renamed_rn2[group_rn2[s].dst.rclass==RC_FP] = 1'b1;
-        if (move_expect_q[s]) move_renamed_rn2 = 1'b1;
+        if (zero_move_q[s]) zero_move_renamed_rn2 = 1'b1;
       end
     end
   end
@@ -366,7 +480,7 @@ module spk_formal_rename
 
   assign check_en = rst_n && reset_done_q;
 
-  // Track registers returned at retire until the freelist hands them out
+  // Track registers freed after retire until the freelist hands them out
   logic [1:0][MAX_PREGS-1:0] retired_free_q;
   logic [1:0][MAX_PREGS-1:0] handed_rn1;
   logic                      reuse_rn1;
@@ -383,17 +497,52 @@ module spk_formal_rename
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) retired_free_q <= '0;
+    else retired_free_q <= (retired_free_q & ~handed_rn1) | pending_free;
+  end
+
+  // Mark registers that an eliminated move has named since their last
+  // allocation, and find the frees and restores that meet shared registers
+  logic [1:0][MAX_PREGS-1:0] shared_q;
+  logic [1:0]                move_renamed_rn2;
+  logic                      move_exec_rn2;
+  logic                      share_two;
+  logic                      shared_freed;
+  logic                      pending_restore_map;
+  logic                      pending_restore_ckpt;
+
+  always_comb begin
+    move_renamed_rn2 = '0;
+    move_exec_rn2 = 1'b0;
+    for (int s = 0; s < DEC_WIDTH; s++) begin
+      if (fire_rn2 && group_rn2[s].valid && move_expect_rn2[s]) begin
+        move_renamed_rn2[group_rn2[s].dst.rclass==RC_FP] = 1'b1;
+      end
+      if (fire_rn2 && group_rn2[s].valid && move_exec_q[s]) move_exec_rn2 = 1'b1;
+    end
+    share_two = 1'b0;
+    for (int f = 0; f < 2; f++) begin
+      for (int p = 0; p < MAX_PREGS; p++) begin
+        if (share_counts[f][p] == SHARE_W'(2)) share_two = 1'b1;
+      end
+    end
+    shared_freed = |(pending_free & shared_q);
+    pending_restore_map = restore_rs.valid && restore_rs.retire_map && |pending_free;
+    pending_restore_ckpt = restore_rs.valid && !restore_rs.retire_map && |pending_free;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      retired_free_q <= '0;
+      shared_q <= '0;
     end else begin
-      logic [1:0][MAX_PREGS-1:0] freed;
-      freed = retired_free_q & ~handed_rn1;
-      for (int k = 0; k < RET_WIDTH; k++) begin
-        if (retire_rt[k].valid && retire_rt[k].dst.rclass != RC_NONE) begin
-          freed[retire_rt[k].dst.rclass==RC_FP][retire_rt[k].prev] = 1'b1;
+      logic [1:0][MAX_PREGS-1:0] shared;
+      shared = shared_q & ~handed_rn1;
+      for (int s = 0; s < DEC_WIDTH; s++) begin
+        if (fire_rn2 && group_rn2[s].valid && move_expect_rn2[s]) begin
+          shared[group_rn2[s].dst.rclass==RC_FP][group_rn2[s].dst.idx] = 1'b1;
         end
       end
-      retired_free_q <= freed;
+      shared_q <= shared;
     end
   end
 
@@ -453,7 +602,31 @@ module spk_formal_rename
   cover property (@(posedge clk) check_en && const_renamed_rn2[1]);
 
   c_move_x0_renamed :
-  cover property (@(posedge clk) check_en && move_renamed_rn2);
+  cover property (@(posedge clk) check_en && zero_move_renamed_rn2);
+
+  // Moves renamed, a move that executes under the group rule, a register
+  // with three retired names, a shared register freed, and pending frees
+  // meeting each kind of restore
+  c_int_move_renamed :
+  cover property (@(posedge clk) check_en && move_renamed_rn2[0]);
+
+  c_fp_move_renamed :
+  cover property (@(posedge clk) check_en && move_renamed_rn2[1]);
+
+  c_move_exec :
+  cover property (@(posedge clk) check_en && move_exec_rn2);
+
+  c_share_two :
+  cover property (@(posedge clk) check_en && share_two);
+
+  c_shared_freed :
+  cover property (@(posedge clk) check_en && shared_freed);
+
+  c_pending_restore_ckpt :
+  cover property (@(posedge clk) check_en && pending_restore_ckpt);
+
+  c_pending_restore_map :
+  cover property (@(posedge clk) check_en && pending_restore_map);
 
   c_const_prev_retired :
   cover property (@(posedge clk) check_en && const_prev_retired_rt);

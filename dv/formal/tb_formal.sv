@@ -82,14 +82,12 @@ module tb_formal;
   logic   [MAX_CKPT_PER_GROUP-1:0][$clog2(DEC_WIDTH)-1:0] fl_pick_index_rn2;
   close_t                                                 fl_close_rn2;
   logic   [            CKPT_W-1:0]                        fl_ring_committed_rs;
-  logic   [         RET_WIDTH-1:0]                        fl_retire_valid_rt;
-  logic   [         RET_WIDTH-1:0]                        fl_retire_file_rt;
-  logic   [         RET_WIDTH-1:0][           PREG_W-1:0] fl_retire_dst_rt;
-  logic   [         RET_WIDTH-1:0][           PREG_W-1:0] fl_retire_prev_rt;
   logic   [                   1:0]                        fl_commit_valid_rt;
   logic   [            CKPT_W-1:0]                        fl_commit_slot_rt;
   logic   [            CKPT_W-1:0]                        fl_committed_rt;
   logic   [         MAX_PREGS-1:0]                        fl_retire_map_rt;
+  logic   [         MAX_PREGS-1:0]                        fl_free_rt;
+  logic   [         NUM_BANKS-1:0][     BANK_NAMES_W-1:0] fl_names_rt;
   logic                                                   fl_restore_rs;
   logic                                                   fl_restore_map_rs;
   logic   [            CKPT_W-1:0]                        fl_restore_slot_rs;
@@ -113,14 +111,12 @@ module tb_formal;
         .any_pick_index_rn2   (fl_pick_index_rn2),
         .any_close_rn2        (fl_close_rn2),
         .any_ring_committed_rs(fl_ring_committed_rs),
-        .any_retire_valid_rt  (fl_retire_valid_rt),
-        .any_retire_file_rt   (fl_retire_file_rt),
-        .any_retire_dst_rt    (fl_retire_dst_rt),
-        .any_retire_prev_rt   (fl_retire_prev_rt),
         .any_commit_valid_rt  (fl_commit_valid_rt),
         .any_commit_slot_rt   (fl_commit_slot_rt),
         .any_committed_rt     (fl_committed_rt),
         .any_retire_map_rt    (fl_retire_map_rt),
+        .any_free_rt          (fl_free_rt),
+        .any_names_rt         (fl_names_rt),
         .any_restore_rs       (fl_restore_rs),
         .any_restore_map_rs   (fl_restore_map_rs),
         .any_restore_slot_rs  (fl_restore_slot_rs)
@@ -151,14 +147,25 @@ module tb_formal;
       head_rn1[s] = dec_uop_t'({$urandom, $urandom, $urandom, $urandom});
       head_rn1[s].valid = $urandom_range(99, 0) < 85;
       head_rn1[s].uclass = uclass_e
-          '($urandom_range(99, 0) < 20 ? UC_BRANCH : $urandom_range(99, 0) < 5 ? UC_SYS : UC_ALU);
+          '($urandom_range(99, 0) < 20 ? UC_BRANCH : $urandom_range(99, 0) < 5 ? UC_SYS :
+            $urandom_range(99, 0) < 15 ? UC_FPU : UC_ALU);
 
-      // Mark one micro-op in five, and let half of the moves copy x0. More
-      // marks leave too few allocations to empty the integer freelist.
+      // Mark one micro-op in five. More marks leave too few allocations to
+      // empty the integer freelist.
       head_rn1[s].idiom.kind = idiom_e
-          '($urandom_range(99, 0) < 80 ? ID_NONE : $urandom_range(99, 0) < 70 ? ID_CONST : ID_MOVE);
+          '($urandom_range(99, 0) < 80 ? ID_NONE : $urandom_range(99, 0) < 50 ? ID_CONST : ID_MOVE);
       head_rn1[s].idiom.const_idx = CONST_IDX_W'($urandom_range(3, 0));
-      if ($urandom_range(1, 0) == 1) head_rn1[s].src[0] = '{rclass: RC_INT, idx: '0};
+
+      // Let a quarter of the moves copy x0 and the rest copy a register of
+      // their own file from the low indices, so that chains form in a group
+      if (head_rn1[s].idiom.kind == ID_MOVE) begin
+        head_rn1[s].src[0].rclass = head_rn1[s].dst.rclass;
+        head_rn1[s].src[0].idx = LREG_W'($urandom_range(3, 0));
+        head_rn1[s].dst.idx = LREG_W'($urandom_range(3, 0));
+        if ($urandom_range(99, 0) < 25) head_rn1[s].src[0] = '{rclass: RC_INT, idx: '0};
+      end else if ($urandom_range(1, 0) == 1) begin
+        head_rn1[s].src[0] = '{rclass: RC_INT, idx: '0};
+      end
       arb_valid_rn2[s] = $urandom_range(99, 0) < 85;
       for (int i = 0; i < NUM_SRC; i++) begin
         ready_rn1[s][i]   = $urandom_range(1, 0);
@@ -183,12 +190,6 @@ module tb_formal;
       fl_dst_rn2[s]   = draw_name();
       fl_prev_rn2[s]  = draw_name();
     end
-    for (int k = 0; k < RET_WIDTH; k++) begin
-      fl_retire_valid_rt[k] = $urandom_range(99, 0) < 40;
-      fl_retire_file_rt[k]  = $urandom_range(99, 0) < 70;
-      fl_retire_dst_rt[k]   = draw_name();
-      fl_retire_prev_rt[k]  = draw_name();
-    end
     for (int k = 0; k < MAX_CKPT_PER_GROUP; k++) begin
       fl_pick_valid_rn2[k] = $urandom_range(1, 0);
       fl_pick_slot_rn2[k]  = CKPT_W'($urandom_range(7, 0));
@@ -203,6 +204,9 @@ module tb_formal;
     fl_retire_map_rt = {
       $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom
     };
+    fl_free_rt = '0;
+    for (int p = 0; p < 16; p++) fl_free_rt[p] = $urandom_range(99, 0) < 8;
+    for (int b = 0; b < NUM_BANKS; b++) fl_names_rt[b] = BANK_NAMES_W'($urandom_range(4, 0));
     fl_restore_rs = $urandom_range(99, 0) < 8;
     fl_restore_map_rs = $urandom_range(99, 0) < 25;
     fl_restore_slot_rs = CKPT_W'($urandom_range(4, 0));
@@ -210,6 +214,13 @@ module tb_formal;
     retire_rt = 3'($urandom_range(7, 0));
     restore_rs = $urandom_range(99, 0) < 6;
     restore_kind_rs = 2'($urandom_range(3, 0));
+
+    // Restore the retirement map more often in precise mode, so that some of
+    // these restores meet a pending free
+    if (u_reg_conserve.u_rename.u_env.precise_q && $urandom_range(99, 0) < 30) begin
+      restore_rs = $urandom_range(99, 0) < 30;
+      restore_kind_rs = 2'd2;
+    end
     restore_entry_rs = 4'($urandom_range(15, 0));
     precise_rs = $urandom_range(99, 0) < 30;
     close_rt = $urandom_range(99, 0) < 10;
@@ -258,7 +269,15 @@ module tb_formal;
   int unsigned x0_moves = 0;
   int unsigned const_prevs = 0;
   int unsigned const_restores = 0;
-  int unsigned fl_const_prevs = 0;
+  int unsigned int_moves = 0;
+  int unsigned fp_moves = 0;
+  int unsigned moves_executed = 0;
+  int unsigned shares_of_two = 0;
+  int unsigned shared_frees = 0;
+  int unsigned pending_ckpt_restores = 0;
+  int unsigned pending_map_restores = 0;
+  int unsigned shared_writes = 0;
+  int unsigned fl_map_frees = 0;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -287,10 +306,18 @@ module tb_formal;
       partial_advances += 32'(|u_arb_order.adv_ar && |(u_arb_order.ref_valid_q & ~u_arb_order.adv_ar));
       int_consts += 32'(u_reg_conserve.u_rename.const_renamed_rn2[0]);
       fp_consts += 32'(u_reg_conserve.u_rename.const_renamed_rn2[1]);
-      x0_moves += 32'(u_reg_conserve.u_rename.move_renamed_rn2);
+      x0_moves += 32'(u_reg_conserve.u_rename.zero_move_renamed_rn2);
+      int_moves += 32'(u_reg_conserve.u_rename.move_renamed_rn2[0]);
+      fp_moves += 32'(u_reg_conserve.u_rename.move_renamed_rn2[1]);
+      moves_executed += 32'(u_reg_conserve.u_rename.move_exec_rn2);
+      shares_of_two += 32'(u_reg_conserve.u_rename.share_two);
+      shared_frees += 32'(u_reg_conserve.u_rename.shared_freed);
+      pending_ckpt_restores += 32'(u_reg_conserve.u_rename.pending_restore_ckpt);
+      pending_map_restores += 32'(u_reg_conserve.u_rename.pending_restore_map);
+      shared_writes += 32'(u_filter_safe.write_shared_overwritten);
+      fl_map_frees += 32'(g_fl[0].u_fl.free_at_map_restore);
       const_prevs += 32'(u_reg_conserve.u_rename.const_prev_retired_rt);
       const_restores += 32'(u_reg_conserve.u_rename.const_restore_rs);
-      fl_const_prevs += 32'(g_fl[0].u_fl.const_prev_retired);
       for (int i = 0; i < NUM_INT_BUSES; i++) begin
         kept += 32'(u_filter_safe.int_wb[i].valid && u_filter_safe.int_keep_wb[i]);
         filtered += 32'(u_filter_safe.int_wb[i].valid && !u_filter_safe.int_keep_wb[i]);
@@ -348,11 +375,25 @@ module tb_formal;
                fp_consts, x0_moves);
       $display("tb_formal: %0d constant previous mappings retired, %0d restores naming one",
                const_prevs, const_restores);
-      $display("tb_formal: %0d constant previous mappings retired in the freelist harness",
-               fl_const_prevs);
+      $display("tb_formal: %0d integer moves eliminated, %0d FP, %0d executed in a chain",
+               int_moves, fp_moves, moves_executed);
+      $display("tb_formal: %0d cycles with a share count of two, %0d shared registers freed",
+               shares_of_two, shared_frees);
+      $display("tb_formal: %0d pending frees meeting a checkpoint restore, %0d the retirement map",
+               pending_ckpt_restores, pending_map_restores);
+      $display("tb_formal: %0d writes to a shared register after one of its names was overwritten",
+               shared_writes);
+      $display("tb_formal: %0d pending frees applied with a retirement-map restore in the freelist harness",
+               fl_map_frees);
       if (int_consts == 0 || fp_consts == 0 || x0_moves == 0 || const_prevs == 0 ||
-          const_restores == 0 || fl_const_prevs == 0) begin
+          const_restores == 0) begin
         $display("TEST FAILED: a constant register case was never reached");
+        $fatal(1);
+      end
+      if (int_moves == 0 || fp_moves == 0 || moves_executed == 0 || shares_of_two == 0 ||
+          shared_frees == 0 || pending_ckpt_restores == 0 || pending_map_restores == 0 ||
+          shared_writes == 0 || fl_map_frees == 0) begin
+        $display("TEST FAILED: a move elimination case was never reached");
         $fatal(1);
       end
       if (kept == 0 || filtered == 0 || fired == 0 || retired == 0 || committed_restores == 0 || map_restores == 0 ||
