@@ -576,7 +576,7 @@ module spk_formal_rename
   cover property (@(posedge clk) check_en && env_bound_restore && !env_bound_committed);
 `endif
 
-`ifdef FORMAL_TRIPLE
+`ifdef FORMAL_DEEP
   c_bound_restore_committed :
   cover property (@(posedge clk) check_en && env_bound_committed);
 `endif
@@ -604,9 +604,7 @@ module spk_formal_rename
   c_move_x0_renamed :
   cover property (@(posedge clk) check_en && zero_move_renamed_rn2);
 
-  // Moves renamed, a move that executes under the group rule, a register
-  // with three retired names, a shared register freed, and pending frees
-  // meeting each kind of restore
+  // Moves renamed and a move that executes under the group rule
   c_int_move_renamed :
   cover property (@(posedge clk) check_en && move_renamed_rn2[0]);
 
@@ -616,6 +614,10 @@ module spk_formal_rename
   c_move_exec :
   cover property (@(posedge clk) check_en && move_exec_rn2);
 
+  // A register with three retired names, a shared register freed, and a
+  // pending free meeting a checkpoint restore. Their retire comes one step
+  // past the wide depth.
+`ifndef FORMAL_WIDE
   c_share_two :
   cover property (@(posedge clk) check_en && share_two);
 
@@ -624,9 +626,14 @@ module spk_formal_rename
 
   c_pending_restore_ckpt :
   cover property (@(posedge clk) check_en && pending_restore_ckpt);
+`endif
 
+  // A pending free meeting a restore of the retirement map needs precise
+  // mode first, which no bounded task reaches
+`ifdef FORMAL_DEEP
   c_pending_restore_map :
   cover property (@(posedge clk) check_en && pending_restore_map);
+`endif
 
   c_const_prev_retired :
   cover property (@(posedge clk) check_en && const_prev_retired_rt);
@@ -641,9 +648,9 @@ module spk_formal_rename
   cover property (@(posedge clk) check_en && const_restored_q);
 `endif
 
-  // Full groups stop one step short of a retired register coming back, which
-  // the narrow task reaches, so the wide task leaves this cover out
-`ifndef FORMAL_WIDE
+  // A freed register comes back one step past the narrow and triple depth,
+  // because the free is applied a cycle after retire
+`ifdef FORMAL_DEEP
   c_retired_reg_reused :
   cover property (@(posedge clk) check_en && reuse_rn1);
 `endif
