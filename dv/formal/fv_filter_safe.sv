@@ -39,6 +39,7 @@ module fv_filter_safe
   logic         [              1:0][LREGS-1:0][PREG_W-1:0]             retire_maps;
   logic         [        SLOTS-1:0][      1:0][ LREGS-1:0][PREG_W-1:0] ckpt_maps;
   logic         [        SLOTS-1:0]                                    ckpt_written;
+  logic         [       CKPT_W-1:0]                                    ring_committed;
   logic                                                                check_en;
   logic         [  ROB_ENTRIES-1:0]                                    rob_live;
   rclass_e      [  ROB_ENTRIES-1:0]                                    rob_class;
@@ -81,7 +82,7 @@ module fv_filter_safe
       .spec_maps           (spec_maps),
       .retire_maps         (retire_maps),
       .ckpt_maps           (ckpt_maps),
-      .ring_committed      (),
+      .ring_committed      (ring_committed),
       .ring_young          (),
       .ring_free           (),
       .ckpt_written        (ckpt_written),
@@ -174,9 +175,11 @@ module fv_filter_safe
     // Speculative and retirement maps
     named = names_of(spec_maps) | names_of(retire_maps);
 
-    // Checkpoints already taken
+    // Checkpoints already taken. The committed one is left out, because at a
+    // region boundary it equals the retirement map, and inside a region it can
+    // no longer be restored, so a pending free may clear its column.
     for (int j = 0; j < SLOTS; j++) begin
-      if (ckpt_written[j]) named |= names_of(ckpt_maps[j]);
+      if (ckpt_written[j] && ring_committed != CKPT_W'(j)) named |= names_of(ckpt_maps[j]);
     end
 
     // Checkpoints taken by the group in this cycle
