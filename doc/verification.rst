@@ -2662,19 +2662,27 @@ default) is a FAIL, and so is a random run that does not reach
 ``engine_0/trace*.vcd``.
 
 The decode stimulus of the rename harnesses puts a mark on any micro-op of a
-class that takes no checkpoint: none, a constant with any index, or a move,
-whose source 0 may be x0. ``a_elim_as_marked`` expects, from the decode
-fields alone, which RN2 slots are eliminated and the constant each one names.
-``a_names_in_range`` accepts a register or a constant of its file in every
-map, checkpoint and previous mapping, an RN2 destination that is not
-eliminated must be a register, and ``a_counts_mapped`` requires each bank's
-mapped count to equal the registers of that bank that the speculative map
-names, so no constant is counted. In ``fl_conserve`` the solver can drive
-constant destinations and previous mappings on the RN2 group and the retire
-slots. The cover tasks must also reach a constant renamed in each file, a
-copy of x0 renamed, a constant previous mapping retired and a restore to a
-checkpoint that names a constant (``c_const_prev_retired`` in
-``fl_conserve``).
+class that takes no checkpoint: none, a constant with any index, or a move.
+Source 0 of a move can be x0, an integer or FP register, or a register that
+an older move of the same group writes, so copies of x0, FP moves and move
+chains all reach rename. ``a_elim_as_marked`` expects, from the decode
+fields alone, which RN2 slots are eliminated, the constant each constant
+mark names, and for an eliminated move the tag that its source 0 has at its
+slot (the speculative map or an older slot of the group). It also requires
+the move bit on every eliminated move that names a register and on no slot
+without a move mark. A move that takes a constant may carry either value.
+``a_group_as_map`` requires every previous mapping in RN2 to be the map entry
+that the slot replaces. ``a_names_in_range`` accepts a register or a
+constant of its file in every map, checkpoint and previous mapping, an RN2
+destination that is not eliminated must be a register, and
+``a_counts_mapped`` requires each bank's mapped count to equal the number of
+speculative map entries that name a register of that bank, so a shared
+register counts once for each name and no constant is counted. In
+``fl_conserve`` the solver can drive constant destinations and previous
+mappings on the RN2 group. The cover tasks must also reach a constant
+renamed in each file, a copy of x0 renamed, a move of each file eliminated,
+a move that executes under the group rule, a constant previous mapping
+retired and a restore to a checkpoint that names a constant.
 
 Results
 ~~~~~~~
@@ -2727,9 +2735,9 @@ that the depth proves too little.
    * - ``c_bound_restore_committed``
      - a branch without a checkpoint restores its bound slot after that slot
        has become the committed checkpoint
-     - left out (step 5)
      - left out
-     - step 5
+     - left out
+     - left out (``deep_cover``)
    * - ``c_three_ckpts``
      - a group that fires with three checkpoints
      - step 3
@@ -2742,15 +2750,42 @@ that the depth proves too little.
      - left out (groups of two)
      - step 5
    * - ``c_retired_reg_reused``
-     - a register freed at retire and handed out again in RN1
-     - left out (step 5)
-     - step 5
-     - step 5
+     - a register freed after retire and handed out again in RN1
+     - left out
+     - left out (``deep_cover``)
+     - left out (``deep_cover``)
    * - ``c_int_free_empty``, ``c_fp_free_empty``
      - the integer or FP freelist empty
      - step 4
      - left out (step 6)
      - step 5
+   * - ``c_int_move_renamed``, ``c_fp_move_renamed``, ``c_move_exec``
+     - an eliminated move of each file fires, and a move whose source 0 an
+       older move-marked slot writes fires as an executed micro-op
+     - step 3
+     - step 3
+     - step 3
+   * - ``c_share_two``
+     - a share count of two, so three retired names of one register
+     - left out
+     - step 5
+     - step 5
+   * - ``c_shared_freed``
+     - the pending free of a register that an eliminated move named
+     - left out
+     - step 5
+     - step 5
+   * - ``c_pending_restore_ckpt``
+     - a pending free in the cycle of a checkpoint restore, the retire of the
+       previous cycle having freed it
+     - left out
+     - step 5
+     - step 5
+   * - ``c_pending_restore_map``
+     - a pending free in the cycle of a retirement-map restore
+     - left out
+     - left out (``deep_cover``)
+     - left out (``deep_cover``)
    * - ``c_write_dropped_at_ckpt`` (``filter_safe``)
      - a write dropped by the filter while the firing group takes a
        checkpoint
@@ -2766,12 +2801,22 @@ that the depth proves too little.
 
 A cover point left out of a task is excluded from its cover run by a define
 (``FORMAL_WIDE``, ``FORMAL_NARROW``, ``FORMAL_TRIPLE``). The step in
-parentheses is where a cover run at a larger depth first reached it, so
-each cover point is reached by one of the tasks within its depth. A retired
-register comes back no earlier than step 5, because its micro-op is taken
-in step 1, fires in step 2, retires in step 3 and frees the register in
-step 4. With groups of two the 8 free registers of a file last until
-step 6.
+parentheses is where a cover run at a larger depth first reached it. Full
+groups retire no earlier than step 4, so the wide task reaches no pending
+free. A register freed in step t is applied by the freelist in t+1 and
+offered from t+2, so a retired register comes back no earlier than step 6,
+one step past the narrow and triple depth. The same holds for a restore of
+the retirement map after a retire, because precise mode must be entered by
+a restore of the committed checkpoint first, and for a restore of a bound
+slot that has committed, because nothing retires in a restore cycle.
+
+These three covers run in ``reg_conserve_deep_cover`` (``FORMAL_DEEP``,
+groups of three, depth 8), which must reach every one of them and also
+reaches every cover point of the triple task. No bounded task checks the
+properties in those states, so a retire followed in the next cycle by a
+restore of the retirement map is checked only by the random run. A restore
+of a checkpoint after a retire is checked by the narrow and triple tasks.
+With groups of two the 8 free registers of a file last until step 6.
 
 The cover traces show the three-checkpoint cases. In ``c_three_ckpts`` of
 ``reg_conserve_wide_cover`` (``engine_0/trace0.vcd``) the first group after
@@ -2864,15 +2909,17 @@ distinct registers of one bank (``c_bank_three_regs``), a partial advance
      - Proof
      - Result
    * - ``reg_conserve``
-     - ``fv_reg_conserve``: ``spk_rat`` and ``spk_freelist``
+     - ``fv_reg_conserve``: ``spk_rat``, ``spk_freelist`` and ``spk_share``
      - bounded with ``smtbmc bitwuzla``: ``wide`` to depth 5, ``narrow``
        and ``triple`` to 6
-     - pass
+     - ``narrow`` passes with move marks, ``wide`` and ``triple`` not yet
+       run to the end (see Move elimination runs)
    * - ``filter_safe``
-     - ``fv_filter_safe``: ``spk_rat``, ``spk_freelist`` and ``spk_live``
+     - ``fv_filter_safe``: ``spk_rat``, ``spk_freelist``, ``spk_share``
+       and ``spk_live``
      - bounded with ``smtbmc bitwuzla``: ``wide`` to depth 5, ``narrow``
        and ``triple`` to 6
-     - pass
+     - not yet run to the end with move marks (see Move elimination runs)
    * - ``arb_order``
      - ``fv_arb_order``: ``spk_arb``
      - bounded with ``smtbmc yices``, depth 4
@@ -2887,6 +2934,69 @@ distinct registers of one bank (``c_bank_three_regs``), a partial advance
      - unbounded, combinational from free registers, ``smtbmc bitwuzla``,
        four steps for each of the integer and the FP file
      - pass
+
+Move elimination runs
+~~~~~~~~~~~~~~~~~~~~~
+
+The figures of this section come from the harnesses with move marks, on
+the merged move-elimination RTL. Each task was run alone with ``sby`` on one
+core, with two tasks at once, on a shared machine with a load of about 12
+on 8 cores, and its wall time is given. The cover tasks marked below ran
+before the covers that need more steps moved to ``deep_cover``, and failed
+only on those covers, which ``deep_cover`` then reached.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Kind, depth and engine
+     - Result
+     - Time (s)
+   * - ``reg_conserve_narrow``
+     - bounded, 6, ``smtbmc bitwuzla``
+     - pass
+     - 1258
+   * - ``reg_conserve_narrow_cover``
+     - cover, 6, ``smtbmc yices``
+     - 16 reached, then unreached ``c_pending_restore_map`` and
+       ``c_retired_reg_reused``
+     - 363
+   * - ``reg_conserve_triple_cover``
+     - cover, 6, ``smtbmc yices``
+     - 19 reached, then unreached ``c_bound_restore_committed``,
+       ``c_pending_restore_map`` and ``c_retired_reg_reused``
+     - 216
+   * - ``reg_conserve_deep_cover``
+     - cover, 8, ``smtbmc yices``
+     - pass, 22 of 22, the three deep covers in step 6
+     - 236
+   * - ``fl_conserve_int``
+     - unbounded, induction at 2, ``smtbmc bitwuzla``
+     - pass
+     - 126
+   * - ``fl_conserve_fp``
+     - unbounded, induction at 2, ``smtbmc bitwuzla``
+     - pass
+     - 131
+   * - ``fl_conserve_int_cover``
+     - cover, 6, ``smtbmc bitwuzla``
+     - pass, 3 of 3
+     - 37
+   * - ``fl_conserve_fp_cover``
+     - cover, 6, ``smtbmc bitwuzla``
+     - pass, 3 of 3
+     - 51
+
+``reg_conserve_wide``, ``reg_conserve_triple``, ``reg_conserve_wide_cover``
+and every ``filter_safe`` task have not been run to the end on these
+harnesses. The narrow task alone took about nine times its earlier figure,
+so the formal lane must be timed again before you rely on its earlier total.
+The random run (``SEED=1``, 20,000 cycles) passes on these harnesses. It
+eliminates 300 integer and 548 FP moves, executes 8 moves under the group
+rule, sees 76 cycles with a share count of two, frees 742 registers that a
+move shared, meets 85 checkpoint restores and one retirement-map restore
+with a pending free, and sees 422 writes of a shared register after one of
+its names was overwritten.
 
 The figures below are from four runs, one property each, of
 ``FORMAL_JOBS=2 FORMAL_TIMEOUT=1800 make formal PROP=<property>`` on a
@@ -3067,10 +3177,11 @@ Environment
 ~~~~~~~~~~~
 
 ``dv/formal/spk_formal_env.sv`` stands in for decode, the ROB and recovery
-in the two rename harnesses. Both harnesses instantiate it, ``spk_rat`` and
-``spk_freelist`` through one module, ``dv/formal/spk_formal_rename.sv``,
-which is also the only place that reads state inside the units (the maps,
-the checkpoint copies, the slot ring and the free vectors) and which holds
+in the two rename harnesses. Both harnesses instantiate it, ``spk_rat``,
+``spk_freelist`` and ``spk_share`` through one module,
+``dv/formal/spk_formal_rename.sv``, which is also the only place that reads
+state inside the units (the maps, the checkpoint copies, the slot ring, the
+free vectors and the share counts) and which holds
 the shared cover points. Each of its inputs is a free choice that it
 turns into a legal one, so the harnesses need no assumption other than
 reset in the first cycle, and the same harness runs under random stimulus.
@@ -3080,8 +3191,9 @@ It follows the rules of the interface guide and the microarchitecture
 guide:
 
 * The decode head is a prefix of valid slots with any class and
-  destination. Sources are left out, because neither property depends on
-  them.
+  destination. Only source 0 is driven, because a move copies it. The other
+  sources are unused, because neither property depends on them.
+* Nothing retires in a restore cycle, as in ``spk_rob``.
 * The ROB takes the group in the cycle it fires and keeps each micro-op's
   destination, previous mapping and checkpoint. ``rob_rat_free_rn1`` counts
   the RN2 group as allocated.
@@ -3098,8 +3210,11 @@ guide:
   The close marks the youngest micro-op as a region end. A close that finds
   the ROB empty is ignored, as ``spk_rob`` does, which happens when a
   ``UC_SYS`` waits on a region that precise mode has already retired.
-* The retirement map is kept by the environment from the retire stream and
-  fed to the freelist.
+* The retirement map is kept by the environment from the retire stream. The
+  freelist receives the registers that it names together with the pending
+  frees of ``spk_share``, which is what the retirement column of
+  ``spk_live`` holds. Each retire slot carries the move bit of its ROB
+  entry.
 
 The environment also reports two faults of the units under proof as
 assertions: a group that fires into a full ROB (``a_env_rob_room``) and a
@@ -3110,36 +3225,66 @@ are always available, and bank-read stalls come from a free input.
 The freelist harness ``dv/formal/fv_fl_conserve.sv`` has no rename unit and
 no ROB. Every input of ``spk_freelist_file`` is a free choice, and only slot
 numbers are folded into the ring of 5 slots, so it also covers sequences
-that the rename unit never sends, such as retiring a register that is
-already free. The harness keeps its own record of the registers held
+that the rename unit never sends, such as freeing a register that is
+already free. The pending frees (``shr_all_free_rt``) are free choices
+within the file, except integer register 0, and so are the per-bank names
+of the retirement map. The retire slots are driven idle, because the
+freelist no longer reads them. The harness keeps its own record of the registers held
 outside the freelist, updated from the interface alone:
 
 * A register that RN1 is granted (requested, offered, taken, and no restore
   in that cycle) becomes held, and young with the checkpoint slot it is
   bound to.
-* A retiring micro-op of the file releases its previous mapping, except
-  integer register 0, which x0 holds for good.
+* A pending free releases its register and drops it from every allocation
+  vector.
 * A commit makes the young registers of the committed slot, and of the
   first committed checkpoint when two commit, no longer young.
 * A restore to a checkpoint releases the young registers whose slot lies
   outside the range from the committed slot up to the restored slot.
-* A restore to the retirement map leaves exactly the registers that the map
-  names, with the micro-ops that retire in that cycle applied, held, and
-  none young.
+* A restore to the retirement map leaves exactly the registers that the
+  retirement column names, less the pending frees of that cycle, held, and
+  none young. ``c_free_at_map_restore`` must reach such a restore with a
+  pending free of a register that the column still names.
 
 What is proved
 ~~~~~~~~~~~~~~
 
-``reg_conserve`` checks, for each file and each physical register, that it
-is exactly one of: free in the freelist, named by one entry of the
-speculative map, the destination of one RN2 slot, or the previous mapping
-of one live ROB entry (``a_owned_once``). It also checks that every name is
-inside the file (``a_names_in_range``) and that no checkpoint slot after the
-committed one, other than slots still to be written by RN2 or an idle close,
-names a free register (``a_ckpt_not_free``). Together these cover
-allocation, retire-free and a one-cycle restore of any live checkpoint,
-because every restore is followed by a cycle in which the first property is
-checked again.
+``reg_conserve`` checks the conservation invariant of the microarchitecture
+guide (see Shared marks) for each file and each physical register. A name
+is an entry of the speculative map or the previous mapping of a live ROB
+entry, and the destination of an RN2 slot also counts as one. The checks
+are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Assertion
+     - Checks
+   * - ``a_names_once``
+     - the speculative map and the previous mappings of the live ROB entries
+       hold as many names of the register as the retirement map and the
+       destinations of the live ROB entries, because each entry moves one
+       name from the map into its previous mapping. A wrong previous
+       mapping breaks the count at once
+   * - ``a_free_unnamed``
+     - the register is free exactly when it has no name and no pending free
+   * - ``a_pending_unnamed``
+     - a register whose free is pending has no name, so a free decided
+       while a name is left fails here
+   * - ``a_share_count``
+     - the share count is the number of retirement-map names less one, or
+       zero when the retirement map does not name the register
+   * - ``a_ckpt_not_free``
+     - no checkpoint slot after the committed one, other than slots still to
+       be written by RN2 or an idle close, names a free register or one
+       whose free is pending
+   * - ``a_names_in_range``
+     - every name is a register or a constant of its file
+
+Together these cover allocation, elimination, the free decision at retire
+and its application in the next cycle, and a one-cycle restore of any live
+checkpoint, because every restore is followed by a cycle in which the
+properties are checked again.
 
 ``fl_conserve`` checks, for every cycle after reset with no bound on the
 number of cycles, that the free vector of the file is exactly the
@@ -3161,7 +3306,15 @@ that cycle. The names come from ``spk_rat``, and each checkpoint of the
 firing group is built in the harness from the map and the group up to its
 own slot. Results never name a
 register that the RN2 group is allocating, because such a register was
-free until RN1.
+free until RN1, but they can name the register of an eliminated move in
+RN2. The committed checkpoint is left out of the names, because at a region
+boundary it equals the retirement map, and inside a region it can no longer
+be restored, so a pending free clears its column in ``spk_live``. With move
+marks in the groups this checks that the write of a shared register is
+kept while any map names it, also when a younger slot of the move's own
+group overwrites another of its names. ``c_write_shared_overwritten`` must
+reach a write to a register that the speculative map names while a live
+ROB entry holds it as its previous mapping.
 
 ``arb_order`` presents groups with any ready, x0 and class pattern, with
 registers drawn from banks 0 and 1 and four rows per bank, so that three
@@ -3216,6 +3369,12 @@ What is not proved
   test.
 * Idle closes, precise-mode retire and restores of the retirement map are
   reached in the random run but may need more than 4 steps in the proof.
+* The ready state that a reader takes through an eliminated move
+  (``rat_rdy_inherit_rn1`` and the RN2 snoop of ``spk_ready``) is outside
+  every harness. The rename harnesses leave the output open, and the unit
+  and top-level tests check it.
+* A share count is checked only up to the names that the depths allow (two
+  extra names). Saturation at 31 is never reached.
 
 Idle close in precise mode
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -3329,6 +3488,50 @@ them.
 
 The random run also fails on the ``filter_safe`` fault, at cycle 36 with
 seed 1 (``a_fp_kept``).
+
+The faults below were planted for move elimination in copies of the
+repository outside it and run with the task named in each row. A fault in a
+copy of the harness is named as such.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Fault planted in the copy
+     - Result
+   * - ``reg_conserve``
+     - ``spk_share`` also frees a register whose sum is zero after a loss
+       (``|| (int_sum[p] == '0 && |losses)``)
+     - ``narrow`` fails ``a_pending_unnamed`` (integer file) at step 5
+   * - ``reg_conserve``
+     - ``spk_share`` never counts a retiring move (``gains[k] = 1'b0``)
+     - ``narrow`` fails ``a_share_count``, ``a_pending_unnamed`` and
+       ``a_ckpt_not_free`` at step 5
+   * - ``reg_conserve``
+     - ``spk_rat`` ignores the group rule and eliminates a move whose source
+       an older move-marked slot writes (``move_rn1 = move_copy_rn1``)
+     - ``narrow`` fails ``a_elim_as_marked`` at step 3
+   * - ``reg_conserve``
+     - ``spk_rat`` takes a previous mapping without resolving it through an
+       eliminated move (``prev_flat_rn1[s] = prev_direct_rn1[s]``), with
+       ``a_group_as_map`` left out of the harness copy
+     - ``narrow`` fails ``a_names_once`` and ``a_counts_mapped`` at step 4
+   * - ``reg_conserve``
+     - ``spk_freelist_file`` leaves an allocated register in the free vector
+       (``free_d = free_keep;``)
+     - ``narrow`` fails ``a_free_unnamed`` at step 3
+   * - ``fl_conserve``
+     - ``spk_freelist_file`` keeps the pending frees held at a
+       retirement-map restore (``| pending_free`` left out of
+       ``retire_map_free``)
+     - the induction of ``int`` fails on ``a_free_exact`` and the task ends
+       UNKNOWN. The same harness in ``bmc`` mode to depth 5 fails
+       ``a_free_exact`` from reset at step 3
+   * - ``filter_safe``
+     - ``spk_live_file`` keeps a previous-mapping bit only for registers
+       marked shared before the group (``~shared_q`` for ``~mark`` in
+       ``clear_kept``)
+     - ``narrow`` fails ``a_int_kept`` at step 4
 
 Mutation testing
 ----------------
