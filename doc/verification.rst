@@ -2836,7 +2836,7 @@ registers, 5 checkpoint slots). The three pick slots of a group
 inputs. The induction closes at depth 2 and fails at depth 1.
 
 The cover tasks ``int_cover`` and ``fp_cover`` run the same harness from
-reset to depth 6, and each must reach two cover points:
+reset to depth 6, and each must reach three cover points:
 
 .. list-table::
    :header-rows: 1
@@ -2844,6 +2844,10 @@ reset to depth 6, and each must reach two cover points:
    * - Cover point
      - State reached
      - Step
+   * - ``c_free_at_map_restore``
+     - a pending free of a register that the retirement column still names,
+       applied with a retirement-map restore
+     - 2
    * - ``c_three_vectors_opened``
      - RN1 grants registers bound to three slots whose allocation vectors
        were empty, and in the next cycle the group fires with three picks
@@ -3513,9 +3517,10 @@ copy of the harness is named as such.
      - ``narrow`` fails ``a_elim_as_marked`` at step 3
    * - ``reg_conserve``
      - ``spk_rat`` takes a previous mapping without resolving it through an
-       eliminated move (``prev_flat_rn1[s] = prev_direct_rn1[s]``), with
-       ``a_group_as_map`` left out of the harness copy
-     - ``narrow`` fails ``a_names_once`` and ``a_counts_mapped`` at step 4
+       eliminated move (``prev_flat_rn1[s] = prev_direct_rn1[s]``)
+     - ``narrow`` fails ``a_group_as_map`` at step 3. With
+       ``a_group_as_map`` left out of a harness copy it fails
+       ``a_names_once`` and ``a_counts_mapped`` at step 4
    * - ``reg_conserve``
      - ``spk_freelist_file`` leaves an allocated register in the free vector
        (``free_d = free_keep;``)
