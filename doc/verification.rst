@@ -2792,6 +2792,12 @@ that the depth proves too little.
      - step 3
      - step 3
      - step 3
+   * - ``c_write_shared_overwritten`` (``filter_safe``)
+     - a write to a register that the speculative map names while a live
+       ROB entry holds it as its previous mapping
+     - not run
+     - step 4
+     - not run
    * - ``c_write_named_by_ckpt`` (``filter_safe``)
      - a write to a register that only the checkpoint taken in that cycle
        keeps named, because a younger slot of the group remaps it
@@ -2923,7 +2929,8 @@ distinct registers of one bank (``c_bank_three_regs``), a partial advance
        and ``spk_live``
      - bounded with ``smtbmc bitwuzla``: ``wide`` to depth 5, ``narrow``
        and ``triple`` to 6
-     - not yet run to the end with move marks (see Move elimination runs)
+     - ``narrow`` passes with move marks, ``wide`` and ``triple`` not yet
+       run to the end (see Move elimination runs)
    * - ``arb_order``
      - ``fv_arb_order``: ``spk_arb``
      - bounded with ``smtbmc yices``, depth 4
@@ -2974,6 +2981,14 @@ only on those covers, which ``deep_cover`` then reached.
      - cover, 8, ``smtbmc yices``
      - pass, 22 of 22, the three deep covers in step 6
      - 236
+   * - ``filter_safe_narrow``
+     - bounded, 6, ``smtbmc bitwuzla``
+     - pass
+     - 66
+   * - ``filter_safe_narrow_cover``
+     - cover, 6, ``smtbmc yices``
+     - pass, 18 of 18
+     - 95
    * - ``fl_conserve_int``
      - unbounded, induction at 2, ``smtbmc bitwuzla``
      - pass
@@ -2992,9 +3007,12 @@ only on those covers, which ``deep_cover`` then reached.
      - 51
 
 ``reg_conserve_wide``, ``reg_conserve_triple``, ``reg_conserve_wide_cover``
-and every ``filter_safe`` task have not been run to the end on these
-harnesses. The narrow task alone took about nine times its earlier figure,
-so the formal lane must be timed again before you rely on its earlier total.
+and the wide and triple tasks of ``filter_safe`` have not been run to the
+end on these harnesses. ``reg_conserve_wide`` had not finished step 4 after
+30 minutes. ``reg_conserve_narrow`` took about nine times the 134 seconds
+that it took on the constant-register RTL on the same machine, because of
+the name counts, so the formal lane must be timed again before you rely on
+its earlier total.
 The random run (``SEED=1``, 20,000 cycles) passes on these harnesses. It
 eliminates 300 integer and 548 FP moves, executes 8 moves under the group
 rule, sees 76 cycles with a share count of two, frees 742 registers that a
