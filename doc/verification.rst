@@ -2929,8 +2929,8 @@ distinct registers of one bank (``c_bank_three_regs``), a partial advance
        and ``spk_live``
      - bounded with ``smtbmc bitwuzla``: ``wide`` to depth 5, ``narrow``
        and ``triple`` to 6
-     - ``narrow`` passes with move marks, ``wide`` and ``triple`` not yet
-       run to the end (see Move elimination runs)
+     - ``narrow`` and ``triple`` pass with move marks, ``wide`` not yet run
+       to the end (see Move elimination runs)
    * - ``arb_order``
      - ``fv_arb_order``: ``spk_arb``
      - bounded with ``smtbmc yices``, depth 4
@@ -2985,6 +2985,10 @@ only on those covers, which ``deep_cover`` then reached.
      - bounded, 6, ``smtbmc bitwuzla``
      - pass
      - 66
+   * - ``filter_safe_triple``
+     - bounded, 6, ``smtbmc bitwuzla``
+     - pass
+     - 487
    * - ``filter_safe_narrow_cover``
      - cover, 6, ``smtbmc yices``
      - pass, 18 of 18
@@ -3007,7 +3011,8 @@ only on those covers, which ``deep_cover`` then reached.
      - 51
 
 ``reg_conserve_wide``, ``reg_conserve_triple``, ``reg_conserve_wide_cover``
-and the wide and triple tasks of ``filter_safe`` have not been run to the
+and ``filter_safe_wide`` and the wide and triple cover tasks of
+``filter_safe`` have not been run to the
 end on these harnesses. ``reg_conserve_wide`` had not finished step 4 after
 30 minutes. ``reg_conserve_narrow`` took about nine times the 134 seconds
 that it took on the constant-register RTL on the same machine, because of
