@@ -13,6 +13,9 @@ import sys
 import threading
 import time
 
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+import slots  # noqa: E402
+
 # Units that the architecture gives a testbench of their own
 EXPECTED_UNITS = ["spk_rat", "spk_freelist", "spk_arb", "spk_prf_bank", "spk_iq", "spk_rob",
                   "spk_decode_queue"]
@@ -94,7 +97,7 @@ def build(sources, top, mdir, rtl_dir="rtl", extra_flags=(), flags=None):
     with open(os.path.join(mdir, "files.f"), "w") as handle:
         handle.write("\n".join(sources) + "\n")
     flags = list(flags or VFLAGS)
-    jobs = flags[flags.index("-j") + 1] if "-j" in flags[:-1] else "1"
+    jobs = int(flags[flags.index("-j") + 1]) if "-j" in flags[:-1] else 1
 
     # Verilate first and compile in a second step. With --binary the Verilator
     # process keeps its whole design in memory while the compilers run, which
@@ -102,36 +105,59 @@ def build(sources, top, mdir, rtl_dir="rtl", extra_flags=(), flags=None):
     if "--binary" in flags:
         flags[flags.index("--binary")] = "--cc"
         flags[:0] = ["--exe", "--main"]
-    commands = [
-        [VERILATOR] + flags + list(extra_flags) + [
-            "-f", os.path.join(mdir, "files.f"), "--top-module", top, "--Mdir", mdir, "-o", "sim"],
-        ["make", "-s", "-j", jobs, "-C", mdir, "-f", f"V{top}.mk"],
-    ]
+    verilate = [VERILATOR] + flags + list(extra_flags) + [
+        "-f", os.path.join(mdir, "files.f"), "--top-module", top, "--Mdir", mdir, "-o", "sim"]
     build_log = os.path.join(mdir, "build.log")
+    slot = slots.acquire()
+    try:
+        return build_steps(verilate, top, mdir, jobs, build_log)
+    finally:
+        slot.release()
+
+
+def build_steps(verilate, top, mdir, jobs, build_log):
     deadline = time.time() + BUILD_TIMEOUT
+    extra = []
 
     # Start each step in its own process group, so that a time-out also stops the
     # compiler processes below it
-    with open(build_log, "w") as handle:
-        for command in commands:
-            handle.write(" ".join(command) + "\n")
-            handle.flush()
-            process = subprocess.Popen(command, stdout=handle, stderr=subprocess.STDOUT,
-                                       start_new_session=True)
-            try:
-                process.wait(timeout=max(1, deadline - time.time()))
-            except subprocess.TimeoutExpired:
-                os.killpg(process.pid, signal.SIGKILL)
-                process.wait()
-                return False, f"build timed out after {BUILD_TIMEOUT} s ({build_log})"
-            if process.returncode != 0:
-                return False, f"build failed ({build_log})"
+    try:
+        with open(build_log, "w") as handle:
+            for step in ("verilate", "compile"):
+                command = verilate
+                if step == "compile":
+                    # Compile with every slot that is free now, up to BUILD_JOBS_MAX, so a
+                    # build late in CI takes over the cores of the lanes that have ended
+                    if slots.FOLDER:
+                        limit = max(jobs, int(os.environ.get("BUILD_JOBS_MAX", jobs)))
+                        extra = slots.acquire_more(limit - 1)
+                        jobs = 1 + len(extra)
+                    command = ["make", "-s", "-j", str(jobs), "-C", mdir, "-f", f"V{top}.mk"]
+                handle.write(" ".join(command) + "\n")
+                handle.flush()
+                process = subprocess.Popen(command, stdout=handle, stderr=subprocess.STDOUT,
+                                           start_new_session=True)
+                try:
+                    process.wait(timeout=max(1, deadline - time.time()))
+                except subprocess.TimeoutExpired:
+                    os.killpg(process.pid, signal.SIGKILL)
+                    process.wait()
+                    return False, f"build timed out after {BUILD_TIMEOUT} s ({build_log})"
+                if process.returncode != 0:
+                    return False, f"build failed ({build_log})"
+    finally:
+        for slot in extra:
+            slot.release()
     return True, "built"
 
 
 def run(binary, plusargs, log_path, stream=False):
     """Run one test and keep its verdict beside its log, for make mutants to read."""
-    verdict, message = run_once(binary, plusargs, log_path, stream)
+    slot = slots.acquire()
+    try:
+        verdict, message = run_once(binary, plusargs, log_path, stream)
+    finally:
+        slot.release()
     with open(log_path + ".verdict", "w") as handle:
         handle.write(f"{verdict} {message}\n")
     return verdict, message
