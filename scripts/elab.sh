@@ -46,7 +46,7 @@ if [ -f "$out/buffers.il" ]; then
   awk '
     /^ *cell \$buf/ { a = ""; y = "" }
     /^ *connect \\A / { a = $0 }
-    /^ *connect \\Y / { y = $3 }
+    /^ *connect \\Y / { y = $0; sub(/^ *connect \\Y /, "", y) }
     /^ *end$/ && a ~ /[0-9]+'"'"'[01z]*x/ { print "undriven: " y; a = "" }
   ' "$out/buffers.il" | sort -u >"$out/undriven.txt"
   if [ -s "$out/undriven.txt" ]; then
