@@ -138,20 +138,24 @@ lower priority (`nice -n 10`). Each target writes its own folder under
 the target ends, and `.ci/run` ends with the time of each target and the
 hits of its compiler cache.
 
-A compile process takes up to 1.5 GB, and once the compile processes of all
-lanes outgrow the memory, the page cache of the compilers is evicted and
-every build stalls. `.ci/run` therefore sizes the lanes from the cores that
-`nproc` reports (which follows `taskset`) and the memory of the machine. Each
-build gets one compile job for each 1.5 GB beyond 5 GB split six ways, and
-no more than a quarter of the cores. The coverage, test and mutant lanes
-each run two builds at a time (one below four cores), the coverage and test
-lanes run their tests on half the cores, and the formal lane runs three
-eighths of the cores in proof tasks. On 8 cores and 24 GB that is two builds
-of two compile jobs in each lane, four test runs in each of coverage and
-test, and three proof tasks. On two cores every lane runs one build of one
-job, one run and one proof task at a time. `JOBS` sets the builds at a time,
-`BUILD_JOBS` the compile jobs of each, `RUN_JOBS` the test runs at a time,
-`MUTANT_JOBS` the mutant pool and `FORMAL_JOBS` the proof tasks.
+The coverage, test and mutant lanes draw from one set of job slots, so
+that no core idles while any of them has work queued. `.ci/run` makes one
+slot for each core that `nproc` reports (which follows `taskset`), but no
+more than one for each 1.5 GB of memory beyond 5 GB, because a compile
+process takes up to 1.5 GB and every build stalls once the compilers
+outgrow the memory. A slot is an `flock` on a file in `build/ci/slots`, so
+the kernel frees it when its holder exits. Each Verilator run and each test
+run holds one slot. The C++ compile of a build holds its own slot and also
+takes every slot that is free when it starts, up to half the cores (at
+least two), and compiles with that many jobs. A lane left alone at the end
+of CI therefore takes over the cores of the lanes that have ended. The
+lint, elab and formal lane runs outside the slots, with three eighths of
+the cores in proof tasks. On 8 cores and 24 GB that is 8 slots, builds of
+up to four compile jobs and three proof tasks, and on two cores it is 2
+slots, builds of up to two jobs and one proof task. Outside CI the slots
+are not used (`CI_SLOTS` is unset). `JOBS` then sets the builds at a
+time, `BUILD_JOBS` the compile jobs of each, `RUN_JOBS` the test runs at a
+time, `MUTANT_JOBS` the mutant pool and `FORMAL_JOBS` the proof tasks.
 
 Each build runs Verilator and the C++ compile as two steps, because Verilator
 with `--binary` keeps the whole design in memory (up to 1.4 GB for the top
@@ -229,7 +233,7 @@ one after the other. These are the changes to how it checks them:
   (`MUTANT_BASELINES=test`), which builds and runs that test with the same
   sources, options and seed. `scripts/run_tests.py` keeps each run's verdict
   beside its log, and `make mutants` waits for a verdict written after it
-  started, up to `BASELINE_WAIT` seconds (5,400 in CI), and counts a missing
+  started, up to `BASELINE_WAIT` seconds (7,200 in CI), and counts a missing
   one as a failed baseline. Run alone, `make mutants` still builds and runs
   its own baselines.
 
