@@ -46,11 +46,15 @@ def acquire():
     """Wait for one slot."""
     if not FOLDER:
         return Slot()
+
+    # Wait a random time before every try, the first one too. A thread that has
+    # just freed a slot and asks again would otherwise always win it, and the
+    # lanes that were already waiting would starve until the others ran dry.
     while True:
+        time.sleep(POLL * random.random())
         slot = _try_one()
         if slot:
             return slot
-        time.sleep(POLL * (0.5 + random.random()))
 
 
 def acquire_more(limit):
