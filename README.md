@@ -743,14 +743,16 @@ Each line is a missed target, a failing check or a feature not built yet.
   one queue into the others) is timed end to end only by `make sta`, from
   the unit netlists.
 - `.ci/run` is not yet within 100 minutes on two cores. On 8 cores it took
-  1,623 s, within the half hour, but its targets took 10,046 s of processor
-  time, so two cores need at least 84 minutes even if no core ever waits.
-  A clean-clone run restricted to two cores (`taskset -c 0,1 bash .ci/run`)
-  was stopped after 68 minutes. By then lint (181 s), elab (206 s), test
-  (3,363 s, 110 runs passed), formal (3,569 s, 26 tasks passed) and
-  coverage (3,968 s, passed) had ended, and the mutant lane had finished 20
-  of its 62 jobs. Once the other lanes end, the mutant lane runs one build
-  of one compile job at a time and leaves the second core idle.
+  1,623 s before the job slots. A clean-clone run with the job slots,
+  restricted to two cores (`taskset -c 6,7 bash .ci/run`), took 7,079 s:
+  lint 101 s, elab 153 s, formal 3,269 s, coverage 6,113 s, test 7,070 s
+  (110 runs passed) and mutants 7,079 s (50 killed, 1 waived survivor).
+  Neither core was idle from the 16th minute to the end, so the run is
+  bound by processor time, which must come down to meet the target. In that
+  run a thread that had freed a slot took it straight back, so the test
+  lane ran no test for its first hour. Slots are now taken after a random
+  wait, which has not yet been timed on a whole run.
+
 - The whole-block timing of `make sta` meets the clock before placement by
   +71.5 ps at the slow corner, on the path from the ROB scan point through
   the select of an issue queue into the bank room count of a register file.
