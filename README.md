@@ -144,20 +144,24 @@ lower priority (`nice -n 10`). Each target writes its own folder under
 the target ends, and `.ci/run` ends with the time of each target and the
 hits of its compiler cache.
 
-A compile process takes up to 1.5 GB, and once the compile processes of all
-lanes outgrow the memory, the page cache of the compilers is evicted and
-every build stalls. `.ci/run` therefore sizes the lanes from the cores that
-`nproc` reports (which follows `taskset`) and the memory of the machine. Each
-build gets one compile job for each 1.5 GB beyond 5 GB split six ways, and
-no more than a quarter of the cores. The coverage, test and mutant lanes
-each run two builds at a time (one below four cores), the coverage and test
-lanes run their tests on half the cores, and the formal lane runs three
-eighths of the cores in proof tasks. On 8 cores and 24 GB that is two builds
-of two compile jobs in each lane, four test runs in each of coverage and
-test, and three proof tasks. On two cores every lane runs one build of one
-job, one run and one proof task at a time. `JOBS` sets the builds at a time,
-`BUILD_JOBS` the compile jobs of each, `RUN_JOBS` the test runs at a time,
-`MUTANT_JOBS` the mutant pool and `FORMAL_JOBS` the proof tasks.
+The coverage, test and mutant lanes draw from one set of job slots, so
+that no core idles while any of them has work queued. `.ci/run` makes one
+slot for each core that `nproc` reports (which follows `taskset`), but no
+more than one for each 1.5 GB of memory beyond 5 GB, because a compile
+process takes up to 1.5 GB and every build stalls once the compilers
+outgrow the memory. A slot is an `flock` on a file in `build/ci/slots`, so
+the kernel frees it when its holder exits. Each Verilator run and each test
+run holds one slot. The C++ compile of a build holds its own slot and also
+takes every slot that is free when it starts, up to half the cores (at
+least two), and compiles with that many jobs. A lane left alone at the end
+of CI therefore takes over the cores of the lanes that have ended. The
+lint, elab and formal lane runs outside the slots, with three eighths of
+the cores in proof tasks. On 8 cores and 24 GB that is 8 slots, builds of
+up to four compile jobs and three proof tasks, and on two cores it is 2
+slots, builds of up to two jobs and one proof task. Outside CI the slots
+are not used (`CI_SLOTS` is unset). `JOBS` then sets the builds at a
+time, `BUILD_JOBS` the compile jobs of each, `RUN_JOBS` the test runs at a
+time, `MUTANT_JOBS` the mutant pool and `FORMAL_JOBS` the proof tasks.
 
 Each build runs Verilator and the C++ compile as two steps, because Verilator
 with `--binary` keeps the whole design in memory (up to 1.4 GB for the top
@@ -235,7 +239,7 @@ one after the other. These are the changes to how it checks them:
   (`MUTANT_BASELINES=test`), which builds and runs that test with the same
   sources, options and seed. `scripts/run_tests.py` keeps each run's verdict
   beside its log, and `make mutants` waits for a verdict written after it
-  started, up to `BASELINE_WAIT` seconds (5,400 in CI), and counts a missing
+  started, up to `BASELINE_WAIT` seconds (7,200 in CI), and counts a missing
   one as a failed baseline. Run alone, `make mutants` still builds and runs
   its own baselines.
 
@@ -744,14 +748,16 @@ Each line is a missed target, a failing check or a feature not built yet.
   one queue into the others) is timed end to end only by `make sta`, from
   the unit netlists.
 - `.ci/run` is not yet within 100 minutes on two cores. On 8 cores it took
-  1,623 s, within the half hour, but its targets took 10,046 s of processor
-  time, so two cores need at least 84 minutes even if no core ever waits.
-  A clean-clone run restricted to two cores (`taskset -c 0,1 bash .ci/run`)
-  was stopped after 68 minutes. By then lint (181 s), elab (206 s), test
-  (3,363 s, 110 runs passed), formal (3,569 s, 26 tasks passed) and
-  coverage (3,968 s, passed) had ended, and the mutant lane had finished 20
-  of its 62 jobs. Once the other lanes end, the mutant lane runs one build
-  of one compile job at a time and leaves the second core idle.
+  1,623 s before the job slots. A clean-clone run with the job slots,
+  restricted to two cores (`taskset -c 6,7 bash .ci/run`), took 7,079 s:
+  lint 101 s, elab 153 s, formal 3,269 s, coverage 6,113 s, test 7,070 s
+  (110 runs passed) and mutants 7,079 s (50 killed, 1 waived survivor).
+  Neither core was idle from the 16th minute to the end, so the run is
+  bound by processor time, which must come down to meet the target. In that
+  run a thread that had freed a slot took it straight back, so the test
+  lane ran no test for its first hour. Slots are now taken after a random
+  wait, which has not yet been timed on a whole run.
+
 - The whole-block timing of `make sta` meets the clock before placement by
   +71.5 ps at the slow corner, on the path from the ROB scan point through
   the select of an issue queue into the bank room count of a register file.
