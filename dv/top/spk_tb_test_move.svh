@@ -435,38 +435,89 @@
     return found;
   endfunction
 
-  // Write every logical register of both files until rename has handed out again every
-  // register that the test was given
+  // Fill one file behind a held divide at the ROB head
+  // The lowest free row of each bank goes first, so a short window never reaches the high rows.
+  // Holding the head keeps every writer in flight until the freelist runs dry.
+  task move_fill(rclass_e rclass, int mark);
+    spk_tb_item group[$];
+    spk_tb_item head;
+    int file;
+    int writers;
+    int given;
+    int quiet;
+    longint last_total;
+    file = move_file(rclass);
+    writers = (rclass == RC_FP ? FP_PREGS : INT_PREGS) - 32 + 12;
+
+    // Queue the held head and the writers
+    head = item(UC_DIV, xr(2), xr(3), xr(1), mark);
+    exec.hold_mark[mark] = 1;
+    group.push_back(head);
+    push_group(group);
+    for (int n = 0; n < writers; n += 6) begin
+      group.delete();
+      for (int i = 0; i < 6 && n + i < writers; i++) begin
+        int lreg;
+        lreg = (n + i) % 31 + 1;
+        if (rclass == RC_FP) group.push_back(item(UC_FPU, fr(1), none(), fr((n + i) % 32), 0));
+        else group.push_back(item(UC_ALU, xr(2), none(), xr(lreg), 0));
+      end
+      push_group(group);
+    end
+
+    // Hold until rename stops taking writers
+    given = 0;
+    foreach (move_alloc[file][p]) given += move_alloc[file][p];
+    last_total = given;
+    quiet = 0;
+    for (int waited = 0; waited < 1200 && quiet < 40 && !aborted; waited++) begin
+      longint total;
+      move_tick();
+      total = 0;
+      foreach (move_alloc[file][p]) total += move_alloc[file][p];
+      if (total == last_total) quiet++;
+      else quiet = 0;
+      last_total = total;
+    end
+    exec.hold_mark.delete(mark);
+    log.note($sformatf("%s fill: %0d registers given while the head was held", rclass.name(),
+                       int'(last_total) - given));
+    move_wait(mark, 1000);
+    move_run(40);
+  endtask
+
+  // Fill each file twice, so that every register free at the start and every register mapped
+  // at the start is handed out again
   task move_reuse(string test);
     int start_alloc[2][MAX_PREGS];
     int missing;
-    int rounds;
+    int phase;
+    string left;
     start_alloc = move_alloc;
     missing = 1;
-    for (rounds = 0; rounds < 200 && missing > 0 && !aborted; rounds++) begin
-      for (int g = 0; g < 11; g++) begin
-        spk_tb_item group[$];
-        for (int n = 0; n < 6; n++) begin
-          int lreg;
-          lreg = (6 * g + n) % 64;
-          if (lreg < 32) group.push_back(item(UC_ALU, xr(2), none(), xr(lreg == 0 ? 1 : lreg), 0));
-          else group.push_back(item(UC_FPU, fr(1), none(), fr(lreg - 32), 0));
-        end
-        push_group(group);
-      end
-      move_run(40);
+    for (phase = 0; phase < 6 && missing > 0 && !aborted; phase++) begin
+      move_fill(phase % 2 ? RC_FP : RC_INT, 79000 + phase);
       missing = 0;
+      left = "";
       for (int p = 1; p < INT_PREGS; p++)
-      if (start_alloc[0][p] > 0 && move_alloc[0][p] == start_alloc[0][p]) missing++;
+      if (start_alloc[0][p] > 0 && move_alloc[0][p] == start_alloc[0][p]) begin
+        missing++;
+        left = {left, $sformatf(" INT p%0d", p)};
+      end
       for (int p = 0; p < FP_PREGS; p++)
-      if (start_alloc[1][p] > 0 && move_alloc[1][p] == start_alloc[1][p]) missing++;
+      if (start_alloc[1][p] > 0 && move_alloc[1][p] == start_alloc[1][p]) begin
+        missing++;
+        left = {left, $sformatf(" FP p%0d", p)};
+      end
+      log.note($sformatf("%s: filler phase %0d, %0d registers still to be handed out again", test,
+                         phase, missing));
     end
     stream.enabled = 0;
     for (int waited = 0; waited < 3000 && !aborted && model.kept.size() > 0; waited++) move_tick();
     drain(3000);
     if (missing > 0)
-      log.fail($sformatf("%s: %0d registers not handed out again by rename", test, missing));
-    else log.note($sformatf("%s: every register handed out again, %0d filler rounds", test, rounds));
+      log.fail($sformatf("%s: %0d registers not handed out again by rename:%s", test, missing, left));
+    else log.note($sformatf("%s: every register handed out again, %0d filler phases", test, phase));
   endtask
 
   // Print every count and fail on the cases a test needs
