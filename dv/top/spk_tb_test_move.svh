@@ -1075,7 +1075,9 @@
       group.push_back(item(UC_ALU, xr(2), none(), xr(26), 0));
       group.push_back(item(UC_BRANCH, xr(2), xr(26), none(), 0));
       push_group(group, 20);
+      // Put a divide ahead of the move so that the load has faulted before the move retires
       group.delete();
+      group.push_back(item(UC_DIV, xr(2), xr(3), xr(20), base + 299));
       group.push_back(move_copy(RC_INT, 26, 27, base + 300));
       it = item(UC_LOAD, xr(11), none(), xr(28), base + 301);
       it.exec_fault = 1;
@@ -1124,3 +1126,4 @@
     needed.push_back("previous mapping from an eliminated move");
     move_report("move_share", needed);
   endtask
+
