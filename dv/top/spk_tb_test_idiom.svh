@@ -156,10 +156,12 @@
                    ));
         else idiom_bump({"eliminated ", idiom_name(u)});
       end else begin
-        if (ren.elim) log.fail($sformatf("%s entered RN2 eliminated, its mark does not allow it", u.name()));
-        if (u.writes_reg() && int'(ren.dst.idx) >= first_constant(u.dec.dst.rclass))
+        // A move of a register may be eliminated, which the reference model checks
+        if (ren.elim && u.dec.idiom.kind != ID_MOVE)
+          log.fail($sformatf("%s entered RN2 eliminated, its mark does not allow it", u.name()));
+        if (!ren.elim && u.writes_reg() && int'(ren.dst.idx) >= first_constant(u.dec.dst.rclass))
           log.fail($sformatf("%s was given constant tag p%0d as its register", u.name(), ren.dst.idx));
-        else if (u.writes_reg()) begin
+        else if (!ren.elim && u.writes_reg()) begin
           int key;
           key = (u.dec.dst.rclass == RC_FP ? MAX_PREGS : 0) + int'(ren.dst.idx);
           idiom_alloc[u.dec.dst.rclass == RC_FP][ren.dst.idx]++;
@@ -412,7 +414,7 @@
       if (u.mark < first || u.mark > last || !u.retired) continue;
       if (idiom_elim(u) && (u.issued || u.kills > 0))
         log.fail($sformatf("eliminated %s (%s) was presented on a port", u.name(), idiom_name(u)));
-      if (!idiom_elim(u) && !u.no_exec() && !u.issued)
+      if (!idiom_elim(u) && !u.move && !u.no_exec() && !u.issued)
         log.fail($sformatf("%s retired without executing", u.name()));
       if (idiom_elim(u) && !idiom_ren.exists(u.ftag))
         log.fail($sformatf("eliminated %s retired without being seen in RN2", u.name()));
@@ -630,8 +632,8 @@
       else idiom_bump(fp_move ? string'("FP move of x0") : string'("FP constant from x0"));
       foreach (marked[i])
       if ((marked[i].mark == base + 13 || marked[i].mark == base + 15) && marked[i].retired &&
-          marked[i].issued)
-        idiom_bump("move of a register executed");
+          marked[i].move && !marked[i].issued)
+        idiom_bump("move of a register eliminated");
       log.note($sformatf("round %0d: %s, %0d operands checked so far", r, what,
                          model.checked_operands));
     end
@@ -642,7 +644,7 @@
     end
     needed.push_back("FP move of x0");
     needed.push_back("FP constant from x0");
-    needed.push_back("move of a register executed");
+    needed.push_back("move of a register eliminated");
     needed.push_back("value integer 0");
     needed.push_back("value FP +0.0");
     idiom_report("idiom_copy", needed);
@@ -1204,7 +1206,8 @@
   //--------------------------------------------------------------------------
 
   // Marks on micro-ops without a renamed destination, with an index outside the file's table,
-  // and moves of real registers execute as their class, and their readers get the results
+  // and moves to x0 execute as their class, and their readers get the results. A move of a
+  // register, which rename eliminates, is checked beside them
   task test_idiom_ignored();
     int rounds;
     string kinds[int];
@@ -1218,7 +1221,7 @@
     kinds[8] = "FP-to-integer to x0 marked as a constant";
     kinds[9] = "UC_NOP marked as a constant";
     kinds[10] = "move of a register to x0";
-    kinds[12] = "move of a register";
+    kinds[12] = "move of a register, which rename eliminates";
     kinds[13] = "move of x0 to x0";
     log.note("idiom_ignored: marks that rename must ignore");
     stream.script_only = 1;
@@ -1259,7 +1262,11 @@
         spk_tb_uop u;
         u = idiom_kept(base + offset);
         if (u == null) log.fail($sformatf("round %0d: %s did not retire", r, kinds[offset]));
-        else if (!idiom_ren.exists(u.ftag) || idiom_ren[u.ftag].elim)
+        else if (offset == 12) begin
+          if (!idiom_ren.exists(u.ftag) || !idiom_ren[u.ftag].elim || !u.move || u.issued)
+            log.fail($sformatf("round %0d: %s was not eliminated", r, kinds[offset]));
+          else idiom_bump(kinds[offset]);
+        end else if (!idiom_ren.exists(u.ftag) || idiom_ren[u.ftag].elim)
           log.fail($sformatf("round %0d: %s was eliminated", r, kinds[offset]));
         else if (u.dec.uclass != UC_NOP && (!u.issued || !u.has_result))
           log.fail($sformatf("round %0d: %s did not execute", r, kinds[offset]));
