@@ -10,9 +10,11 @@ deep_cover group_deep cover
 [options]
 ~cover: mode bmc
 cover: mode cover
-group_wide: depth 5
+wide: depth 4
+wide_cover: depth 5
 group_narrow: depth 6
-group_triple: depth 6
+triple: depth 5
+triple_cover: depth 6
 group_deep: depth 8
 
 [engines]
