@@ -261,7 +261,7 @@ OpenROAD-flow-scripts with the ASAP7 platform, with `FLOW_HOME` set to its
 
 | Command | Result | Time here |
 | --- | --- | --- |
-| `make synth` | synthesis of every unit alone (or of the units named in `UNIT`), two at a time, with cell, area and flop counts, worst setup and hold slack at 333 MHz from OpenSTA at the slow and fast corners, and the five worst setup paths of each unit, in `build/syn/summary.txt`, and each unit netlist under its run name in `build/syn/netlists` | 53 min for the 18 runs with `SYNTH_JOBS=4` on five cores |
+| `make synth` | synthesis of every unit alone (or of the units named in `UNIT`), two at a time, with cell, area and flop counts, worst setup and hold slack at 333 MHz from OpenSTA at the slow and fast corners, and the five worst setup paths of each unit, in `build/syn/summary.txt`, and each unit netlist under its run name in `build/syn/netlists` | 53 min for the 18 runs before move elimination with `SYNTH_JOBS=4` on five cores, and 43 min for the nine runs it changed, five at a time |
 | `make sta` | the unit netlists of `make synth` linked into `spk_top` with a netlist of its own glue, and timed as one block at both corners, with the worst setup and hold slack, the ten worst setup paths with the units that each one crosses and the worst path of each named path of `syn/paths.tcl`, in `build/sta/summary.txt` | 6 min 53 s, and 12.9 GB in an earlier run, so it must not run beside CI |
 | `make netsim UNIT=<unit>` | the named units from their netlists inside the RTL of `spk_top` (every unit when `UNIT` is empty), on the top-level tests of `TEST` (`b2b_alu` by default), with every unit from its netlist also the first test from two random initial states, which must give the same outputs at the top's ports, then an Icarus run of each netlist out of reset from X | 9 min 13 s for the whole block once its 18 libraries were built, which took 1 to 8 min each (see Netlist simulation) |
 | `make pnr UNIT=spk_prf_bank` | the stock flow on one unit from `syn/config.mk` and `syn/constraints.sdc`, reporting unrouted nets, router DRC and slack at both corners | 2 h 59 min on a loaded machine, at commit dfcc3d3 |
@@ -298,7 +298,7 @@ run's wall time, flow and timing together, is kept in
 own name: the issue queue as `spk_iq_ia`, `spk_iq_ib`, `spk_iq_ld`,
 `spk_iq_fp` and `spk_iq_st` (one run per value of its `QUEUE` parameter),
 the register file as `spk_prf_int` and `spk_prf_fp`, and the event counters
-as `spk_perf`, which makes 18 runs. `make synth UNIT=spk_prf_bank` also
+as `spk_perf`, and the share counts as `spk_share`, which makes 19 runs. `make synth UNIT=spk_prf_bank` also
 synthesizes one integer bank alone for its own figures, and
 `UNIT="spk_prf_room_int spk_prf_room_fp"` the bank room count alone with the
 parameters of each file. `make sta` uses none of these three, because they
@@ -606,10 +606,10 @@ Each figure below names the make target that measured it.
 | mutants caught | 30, at most 2 waived | 51 rows: 50 killed and m40 waived as equivalent, 48 of them in a clean-clone `.ci/run` and m44 and m63 alone after their line numbers were corrected. m29 and m62 left the table because rename rewrites removed their lines, and m56 to m63 were drawn from the constant-register lines | `make mutants` |
 | three or more writes into a full write queue at the top level | the queue of one bank reaches 8 entries with three or more writes | 8 separate bursts filled a write queue to 8, 40 cycles of three or more writes to one bank, every result written in order | `make test TEST=wq_full_burst SEED=1` |
 | `spk_prf_bank` layout | routed, no DRC, no negative slack | every net routed, 0 router DRC, setup +592.3 ps and hold +63.9 ps at the slow corner, setup +1176.9 ps and hold +33.1 ps at the fast corner, 23,865 cells after synthesis and 59,793 instances after placement | `make pnr UNIT=spk_prf_bank` at commit dfcc3d3. Of the files that the layout reads, only `rtl/spk_pkg.sv` has changed since, and the flow's synthesis of `spk_prf_bank` from this tree gives the same netlist as from commit dfcc3d3 (23,865 cells, equal line for line once the source attributes are removed), so the layout was not run again |
-| unit synthesis at 333 MHz | no negative slack in every one of the 18 runs | met: every run has positive setup and hold slack at both corners, the least being +484.4 ps setup (`spk_iq_ld`) and +31.1 ps hold at the slow corner (see the table below). The 18 runs, made again with the constant registers, took 53 min four at a time | `make synth` |
+| unit synthesis at 333 MHz | no negative slack in every one of the 19 runs | met: every run has positive setup and hold slack at both corners, the least being +484.4 ps setup (`spk_iq_ld`) and +31.1 ps hold at the slow corner (see the table below). The nine runs that move elimination changed took 43 min five at a time | `make synth` |
 | whole-block synthesis at 333 MHz | no negative slack | not measured: the flat run and the hierarchical run (`SYNTH_HIERARCHICAL=1`, every module kept) were started, and neither finished technology mapping (the hierarchical run was stopped after 2 h 55 min, at the sixth of the nine per-port issue queues of an earlier design) | the stock flow on `spk_top` |
-| whole-block stitched timing at 333 MHz | no negative slack, and a figure for each named path | met before placement with the constant registers: setup +71.5 ps at the slow corner and +955.3 ps at the fast corner, hold +31.1 ps and +30.8 ps, 2,514,153 cells and 182,118 flops. Named paths `select_room` +71.5 ps (the worst path, from the ROB scan point through an issue queue's select into the bank room count of a register file), `freelist_offer_rename` +125.5 (from the decode-queue count through the RN1 take, the freelist offer and the ready lookup into the RN2 ready bits), `wake_select_loop` +1829.2, `retire_take` +224.1, `retire_limit_search` +1114.8, `bound_lookup_restore` +147.5, `cancel_kill` +2305.1, `history_compare` +2356.3 and `history_mux` +2380.4. The run took 6 min 53 s. Before the constant registers: setup +43.8 ps, with `freelist_offer_rename` at +433.7 ps | `make sta` |
-| whole-block netlist simulation | `b2b_alu` passes, every control output known out of reset from X | met with one substitution. With all 18 units from their netlists, `b2b_alu` and `mispredict_latency` pass at seed 11, and `b2b_alu` from two random initial states gives the same outputs at the top's ports in all 619 cycles from the end of reset. Each of the 18 unit netlists leaves reset from X in Icarus with every checked output known. The Icarus check of the whole block needs about 26.5 GB and was not run (see Known issues). A copy with one flop's output inverted fails `b2b_alu` | `make netsim TEST="b2b_alu mispredict_latency"` |
+| whole-block stitched timing at 333 MHz | no negative slack, and a figure for each named path | met before placement with move elimination: setup +66.7 ps at the slow corner and +955.3 ps at the fast corner, hold +31.1 ps and +30.8 ps, 2,571,114 cells and 185,968 flops. Named paths `select_room` +66.7 ps (the worst path, from the ROB scan point through an issue queue's select into the bank room count of a register file), `freelist_offer_rename` +88.2 (from the decode-queue count through the RN1 take, the freelist offer and the ready lookup into the RN2 group register), `share_free_decision` +518.5 (from the ROB head through the retire slots into the share counts), `wake_select_loop` +1830.3, `retire_take` +229.6, `retire_limit_search` +1016.0, `bound_lookup_restore` +143.4, `cancel_kill` +2305.2, `history_compare` +2358.8 and `history_mux` +2385.4. The run took 12 min and 12.6 GB beside two proofs and a seed sweep. With the constant registers alone: setup +71.5 ps, `freelist_offer_rename` +125.5 ps, and +433.7 ps before them | `make sta` |
+| whole-block netlist simulation | `b2b_alu` passes, every control output known out of reset from X | met with one substitution, on the netlists before move elimination, and not run again since. With all 18 units from their netlists, `b2b_alu` and `mispredict_latency` pass at seed 11, and `b2b_alu` from two random initial states gives the same outputs at the top's ports in all 619 cycles from the end of reset. Each of the 18 unit netlists leaves reset from X in Icarus with every checked output known. The Icarus check of the whole block needs about 26.5 GB and was not run (see Known issues). A copy with one flop's output inverted fails `b2b_alu` | `make netsim TEST="b2b_alu mispredict_latency"` |
 
 `rand_stream` counts a micro-op as renamed when it enters RN2, and measures
 over 50,000 cycles with the scoreboard on. Every port accepts every cycle,
@@ -623,31 +623,36 @@ the conditions, the calibration and the ideal machine.
 Each unit below was synthesized alone by `make synth` with the budgets of
 `syn/constraints.sdc`, and timed by OpenSTA at the slow (WC) and fast (BC)
 corners before placement. Slack is in picoseconds at a 3000 ps clock, area
-in square microns, and the time is the wall time of the run. All 18 runs
-were made from the RTL of commit 62af4a1, four at a time (`SYNTH_JOBS=4`)
-on five cores of the 8-core machine, beside top-level test builds, in
-53 min all told.
+in square microns, and the time is the wall time of the run. With move
+elimination, the nine units whose RTL or ports changed (`spk_rat`,
+`spk_freelist`, the new `spk_share`, `spk_live`, `spk_ready`, `spk_arb`,
+`spk_dispatch`, `spk_rob` and `spk_perf`) were synthesized again from the
+RTL of commit e94abe2, which the later commits leave unchanged, five at a
+time on a machine loaded with top-level tests and proofs, in 43 min all
+told. The other ten runs are those of commit 62af4a1, whose RTL of those
+units is unchanged, made four at a time in 53 min.
 
 | Run | Cells | Area | Flops | Setup WC | Setup BC | Hold WC | Hold BC | Time | Worst setup path at WC |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | `spk_decode_queue` | 18,638 | 2,591 | 1,754 | +1768.1 | +2102.0 | +68.8 | +41.3 | 0 min 53 s | `dq_count_q[2]$_DFF_PN0_/QN` to `dq_rat_head_rn1[442]` |
-| `spk_rat` | 221,397 | 26,001 | 19,228 | +1067.5 | +1444.0 | +55.6 | +33.1 | 11 min 13 s | `rob_all_retire_rt[119]` to `rat_fl_take_rn1[0]` |
-| `spk_freelist` | 123,235 | 16,434 | 17,008 | +1019.5 | +1430.3 | +78.0 | +36.4 | 8 min 51 s | `rat_fl_req_rn1[0]` to `fl_rat_preg_rn1[43]` |
-| `spk_live` | 177,580 | 21,902 | 14,982 | +930.0 | +1387.5 | +72.4 | +39.7 | 16 min 30 s | `byp_all_int_wb[75]` to `live_prf_int_keep_wb[0]` |
-| `spk_ready` | 126,024 | 15,435 | 6,032 | +1044.1 | +1437.0 | +60.6 | +47.4 | 10 min 10 s | `byp_all_int_wb[425]` to `rdy_rat_ready_rn1[7]` |
-| `spk_arb` | 24,886 | 3,457 | 2,939 | +1281.0 | +1548.2 | +65.2 | +35.5 | 1 min 36 s | `rcv_all_restore_rs[19]` to `arb_rat_stall_rn2` |
+| `spk_rat` | 200,697 | 24,397 | 19,240 | +970.3 | +1401.1 | +55.6 | +33.1 | 36 min 40 s | `dq_rat_head_rn1[441]` to `rat_rdy_src_rn1[125]` |
+| `spk_freelist` | 124,636 | 16,507 | 17,552 | +1025.7 | +1426.5 | +61.5 | +36.1 | 25 min 42 s | `rat_fl_req_rn1[1]` to `fl_rat_preg_rn1[47]` |
+| `spk_share` | 46,984 | 5,711 | 2,490 | +1552.1 | +1991.7 | +79.0 | +36.9 | 10 min 40 s | `rob_all_retire_rt[53]` to `int_count_q[353]$_DFFE_PN0P_/D` |
+| `spk_live` | 203,798 | 24,353 | 15,398 | +968.8 | +1395.9 | +42.7 | +39.4 | 53 min 33 s | `byp_all_int_wb[515]` to `live_prf_int_keep_wb[5]` |
+| `spk_ready` | 126,287 | 15,460 | 6,032 | +1023.4 | +1429.6 | +60.6 | +47.4 | 43 min 11 s | `byp_all_fp_wb[251]` to `rdy_rat_ready_rn1[7]` |
+| `spk_arb` | 24,747 | 3,427 | 2,963 | +1331.0 | +1602.8 | +38.9 | +35.6 | 8 min 12 s | `ar_uop_q[112]$_DFFE_PP_/Q` to `arb_rat_stall_rn2` |
 | `spk_prf_int` | 237,376 | 27,577 | 19,072 | +520.0 | +1403.8 | +87.3 | +42.1 | 8 min 30 s | `byp_prf_result_wb[345]` to `g_bank[2].u_room.room_prf_count_wb[0]$_DFF_PN0_/D` |
 | `spk_prf_fp` | 210,505 | 24,200 | 17,024 | +568.3 | +1418.4 | +87.3 | +41.6 | 7 min 04 s | `live_prf_keep_wb[1]` to `g_bank[0].u_room.room_prf_count_wb[1]$_DFF_PN0_/D` |
-| `spk_dispatch` | 45,877 | 5,821 | 3,709 | +995.9 | +1411.9 | +31.1 | +36.6 | 3 min 06 s | `iq_dsp_count_ds[6]` to `dsp_iq_write_ds[1423]` |
+| `spk_dispatch` | 45,509 | 5,765 | 3,709 | +962.8 | +1394.5 | +31.1 | +36.5 | 8 min 49 s | `iq_dsp_count_ds[6]` to `dsp_iq_write_ds[1067]` |
 | `spk_iq_ia` | 237,630 | 28,358 | 13,341 | +542.0 | +1185.2 | +31.1 | +34.1 | 25 min 13 s | `rob_all_head_rt[0]` to `iq_wake_is[18]` |
 | `spk_iq_ib` | 236,764 | 28,211 | 12,607 | +578.1 | +1207.8 | +31.1 | +34.1 | 25 min 51 s | `rob_all_scan_rt[1]` to `iq_wake_is[18]` |
 | `spk_iq_ld` | 223,565 | 26,724 | 12,600 | +484.4 | +1163.4 | +31.1 | +30.8 | 25 min 51 s | `rob_all_scan_rt[4]` to `iq_prf_select_is[15]` |
 | `spk_iq_fp` | 237,869 | 28,231 | 12,667 | +590.5 | +1213.1 | +31.1 | +36.9 | 25 min 13 s | `rob_all_scan_rt[4]` to `iq_wake_is[30]` |
 | `spk_iq_st` | 80,826 | 10,441 | 6,005 | +1043.0 | +1434.6 | +31.1 | +36.1 | 6 min 45 s | `byp_all_cancel_is[1]` to `iq_prf_select_is[13]` |
 | `spk_bypass` | 79,801 | 10,524 | 6,629 | +693.6 | +955.3 | +31.1 | +38.5 | 4 min 11 s | `exe_byp_fp_result[344]` to `byp_exe_uop_ex[2139]$_DFFE_PP_/D` |
-| `spk_rob` | 215,476 | 24,080 | 14,830 | +726.5 | +1358.6 | +31.1 | +32.4 | 10 min 51 s | `head_place[4]$_DFFE_PN0N_/QN` to `rob_all_retire_rt[22]` |
+| `spk_rob` | 218,019 | 24,384 | 15,054 | +753.3 | +1373.9 | +31.1 | +32.4 | 37 min 14 s | `head_place[5]$_DFFE_PN0N_/QN` to `rob_rcv_head_ftag_rt[5]` |
 | `spk_recover` | 2,665 | 326 | 163 | +1122.0 | +1475.5 | +31.1 | +38.5 | 0 min 18 s | `rob_rcv_exc_rt[21]` to `rcv_all_restore_rs[8]` |
-| `spk_perf` | 13,938 | 1,820 | 1,528 | +1652.2 | +2050.8 | +31.1 | +38.5 | 0 min 54 s | `rat_perf_stall_rn2[2]` to `perf_count_q[629]$_DFFE_PN0P_/D` |
+| `spk_perf` | 14,696 | 1,961 | 1,668 | +1679.0 | +2058.7 | +31.1 | +36.5 | 1 min 12 s | `rat_perf_stall_rn2[1]` to `perf_count_q[1215]$_DFFE_PN0P_/D` |
 
 Every run has positive setup and hold slack at both corners. In `spk_rob`
 the worst path runs from the head pointer into the retire slots, in `spk_rat`
