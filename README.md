@@ -674,11 +674,42 @@ Each line is a missed target, a failing check or a feature not built yet.
   of `spk_ready` off the late source tag, so that `spk_rat` alone sets
   constant sources ready from its early flags, brought it back to
   +125.5 ps. Where the rest of the margin went was not traced.
-- `make sweep` on the final RTL passed 259 of its 260 runs. `load_miss` at
+- `make sweep` on the final RTL passed 258 of its 260 runs. `load_miss` at
   seed 20 fails because its scripts never reach one case that the test
   requires, a woken dependent of a missing load held off behind an older
   micro-op, with no operand or retirement mismatch. Twelve rounds instead of
-  six did not reach it either. The run is listed in `dv/known_failures.txt`.
+  six did not reach it either. `redirect_replay` at seed 13 no longer has a
+  mispredict meet a checkpoint in RN2 and a bank stall since moves entered
+  its stream, again with no mismatch. Both runs are listed in
+  `dv/known_failures.txt`.
+- Two directed move tests fail on a case that they require and never reach,
+  with every operand, retirement and register count matching, and are
+  listed in `dv/known_failures.txt`. `move_read` never has the source of a
+  move written while the move's group is held in RN2 by a bank conflict.
+  `move_precise` requires a retirement-map restore in the cycle after a
+  retire of an eliminated move and a writer, which precise mode cannot give
+  because it retires one micro-op a cycle, so that requirement itself is
+  wrong. The case of design review finding 67 (a restore in the cycle after
+  a free decision) is reached by the `spk_freelist` and `spk_live` unit
+  tests, by `c_pending_retire_map` and `c_pending_ckpt_restore` of
+  `make coverage` and by the random run of the formal harnesses, but not by
+  a directed top-level test or a bounded proof.
+- With move elimination, `rand_stream` at seed 11 gives 5.415 micro-ops a
+  cycle, 40.0% of sources ready and 0.718% bank-conflict stalls, against
+  5.413, 40.1% and 0.676% before (`make test TEST=rand_stream SEED=11`). The
+  stream has no moves and no cycle is lost to free registers, but every
+  register is now freed one cycle after its retire, which changes which
+  registers rename picks and so the banks of the reads. Every target still
+  holds, but the figures are not the same as before, as the plan wanted.
+- The register-conservation proofs with the restated share-count invariant
+  did not finish at the earlier depths of their full-group and three-slot
+  tasks (5 and 6 steps) within 40 minutes on a loaded machine, so those two
+  tasks of `reg_conserve` are bounded at 4 and 5 steps. The two-slot task
+  keeps 6 steps, and the cover tasks keep their depths.
+- No top-level test times the wakeup of a reader that takes its register
+  through two moves, one in its own group and one waiting in RN2 (design
+  review finding 79). The `spk_rat` unit test checks the inheritance select
+  of every such source against its model.
 - The bypass checker asserts that no result bus, result register or history
   entry names one of the five constant tags, rather than any tag at or above
   the registers, because the `spk_iq` unit test uses tags above the
@@ -761,10 +792,13 @@ Each line is a missed target, a failing check or a feature not built yet.
   bound by processor time, which must come down to meet the target. In that
   run a thread that had freed a slot took it straight back, so the test
   lane ran no test for its first hour. Slots are now taken after a random
-  wait, which has not yet been timed on a whole run.
+  wait, which has not yet been timed on a whole run. That run was made on
+  the tree before move elimination, whose new tests, unit testbench and
+  slower proofs add processor time, so the present tree is likely to need
+  more than 120 minutes on two cores. It was not measured there.
 
 - The whole-block timing of `make sta` meets the clock before placement by
-  +71.5 ps at the slow corner, on the path from the ROB scan point through
+  +66.7 ps at the slow corner, on the path from the ROB scan point through
   the select of an issue queue into the bank room count of a register file.
   Placement, wires and clock skew are not in that figure,
   and the block is laid out only as `spk_prf_bank`, so the margin of the
