@@ -928,8 +928,13 @@ performance target or timing budget, and minor otherwise.
      - ``move_precise`` (a trap in precise mode and a mispredict restore in
        the cycle after a retire of an eliminated move and a writer, with
        conservation checked and every register handed out again) and
-       ``reg_conserve`` with a retire followed by a restore. Fails on
-       coverage, because no restore reached the cycle after the retire
+       ``reg_conserve`` with a retire followed by a restore. ``move_precise``
+       fails on coverage, because precise mode retires one micro-op a cycle
+       and the test requires a move and a writer in one retire cycle, so the
+       case is reached only by the ``spk_freelist`` and ``spk_live`` unit
+       tests, the cover points ``c_pending_retire_map`` and
+       ``c_pending_ckpt_restore`` and the random run of the formal
+       harnesses. Listed in the README's known issues
    * - 69
      - ``mv x2, x1`` (x1 long ready in P) is eliminated in group G1. In the
        next cycle ``add x3, x2, x2`` in RN1 matches G1's destination in RN2,
@@ -945,7 +950,8 @@ performance target or timing budget, and minor otherwise.
      - ``move_read`` (readers in the move's group and the next, with the
        source written long before, around the move's RN1 cycle, while a
        bank conflict holds RN2, and by a load that misses and is cancelled).
-       Fails on coverage of the write during the hold in RN2
+       Fails on coverage of the write during the hold in RN2, and is listed
+       in the README's known issues
    * - 70
      - ``ld x1`` allocates P and misses. A later group has ``mv x2, x1`` in
        slot 0 and ``li x1, 5`` in slot 1. The shared mark is a flop written
@@ -976,8 +982,7 @@ performance target or timing budget, and minor otherwise.
        every top-level test, and ``move_share`` (one register named by x1
        to x31 and overwritten name by name, both names of a register
        overwritten in one retire group, squashed moves, a trap after a
-       retired move), which fails on the trap coverage and on registers not
-       handed out again
+       retired move), which passes
    * - 72
      - The rule "a move executes when its source is written by an older
        eliminated move of the group" is recursive, and it sets the group's
@@ -990,8 +995,9 @@ performance target or timing budget, and minor otherwise.
        move-marked micro-op of the same group.
      - ``move_chain`` (chains of three moves in one group and across two,
        with ``ELIM_MOVE`` and ``MOVE_EXEC`` checked against the script),
-       which passes, ``perf_move`` and ``make sta`` with the ``freelist_offer_rename``
-       path reported
+       which passes, ``perf_move``, which compares both counters with the
+       moves that the reference model renamed and executed and passes, and
+       ``make sta``, which reports ``freelist_offer_rename`` at +88.2 ps
    * - 73
      - Slot 0 ``mul x1, x3, x4`` picks P40, whose ready bit is still set from
        its last owner, slot 1 ``mv x2, x1`` is eliminated, and slot 2
@@ -1054,7 +1060,7 @@ performance target or timing budget, and minor otherwise.
        from the late retire valid bits to the count flops.
      - major
      - ``make sta`` reports that path by name (``share_free_decision``).
-     - ``make sta`` with the ``share_free_decision`` path reported
+     - ``make sta``, which reports ``share_free_decision`` at +518.5 ps
    * - 79
      - ``mv x2, x1`` waits in RN2 while x1's producer broadcasts, and the
        next group is ``mv x3, x2`` with ``add x4, x3, x3``. The add passes a
