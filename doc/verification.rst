@@ -1245,35 +1245,42 @@ register again, and fails if it cannot.
    * - ``perf_move``
      - random counter accesses over a random stream with move marks, whose
        ``ELIM_MOVE`` and ``MOVE_EXEC`` the counter model predicts from the
-       RN1 head by the group rule, then a scripted run of three eliminated
-       and two executed moves a round, read back through the register port
+       RN1 head by the group rule, then a scripted run of five moves a round
+       with chains, read back through the register port
 
-These results were taken at seed 1 on the integrated RTL with every unit
-of move elimination in place:
+These results were taken at seed 1 on the RTL of move elimination:
 
 .. list-table::
    :header-rows: 1
 
    * - Test
      - Result
-   * - ``move_chain``
-     - passes, with ``ELIM_MOVE`` 18 and ``MOVE_EXEC`` 18 as scripted
-   * - ``move_filter``
-     - passes, with all 16 load writes kept
-   * - ``move_x0``, ``perf_move``
-     - fail: a move whose source holds a constant reaches RN2 with ``move``
-       set, and ``a_move_alloc`` of ``spk_rob_chk`` stops the run
+   * - ``move_x0``, ``move_filter``, ``move_chain``, ``move_share``
+     - pass. ``move_filter`` keeps all 16 load writes, and ``move_share``
+       hands out again every register it was given
+   * - ``perf_move``
+     - passes
    * - ``move_read``
      - fails on coverage: no write of the move's source landed while a bank
-       conflict held its group in RN2
+       conflict held its group in RN2. Listed in ``dv/known_failures.txt``
    * - ``move_precise``
-     - fails on coverage: no restore came in the cycle after the retire,
-       because the release times of the load and the branch do not reach it,
-       and one register was not handed out again in 200 filler rounds
-   * - ``move_share``
-     - fails: no trap followed a retired move within four cycles, and 77
-       registers that the test was given were not handed out again in 200
-       filler rounds. The conservation checker passed throughout
+     - fails on coverage: it requires a retirement-map restore in the cycle
+       after a retire of an eliminated move and a writer, which precise mode
+       cannot give because it retires one micro-op a cycle. Listed in
+       ``dv/known_failures.txt``
+
+Each test ends with a filler that holds a divide at the ROB head and
+offers more writers than the file has free registers, then releases the
+divide once rename has taken nothing for 40 cycles, so that every free
+register is in use at once. Two fills of each file cover the registers
+free at the start and those mapped at the start.
+
+Rename groups are the six entries at the decode-queue head, not the groups
+that a script gives decode, so the split of a scripted run between
+``ELIM_MOVE`` and ``MOVE_EXEC`` follows the rename groups. ``perf_move``
+compares each counter with the moves that the reference model eliminated
+and executed over the run, and requires that their sum is the number of
+scripted moves and that at least one executed.
 
 To show that the checks can fail, a scratch copy of the testbench expected
 one eliminated move too many in ``move_chain``, a filtered load write in
