@@ -761,8 +761,10 @@ rename. The move's sources leave RN2 as unused sources, so it takes no bank
 port. Only a source whose snoop state is still empty misses a broadcast made
 while the move was held, and that source captures the value at WB.
 
-``ren_uop_t`` carries ``move`` (an eliminated move) and ``move_ready`` (the
-ready bit of its source at rename). ``retire_t`` carries ``move`` from the
+``ren_uop_t`` carries ``move`` (an eliminated move that names a register)
+and ``move_ready`` (the ready bit of its source at rename). A move that takes
+a constant enters RN2 with ``elim`` set and ``move`` clear, as a constant
+elimination, and still counts in ``ELIM_MOVE``. ``retire_t`` carries ``move`` from the
 ROB to retire. ``spk_perf`` counts the eliminated moves (``ELIM_MOVE``) and
 the moves that execute under the group rule (``MOVE_EXEC``).
 
