@@ -208,16 +208,15 @@ mutant of `spk_rat` (m58) hit on only 3 of 28 and took 14.5 s, because a
 mutant changes the model header that every other generated file includes,
 so mostly the Verilator run-time library is shared between builds.
 
-On a clean clone on this 8-core machine with an empty `HOME`, `bash .ci/run`
-took 1,623 s (27 min 3 s) and 10,046 s of processor time: lint 84 s, elab
-521 s, formal 571 s, test 836 s (110 runs passed), coverage 944 s and
-mutants 1,622 s. That run failed two targets on stale line numbers, not on
-the design: one coverage exclusion and the mutant rows m44 and m63 named
-lines of `spk_rat` that had moved, and m62 named a line that is gone.
-With the line numbers corrected and m62 taken out, the coverage report of
-the same run passed (99.3% of lines, 96.9% of branches, every reachable
-cover point hit) and m44 and m63 were killed alone. Before these changes
-the same run took 3,102 s, with the mutant lane ending last after 3,098 s.
+On a clean clone of the tree with move elimination, on this 8-core machine
+with an empty `HOME` and nothing else running, `bash .ci/run` passed in
+3,109 s (51 min 49 s): lint 245 s, elab 334 s, formal 2,530 s (27 tasks,
+up to 3 at once), coverage 2,712 s, test 3,000 s (121 runs, the two known
+failures among them) and mutants 3,102 s (80 jobs), with 490 compiler-cache
+hits and 397 misses. Before move elimination and before the job slots, the
+same run took 1,623 s (lint 84 s, elab 521 s, formal 571 s, test 836 s,
+coverage 944 s, mutants 1,622 s, 10,046 s of processor time), and 3,102 s
+before the earlier changes to how CI builds and runs.
 
 CI checks the same tests, seeds, mutants and proofs as when the targets ran
 one after the other. These are the changes to how it checks them:
@@ -600,10 +599,13 @@ Each figure below names the make target that measured it.
 | load to use of a hitting load | dependent presented 3 cycles after the load | 300 of 300 pairs 3 cycles apart | `make test TEST=load_to_use SEED=1` |
 | cosim replay of `sw/bsearch.S` with random wrong paths | every instruction retired in log order, every operand as the log implies | 5,292 of 5,292 instructions in log order, 6,818 operands, 683 addresses and 86 store values checked against the log, 42,852 operands checked by the reference model, 28,419 wrong-path micro-ops squashed, fflags 01001 as in the log. Its own idioms are marked: 76 retired micro-ops renamed to a constant and checked against the log, and 256 moves executed | `make test TEST=cosim PROG=sw/bsearch.S SEED=1` |
 | cosim replay of `dv/tests/cases/cosim_idiom.S` | every instruction retired in log order, every operand as the log implies | 1,199 of 1,199 instructions in log order at seeds 1, 2 and 3, 96 retired micro-ops renamed to a constant and checked against the log, 164 operands read from a constant, and at seed 1 1,471 operands checked against the log and 7,038 by the reference model | `make test TEST=cosim PROG=dv/tests/cases/cosim_idiom.S SEED=1` (and 2, 3) |
-| micro-ops eliminated as constants on the rate stream | none, so that every figure of the stream holds | 0, with 5.413 micro-ops a cycle, 40.1% of sources ready and 0.676% bank-conflict stalls as before | `make test TEST=rand_stream SEED=11` |
-| formal proofs at 16 registers and 4 checkpoints | register conservation, filter safety and arbiter order proved | all pass: `fl_conserve` unbounded (k-induction at depth 2), `reg_conserve` and `filter_safe` bounded at 5 steps with full groups, 6 with groups of two and 6 with groups of at most three, `arb_order` bounded at 4 steps, every cover reached within those depths, among them three checkpoints taken in one group and a restore to one of them, and the cover tasks of `fl_conserve` reach three allocation vectors opened in one cycle and a restore to one of them; with constant and move marks in the rename groups, the covers also reach a constant renamed in each file, a copy of x0 renamed, a constant previous mapping retired and a restore to a checkpoint that names a constant. On the final RTL of the constant registers, one property at a time on a loaded machine, the tasks of `reg_conserve` took 384 s with three at once, `filter_safe` 467 s with four, `fl_conserve` 64 s and `arb_order` 80 s. `room_equiv` proves the bank room count equal to its earlier form for the integer and FP files, in every state and for every input, in 325 s | `make formal PROP=reg_conserve` (and `filter_safe`, `fl_conserve`, `arb_order`, `room_equiv`) |
-| design lines and branches covered | 90% each, every cover point of the test plan hit | 99.3% of lines (2,839 of 2,859) and 96.9% of branches (11,904 of 12,286) after the 33 reasoned exclusions, and 42 of 44 cover points hit (among them each of the five constants renamed, a constant source in RR, a constant previous mapping retired and a restore to a checkpoint naming a constant), the other two unreachable by design | `make coverage` |
-| mutants caught | 30, at most 2 waived | 51 rows: 50 killed and m40 waived as equivalent, 48 of them in a clean-clone `.ci/run` and m44 and m63 alone after their line numbers were corrected. m29 and m62 left the table because rename rewrites removed their lines, and m56 to m63 were drawn from the constant-register lines | `make mutants` |
+| micro-ops eliminated on the rate stream | none, so that every figure of the stream holds | 0 constants and 0 moves. With move elimination the stream gives 5.415 micro-ops a cycle, 40.0% of sources ready, 0.718% bank-conflict stalls and 9.72% of writes filtered, against 5.413, 40.1%, 0.676% and 9.71% before (see Known issues) | `make test TEST=rand_stream SEED=11` |
+| cosim replay of `dv/tests/cases/cosim_move.S` | every instruction retired in log order, every operand as the log implies | 1,465 of 1,465 instructions in log order at seeds 1, 2 and 3, with 531, 575 and 580 eliminated moves checked against the log, 499, 485 and 492 operands read through one, 9 to 12 load replays and 6 precise-mode exceptions a seed | `make test TEST=cosim PROG=dv/tests/cases/cosim_move.S SEED=1` (and 2, 3) |
+| moves in the random recovery streams | every operand and retirement as the reference model predicts, with register conservation | `redirect_storm` at seed 3 eliminates 2,504 moves (834 retired) with 2,056 operands read through one, 635 moves in chains and 642 overwrites of a move's source or destination, and every recovery test of `dv/top/tests.txt` passes | `make test TEST=redirect_storm SEED=3` |
+| directed move tests | each case of the design review passes | `move_x0`, `move_filter`, `move_chain`, `move_share` and `perf_move` pass. `move_read` and `move_precise` fail on a required case that they never reach, with every check matching (see Known issues) | `make test TEST=move_share SEED=1` (and the others of `dv/top/tests.txt`) |
+| formal proofs at 16 registers and 4 checkpoints | register conservation, filter safety and arbiter order proved | all pass with constant and move marks in the rename groups: `fl_conserve` unbounded (k-induction at depth 2) with frees from the share counts, `filter_safe` bounded at 5 steps with full groups and 6 with groups of two and of three, `reg_conserve` with the restated invariant (each name in exactly one place, free exactly when unnamed, a pending free counted as named, share count equal to retirement names less one) bounded at 4 steps with full groups, 6 with groups of two and 5 with groups of three (see Known issues), `arb_order` bounded at 4 steps, and every cover reached within those depths, among them a share count of two, a shared register freed, a pending free meeting a checkpoint restore and a retirement-map restore (at 8 steps), and a shared register's write kept after its names were overwritten. In the clean-clone CI run the longest tasks took 1,351 s (`reg_conserve` with groups of two) and 1,266 s (`filter_safe` with full groups). `room_equiv` proves the bank room count equal to its earlier form for both files | `make formal PROP=reg_conserve` (and `filter_safe`, `fl_conserve`, `arb_order`, `room_equiv`) |
+| design lines and branches covered | 90% each, every cover point of the test plan hit | 99.3% of lines (2,975 of 2,996) and 96.9% of branches (12,159 of 12,548) after the 32 reasoned exclusions, and 57 of 59 cover points hit (among them integer and FP moves eliminated, a move left to execute by the group rule, a reader taking the snoop state of a move held in RN2, an FP share count of 31, a shared register freed, a pending free meeting a retirement-map restore and a checkpoint restore, and a checkpoint copy inside a group after a move), the other two unreachable by design | `make coverage` |
+| mutants caught | 30, at most 2 waived | 68 rows: 67 killed and m40 waived as equivalent, all in the clean-clone `.ci/run` of the final tree. m29, m62 and m63 left the table because rename rewrites removed their lines, m56 to m61 were drawn from the constant-register lines, and m64 to m75 and m80 to m85 from the move-elimination lines of `spk_share`, `spk_freelist`, `spk_rat`, `spk_live` and `spk_rob` | `make mutants` |
 | three or more writes into a full write queue at the top level | the queue of one bank reaches 8 entries with three or more writes | 8 separate bursts filled a write queue to 8, 40 cycles of three or more writes to one bank, every result written in order | `make test TEST=wq_full_burst SEED=1` |
 | `spk_prf_bank` layout | routed, no DRC, no negative slack | every net routed, 0 router DRC, setup +592.3 ps and hold +63.9 ps at the slow corner, setup +1176.9 ps and hold +33.1 ps at the fast corner, 23,865 cells after synthesis and 59,793 instances after placement | `make pnr UNIT=spk_prf_bank` at commit dfcc3d3. Of the files that the layout reads, only `rtl/spk_pkg.sv` has changed since, and the flow's synthesis of `spk_prf_bank` from this tree gives the same netlist as from commit dfcc3d3 (23,865 cells, equal line for line once the source attributes are removed), so the layout was not run again |
 | unit synthesis at 333 MHz | no negative slack in every one of the 19 runs | met: every run has positive setup and hold slack at both corners, the least being +484.4 ps setup (`spk_iq_ld`) and +31.1 ps hold at the slow corner (see the table below). The nine runs that move elimination changed took 43 min five at a time | `make synth` |
@@ -783,19 +785,20 @@ Each line is a missed target, a failing check or a feature not built yet.
   one cycle (the RN1 freelist offer into rename, the wakeup broadcast from
   one queue into the others) is timed end to end only by `make sta`, from
   the unit netlists.
-- `.ci/run` is not yet within 100 minutes on two cores. On 8 cores it took
-  1,623 s before the job slots. A clean-clone run with the job slots,
-  restricted to two cores (`taskset -c 6,7 bash .ci/run`), took 7,079 s:
-  lint 101 s, elab 153 s, formal 3,269 s, coverage 6,113 s, test 7,070 s
-  (110 runs passed) and mutants 7,079 s (50 killed, 1 waived survivor).
-  Neither core was idle from the 16th minute to the end, so the run is
-  bound by processor time, which must come down to meet the target. In that
-  run a thread that had freed a slot took it straight back, so the test
-  lane ran no test for its first hour. Slots are now taken after a random
-  wait, which has not yet been timed on a whole run. That run was made on
-  the tree before move elimination, whose new tests, unit testbench and
-  slower proofs add processor time, so the present tree is likely to need
-  more than 120 minutes on two cores. It was not measured there.
+- `.ci/run` misses both of its time targets after two attempts to speed it
+  up. On 8 cores the final tree took 3,109 s against half an hour. Its best
+  figure, 1,623 s, was on the tree before move elimination, whose tests,
+  unit testbench and proofs (the `reg_conserve` and `filter_safe` tasks now
+  take up to 1,351 s each) added the rest. On two cores
+  (`taskset -c 6,7 bash .ci/run`) the tree before move elimination took
+  7,079 s, inside the 120-minute limit but not the 100 minutes aimed at:
+  lint 101 s, elab 153 s, formal 3,269 s, coverage 6,113 s, test 7,070 s and
+  mutants 7,079 s. Neither core was idle from the 16th minute on, so that run
+  was bound by processor time. The final tree was not measured on two cores,
+  and by the 8-core figures it would likely take longer than 120 minutes
+  there. In the two-core run a thread that had freed a job slot took it
+  straight back, so the test lane ran no test for its first hour. Slots are
+  now taken after a random wait, which the 8-core run above used.
 
 - The whole-block timing of `make sta` meets the clock before placement by
   +66.7 ps at the slow corner, on the path from the ROB scan point through
