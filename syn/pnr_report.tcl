@@ -24,6 +24,7 @@ foreach net [$block getNets] {
   }
 }
 set drc 0
+set failed 0
 if { [file exists $::env(DRC)] } {
   set handle [open $::env(DRC)]
   foreach line [split [read $handle] "\n"] {
@@ -32,15 +33,23 @@ if { [file exists $::env(DRC)] } {
     }
   }
   close $handle
+} else {
+  # A missing router report proves nothing, so it fails the sign-off
+  puts "pnr: no router DRC report at $::env(DRC)"
+  set failed 1
 }
 puts "pnr: instances [llength [$block getInsts]], unrouted nets $unrouted, router DRC violations $drc"
+if { $unrouted > 0 || $drc > 0 } {
+  set failed 1
+}
 
 # Find the worst setup slack at the slow corner and hold slack at both
-set failed [expr { $unrouted > 0 || $drc > 0 }]
 foreach {corner delay name} {WC max setup BC max setup WC min hold BC min hold} {
   set paths [find_timing_paths -path_delay $delay -scenes $corner -group_path_count 1]
   if { [llength $paths] == 0 } {
-    puts "pnr: $corner $name slack: no constrained path"
+    # A corner that times nothing has not been checked, so it fails
+    puts "pnr: $corner $name slack: no constrained path, FAILED"
+    set failed 1
     continue
   }
   # take the worst over the path groups, one path each
