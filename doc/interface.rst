@@ -19,7 +19,9 @@ presented on the port.
 
 A micro-op is identified by its ROB id (``rob_id_t``), a ROB index of 0 to 223
 with a wrap bit that toggles each time the index wraps. Of two ids in flight,
-the older is the one ``spk_pkg::rob_older()`` returns true for.
+the older is the one ``spk_pkg::rob_older()`` returns true for. That order
+holds only for ids fewer than 224 apart. A flush id can be 224 ahead of the
+ROB head, so it is compared by the rule given under Redirect.
 
 Reset
 -----
@@ -857,6 +859,14 @@ cycle on, execution units and the load-store unit must drop every micro-op
 whose ROB id is at or younger than ``flush.rob`` and present no result,
 resolution or report for it. Results that arrive in the restore cycle for
 flushed micro-ops are dropped by the block.
+
+A micro-op with ROB id ``id`` is at or younger than ``flush.rob`` exactly when
+``id == flush.rob || rob_older(flush.rob, id)``, which is
+``spk_pkg::rob_at_or_after(id, flush.rob)``. The test ``!rob_older(id,
+flush.rob)`` must not be used. When the ROB is full and its youngest
+micro-op mispredicts, ``flush.rob`` has the index of the ROB head and the
+other wrap bit, 224 entries ahead of the head. ``rob_older()`` then holds in
+neither order, so that test would drop the head, which must stay.
 
 .. list-table:: Flush kinds
    :header-rows: 1

@@ -59,7 +59,7 @@ module spk_bypass
   end
 
   function automatic logic is_flushed(rob_id_t rob, logic flush, rob_id_t flush_rob);
-    return flush && !rob_older(rob, flush_rob);
+    return flush && rob_at_or_after(rob, flush_rob);
   endfunction
 
   // Flush id of the previous cycle

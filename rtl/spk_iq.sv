@@ -145,7 +145,7 @@ module spk_iq
   } wake_slot_t;
 
   function automatic logic is_flushed(rob_id_t rob, logic flush, rob_id_t flush_rob);
-    return flush && !rob_older(rob, flush_rob);
+    return flush && rob_at_or_after(rob, flush_rob);
   endfunction
 
   function automatic logic [ENTRIES-1:0] lowest_one(logic [ENTRIES-1:0] vec);

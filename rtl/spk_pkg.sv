@@ -555,6 +555,13 @@ package spk_pkg;
     return a.idx > b.idx;
   endfunction
 
+  // The id after a full ROB has the head's index and the other wrap bit, a
+  // whole ROB ahead, where rob_older() holds neither way. Test it for equality
+  // first, so that the head of a full ROB is never taken for the flush point.
+  function automatic logic rob_at_or_after(rob_id_t id, rob_id_t point);
+    return (id == point) || rob_older(point, id);
+  endfunction
+
   function automatic rob_id_t rob_add(rob_id_t a, int unsigned n, int unsigned entries);
     rob_id_t result;
     logic [ROB_W:0] sum;

@@ -181,10 +181,10 @@ module spk_recover
   // Drop requests of micro-ops that the previous restore flushed
   always_comb begin
     for (int b = 0; b < NUM_BRANCH_PORTS; b++) begin
-      branch_flushed_rs[b] = flush_valid_rs && !rob_older(resolve_rs[b].rob, flush_rob_rs);
+      branch_flushed_rs[b] = flush_valid_rs && rob_at_or_after(resolve_rs[b].rob, flush_rob_rs);
     end
-    load_flushed_rs = flush_valid_rs && !rob_older(violation_rs.rob, flush_rob_rs);
-    exc_flushed_rs  = flush_valid_rs && !rob_older(rob_rcv_exc_rt.rob, flush_rob_rs);
+    load_flushed_rs = flush_valid_rs && rob_at_or_after(violation_rs.rob, flush_rob_rs);
+    exc_flushed_rs  = flush_valid_rs && rob_at_or_after(rob_rcv_exc_rt.rob, flush_rob_rs);
   end
 
   // Compare the ages of the raw request ids
@@ -477,7 +477,7 @@ module spk_recover
   // Nothing retires in a restore cycle, so the head of the flush cycle is the head of this
   // one. Comparing it here keeps the head id, with its fan-out inside the ROB, out of the
   // restore decision of the next cycle and so out of the retire and commit paths behind it.
-  assign head_flushed_next = restore_rs.valid && !rob_older(rob_all_head_rt, restore_rs.flush_rob);
+  assign head_flushed_next = restore_rs.valid && rob_at_or_after(rob_all_head_rt, restore_rs.flush_rob);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

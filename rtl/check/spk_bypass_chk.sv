@@ -33,7 +33,7 @@ module spk_bypass_chk
   localparam int HORIZON = 3;
 
   function automatic logic is_flushed(rob_id_t rob, logic flush, rob_id_t flush_rob);
-    return flush && !rob_older(rob, flush_rob);
+    return flush && rob_at_or_after(rob, flush_rob);
   endfunction
 
   // Find an operand on a live bus or in a result register
@@ -56,7 +56,7 @@ module spk_bypass_chk
   function automatic logic issue_flushed(logic [NUM_PORTS-1:0] valid, iss_uop_t [NUM_PORTS-1:0] uop,
                                          rob_id_t flush_rob);
     for (int p = 0; p < NUM_PORTS; p++) begin
-      if (valid[p] && !rob_older(uop[p].ctl.rob, flush_rob)) return 1'b1;
+      if (valid[p] && rob_at_or_after(uop[p].ctl.rob, flush_rob)) return 1'b1;
     end
     return 1'b0;
   endfunction
@@ -64,10 +64,10 @@ module spk_bypass_chk
   function automatic logic result_flushed(result_t [NUM_INT_BUSES-1:0] int_held,
                                           result_t [NUM_FP_BUSES-1:0] fp_held, rob_id_t flush_rob);
     for (int b = 0; b < NUM_INT_BUSES; b++) begin
-      if (int_held[b].valid && !rob_older(int_held[b].rob, flush_rob)) return 1'b1;
+      if (int_held[b].valid && rob_at_or_after(int_held[b].rob, flush_rob)) return 1'b1;
     end
     for (int b = 0; b < NUM_FP_BUSES; b++) begin
-      if (fp_held[b].valid && !rob_older(fp_held[b].rob, flush_rob)) return 1'b1;
+      if (fp_held[b].valid && rob_at_or_after(fp_held[b].rob, flush_rob)) return 1'b1;
     end
     return 1'b0;
   endfunction

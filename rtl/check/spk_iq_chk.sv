@@ -225,7 +225,7 @@ module spk_iq_chk
     // Nothing flushed reaches PL after the restore cycle
     a_pl_flushed :
     assert property (@(posedge clk) disable iff (!rst_n)
-        flush_valid_rs |=> !(iq_byp_uop_pl[p].valid && !rob_older(
+        flush_valid_rs |=> !(iq_byp_uop_pl[p].valid && rob_at_or_after(
         iq_byp_uop_pl[p].uop.ctl.rob, $past(flush_rob_rs)
     )))
     else $error("%m: flushed micro-op in PL of pick %0d", p);

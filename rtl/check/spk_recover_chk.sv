@@ -81,7 +81,7 @@ module spk_recover_chk
     lost_survives = 1'b0;
     for (int i = 0; i < NUM_AGED; i++) begin
       if (aged_request_rs[i] && !choice_rs[i] &&
-          rob_older(request_rob[i], rcv_all_restore_rs.flush_rob)) begin
+          !rob_at_or_after(request_rob[i], rcv_all_restore_rs.flush_rob)) begin
         lost_survives = 1'b1;
       end
     end
@@ -164,12 +164,12 @@ module spk_recover_chk
   a_mark_survives :
   assert property (@(posedge clk) disable iff (!rst_n)
                    rcv_rob_mark_rs.valid && rcv_all_restore_rs.valid |->
-                   rob_older(rcv_rob_mark_rs.rob, rcv_all_restore_rs.flush_rob));
+                   !rob_at_or_after(rcv_rob_mark_rs.rob, rcv_all_restore_rs.flush_rob));
 
   a_mark_kept :
   assert property (@(posedge clk) disable iff (!rst_n)
                    mark_due_rs && !(rcv_all_restore_rs.valid &&
-                   !rob_older(violation_rs.rob, rcv_all_restore_rs.flush_rob)) |->
+                   rob_at_or_after(violation_rs.rob, rcv_all_restore_rs.flush_rob)) |->
                    rcv_rob_mark_rs.valid);
 
   // Take a marked offer outside precise mode as an exception that starts precise mode
@@ -183,7 +183,7 @@ module spk_recover_chk
   assert property (@(posedge clk) disable iff (!rst_n)
                    exc_valid_rt && exc_replay_rt && !rcv_all_precise_rt |->
                    aged_request_rs[R_EXCEPTION] ||
-                   (flush_valid_rs && !rob_older(exc_rob_rt, flush_rob_rs)));
+                   (flush_valid_rs && rob_at_or_after(exc_rob_rt, flush_rob_rs)));
 
   // Start a non-repeatable access only in precise mode
   //
@@ -264,7 +264,7 @@ module spk_recover_chk
   // Match the registered head flush with the head of the flush cycle
   a_head_flushed :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   head_flushed_rs == (flush_valid_rs && !rob_older(
+                   head_flushed_rs == (flush_valid_rs && rob_at_or_after(
       rob_all_head_rt, flush_rob_rs
   )));
 
