@@ -549,7 +549,7 @@ package spk_pkg;
     return (int'(offset) < NUM_INT_CONSTS) ? INT_CONST_VALUE[offset] : '0;
   endfunction
 
-  // Age order of two ROB ids that are at most rob_entries apart
+  // Age order of two ROB ids that are fewer than rob_entries apart
   function automatic logic rob_older(rob_id_t a, rob_id_t b);
     if (a.wrap == b.wrap) return a.idx < b.idx;
     return a.idx > b.idx;

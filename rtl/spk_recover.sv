@@ -104,6 +104,7 @@ module spk_recover
   logic load_older_exc_rs;
   logic [NUM_BRANCH_PORTS-1:0] branch_committed_rs;
   rob_id_t [NUM_BRANCH_PORTS-1:0] branch_point_rs;
+  logic point1_behind_rs;
   logic point1_before_rs;
   logic point_same_rs;
   logic oldest_committed_rs;
@@ -202,14 +203,21 @@ module spk_recover
   // The point of a branch with its own checkpoint is the branch, and that of a bound branch the
   // micro-op that took its checkpoint. A point on the committed checkpoint is older than every
   // other, whatever ROB id it carries.
+  //
+  // The micro-op of a bound point can have retired, so with a full ROB the point can be a whole
+  // ROB behind the youngest branch, at its index with the other wrap bit, where rob_older() holds
+  // neither way. Only a bound point can be that far back, so it is taken as the older.
   always_comb begin
     for (int b = 0; b < NUM_BRANCH_PORTS; b++) begin
       branch_committed_rs[b] = resolve_rs[b].bound && resolve_rs[b].bound_pt.committed;
       branch_point_rs[b] = resolve_rs[b].bound ? resolve_rs[b].bound_pt.rob : resolve_rs[b].rob;
     end
+    point1_behind_rs = resolve_rs[1].bound &&
+        branch_point_rs[1].idx == branch_point_rs[0].idx &&
+        branch_point_rs[1].wrap != branch_point_rs[0].wrap;
     point1_before_rs = (branch_committed_rs[1] && !branch_committed_rs[0]) ||
         (!branch_committed_rs[1] && !branch_committed_rs[0] &&
-         rob_older(branch_point_rs[1], branch_point_rs[0]));
+         (rob_older(branch_point_rs[1], branch_point_rs[0]) || point1_behind_rs));
     point_same_rs = (branch_committed_rs[1] && branch_committed_rs[0]) ||
         (!branch_committed_rs[1] && !branch_committed_rs[0] &&
          branch_point_rs[1] == branch_point_rs[0]);
@@ -303,7 +311,7 @@ module spk_recover
     for (int b = 0; b < NUM_BRANCH_PORTS; b++) begin
       branch_flushes_load_rs[b] = !resolve_rs[b].bound ? branch_older_load_rs[b] :
           (resolve_rs[b].bound_pt.committed ||
-           rob_older(resolve_rs[b].bound_pt.rob, violation_rs.rob));
+           !rob_at_or_after(resolve_rs[b].bound_pt.rob, violation_rs.rob));
     end
     mark_flushed_rs = request_rs.serial || request_rs.irq || request_rs.trap ||
         request_rs.head_replay || request_rs.exception ||

@@ -62,8 +62,10 @@ module spk_recover_chk
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  function automatic logic point_before(point_t a, point_t b);
+  // A retired bound point can be a full ROB behind the youngest branch's own point
+  function automatic logic point_before(point_t a, point_t b, logic a_bound);
     if (a.committed || b.committed) return a.committed && !b.committed;
+    if (a_bound && a.rob.idx == b.rob.idx && a.rob.wrap != b.rob.wrap) return 1'b1;
     return rob_older(a.rob, b.rob);
   endfunction
 
@@ -93,11 +95,11 @@ module spk_recover_chk
     branch_order_ok = 1'b1;
     if (aged_request_rs[R_BRANCH0] && aged_request_rs[R_BRANCH1]) begin
       if (choice_rs[R_BRANCH0]) begin
-        branch_order_ok = !point_before(point[1], point[0]) &&
+        branch_order_ok = !point_before(point[1], point[0], resolve_rs[1].bound) &&
             !(point[1] == point[0] && rob_older(resolve_rs[1].rob, resolve_rs[0].rob));
       end
       if (choice_rs[R_BRANCH1]) begin
-        branch_order_ok = !point_before(point[0], point[1]) &&
+        branch_order_ok = !point_before(point[0], point[1], resolve_rs[0].bound) &&
             !(point[1] == point[0] && rob_older(resolve_rs[0].rob, resolve_rs[1].rob));
       end
     end
