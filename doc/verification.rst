@@ -2765,6 +2765,20 @@ passes for the integer and the FP file at ``CFG_SERVER``. Its harness
 ``dv/formal/fv_room_equiv.sv`` drives both forms from the same inputs and
 reads their registers and internal counts by hierarchical name.
 
+A sixth property, ``rob_age``, proves the flush test of the interface guide
+(Redirect) on ``spk_pkg`` alone, for the 224-entry ROB of ``CFG_SERVER``. The
+harness ``dv/formal/fv_rob_age.sv`` takes a free head id, an occupancy N of 0
+to 224, a flush point k entries past the head (k at most N) and micro-ops in
+flight at j and j2 entries past it (below N), all placed with ``rob_add``.
+``a_flush_age`` requires ``rob_at_or_after`` to hold exactly when j >= k, and
+``a_order`` requires ``rob_older`` of the two micro-ops to hold exactly when
+j < j2. One combinational step covers every case. ``c_full_head_kept``
+reaches a full ROB flushed past its youngest micro-op (N = 224, k = 224,
+j = 0), the one case that the old test ``!rob_older(id, flush.rob)`` fails.
+A clocked assertion is checked one step after its inputs, which a one-step
+proof never reaches, so these properties are immediate assertions under
+``FORMAL`` and concurrent assertions in the random run.
+
 .. list-table::
    :header-rows: 1
 
@@ -2775,7 +2789,8 @@ reads their registers and internal counts by hierarchical name.
        cover task
    * - ``make formal PROP=reg_conserve``
      - the random run, then the tasks of one property (``reg_conserve``,
-       ``filter_safe``, ``arb_order``, ``fl_conserve`` or ``room_equiv``)
+       ``filter_safe``, ``arb_order``, ``fl_conserve``, ``room_equiv`` or
+       ``rob_age``)
    * - ``FORMAL_JOBS=3 make formal``
      - the same with at most three tasks at once
 
@@ -3079,6 +3094,14 @@ distinct registers of one bank (``c_bank_three_regs``), a partial advance
      - unbounded, combinational from free registers, ``smtbmc bitwuzla``,
        four steps for each of the integer and the FP file
      - pass
+   * - ``rob_age``
+     - ``fv_rob_age``: ``rob_at_or_after``, ``rob_older`` and ``rob_add``
+       of ``spk_pkg``
+     - unbounded, combinational from free inputs, ``smtbmc bitwuzla``, and
+       a cover task
+     - pass, the proof and the cover task in 1 s each. The random run of
+       ``FORMAL_JOBS=2 make formal PROP=rob_age`` took 150 s, nearly all of
+       it the Verilator build
 
 Move elimination runs
 ~~~~~~~~~~~~~~~~~~~~~

@@ -4,7 +4,7 @@ set -u
 
 root=$(cd "$(dirname "$0")/../.." && pwd)
 build="$root/build/formal"
-all_props=(filter_safe reg_conserve fl_conserve arb_order room_equiv)
+all_props=(filter_safe reg_conserve fl_conserve arb_order room_equiv rob_age)
 props=("$@")
 [ ${#props[@]} -eq 0 ] && props=("${all_props[@]}")
 limit=${FORMAL_TIMEOUT:-600}

@@ -16,4 +16,5 @@ dv/formal/fv_reg_conserve.sv
 dv/formal/fv_filter_safe.sv
 dv/formal/fv_arb_order.sv
 dv/formal/fv_fl_conserve.sv
+dv/formal/fv_rob_age.sv
 dv/formal/tb_formal.sv

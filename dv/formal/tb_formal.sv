@@ -69,6 +69,22 @@ module tb_formal;
       .any_restore_rs(arb_restore_rs)
   );
 
+  // Choices for the ROB age harness
+  rob_id_t             age_head;
+  logic    [ROB_W-1:0] age_count;
+  logic    [ROB_W-1:0] age_flush_offset;
+  logic    [ROB_W-1:0] age_offset;
+  logic    [ROB_W-1:0] age_other_offset;
+
+  fv_rob_age u_rob_age (
+      .clk             (clk),
+      .any_head        (age_head),
+      .any_count       (age_count),
+      .any_flush_offset(age_flush_offset),
+      .any_offset      (age_offset),
+      .any_other_offset(age_other_offset)
+  );
+
   // Choices for the freelist harnesses
   logic   [         DEC_WIDTH-1:0]                        fl_req_rn1;
   logic   [         DEC_WIDTH-1:0]                        fl_take_rn1;
@@ -139,6 +155,16 @@ module tb_formal;
   function automatic logic [PREG_W-1:0] draw_name();
     if ($urandom_range(99, 0) < 20) return PREG_W'(16 + $urandom_range(3, 0));
     return PREG_W'($urandom_range(15, 0));
+  endfunction
+
+  // Draw an offset in an occupied ROB, its ends one time in four each
+  function automatic logic [ROB_W-1:0] draw_offset(int unsigned count);
+    int unsigned pick;
+    if (count == 0) return '0;
+    pick = $urandom_range(99, 0);
+    if (pick < 25) return '0;
+    if (pick < 50) return ROB_W'(count - 1);
+    return ROB_W'($urandom_range(count - 1, 0));
   endfunction
 
   // Draw every choice of the cycle
@@ -226,6 +252,17 @@ module tb_formal;
     close_rt = $urandom_range(99, 0) < 10;
     arb_stall_rr = $urandom_range(99, 0) < 20;
     arb_restore_rs = $urandom_range(99, 0) < 3;
+
+    // Fill the ROB and put the flush point past its youngest micro-op one
+    // time in four each, so that a full ROB that flushes nothing comes up
+    age_head.wrap = 1'($urandom_range(1, 0));
+    age_head.idx = ROB_W'($urandom_range(CFG_SERVER.rob_entries - 1, 0));
+    age_count = ROB_W'($urandom_range(99, 0) < 25 ? CFG_SERVER.rob_entries :
+                       $urandom_range(CFG_SERVER.rob_entries, 0));
+    age_flush_offset = $urandom_range(99, 0) < 25 ? age_count :
+        ROB_W'($urandom_range(32'(age_count), 0));
+    age_offset = draw_offset(32'(age_count));
+    age_other_offset = draw_offset(32'(age_count));
   endtask
 
   initial begin
@@ -278,6 +315,10 @@ module tb_formal;
   int unsigned pending_map_restores = 0;
   int unsigned shared_writes = 0;
   int unsigned fl_map_frees = 0;
+  int unsigned age_flushed = 0;
+  int unsigned age_kept = 0;
+  int unsigned age_wrapped = 0;
+  int unsigned age_full_kept = 0;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -318,6 +359,10 @@ module tb_formal;
       fl_map_frees += 32'(g_fl[0].u_fl.free_at_map_restore);
       const_prevs += 32'(u_reg_conserve.u_rename.const_prev_retired_rt);
       const_restores += 32'(u_reg_conserve.u_rename.const_restore_rs);
+      age_flushed += 32'(u_rob_age.in_flight && u_rob_age.flushed);
+      age_kept += 32'(u_rob_age.in_flight && !u_rob_age.flushed);
+      age_wrapped += 32'(u_rob_age.in_flight && u_rob_age.id.wrap != age_head.wrap);
+      age_full_kept += 32'(u_rob_age.full_head_kept);
       for (int i = 0; i < NUM_INT_BUSES; i++) begin
         kept += 32'(u_filter_safe.int_wb[i].valid && u_filter_safe.int_keep_wb[i]);
         filtered += 32'(u_filter_safe.int_wb[i].valid && !u_filter_safe.int_keep_wb[i]);
@@ -385,6 +430,14 @@ module tb_formal;
                shared_writes);
       $display("tb_formal: %0d pending frees applied with a retirement-map restore in the freelist harness",
                fl_map_frees);
+      $display("tb_formal: %0d ROB ids flushed, %0d kept, %0d past the wrap of the head",
+               age_flushed, age_kept, age_wrapped);
+      $display("tb_formal: %0d heads of a full ROB kept by a flush past its youngest micro-op",
+               age_full_kept);
+      if (age_flushed == 0 || age_kept == 0 || age_wrapped == 0 || age_full_kept == 0) begin
+        $display("TEST FAILED: a ROB age case was never reached");
+        $fatal(1);
+      end
       if (int_consts == 0 || fp_consts == 0 || x0_moves == 0 || const_prevs == 0 ||
           const_restores == 0) begin
         $display("TEST FAILED: a constant register case was never reached");

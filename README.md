@@ -134,7 +134,7 @@ if any of them fails:
 | `make test` | every unit testbench and every top-level test, ending with `N passed, N failed` |
 | `make elab` | Yosys elaboration with no latch, loop, undriven or multiply driven net |
 | `make coverage` | the unit and top-level tests again with line and branch coverage, failing under 90% of the design's lines or branches after the reasoned exclusions of `dv/coverage/exclusions.txt`, or on a cover point of `dv/coverage/cover_points.txt` that is never hit |
-| `make formal` | a random Verilator run of the formal harnesses, then SymbiYosys proofs of register conservation, filter safety and bank arbitration order at 16 registers and 4 checkpoints, and of freelist conservation, with cover tasks that show the proof depths reach the states of interest, in parallel up to the core count (`make formal PROP=reg_conserve` runs one property, `FORMAL_JOBS=3` limits the tasks at once) |
+| `make formal` | a random Verilator run of the formal harnesses, then SymbiYosys proofs of register conservation, filter safety and bank arbitration order at 16 registers and 4 checkpoints, and of freelist conservation and the ROB age order of the flush test, with cover tasks that show the proof depths reach the states of interest, in parallel up to the core count (`make formal PROP=reg_conserve` runs one property, `FORMAL_JOBS=3` limits the tasks at once) |
 | `make mutants` | the drawn one-line RTL faults of every passing unit, each caught by its test |
 
 The targets run in four lanes at once: `make coverage`, `make test`,
