@@ -1293,6 +1293,12 @@ checkpoint retires after the branch was renamed, a younger branch bound to
 the same checkpoint carries ``bound_pt.committed``, and it wins over the
 older one. Both restore the same checkpoint and flush from the ROB head.
 
+A ``bound_pt.rob`` whose micro-op has retired is one behind the ROB head.
+When the ROB is full, that point is 224 entries behind the youngest
+micro-op, at its index with the other wrap bit, and ``rob_older()`` holds in
+neither order. The retired point is then the older restore point, because
+no other point can lie that far back.
+
 A serializing retire wins over every other request, and an interrupt over
 every request except that one, because both act ahead of the oldest micro-op
 in flight. A request of the micro-op at the ROB head in precise mode (a trap,
