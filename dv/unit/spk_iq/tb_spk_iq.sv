@@ -2103,6 +2103,151 @@ module tb_spk_iq;
     $display("directed: %s done", name);
   endtask
 
+  // Check the PL register of a port against a whole ROB id, wrap bit included
+  function automatic void d_expect_pl_id(string name, int port, rob_id_t rob);
+    if (!iq_byp_uop_pl[port].valid) begin
+      dfail(name, $sformatf("port %0d selected none, expected rob %0d/%0d", port, rob.wrap,
+                            rob.idx));
+    end else if (iq_byp_uop_pl[port].uop.ctl.rob != rob) begin
+      dfail(name, $sformatf("port %0d selected rob %0d/%0d, expected rob %0d/%0d", port,
+                            iq_byp_uop_pl[port].uop.ctl.rob.wrap,
+                            iq_byp_uop_pl[port].uop.ctl.rob.idx, rob.wrap, rob.idx));
+    end
+  endfunction
+
+  function automatic void d_expect_result(string name, result_t held, int bus, bit valid,
+                                          rob_id_t rob);
+    if (held.valid !== valid) begin
+      dfail(name, $sformatf("result register %0d valid %0b, expected %0b", bus, held.valid, valid));
+    end else if (valid && held.rob != rob) begin
+      dfail(name, $sformatf("result register %0d holds rob %0d/%0d, expected %0d/%0d", bus,
+                            held.rob.wrap, held.rob.idx, rob.wrap, rob.idx));
+    end
+  endfunction
+
+  function automatic void d_restore(rob_id_t flush);
+    rcv_all_restore_rs.valid = 1'b1;
+    rcv_all_restore_rs.kind = RK_MISPREDICT;
+    rcv_all_restore_rs.flush_rob = flush;
+  endfunction
+
+  // A full ROB whose youngest branch mispredicts. The flush id is then the head's index with
+  // the other wrap bit, a whole ROB ahead of the head, and nothing of the head may be lost.
+  task automatic d_full_rob_flush();
+    string name;
+    rob_id_t head;
+    rob_id_t flush;
+    rob_id_t near_tail;
+    iq_write_t w;
+    for (int wrap = 0; wrap < 2; wrap++) begin
+      head = '{wrap: 1'(wrap), idx: ROB_W'(37)};
+      flush = '{wrap: ~head.wrap, idx: head.idx};
+      near_tail = '{wrap: ~head.wrap, idx: head.idx - ROB_W'(2)};
+
+      // Head entry waiting for its ports through the restore, then selected
+      name = $sformatf("full ROB, waiting head entry, wrap %0d", wrap);
+      d_reset();
+      rob_all_head_rt = head;
+      rob_all_scan_rt = head;
+      exe_iq_ready_is[PORT_I0] = 1'b0;
+      exe_iq_ready_is[PORT_I1] = 1'b0;
+      w = d_uop(UC_ALU, 1);
+      w.uop.ctl.rob = head;
+      dsp_iq_write_ds[Q_IA][0] = w;
+      w = d_uop(UC_ALU, 2);
+      w.uop.ctl.rob = near_tail;
+      dsp_iq_write_ds[Q_IA][1] = w;
+      d_next();
+      d_restore(flush);
+      d_next();
+      d_expect_count(name, Q_IA, 2);
+      exe_iq_ready_is[PORT_I0] = 1'b1;
+      exe_iq_ready_is[PORT_I1] = 1'b1;
+      d_next();
+      d_next();
+      d_expect_pl_id(name, PORT_I0, head);
+      d_expect_pl_id(name, PORT_I1, near_tail);
+      d_next();
+      if (!byp_exe_valid_ex[PORT_I0] || byp_exe_uop_ex[PORT_I0].ctl.rob != head)
+        dfail(name, "head not presented on I0");
+      d_expect_count(name, Q_IA, 0);
+
+      // Head multiply in PL in the restore cycle, still presented and still broadcast
+      name = $sformatf("full ROB, head in PL, wrap %0d", wrap);
+      d_reset();
+      rob_all_head_rt = head;
+      rob_all_scan_rt = head;
+      w = d_uop(UC_MUL, 3);
+      w.uop.ctl.rob = head;
+      dsp_iq_write_ds[Q_IB][0] = w;
+      d_next();
+      d_next();
+      d_expect_pl_id(name, PORT_I3, head);
+      d_restore(flush);
+      d_next();
+      if (!byp_exe_valid_ex[PORT_I3] || byp_exe_uop_ex[PORT_I3].ctl.rob != head)
+        dfail(name, "head multiply not presented on I3");
+      if (!iq_wake_is[PORT_I3].valid || iq_wake_is[PORT_I3].tag != w.uop.ctl.dst)
+        dfail(name, "head multiply not broadcast");
+
+      // Writes in the restore cycle: the head's id stays, the flush id goes
+      name = $sformatf("full ROB, writes in the restore cycle, wrap %0d", wrap);
+      d_reset();
+      rob_all_head_rt = head;
+      rob_all_scan_rt = head;
+      w = d_uop(UC_ALU, 4);
+      w.uop.ctl.rob = head;
+      dsp_iq_write_ds[Q_IA][0] = w;
+      w = d_uop(UC_ALU, 5);
+      w.uop.ctl.rob = flush;
+      dsp_iq_write_ds[Q_IA][1] = w;
+      d_restore(flush);
+      d_next();
+      d_expect_count(name, Q_IA, 1);
+      d_next();
+      d_expect_pl_id(name, PORT_I0, head);
+      d_expect_pl(name, PORT_I1, -1);
+
+      // Results of the head in the restore cycle and in the flush cycle reach the result
+      // registers, and one with the flush id does not
+      for (int late = 0; late < 2; late++) begin
+        name = $sformatf("full ROB, head results in the restore cycle, wrap %0d", wrap);
+        if (late) name = $sformatf("full ROB, head results in the flush cycle, wrap %0d", wrap);
+        d_reset();
+        rob_all_head_rt = head;
+        rob_all_scan_rt = head;
+        d_restore(flush);
+        if (late) d_next();
+        exe_int_result[2] = '{
+            valid: 1'b1,
+            rob: head,
+            dst: '{rclass: RC_INT, idx: PREG_W'(200)},
+            value: 64'h11,
+            fflags: '0
+        };
+        exe_fp_result[1] = '{
+            valid: 1'b1,
+            rob: head,
+            dst: '{rclass: RC_FP, idx: PREG_W'(201)},
+            value: 64'h22,
+            fflags: '0
+        };
+        exe_int_result[3] = '{
+            valid: 1'b1,
+            rob: flush,
+            dst: '{rclass: RC_INT, idx: PREG_W'(202)},
+            value: 64'h33,
+            fflags: '0
+        };
+        d_next();
+        d_expect_result(name, byp_all_int_wb[2], 2, 1'b1, head);
+        d_expect_result(name, byp_all_fp_wb[1], NUM_INT_BUSES + 1, 1'b1, head);
+        d_expect_result(name, byp_all_int_wb[3], 3, 1'b0, flush);
+      end
+    end
+    $display("directed: full ROB flush done");
+  endtask
+
   task automatic run_directed();
     directed_errors = 0;
     d_pair_picks();
@@ -2118,6 +2263,7 @@ module tb_spk_iq;
     d_bus_meet(1'b1);
     d_writes();
     d_room_rank();
+    d_full_rob_flush();
     $display("directed: %0d errors", directed_errors);
   endtask
 

@@ -1483,6 +1483,77 @@ module tb_spk_recover;
     settle(2);
   endtask
 
+  // Directed: a full ROB whose youngest branch mispredicts. Its flush id is the head's index
+  // with the other wrap bit, so in the flush cycle a request of the head is still taken and
+  // the head is not flushed.
+  task automatic test_full_rob();
+    string name;
+    longint head;
+    longint youngest;
+    int head_kind;
+    int head_slot;
+    int youngest_slot;
+    rob_id_t flush;
+    $display("directed: requests of the head after a full-ROB mispredict");
+    ev_busy = 1'b0;
+    for (int c = 0; c < 4; c++) begin
+      name = c == 0 ? "head branch" : c == 1 ? "head violation" : c == 2 ? "head exception" :
+          "interrupt";
+      head_kind = c == 0 ? K_BRANCH : c == 1 ? K_LOAD : K_OTHER;
+
+      // Fill the ROB, the youngest entry a branch with its own checkpoint
+      if (rcv_all_precise_rt) fail({name, ": precise mode still on from an earlier case"});
+      empty_rob(3 + c);
+      head = alloc(head_kind);
+      head_slot = last_slot;
+      while (rob_q.size() < ROB_SIZE - 1) begin
+        void'(alloc($urandom_range(0, 3) == 0 ? K_LOAD : K_OTHER));
+      end
+      youngest = alloc(K_BRANCH);
+      youngest_slot = last_slot;
+      flush = id_of(head);
+      flush.wrap = ~flush.wrap;
+
+      // Resolve the youngest branch, then present the head's request in the restore cycle
+      ev_resolve[0] = resolution(youngest, 1'b1);
+      step();
+      if (c == 0) ev_resolve[1] = resolution(head, 1'b1);
+      if (c == 1) ev_violation = '{valid: 1'b1, rob: id_of(head), precise: 1'b0};
+      if (c == 3) ev_irq = 1'b1;
+      step();
+      expect_restore_is({name, ", full-ROB mispredict"}, RK_MISPREDICT, youngest_slot,
+                        youngest + 1);
+      if (rcv_all_restore_rs.flush_rob != flush) fail({name, ": flush id is not a ROB ahead"});
+
+      // Flush cycle: the head's request restores and the head is not taken as flushed
+      if (c == 2) begin
+        ev_exc = '{valid: 1'b1, rob: id_of(head), cause: 6'd5, ftag: 40'h224, at_head: 1'b1,
+                   replay: 1'b0};
+      end
+      step();
+      ev_irq = 1'b0;
+      if (u_dut.head_flushed_rs) fail({name, ": head taken as flushed"});
+      case (c)
+        0: expect_restore_is(name, RK_MISPREDICT, head_slot, head + 1);
+        1: expect_restore_is(name, RK_REPLAY, committed_slot, head);
+        2: expect_restore_is(name, RK_EXCEPTION, committed_slot, head);
+        default: expect_restore_is(name, RK_INTERRUPT, committed_slot, head);
+      endcase
+      settle(2);
+
+      // Leave precise mode through a trap at the head
+      if (c == 2) begin
+        if (!rcv_all_precise_rt) fail({name, ": precise mode not entered"});
+        empty_rob(2);
+        head = alloc(K_OTHER);
+        ev_exc = '{valid: 1'b1, rob: id_of(head), cause: 6'd3, ftag: 40'h3, at_head: 1'b1,
+                   replay: 1'b0};
+        step_expect("trap after the head exception", 1'b1, RK_TRAP);
+        settle(2);
+      end
+    end
+  endtask
+
   // Random traffic against the model
   task automatic random_traffic(int cycles);
     for (int n = 0; n < cycles; n++) begin
@@ -1605,6 +1676,7 @@ module tb_spk_recover;
     test_next_cycle();
     test_precise_mark();
     test_precise_report();
+    test_full_rob();
     $display("directed tests done at cycle %0d, %0d errors", cycle_count, error_count);
 
     random_traffic(RANDOM_CYCLES);
