@@ -17,7 +17,8 @@ module spk_cover_chk
     input ptag_t       [     DEC_WIDTH-1:0][NUM_SRC-1:0] rat_rdy_src_rn1,
     input ren_uop_t    [     DEC_WIDTH-1:0]              rat_all_group_rn2,
     input logic                                          arb_rat_stall_rn2,
-    // Only the checkpoint stall reason and the restore valid are read
+    // Only the checkpoint stall reason and the restore's valid, retirement-map flag and flush
+    // id are read
     /* verilator lint_off UNUSEDSIGNAL */
     input perf_stall_t                                   rat_perf_stall_rn2,
     input restore_t                                      rcv_all_restore_rs,
@@ -33,6 +34,12 @@ module spk_cover_chk
     /* verilator lint_on UNUSEDSIGNAL */
     input iss_uop_t    [     NUM_PORTS-1:0]              spk_exe_uop_ex,
     input cancel_t     [NUM_LOAD_PORTS-1:0]              lsu_spk_cancel_ex,
+    input rob_id_t                                       rob_all_head_rt,
+    // Only the valid and the ROB id of a bus result are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input result_t     [ NUM_INT_BUSES-1:0]              exe_spk_int_result_ex,
+    input result_t     [  NUM_FP_BUSES-1:0]              exe_spk_fp_result_ex,
+    /* verilator lint_on UNUSEDSIGNAL */
     input result_t     [ NUM_INT_BUSES-1:0]              byp_all_int_wb,
     input result_t     [  NUM_FP_BUSES-1:0]              byp_all_fp_wb,
     input logic        [ NUM_INT_BUSES-1:0]              live_prf_int_keep_wb,
@@ -311,6 +318,41 @@ module spk_cover_chk
   logic irq_held_serial;
   assign irq_held_serial = u_recover.irq_pending_rs && u_recover.serial_inflight_rt;
 
+  // Restore whose flush id is the head's index with the other wrap bit, a whole ROB ahead,
+  // and a result of that head on a bus in the restore or the flush cycle
+  rob_id_t full_rob_flush_id;
+  logic    full_rob_restore_rs;
+  logic    full_rob_flush_q;
+  rob_id_t full_rob_head_q;
+  logic    head_result_rs;
+  logic    held_head_result_rs;
+
+  assign full_rob_flush_id   = '{wrap: ~rob_all_head_rt.wrap, idx: rob_all_head_rt.idx};
+  assign full_rob_restore_rs = rcv_all_restore_rs.valid &&
+      rcv_all_restore_rs.flush_rob == full_rob_flush_id;
+
+  always_ff @(posedge clk) begin
+    full_rob_flush_q <= full_rob_restore_rs;
+    full_rob_head_q  <= rob_all_head_rt;
+  end
+
+  always_comb begin
+    head_result_rs = 1'b0;
+    held_head_result_rs = 1'b0;
+    for (int b = 0; b < NUM_INT_BUSES; b++) begin
+      head_result_rs |= exe_spk_int_result_ex[b].valid &&
+          exe_spk_int_result_ex[b].rob == rob_all_head_rt;
+      held_head_result_rs |= exe_spk_int_result_ex[b].valid &&
+          exe_spk_int_result_ex[b].rob == full_rob_head_q;
+    end
+    for (int b = 0; b < NUM_FP_BUSES; b++) begin
+      head_result_rs |= exe_spk_fp_result_ex[b].valid &&
+          exe_spk_fp_result_ex[b].rob == rob_all_head_rt;
+      held_head_result_rs |= exe_spk_fp_result_ex[b].valid &&
+          exe_spk_fp_result_ex[b].rob == full_rob_head_q;
+    end
+  end
+
   // Decode queue
   c_dq_full_restore :
   cover property (@(posedge clk) disable iff (!checking) dq_full_restore);
@@ -494,6 +536,16 @@ module spk_cover_chk
   // Interrupt held off by a serializing micro-op
   c_irq_held_serial :
   cover property (@(posedge clk) disable iff (!checking) irq_held_serial);
+
+  // Full ROB flush
+  c_full_rob_restore :
+  cover property (@(posedge clk) disable iff (!checking) full_rob_restore_rs);
+
+  c_full_rob_result_restore :
+  cover property (@(posedge clk) disable iff (!checking) full_rob_restore_rs && head_result_rs);
+
+  c_full_rob_result_flush :
+  cover property (@(posedge clk) disable iff (!checking) full_rob_flush_q && held_head_result_rs);
 
 endmodule
 
