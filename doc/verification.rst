@@ -271,6 +271,17 @@ Top-level tests
        is the micro-op after the bound checkpoint, which decode learns from
        ``bound_pt`` of the resolution and offers in the next cycle. The test
        checks the requirement of 2 cycles
+   * - ``full_rob_flush``
+     - a branch that mispredicts as the 224th micro-op of a full ROB, so that
+       its flush names the head's index with the other wrap bit. The head (a
+       load, a store, a ``UC_SYS``, a divide or an FP micro-op) is held in its
+       queue by a low ready input until the flush cycle, or is a divide that
+       has issued and returns its result in the restore or the flush cycle.
+       The head must be presented, and every entry of the ROB and the correct
+       path must commit exactly once, within fixed cycle bounds. Each case
+       runs again with 223 micro-ops in flight. On the RTL before the flush
+       compare was mended, every case with 224 micro-ops failed with nothing
+       committed after the flush, and every case with 223 passed
    * - ``reset_mid``, ``reset_first``
      - reset in mid-traffic, and a decode group in the first cycle after it
    * - ``replay_repeat``
@@ -974,7 +985,11 @@ flush output, and follows this rule:
   one). Of one restore point, the older branch wins.
 * A resolution presented in t+1 is followed only if its branch is not
   younger than the restore point of the one followed in t, and none is
-  followed for a branch that the flush of the current cycle squashes.
+  followed for a branch that the flush of the current cycle squashes. The
+  testbench finds those with its own form of the rule of the interface guide
+  (Redirect). An id is at or after ``flush.rob`` when it lies 0 to 223
+  entries beyond it, counted modulo 448, so the head of a full ROB, which
+  lies 224 entries behind it, stays in flight.
 * Decode offers the restart as a new stream from the cycle after the
   resolution. For a branch with its own checkpoint this is the micro-op
   after the branch. For a bound branch it is the micro-op after the one

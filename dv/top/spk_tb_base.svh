@@ -232,3 +232,10 @@ endfunction
 function automatic int rob_linear(rob_id_t r);
   return (r.wrap ? ROB_ENTRIES : 0) + int'(r.idx);
 endfunction
+
+// Check whether a micro-op is at or younger than a flush point. The point can lie a whole ROB
+// ahead of the head, where rob_older() holds neither way, so the distance decides. An id in
+// flight is at or after the point exactly when it lies less than a whole ROB ahead of it.
+function automatic bit at_or_after_flush(rob_id_t id, rob_id_t point);
+  return (rob_linear(id) - rob_linear(point) + 2 * ROB_ENTRIES) % (2 * ROB_ENTRIES) < ROB_ENTRIES;
+endfunction

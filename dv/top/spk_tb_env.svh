@@ -312,6 +312,7 @@ class spk_tb_env;
           "bound_trap", "bound_stale_restart":
       configure_bound(test);
       "retire_sys_younger", "retire_irq_two", "retire_full_rob":         configure_retire(test);
+      "full_rob_flush":                                                 configure_full_rob();
       "restart_next_cycle", "restart_replay", "restart_own_bound", "nonrep_late_viol",
           "restart_head_replay":
       configure_restart(test);
@@ -1193,7 +1194,7 @@ class spk_tb_env;
       rob_id_t at;
       res[p] = vif.bru_spk_resolve_ex[p];
       if (!res[p].valid || !res[p].mispredict) continue;
-      if (fl.valid && !rob_older(res[p].rob, fl.rob)) begin
+      if (fl.valid && at_or_after_flush(res[p].rob, fl.rob)) begin
         follow_dropped++;
         continue;
       end
@@ -2569,6 +2570,7 @@ class spk_tb_env;
         "retire_sys_younger": test_retire_sys_younger();
         "retire_irq_two": test_retire_irq_two();
         "retire_full_rob": test_retire_full_rob();
+        "full_rob_flush": test_full_rob_flush();
         "restart_next_cycle": test_restart_next_cycle();
         "restart_replay": test_restart_replay();
         "restart_own_bound": test_restart_own_bound();
@@ -2629,6 +2631,7 @@ class spk_tb_env;
   `include "spk_tb_test_hist.svh"
   `include "spk_tb_test_bound.svh"
   `include "spk_tb_test_retire.svh"
+  `include "spk_tb_test_fullrob.svh"
   `include "spk_tb_test_restart.svh"
   `include "spk_tb_test_precise.svh"
   `include "spk_tb_test_idiom.svh"
