@@ -1483,6 +1483,14 @@ module tb_spk_recover;
     settle(2);
   endtask
 
+  // Fill the ROB model to its size with loads and plain micro-ops, the youngest of the given kind
+  function automatic longint fill_rob(int youngest_kind);
+    while (rob_q.size() < ROB_SIZE - 1) begin
+      void'(alloc($urandom_range(0, 3) == 0 ? K_LOAD : K_OTHER));
+    end
+    return alloc(youngest_kind);
+  endfunction
+
   // Directed: a full ROB whose youngest branch mispredicts. Its flush id is the head's index
   // with the other wrap bit, so in the flush cycle a request of the head is still taken and
   // the head is not flushed.
@@ -1506,10 +1514,7 @@ module tb_spk_recover;
       empty_rob(3 + c);
       head = alloc(head_kind);
       head_slot = last_slot;
-      while (rob_q.size() < ROB_SIZE - 1) begin
-        void'(alloc($urandom_range(0, 3) == 0 ? K_LOAD : K_OTHER));
-      end
-      youngest = alloc(K_BRANCH);
+      youngest = fill_rob(K_BRANCH);
       youngest_slot = last_slot;
       flush = id_of(head);
       flush.wrap = ~flush.wrap;
@@ -1551,6 +1556,85 @@ module tb_spk_recover;
         step_expect("trap after the head exception", 1'b1, RK_TRAP);
         settle(2);
       end
+    end
+  endtask
+
+  // Directed: a bound branch whose checkpoint owner retired after the branch was renamed, in a
+  // full ROB. The owner is one behind the head, so its id has the index of the youngest micro-op
+  // and the other wrap bit, and rob_older() orders the two in neither direction.
+  task automatic test_full_rob_retired_point();
+    string name;
+    longint owner;
+    longint head;
+    longint bound;
+    longint youngest;
+    int owner_slot;
+    rob_id_t point;
+    rob_id_t last;
+    int port;
+    $display("directed: retired bound point a full ROB behind the youngest micro-op");
+    ev_busy = 1'b0;
+    for (int c = 0; c < 4; c++) begin
+      port = c < 2 ? 1 - c : c - 2;
+      name = c < 2 ? $sformatf("youngest branch on port %0d, bound branch on port %0d", 1 - port,
+                               port) :
+          $sformatf("precise report on the youngest load, bound branch on port %0d", port);
+      if (rcv_all_precise_rt) fail({name, ": precise mode still on from an earlier case"});
+
+      // Place the owner at index 9 with wrap 0, so the head is 0/10 once it retires
+      empty_rob(3);
+      tail_seq += (2 * ROB_SIZE + 9 - tail_seq % (2 * ROB_SIZE)) % (2 * ROB_SIZE);
+      owner = alloc(K_BRANCH);
+      owner_slot = last_slot;
+      head = alloc(K_OTHER);
+      void'(alloc(K_OTHER));
+      bound = alloc(K_BOUND);
+
+      // Retire the owner, which makes its slot the committed one
+      ev_retire = 1;
+      step(1'b1);
+      if (committed_slot != owner_slot || rob_q[0].seq != head) begin
+        fail({name, ": checkpoint owner did not retire"});
+      end
+
+      // Fill the ROB behind the bound branch
+      youngest = fill_rob(c < 2 ? K_BRANCH : K_LOAD);
+      point = id_of(owner);
+      last = id_of(youngest);
+      if (rob_q.size() != ROB_SIZE || point != rob_id_t'{wrap: 1'b0, idx: ROB_W'(9)} ||
+          last != rob_id_t'{wrap: 1'b1, idx: ROB_W'(9)}) begin
+        fail({name, ": ROB model is not full from 0/10 to 1/9"});
+      end
+
+      // Check that the report alone marks the load
+      if (c >= 2) begin
+        ev_violation = '{valid: 1'b1, rob: last, precise: 1'b1};
+        step();
+        step();
+        if (rcv_all_restore_rs.valid) fail({name, ": precise report alone restored"});
+        if (!rcv_rob_mark_rs.valid || rcv_rob_mark_rs.rob != last) begin
+          fail({name, ": precise report alone did not mark the load"});
+        end
+        settle(1);
+      end
+
+      // Present the bound branch with the youngest branch or with the report on the youngest load
+      ev_resolve[port] = resolution(bound, 1'b1);
+      if (c < 2) begin
+        ev_resolve[1-port] = resolution(youngest, 1'b1);
+      end else begin
+        ev_violation = '{valid: 1'b1, rob: last, precise: 1'b1};
+      end
+      if (!ev_resolve[port].bound || ev_resolve[port].bound_pt.committed ||
+          ev_resolve[port].bound_pt.rob != point) begin
+        fail({name, ": bound branch does not carry the retired owner"});
+      end
+      step();
+      step();
+      expect_restore_is(name, RK_BOUND, owner_slot, head);
+      if (rcv_rob_mark_rs.valid) fail({name, ": mark of a load that the bound restore flushes"});
+      expect_flush_branch(name, bound, ev_ftag_of(bound));
+      settle(2);
     end
   endtask
 
@@ -1677,6 +1761,7 @@ module tb_spk_recover;
     test_precise_mark();
     test_precise_report();
     test_full_rob();
+    test_full_rob_retired_point();
     $display("directed tests done at cycle %0d, %0d errors", cycle_count, error_count);
 
     random_traffic(RANDOM_CYCLES);
