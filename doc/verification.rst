@@ -298,7 +298,7 @@ Top-level tests
        below
    * - ``bound_group4``, ``bound_live``, ``bound_committed``,
        ``bound_precise``, ``bound_tie``, ``bound_late``, ``bound_trap``,
-       ``bound_stale_restart``
+       ``bound_stale_restart``, ``bound_point_full``
      - the cases of branches without a checkpoint below
    * - ``perf_counters``
      - every event counter against the testbench's own count, under
@@ -906,12 +906,36 @@ checks of the reference model and register conservation stay on.
        new restart only after the cycle in which it saw the flush, which the
        interface allows. Every correct-path micro-op must commit once and
        the wrong paths never.
+   * - a bound branch whose point has retired, with the ROB full up to a
+       micro-op 224 entries after that point
+     - ``bound_point_full``
+     - The third taker O of a group retires while B1, the fourth branch and
+       bound to O's slot, waits on a held divide at the ROB head. B1's wrong
+       path fills the ROB to 224 entries, or 223 in half the rounds. Its
+       youngest micro-op is either a branch B0 with its own checkpoint,
+       which mispredicts in B1's cycle, or a held load for which a report
+       with ``precise`` set arrives in that cycle. B1's resolution comes on
+       input 1 and then on input 0. The restore must be ``RK_BOUND`` of O's
+       slot, which is the committed slot, with ``flush.rob`` at the head, one
+       after O, and ``rcv_rob_mark_rs`` must not mark the load. No other
+       flush may follow and precise mode must stay off.
+       The restart must enter RN1 two cycles after the resolution, and a
+       correct path of 224 more micro-ops must commit once while the wrong
+       path never does.
 
 The first seven were run on the RTL before branches could bind, and every
 one of them except ``bound_trap`` failed, on the binding check or on the
 restore. All eight pass at seed 1. In ``bound_stale_restart`` at seed 1,
 10 stale groups were offered and taken in a flush cycle, four of Ba and six
 of a replay.
+
+``bound_point_full`` was also run on the RTL from before a retired bound
+point was taken as the older of two points a whole ROB apart. With 224 in
+flight and B1's resolution on input 1, B0 won with ``RK_MISPREDICT`` and a
+``flush.rob`` one past the youngest micro-op, which flushed nothing, and
+B1's wrong path retired. With the precise report, ``rcv_rob_mark_rs``
+marked the load in the restore cycle. The rounds with B1 on input 0 and
+both branches, and every round with 223 in flight, passed there.
 
 Retire limit
 ------------
@@ -971,7 +995,11 @@ flush output, and follows this rule:
   oldest restore point wins. The restore point of a branch with its own
   checkpoint is the branch, and that of a bound branch is ``bound_pt``
   (``rob``, or the committed checkpoint, which is older than every live
-  one). Of one restore point, the older branch wins.
+  one). Of one restore point, the older branch wins. The model orders the
+  points by the sequence numbers of the micro-ops that ``ftag`` and
+  ``bound_pt.ftag`` name, not by ROB id, because a point that has retired
+  can be 224 entries behind the youngest micro-op, where ``rob_older()``
+  holds in neither order.
 * A resolution presented in t+1 is followed only if its branch is not
   younger than the restore point of the one followed in t, and none is
   followed for a branch that the flush of the current cycle squashes.

@@ -45,8 +45,7 @@ class spk_tb_env;
   spk_tb_uop fetched_full[longint unsigned];
   bit follow_valid;
   longint follow_cycle;
-  bit follow_committed;
-  rob_id_t follow_point;
+  longint unsigned follow_seq;
   spk_tb_uop ref_mp_win;
   longint unsigned ref_mp_start;
   longint follow_count;
@@ -311,6 +310,7 @@ class spk_tb_env;
       "bound_group4", "bound_live", "bound_committed", "bound_precise", "bound_tie", "bound_late",
           "bound_trap", "bound_stale_restart":
       configure_bound(test);
+      "bound_point_full":                                               configure_point(test);
       "retire_sys_younger", "retire_irq_two", "retire_full_rob":         configure_retire(test);
       "restart_next_cycle", "restart_replay", "restart_own_bound", "nonrep_late_viol",
           "restart_head_replay":
@@ -1131,11 +1131,31 @@ class spk_tb_env;
     mp_start = win_start;
   endfunction
 
-  // Check whether restore point a is older than b. The committed checkpoint is older than every
-  // live one
-  function bit point_older(bit a_committed, rob_id_t a, bit b_committed, rob_id_t b);
-    if (a_committed || b_committed) return a_committed && !b_committed;
-    return rob_older(a, b);
+  // Find the branch of a resolution and the sequence number of its restore point, 0 for the
+  // committed checkpoint. Points are ordered by sequence number, not by ROB id, because a bound
+  // point that has retired lies a whole ROB behind the youngest micro-op of a full ROB, where
+  // rob_older() holds neither way
+  function bit point_seq(resolve_t res, output spk_tb_uop branch, output longint unsigned seq);
+    spk_tb_uop point;
+    seq = 0;
+    branch = fetched_uop(tag_t'(res.ftag));
+    if (branch == null) begin
+      log.fail($sformatf("resolution names ftag %0d, which decode never offered", res.ftag));
+      return 0;
+    end
+    if (!res.bound) begin
+      seq = branch.kseq;
+      return 1;
+    end
+    if (res.bound_pt.committed) return 1;
+    point = bound_point_uop(branch, tag_t'(res.bound_pt.ftag));
+    if (point == null || !point.kept) begin
+      log.fail($sformatf("resolution of %s names restart ftag %0d, which was never renamed",
+                         branch.name(), res.bound_pt.ftag));
+      return 0;
+    end
+    seq = point.kseq;
+    return 1;
   endfunction
 
   // Find an offered micro-op by fetch tag. Tags in flight and that of the last committed micro-op
@@ -1178,48 +1198,38 @@ class spk_tb_env;
   function void follow_resolution(flush_t fl);
     resolve_t res[NUM_BRANCH_PORTS];
     int pick;
-    bit pick_committed;
-    rob_id_t pick_point;
+    longint unsigned pick_seq;
     spk_tb_uop branch;
     spk_tb_uop point;
     longint unsigned restart;
     int expect_index;
 
     pick = -1;
-    pick_committed = 0;
-    pick_point = '0;
+    pick_seq = 0;
+    branch = null;
     for (int p = 0; p < NUM_BRANCH_PORTS; p++) begin
-      bit committed;
-      rob_id_t at;
+      spk_tb_uop candidate;
+      longint unsigned seq;
       res[p] = vif.bru_spk_resolve_ex[p];
       if (!res[p].valid || !res[p].mispredict) continue;
       if (fl.valid && !rob_older(res[p].rob, fl.rob)) begin
         follow_dropped++;
         continue;
       end
-      if (follow_valid && follow_cycle == cycle - 2 &&
-          (follow_committed || rob_older(follow_point, res[p].rob))) begin
+      if (!point_seq(res[p], candidate, seq)) continue;
+      if (follow_valid && follow_cycle == cycle - 2 && candidate.kseq > follow_seq) begin
         follow_dropped++;
         continue;
       end
-      committed = res[p].bound && res[p].bound_pt.committed;
-      at = res[p].bound ? res[p].bound_pt.rob : res[p].rob;
-      if (pick < 0 || point_older(committed, at, pick_committed, pick_point) ||
-          committed == pick_committed && (committed || at == pick_point) &&
-          rob_older(res[p].rob, res[pick].rob)) begin
+      if (pick < 0 || seq < pick_seq || seq == pick_seq && candidate.kseq < branch.kseq) begin
         pick = p;
-        pick_committed = committed;
-        pick_point = at;
+        pick_seq = seq;
+        branch = candidate;
       end
     end
     if (pick < 0) return;
 
-    // Find the branch and the restart among the offered micro-ops
-    branch = fetched_uop(tag_t'(res[pick].ftag));
-    if (branch == null) begin
-      log.fail($sformatf("resolution names ftag %0d, which decode never offered", res[pick].ftag));
-      return;
-    end
+    // Find the restart among the offered micro-ops
     if (res[pick].bound) begin
       point = bound_point_uop(branch, tag_t'(res[pick].bound_pt.ftag));
       if (point == null) begin
@@ -1256,8 +1266,7 @@ class spk_tb_env;
     // Offer the restart from the restore cycle, with a bound branch steered to its target
     follow_valid = 1;
     follow_cycle = cycle - 1;
-    follow_committed = pick_committed;
-    follow_point = pick_point;
+    follow_seq = pick_seq;
     follow_count++;
     discard = 0;
     late_redirect_valid = 0;
@@ -2566,6 +2575,7 @@ class spk_tb_env;
         "bound_late": test_bound_late();
         "bound_trap": test_bound_trap();
         "bound_stale_restart": test_bound_stale_restart();
+        "bound_point_full": test_bound_point_full();
         "retire_sys_younger": test_retire_sys_younger();
         "retire_irq_two": test_retire_irq_two();
         "retire_full_rob": test_retire_full_rob();
@@ -2628,6 +2638,7 @@ class spk_tb_env;
   `include "spk_tb_test_ckpt.svh"
   `include "spk_tb_test_hist.svh"
   `include "spk_tb_test_bound.svh"
+  `include "spk_tb_test_point.svh"
   `include "spk_tb_test_retire.svh"
   `include "spk_tb_test_restart.svh"
   `include "spk_tb_test_precise.svh"

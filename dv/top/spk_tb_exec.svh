@@ -70,6 +70,11 @@ class spk_tb_exec;
   int viol_trigger;
   longint viol_cycle;
   longint tie_cycles[$];
+
+  // Held load that a test reports with precise set in the resolution cycle of a marked branch
+  int precise_branch_mark;
+  int precise_load_mark;
+  longint precise_report_cycle;
   longint precise_asks;
   longint drain_holds;
 
@@ -104,6 +109,7 @@ class spk_tb_exec;
     irq_next = k.irq_gap > 0 ? longint'(k.irq_gap) : -1;
     tie_mark = -1;
     viol_cycle = -1;
+    precise_report_cycle = -1;
     void'($value$plusargs("LOAD_HIT_ROOM=%d", k.load_hit_room));
     void'($value$plusargs("LOAD_MISS_PM=%d", k.load_miss_pm));
     device_hold = k.test inside {"nonrep_store", "nonrep_random"};
@@ -613,6 +619,20 @@ class spk_tb_exec;
         end
         hold_mark.delete(b.mark - 100);
       end
+
+      // Ask for precise mode on the named load while it is still held at its result
+      if (precise_branch_mark != 0 && b.mark == precise_branch_mark && !vio.valid)
+        foreach (loads_live[j])
+        if (!loads_live[j].squashed && !loads_live[j].completed &&
+            loads_live[j].mark == precise_load_mark) begin
+          violation_now = loads_live[j];
+          violation_precise = 1'b1;
+          vio = '{valid: 1'b1, rob: loads_live[j].rob, precise: 1'b1};
+          violations++;
+          precise_violations++;
+          precise_report_cycle = cycle;
+          break;
+        end
       if (b.mispredict) begin
         mp_now.push_back(b);
         mispredicts++;

@@ -87,6 +87,7 @@ interface spk_tb_if (
   ren_uop_t   [       DEC_WIDTH-1:0]             probe_group_rr;
   restore_t                                      probe_restore_rs;
   logic       [          CKPT_W-1:0]             probe_committed_rt;
+  violation_t                                    probe_mark_rs;
 
   // Bank reads and the RN1 decision, for the filter invariant and the counters
   bank_read_t [       NUM_BANKS-1:0][BANK_READ_PORTS-1:0] probe_int_read_rr;

@@ -81,6 +81,9 @@ module tb_top;
   assign tb_if.probe_restore_rs   = u_dut.rcv_all_restore_rs;
   assign tb_if.probe_committed_rt = u_dut.rat_rcv_committed_rt;
 
+  // Violation mark of a load's ROB entry, named in the interface guide
+  assign tb_if.probe_mark_rs = u_dut.rcv_rob_mark_rs;
+
   // Bank reads, the RN1 take decision and its inputs, and the restore command
   assign tb_if.probe_int_read_rr    = u_dut.arb_prf_int_read_rr;
   assign tb_if.probe_fp_read_rr     = u_dut.arb_prf_fp_read_rr;
