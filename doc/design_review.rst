@@ -34,7 +34,9 @@ from a review of the plan for move elimination with share counts, which
 worked from the requirements and the changed plan alone. Findings 73 to 80 came
 from a fresh review of the move-elimination text of the microarchitecture
 guide, which worked from the requirements, the architecture and that text
-alone.
+alone. Finding 81 was found after release by working a full ROB through the
+flush rule of the interface guide, and findings 82 and 83 by a review of
+every compare of two ROB ids that followed it.
 
 A finding is closed when the test or run in the last column passes. Where
 that column says "not built yet", no test covers the case so far, and the
@@ -1082,3 +1084,39 @@ performance target or timing budget, and minor otherwise.
      - the ``spk_share`` unit test, whose FP count reaches 31 with moves and
        overwrites retiring together, and ``a_fp_count_fits`` of
        ``spk_share_chk``
+   * - 81
+     - The ROB holds 224 micro-ops behind an unissued load, and the youngest,
+       a branch with its own checkpoint, mispredicts. The flush id has the
+       head's index and the other wrap bit, and ``!rob_older(id, flush_rob)``
+       is true for the head, so the queues drop the load, the result
+       registers drop a divide result of the head in the restore and flush
+       cycles, and ``spk_recover`` takes the head's requests as flushed.
+       Nothing retires again.
+     - critical
+     - Every compare against a flush id uses ``rob_at_or_after()``, which
+       tests equality before the age order. The interface guide gives the
+       test under Redirect.
+     - ``full_rob_flush``, the ``spk_iq`` and ``spk_recover`` unit tests,
+       ``make formal PROP=rob_age`` and the cover points
+       ``c_full_rob_restore``, ``c_full_rob_result_restore`` and
+       ``c_full_rob_result_flush``
+   * - 82
+     - A bound branch's restore point names a micro-op that has retired, one
+       behind the head, and the ROB is full. The youngest micro-op, a branch
+       with its own checkpoint, mispredicts on port 0 in the cycle that the
+       bound branch mispredicts on port 1. The two points are a whole ROB
+       apart and ``rob_older()`` holds neither way, so port 0 wins, its
+       restore flushes nothing, and the bound branch's wrong path retires.
+     - critical
+     - A bound point at the other point's index with the other wrap bit is
+       taken as the older, because no other point can lie that far back.
+     - ``bound_point_full`` and the ``spk_recover`` unit test
+   * - 83
+     - In the state of finding 82, the bound branch mispredicts alone while
+       a violation with ``precise`` set names the youngest micro-op, a load.
+       The bound point is judged not older than the load, so the load is
+       marked in the cycle that the restore flushes it.
+     - minor
+     - The bound point is compared with the load by ``rob_at_or_after()``.
+     - ``bound_point_full`` (the ``a_mark_survives`` assertion) and the
+       ``spk_recover`` unit test

@@ -232,7 +232,7 @@ never drives them: ``arb_perf_conflict_ar``, ``byp_all_int_wb``,
 ``rob_all_retire_rt``, ``rcv_all_precise_rt``, ``arb_prf_int_read_rr``,
 ``arb_prf_fp_read_rr``, ``dq_rat_head_rn1``, ``rat_dq_take_rn1``,
 ``rob_rat_free_rn1``, ``fl_rat_avail_rn1``, ``rat_rcv_committed_rt``,
-``rob_rat_close_req_rt``, ``rcv_all_restore_rs`` and
+``rob_rat_close_req_rt``, ``rcv_all_restore_rs``, ``rcv_rob_mark_rs`` and
 ``rat_perf_stall_rn2``. A change to one of them must keep its meaning in the
 table above.
 
@@ -291,6 +291,10 @@ them must keep its meaning here.
    * - ``probe_restore_rs``, ``probe_committed_rt``
      - ``rcv_all_restore_rs``, ``rat_rcv_committed_rt``
      - restore point, committed checkpoint slot
+   * - ``probe_mark_rs``
+     - ``rcv_rob_mark_rs``
+     - the violation mark of a load, which ``bound_point_full`` requires to
+       stay clear
    * - ``probe_select_is``
      - ``select_is`` of each pick inside each issue queue
        (``g_iq[q].u_iq``), indexed by port

@@ -92,7 +92,10 @@ at the top level.
        for 120 cycles, a divide killed in its load shadow and one flushed in
        PL (each followed by a divide in s+3), I2 and F0 issuing beside a
        busy unit for at least 40 cycles, and an FP-to-integer micro-op held
-       by multiply bookings and selected two cycles after its first stall
+       by multiply bookings and selected two cycles after its first stall.
+       A restore whose flush id is a whole ROB ahead of the head keeps the
+       head's entry, its write, its micro-op in PL and its results in the
+       restore and flush cycles
    * - ``spk_rob``
      - region retire, exception priority, fflags accumulation, previous
        mappings freed at retire, commit backpressure, the branch lookup of an
@@ -111,7 +114,10 @@ at the top level.
        their slot on either resolution input, against a replay on the same
        slot in both age orders, bound to the committed checkpoint in and out
        of precise mode, and against an exception. The model orders requests
-       by restore point, then micro-op age, then kind
+       by restore point, then micro-op age, then kind. Directed cases fill
+       the ROB to 224 entries: a mispredict of the youngest keeps every
+       request of the head, and a bound point whose micro-op has retired
+       wins over the youngest branch and keeps the youngest load unmarked
 
 Top-level tests
 ---------------
@@ -2620,6 +2626,8 @@ The cover points below must each be hit at least once over the suite:
   cycles after a divide select,
 * an FP-to-integer micro-op selected on I3 in the cycle after a booking kept
   it off,
+* a restore whose flush id is a whole ROB ahead of the head, alone, with a
+  result of the head in its restore cycle and with one in its flush cycle,
 * each of the five constants renamed, a constant source in RR, a constant
   previous mapping retired and a restore to a checkpoint whose map names a
   constant.
@@ -2636,7 +2644,7 @@ checkers, so that Verilator counts its hits in the coverage data:
   ``spk_live_file`` and counts a kept write whose register, from the next
   cycle on, only the checkpoint taken in its cycle names.
 
-``dv/coverage/cover_points.txt`` lists the 42 properties with the case that
+``dv/coverage/cover_points.txt`` lists the properties with the case that
 each stands for. A load-miss cancel is matched to the load issued on the
 same port two cycles earlier with the same ROB id, and a dependent is a
 micro-op in the stage with a source that names the load's destination. The
