@@ -1416,6 +1416,7 @@ class spk_tb_env;
 
   task test_rand_stream();
     localparam real TARGET_RATE = 5.4;
+    localparam longint TARGET_WINDOW = 50000;
     localparam int IDEAL_WARMUP = 5000;
     real rename_rate;
     real retire_rate;
@@ -1526,6 +1527,20 @@ class spk_tb_env;
     rate.print();
     if ($test$plusargs("RATE_DETAIL")) ideal_free.print_classes("ideal");
     perf_window_report();
+
+    // Fail on each missed target
+    if (m_cycles < TARGET_WINDOW)
+      log.fail($sformatf("rand_stream: measured over %0d cycles, under %0d", m_cycles, TARGET_WINDOW));
+    if (rename_rate < TARGET_RATE)
+      log.fail($sformatf("rand_stream: rename rate %0.4f micro-ops a cycle, under 5.4", rename_rate));
+    if (retire_rate < TARGET_RATE)
+      log.fail($sformatf("rand_stream: retire rate %0.4f micro-ops a cycle, under 5.4", retire_rate));
+    if (!ready_in_band)
+      log.fail($sformatf("rand_stream: %0.2f%% of sources ready at rename, outside 38%% to 42%%",
+                         ready_share));
+    if (stall_rate >= 1.0)
+      log.fail($sformatf("rand_stream: bank-conflict stalls in %0.4f%% of rename cycles, 1%% or more",
+                         stall_rate));
   endtask
 
   task test_same_reg();
@@ -2428,7 +2443,7 @@ class spk_tb_env;
 
   function string verdict(bit met, string target);
     if (met) return {"(", target, " met)"};
-    return {"MISSED (", target, ", reported, not a failure)"};
+    return {"MISSED (", target, ")"};
   endfunction
 
   function void need(longint count, string what);
@@ -2613,7 +2628,8 @@ class spk_tb_env;
       $display("TEST PASSED");
       $finish;
     end else begin
-      $display("TEST FAILED: %s", log.first);
+      $display("TEST FAILED: %0d %s, the first at %s", log.errors,
+               log.errors == 1 ? string'("error") : string'("errors"), log.first);
       $fatal(1, "%0d errors", log.errors);
     end
   endtask
