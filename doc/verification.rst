@@ -6,9 +6,11 @@ Verilator, with every bound checker of ``rtl/check`` compiled in. Expected
 values come from one transaction-level reference model of rename, dataflow
 and retire, written from the interface guide, never from the RTL. Stimulus
 is random on fixed seeds (``$urandom``) with directed cases on top, and every
-run starts from random initial state (``+verilator+rand+reset+2``). Every
-test ends with ``TEST PASSED`` or ``TEST FAILED: <reason>`` and stops on a
-cycle watchdog rather than hanging.
+run starts from random initial state (``+verilator+rand+reset+2``). A
+top-level test prints ``[<cycle>] ERROR: <message>`` for each check that
+fails, and ends with ``TEST PASSED`` or
+``TEST FAILED: <n> errors, the first at cycle <cycle>: <message>``. Every
+test stops on a cycle watchdog rather than hanging.
 
 Running the tests
 -----------------
@@ -38,12 +40,36 @@ Running the tests
 
 Each unit testbench builds once into ``build/unit_<unit>`` and the top-level
 testbench once into ``build/top``, and the top-level tests are chosen with
-``+TEST=<name> +SEED=<n>``. A test that does not build, fails, or runs past
+``+TEST=<name> +SEED=<n>``. Each top-level run writes
+``build/top/<test>_<seed>.log`` (``cosim_<seed>_<program>.log`` for cosim)
+with its verdict beside it. A test that does not build, fails, or runs past
 its wall-clock limit (``TEST_TIMEOUT``, 600 s by default) counts as failed.
-A test listed in ``dv/known_failures.txt`` with its reason still runs and is
-reported on a line of its own, but it is counted neither as passed nor as
-failed. Every line that a test prints starting with ``RESULT`` (a measured
-figure) is repeated in the ``make test`` output.
+Every line that a test prints starting with ``RESULT`` (a measured figure)
+is repeated in the ``make test`` output.
+
+Known failures
+~~~~~~~~~~~~~~
+
+A top-level run that fails in a known way is listed in
+``dv/known_failures.txt``, with one line for each failure that it may
+report. The line gives the run (``<test>:<seed>``, and ``:<program>`` for
+cosim) and the message exactly as the test prints it after ``ERROR:``, with
+the reason in a comment above it. A listed run still runs, and it is
+reported on a line of its own and counted neither as passed nor as failed
+only when all of the following hold:
+
+* it ends on its own ``TEST FAILED`` line and the ``$fatal`` that follows
+  it, with no other simulator error (a bound assertion among them),
+* it prints an ``ERROR`` line for every error that ``TEST FAILED`` counts,
+* every message that it prints has a line.
+
+Any other failure of a listed run fails the run as it would without the
+list. A time-out, a crash, a missing ``TEST PASSED`` or ``TEST FAILED`` line
+and the cycle watchdog (``no retire for <n> cycles``, which the file may not
+name) are never excused. A listed run that passes fails too, with a note to
+take its lines out, and a listed message that a run no longer prints is
+noted. The messages of ``rand_stream`` give each figure to four decimals,
+so a line excuses only the figure that it names.
 
 Unit testbenches
 ----------------
@@ -381,7 +407,7 @@ the first cycle after it ends.
 Seed sweep
 ----------
 
-The seed sweep runs the recovery, load-miss, device-read and cosim tests on
+The seed sweep runs the rate, recovery, load-miss, device-read and cosim tests on
 many more seeds than ``make test``. It is not part of CI. You start it with
 
 .. code-block:: sh
@@ -393,10 +419,9 @@ which reads ``dv/top/sweep.txt``, a test list in the layout of
 The top-level testbench is built once, four tests run at a time (``JOBS``),
 and each run has a wall-clock limit of 900 s (``TEST_TIMEOUT``). The commit
 log of each cosim program is made once and used for all of its seeds. Each
-run writes ``build/top/<test>_<seed>.log`` (``cosim_<seed>_<program>.log``
-for cosim), and the sweep ends with the ``N passed, N failed`` line of
-``make test``. A run listed in ``dv/known_failures.txt`` is reported on a
-line of its own, as in ``make test``. To sweep other seeds, you can pass a
+run writes its log in ``build/top`` as in ``make test``, and the sweep ends
+with the ``N passed, N failed`` line of ``make test``. Known failures are
+matched as in ``make test`` (see Known failures). To sweep other seeds, you can pass a
 list of your own with ``python3 scripts/run_tests.py --list <file>``.
 
 The sweep was run on the RTL of this tree with the constant registers, and
@@ -1264,9 +1289,11 @@ These results were taken at seed 1 on the RTL of move elimination:
      - fails on coverage: no write of the move's source landed while a bank
        conflict held its group in RN2. Listed in ``dv/known_failures.txt``
    * - ``move_precise``
-     - fails on coverage: it requires a retirement-map restore in the cycle
-       after a retire of an eliminated move and a writer, which precise mode
-       cannot give because it retires one micro-op a cycle. Listed in
+     - fails on three coverage cases. It requires a retirement-map restore in
+       the cycle after a retire of an eliminated move and a writer, which
+       precise mode cannot give because it retires one micro-op a cycle, and
+       it never has a retirement-map or a checkpoint restore in the cycle
+       after a free decision. Each case is listed in
        ``dv/known_failures.txt``
 
 Each test ends with a filler that holds a divide at the ROB head and
@@ -1457,6 +1484,15 @@ A source is ready at rename when its producer's result reached the WB
 registers by the consumer's RN1 cycle. The rate target counts as met only
 when the rate is at least 5.4 and the ready share that the run measures on
 the block lies between 38% and 42%.
+
+``rand_stream`` fails when the rename or the retire rate is under 5.4, when
+the ready share lies outside 38% to 42%, when bank-conflict stalls take 1%
+of rename cycles or more, or when the window is shorter than 50,000 cycles.
+Each miss prints its own ``ERROR`` line with the figure, and the ``RESULT``
+lines still mark each target as met or ``MISSED``. CI runs seed 11. The seed
+sweep runs seeds 1 to 11, and the seeds that miss the rate are listed in
+``dv/known_failures.txt`` with both rate messages and in the known issues
+of the README.
 
 An earlier span of 140 had been calibrated on the dataflow model below,
 with its rename capped at 5.4 a cycle, and gave only 36.5% ready on the
@@ -2633,9 +2669,11 @@ takes still counts as missed in a unit testbench that never takes it.
 
 The target fails when line or branch coverage of the design is under 90%
 after exclusions, when a cover point is at zero or missing from the data,
-when a run leaves no data file, or when a test fails. A test in
-``dv/known_failures.txt`` stops before Verilator writes its data, so its run
-is reported and left out. The functions of ``rtl/spk_pkg.sv`` are counted
+when a run leaves no data file, or when a test fails. A known failure stops
+on its ``$fatal`` before Verilator writes its data, so a run that the test
+runner counted as a known failure (its verdict file beside the log reads
+``KNOWN``) is reported and left out, and any other run without data fails
+the target. The functions of ``rtl/spk_pkg.sv`` are counted
 in that file, wherever they are called. To see the uncovered lines, run
 ``verilator_coverage --annotate build/cov/annotate build/cov/merged.dat``
 after the target.

@@ -21,8 +21,13 @@ def log(text):
 
 
 def expected_runs():
-    units = sorted(name for name in os.listdir("dv/unit") if name.startswith("spk_"))
-    tops = [f"{test}_{seed}" for test, seed, _ in run_tests.read_top_tests()]
+    """Name and log of every run of make coverage."""
+    units = [(name, f"{OUT}/unit_{name}/run_11.log") for name in sorted(os.listdir("dv/unit"))
+             if name.startswith("spk_")]
+    tops = []
+    for test, seed, prog in run_tests.read_top_tests():
+        name = run_tests.top_label(test, seed, prog).replace(":", "_")
+        tops.append((name, f"{OUT}/top/{name}.log"))
     return units + tops
 
 
@@ -99,14 +104,13 @@ def main():
 
     # Check that every run left its data
     # A known failure stops on its error before Verilator writes the data, so
-    # its run is reported and left out.
-    known = run_tests.read_known_failures()
+    # a run that the test runner counted as one is reported and left out.
     dats = []
-    for name in expected_runs():
+    for name, run_log in expected_runs():
         dat = f"{OUT}/dat/{name}.dat"
         if os.path.exists(dat):
             dats.append(dat)
-        elif run_tests.known_name(":".join(name.rsplit("_", 1)), known) in known:
+        elif run_tests.read_verdict(run_log) == "KNOWN":
             log(f"coverage: no data from {name}, a known failure")
         else:
             errors.append(f"no coverage data from {name} ({dat})")

@@ -161,7 +161,7 @@ def run_mutant(row, top_seeds, flags):
                                   flags=target_flags(row["test"], flags))
     if not ok:
         return "NOT RUN", "build error: " + message
-    verdict, message = run_tests.run(f"{folder}/obj/sim", plusargs, f"{folder}/run.log")
+    verdict, message, _ = run_tests.run(f"{folder}/obj/sim", plusargs, f"{folder}/run.log")
     if verdict == "TIMEOUT":
         return "NOT RUN", message
     return ("KILLED", message) if verdict == "FAIL" else ("SURVIVED", "test passed")
@@ -175,7 +175,7 @@ def run_baseline(test, target, flags):
     ok, message = run_tests.build(sources, top, folder, flags=target_flags(test, flags))
     if not ok:
         return False, message
-    verdict, message = run_tests.run(f"{folder}/sim", plusargs, f"{folder}/run.log")
+    verdict, message, _ = run_tests.run(f"{folder}/sim", plusargs, f"{folder}/run.log")
     return verdict == "PASS", message
 
 

@@ -152,19 +152,76 @@ def build_steps(verilate, top, mdir, jobs, build_log):
 
 
 def run(binary, plusargs, log_path, stream=False):
-    """Run one test and keep its verdict beside its log, for make mutants to read."""
+    """Run one test and keep its verdict beside its log, for make mutants to read.
+    Returns (verdict, message, failures) as run_once does."""
     slot = slots.acquire()
     try:
-        verdict, message = run_once(binary, plusargs, log_path, stream)
+        verdict, message, failures = run_once(binary, plusargs, log_path, stream)
     finally:
         slot.release()
+    write_verdict(log_path, verdict, message)
+    return verdict, message, failures
+
+
+def write_verdict(log_path, verdict, message):
     with open(log_path + ".verdict", "w") as handle:
         handle.write(f"{verdict} {message}\n")
-    return verdict, message
+
+
+def read_verdict(log_path):
+    """The verdict word kept beside a log, or an empty string."""
+    try:
+        with open(log_path + ".verdict") as handle:
+            return handle.read().split(" ", 1)[0].strip()
+    except OSError:
+        return ""
+
+
+# A failure line of the top-level testbench, and its closing line
+ERROR_LINE = re.compile(r"^\[(\d+)\] ERROR: (.*)$")
+FAILED_LINE = re.compile(r"^TEST FAILED: (\d+) errors?, the first at cycle \d+: ")
+
+# The cycle watchdog, which no known failure may excuse
+WATCHDOG = re.compile(r"^no retire for \d+ cycles")
+
+
+def test_failures(lines, returncode):
+    """The failure messages of a run that ended on the testbench's own TEST FAILED line with
+    every failure printed, or None for any other end (crash, simulator error, assertion,
+    missing or repeated verdict line, failures left unprinted)."""
+    closing = [index for index, line in enumerate(lines) if line.startswith("TEST FAILED")]
+    if len(closing) != 1 or any(line.startswith("TEST PASSED") for line in lines):
+        return None
+    match = FAILED_LINE.match(lines[closing[0]])
+    if not match or returncode <= 0:
+        return None
+    count = int(match.group(1))
+
+    # The testbench's $fatal after TEST FAILED, and the stop that Verilator prints for it, are
+    # the only simulator errors allowed. Any other, an assertion among them, is never excused.
+    allowed = set()
+    for index in range(closing[0] + 1, len(lines)):
+        if "%Fatal" in lines[index]:
+            if lines[index].rstrip().endswith(f": {count} errors"):
+                allowed.add(index)
+                if index + 1 < len(lines) and "Verilog $stop" in lines[index + 1]:
+                    allowed.add(index + 1)
+            break
+    if not allowed:
+        return None
+    if any(("%Error" in line or "%Fatal" in line) and index not in allowed
+           for index, line in enumerate(lines)):
+        return None
+
+    failures = [found.group(2).rstrip() for found in map(ERROR_LINE.match, lines) if found]
+    if not failures or len(failures) != count:
+        return None
+    return failures
 
 
 def run_once(binary, plusargs, log_path, stream=False):
-    """Run one test. Returns (verdict, message) with verdict PASS, FAIL or TIMEOUT."""
+    """Run one test. Returns (verdict, message, failures) with verdict PASS, FAIL or TIMEOUT,
+    and failures as test_failures gives them for a failed run (None otherwise)."""
     command = [binary] + plusargs
     start = time.time()
     with open(log_path, "w") as handle:
@@ -192,7 +249,7 @@ def run_once(binary, plusargs, log_path, stream=False):
         except subprocess.TimeoutExpired:
             process.kill()
             process.wait()
-            return "TIMEOUT", f"timed out after {TEST_TIMEOUT} s ({log_path})"
+            return "TIMEOUT", f"timed out after {TEST_TIMEOUT} s ({log_path})", None
     seconds = time.time() - start
     if not stream:
         # repeat the measured figures that a test prints
@@ -203,24 +260,52 @@ def run_once(binary, plusargs, log_path, stream=False):
     failed = [line for line in lines if "TEST FAILED" in line]
     passed = any(line.strip() == "TEST PASSED" or line.startswith("TEST PASSED") for line in lines)
     if failed:
-        return "FAIL", failed[0].strip()
+        return "FAIL", failed[0].strip(), test_failures(lines, process.returncode)
     if process.returncode != 0:
-        return "FAIL", f"exit code {process.returncode} ({log_path})"
+        return "FAIL", f"exit code {process.returncode} ({log_path})", None
     if not passed:
-        return "FAIL", f"no TEST PASSED line ({log_path})"
-    return "PASS", f"{seconds:.1f} s"
+        return "FAIL", f"no TEST PASSED line ({log_path})", None
+    return "PASS", f"{seconds:.1f} s", None
 
 
-def read_known_failures():
+def read_known_failures(errors=None):
+    """Failure messages that each listed run may report, by run label (test:seed, with the
+    program for cosim). Each line gives the label and one message exactly as the testbench
+    prints it after "ERROR: "; a line starting with # is a comment."""
     known = {}
-    if os.path.exists("dv/known_failures.txt"):
-        with open("dv/known_failures.txt") as handle:
-            for raw in handle:
-                line = raw.split("#")[0].strip()
-                if line:
-                    name, _, reason = line.partition(" ")
-                    known[name] = reason.strip()
+    errors = [] if errors is None else errors
+    path = "dv/known_failures.txt"
+    if not os.path.exists(path):
+        return known
+    with open(path) as handle:
+        for number, raw in enumerate(handle, 1):
+            line = raw.strip()
+            if not line or line.startswith("#"):
+                continue
+            label, _, message = line.partition(" ")
+            message = message.strip()
+            if label.count(":") not in (1, 2) or not label.split(":")[1].isdigit() or not message:
+                errors.append(f"{path}:{number}: needs test:seed and the failure message")
+            elif WATCHDOG.match(message):
+                errors.append(f"{path}:{number}: the cycle watchdog cannot be a known failure")
+            else:
+                known.setdefault(label, set()).add(message)
     return known
+
+
+def judge_known(label, verdict, failures, known):
+    """Decide a run that dv/known_failures.txt lists. Returns (excused, notes): excused only
+    when the run ended on its own failure list and every failure on it is listed."""
+    named = known[label]
+    if verdict == "PASS":
+        return False, ["passed, but dv/known_failures.txt lists it: take its lines out"]
+    if failures is None:
+        return False, ["not excused: the run did not end on the testbench's own failure list"
+                       " (time-out, crash, simulator error or assertion, or failures unprinted)"]
+    notes = [f"not listed: {message}" for message in failures if message not in named]
+    if notes:
+        return False, notes
+    return True, [f"listed but not seen: {message}" for message in sorted(named - set(failures))]
 
 
 def read_top_tests(path="dv/top/tests.txt"):
@@ -260,7 +345,7 @@ def run_program(binary, plusargs, log_path, stream, prog, folder="build/cosim"):
     if result.returncode != 0:
         print(result.stdout, end="", flush=True)
         lines = result.stdout.strip().splitlines() or [f"exit code {result.returncode}"]
-        return "FAIL", f"no commit log for {prog}: {lines[-1]}"
+        return "FAIL", f"no commit log for {prog}: {lines[-1]}", None
     return run(binary, plusargs + [f"+COMMITS={commits_path(prog, folder)}"], log_path, stream)
 
 
@@ -281,8 +366,8 @@ def check_log_case(source):
     lines = result.stdout.strip().splitlines()
     if result.returncode != 0:
         print(result.stdout, end="", flush=True)
-        return "FAIL", lines[-1] if lines else f"exit code {result.returncode}"
-    return "PASS", lines[-1]
+        return "FAIL", lines[-1] if lines else f"exit code {result.returncode}", None
+    return "PASS", lines[-1], None
 
 
 def top_sources(rtl_dir="rtl"):
@@ -306,9 +391,10 @@ def top_plusargs(test, seed, prog=""):
     return args
 
 
-def known_name(label, known):
-    """Key of known that covers a run label: the test and seed, or the test alone."""
-    return label if label in known else label.split(":")[0]
+def top_label(test, seed, prog=""):
+    """Name of a top-level run: the test and seed, and the program where there is one."""
+    label = f"{test}:{seed}"
+    return label + ":" + os.path.splitext(os.path.basename(prog))[0] if prog else label
 
 
 def main():
@@ -335,12 +421,16 @@ def main():
             return []
         return [f"+verilator+coverage+file+{out}/dat/{label.replace(':', '_')}.dat"]
 
-    known = read_known_failures()
-    results = []  # (label, verdict, message)
+    results = []  # (label, verdict, message, failures)
 
     def fail(label, message):
-        results.append((label, "FAIL", message))
+        results.append((label, "FAIL", message, None))
         log(f"FAIL  {label}: {message}")
+
+    known_errors = []
+    known = read_known_failures(known_errors)
+    for error in known_errors:
+        fail("known_failures", error)
 
     # Select the tests
     want_top = True
@@ -398,6 +488,7 @@ def main():
                                  flags=unit_flags(unit))] = unit
 
     runs = {}
+    all_jobs = []
     for future in concurrent.futures.as_completed(builds):
         name = builds[future]
         ok, message = future.result()
@@ -405,10 +496,8 @@ def main():
         if name == "top":
             jobs = []
             for test, seed, prog in top_tests:
-                # Name the program too where a list runs one seed on several
-                label = f"{test}:{seed}"
-                if args.list and prog:
-                    label += ":" + os.path.splitext(os.path.basename(prog))[0]
+                # Name the program too, because several programs run at one seed
+                label = top_label(test, seed, prog)
                 jobs.append((label, f"{out}/top/sim",
                              top_plusargs(test, seed, prog) + cov_plusargs(label),
                              f"{out}/top/{label.replace(':', '_')}.log", prog))
@@ -416,6 +505,7 @@ def main():
             jobs = [(name, f"{out}/unit_{name}/sim",
                      unit_plusargs(args.seed) + cov_plusargs(name),
                      f"{out}/unit_{name}/run_{args.seed}.log", "")]
+        all_jobs += jobs
         for label, binary, plusargs, log_path, prog in jobs:
             if ok:
                 if prog:
@@ -427,7 +517,8 @@ def main():
                     lambda done, label=label: log(f"{done.result()[0]:<7} {label}: {done.result()[1]}"))
                 runs[future] = label
             else:
-                results.append((label, "FAIL", "testbench did not build"))
+                results.append((label, "FAIL", "testbench did not build", None))
+                write_verdict(log_path, "FAIL", "testbench did not build")
     build_pool.shutdown()
 
     # Check the commit log conversion on the hand-written cases
@@ -446,17 +537,31 @@ def main():
         results.append((runs[future],) + future.result())
     run_pool.shutdown()
 
-    # Summarize, keeping known failures out of both counts
+    # Summarize, keeping the known failures that report only their listed failures out of
+    # both counts. Their verdict is rewritten as KNOWN, which make coverage reads.
     passed = 0
     failed = 0
-    for label, verdict, message in sorted(results):
-        if known_name(label, known) in known:
-            log(f"known failure: {label} ({verdict.lower()} this run): {known[known_name(label, known)]}")
+    excused = 0
+    logs = {label: path for label, _, _, path, _ in all_jobs}
+    for label, verdict, message, failures in sorted(results, key=lambda result: result[:3]):
+        if label in known:
+            ok, notes = judge_known(label, verdict, failures, known)
+            if ok:
+                excused += 1
+                log(f"known failure: {label}: " + "; ".join(sorted(set(failures))))
+                if label in logs:
+                    write_verdict(logs[label], "KNOWN", message)
+            else:
+                failed += 1
+                log(f"failed: {label}: {message}")
+            for note in notes:
+                log(f"  {label}: {note}")
         elif verdict == "PASS":
             passed += 1
         else:
             failed += 1
             log(f"failed: {label}: {message}")
+    log(f"{excused} known failure{'' if excused == 1 else 's'}")
     log(f"{passed} passed, {failed} failed")
     return 1 if failed else 0
 

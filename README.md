@@ -245,6 +245,28 @@ one after the other. These are the changes to how it checks them:
 One top-level test runs with `make test TEST=rand_stream SEED=11`, and one
 unit testbench with `make unit UNIT=spk_rat SEED=11`.
 
+A top-level test prints an `ERROR` line for each check that fails, as it
+fails, and ends with `TEST PASSED` or with
+`TEST FAILED: N errors, the first at cycle C: <message>`. `rand_stream`
+fails when the rename or the retire rate is under 5.4, when the ready share
+lies outside 38% to 42%, or when bank-conflict stalls reach 1% of rename
+cycles.
+
+A run that fails in a known way is listed in `dv/known_failures.txt`, with
+one line for each failure that it may report. A line gives the run
+(`test:seed`, with `:<program>` for cosim) and the message exactly as the
+test prints it after `ERROR:`. `scripts/run_tests.py` counts the run as a
+known failure, in neither count, only when the run ends on its own
+`TEST FAILED` line, every failure it counts is printed, every printed
+failure has a line, and the simulator reports no other error (a bound
+assertion among them). Any other failure fails the run and `make test`.
+A time-out, a crash, a missing `TEST PASSED` or `TEST FAILED` line and the
+cycle watchdog are never excused, and the file may not name the watchdog.
+A listed run that passes fails too, with a note to take its lines out.
+`make coverage` leaves out the data of exactly the runs that it counted as
+known failures, because their `$fatal` stops Verilator before it writes
+the data.
+
 `make test TEST=cosim PROG=sw/bsearch.S` builds `sw/bsearch.S` (a binary
 search with its own answer check), runs it in QEMU's riscv64 user-mode
 emulator and replays its commit log through the block with random wrong
@@ -582,14 +604,14 @@ Each figure below names the make target that measured it.
 
 | Figure | Target | Result | Measured by |
 | --- | --- | --- | --- |
-| micro-ops per cycle through rename | at least 5.4, with 38% to 42% of sources ready at rename | 5.413, met at seed 11 (5.381, 5.383 and 5.375 at seeds 1, 2 and 3) | `make test TEST=rand_stream SEED=11` |
-| micro-ops per cycle through retire | at least 5.4, with 38% to 42% of sources ready at rename | 5.413, met at seed 11 | `make test TEST=rand_stream SEED=11` |
+| micro-ops per cycle through rename | at least 5.4, with 38% to 42% of sources ready at rename | 5.415, met at seed 11. Missed at seeds 1, 2, 3, 5, 8 and 10 with 5.371 to 5.388 (see Known issues) | `make test TEST=rand_stream SEED=11`, and `make sweep` for seeds 1 to 10 |
+| micro-ops per cycle through retire | at least 5.4, with 38% to 42% of sources ready at rename | 5.415, met at seed 11. Missed at the same seeds | `make test TEST=rand_stream SEED=11`, and `make sweep` for seeds 1 to 10 |
 | micro-ops per cycle with one unpipelined divider on I3 and on F1 | for information | 4.823 over 10,000 cycles | `make test TEST=rand_stream SEED=11` |
-| sources ready at rename | 38% to 42% | 40.1%, with the dependence span calibrated on the block at seed 11 | `make test TEST=rand_stream SEED=11` |
+| sources ready at rename | 38% to 42% | 40.0% at seed 11 and 39.8% to 40.2% at seeds 1 to 10, with the dependence span calibrated on the block at seed 11 | `make test TEST=rand_stream SEED=11`, and `make sweep` for seeds 1 to 10 |
 | dataflow bound of the stream (ideal machine) | at least 5.4 | 5.811 | `make test TEST=rand_stream SEED=11` |
 | bound of the stream with the checkpoint, region and issue queue limits (ideal machine) | for information | 5.661 with branches that bind when no slot is free, 5.500 with branches that wait | `make test TEST=rand_stream SEED=11` |
 | sources ready at rename in the dataflow model with the stream renamed at 5.4 | for information | 43.7% | `make test TEST=rand_stream SEED=11` |
-| bank-conflict stalls | under 1% of rename cycles | 0.676%, with ready sources of results up to 4 cycles old forwarded from the history | `make test TEST=rand_stream SEED=11` |
+| bank-conflict stalls | under 1% of rename cycles | 0.718% at seed 11 and 0.612% to 0.722% at seeds 1 to 10, with ready sources of results up to 4 cycles old forwarded from the history | `make test TEST=rand_stream SEED=11`, and `make sweep` for seeds 1 to 10 |
 | bank-conflict stalls with uniform register choice | for information | 1.750% | `make test TEST=rand_stream SEED=11` |
 | filtered writes | for information | 9.71% of writes with a destination | `make test TEST=rand_stream SEED=11` |
 | bank-conflict stalls, every slot reading one register | none | none in 20,051 cycles | `make test TEST=same_reg SEED=11` |
@@ -684,25 +706,28 @@ Each line is a missed target, a failing check or a feature not built yet.
   mispredict meet a checkpoint in RN2 and a bank stall since moves entered
   its stream, again with no mismatch. Both runs are listed in
   `dv/known_failures.txt`.
-- Two directed move tests fail on a case that they require and never reach,
-  with every operand, retirement and register count matching, and are
-  listed in `dv/known_failures.txt`. `move_read` never has the source of a
-  move written while the move's group is held in RN2 by a bank conflict.
+- Two directed move tests fail on cases that they require and never reach,
+  with every operand, retirement and register count matching, and each case
+  is listed in `dv/known_failures.txt`. `move_read` never has the source of
+  a move written while the move's group is held in RN2 by a bank conflict.
   `move_precise` requires a retirement-map restore in the cycle after a
   retire of an eliminated move and a writer, which precise mode cannot give
   because it retires one micro-op a cycle, so that requirement itself is
-  wrong. The case of design review finding 67 (a restore in the cycle after
-  a free decision) is reached by the `spk_freelist` and `spk_live` unit
-  tests, by `c_pending_retire_map` and `c_pending_ckpt_restore` of
-  `make coverage` and by the random run of the formal harnesses, but not by
-  a directed top-level test or a bounded proof.
+  wrong. It also never reaches the case of design review finding 67, a
+  retirement-map or checkpoint restore in the cycle after a free decision,
+  and fails on both. That case is reached by the `spk_freelist` and
+  `spk_live` unit tests, by `c_pending_retire_map` and
+  `c_pending_ckpt_restore` of `make coverage` and by the random run of the
+  formal harnesses, but not by a directed top-level test or a bounded
+  proof.
 - With move elimination, `rand_stream` at seed 11 gives 5.415 micro-ops a
   cycle, 40.0% of sources ready and 0.718% bank-conflict stalls, against
   5.413, 40.1% and 0.676% before (`make test TEST=rand_stream SEED=11`). The
   stream has no moves and no cycle is lost to free registers, but every
   register is now freed one cycle after its retire, which changes which
-  registers rename picks and so the banks of the reads. Every target still
-  holds, but the figures are not the same as before, as the plan wanted.
+  registers rename picks and so the banks of the reads. Every target holds
+  at seed 11, but the figures are not the same as before, as the plan
+  wanted.
 - The register-conservation proofs with the restated share-count invariant
   did not finish at the earlier depths of their full-group and three-slot
   tasks (5 and 6 steps) within 40 minutes on a loaded machine, so those two
@@ -723,18 +748,35 @@ Each line is a missed target, a failing check or a feature not built yet.
 - The directed check that constant reads take no bank read (`idiom_read`)
   looks only at groups whose sources are all constants, x0 or unused.
 
-- Throughput on `rand_stream` meets 5.4 at seed 11 only by 0.013 (5.413
-  with 40.1% of sources ready, `make test TEST=rand_stream SEED=11`). That
-  margin is smaller than the spread of the calibration runs, in which spans
-  of 170 to 176 gave 5.369 to 5.416 at 39.6% to 40.3% ready. Seeds 1, 2 and 3 give 5.381, 5.383 and
-  5.375 with 39.8% to 40.0% ready. The dependence span of the stream was
-  calibrated on the block at seed 11 (doc/verification.rst, Throughput
-  measurement). The block still spends about 2 cycles a micro-op more than
-  the ideal machine from the result bus to the retire slot, and retires six
-  micro-ops in 87.6% of its retire cycles against 96.1% in the ideal machine
-  at seed 11 (doc/verification.rst, Measured
-  rate and Retire-loop candidates). The table below comes from the stream
-  before the calibration.
+- `rand_stream` misses the rate target of 5.4 at six of the seeds 1 to 10,
+  and fails there. Seed 11, the seed of `make test`, meets it by 0.015. The
+  six seeds are listed in `dv/known_failures.txt` with their two rate
+  failures and run in `make sweep`. At every seed the ready share lies
+  within 39.8% to 40.2% and stalls under 0.75%, so only the rate fails.
+
+  | Seed | Rename | Retire | Sources ready | Bank-conflict stalls | Result |
+  | --- | --- | --- | --- | --- | --- |
+  | 1 | 5.377 | 5.377 | 39.9% | 0.706% | fails |
+  | 2 | 5.382 | 5.382 | 39.8% | 0.722% | fails |
+  | 3 | 5.378 | 5.378 | 39.9% | 0.624% | fails |
+  | 4 | 5.411 | 5.411 | 40.1% | 0.648% | passes |
+  | 5 | 5.377 | 5.376 | 40.0% | 0.630% | fails |
+  | 6 | 5.430 | 5.430 | 40.1% | 0.612% | passes |
+  | 7 | 5.403 | 5.403 | 40.1% | 0.714% | passes |
+  | 8 | 5.371 | 5.371 | 40.1% | 0.628% | fails |
+  | 9 | 5.406 | 5.405 | 40.2% | 0.706% | passes |
+  | 10 | 5.388 | 5.388 | 40.0% | 0.642% | fails |
+  | 11 | 5.415 | 5.415 | 40.0% | 0.718% | passes |
+
+  The margin at seed 11 is smaller than the spread of the calibration runs,
+  in which spans of 170 to 176 gave 5.369 to 5.416 at 39.6% to 40.3% ready.
+  The dependence span of the stream was calibrated on the block at seed 11
+  (verification plan, Throughput measurement). The block still spends about
+  2 cycles a micro-op more than the ideal machine from the result bus to the
+  retire slot, and retires six micro-ops in 87.6% of its retire cycles
+  against 96.1% in the ideal machine at seed 11 (verification plan,
+  Measured rate and Retire-loop candidates). The table below comes from the
+  stream before the calibration.
 
   | Limits of the ideal machine | Branch waits for a slot | Branch binds |
   | --- | --- | --- |
