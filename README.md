@@ -632,7 +632,7 @@ Each figure below names the make target that measured it.
 | `spk_prf_bank` layout | routed, no DRC, no negative slack | every net routed, 0 router DRC, setup +592.3 ps and hold +63.9 ps at the slow corner, setup +1176.9 ps and hold +33.1 ps at the fast corner, 23,865 cells after synthesis and 59,793 instances after placement | `make pnr UNIT=spk_prf_bank` at commit dfcc3d3. Of the files that the layout reads, only `rtl/spk_pkg.sv` has changed since, and the flow's synthesis of `spk_prf_bank` from this tree gives the same netlist as from commit dfcc3d3 (23,865 cells, equal line for line once the source attributes are removed), so the layout was not run again |
 | unit synthesis at 333 MHz | no negative slack in every one of the 19 runs | met: every run has positive setup and hold slack at both corners, the least being +484.4 ps setup (`spk_iq_ld`) and +31.1 ps hold at the slow corner (see the table below). The nine runs that move elimination changed took 43 min five at a time | `make synth` |
 | whole-block synthesis at 333 MHz | no negative slack | not measured: the flat run and the hierarchical run (`SYNTH_HIERARCHICAL=1`, every module kept) were started, and neither finished technology mapping (the hierarchical run was stopped after 2 h 55 min, at the sixth of the nine per-port issue queues of an earlier design) | the stock flow on `spk_top` |
-| whole-block stitched timing at 333 MHz | no negative slack, and a figure for each named path | met before placement with move elimination: setup +66.7 ps at the slow corner and +955.3 ps at the fast corner, hold +31.1 ps and +30.8 ps, 2,571,114 cells and 185,968 flops. Named paths `select_room` +66.7 ps (the worst path, from the ROB scan point through an issue queue's select into the bank room count of a register file), `freelist_offer_rename` +88.2 (from the decode-queue count through the RN1 take, the freelist offer and the ready lookup into the RN2 group register), `share_free_decision` +518.5 (from the ROB head through the retire slots into the share counts), `wake_select_loop` +1830.3, `retire_take` +229.6, `retire_limit_search` +1016.0, `bound_lookup_restore` +143.4, `cancel_kill` +2305.2, `history_compare` +2358.8 and `history_mux` +2385.4. The run took 12 min and 12.6 GB beside two proofs and a seed sweep. With the constant registers alone: setup +71.5 ps, `freelist_offer_rename` +125.5 ps, and +433.7 ps before them | `make sta` |
+| whole-block stitched timing at 333 MHz | no negative slack, and a figure for each named path | met before placement with move elimination, on the tree before the full-ROB flush mends, which was not timed again (see Known issues): setup +66.7 ps at the slow corner and +955.3 ps at the fast corner, hold +31.1 ps and +30.8 ps, 2,571,114 cells and 185,968 flops. Named paths `select_room` +66.7 ps (the worst path, from the ROB scan point through an issue queue's select into the bank room count of a register file), `freelist_offer_rename` +88.2 (from the decode-queue count through the RN1 take, the freelist offer and the ready lookup into the RN2 group register), `share_free_decision` +518.5 (from the ROB head through the retire slots into the share counts), `wake_select_loop` +1830.3, `retire_take` +229.6, `retire_limit_search` +1016.0, `bound_lookup_restore` +143.4, `cancel_kill` +2305.2, `history_compare` +2358.8 and `history_mux` +2385.4. The run took 12 min and 12.6 GB beside two proofs and a seed sweep. With the constant registers alone: setup +71.5 ps, `freelist_offer_rename` +125.5 ps, and +433.7 ps before them | `make sta` |
 | whole-block netlist simulation | `b2b_alu` passes, every control output known out of reset from X | met with one substitution, on the netlists before move elimination, and not run again since. With all 18 units from their netlists, `b2b_alu` and `mispredict_latency` pass at seed 11, and `b2b_alu` from two random initial states gives the same outputs at the top's ports in all 619 cycles from the end of reset. Each of the 18 unit netlists leaves reset from X in Icarus with every checked output known. The Icarus check of the whole block needs about 26.5 GB and was not run (see Known issues). A copy with one flop's output inverted fails `b2b_alu` | `make netsim TEST="b2b_alu mispredict_latency"` |
 
 `rand_stream` counts a micro-op as renamed when it enters RN2, and measures
@@ -654,7 +654,11 @@ elimination, the nine units whose RTL or ports changed (`spk_rat`,
 RTL of commit e94abe2, which the later commits leave unchanged, five at a
 time on a machine loaded with top-level tests and proofs, in 43 min all
 told. The other ten runs are those of commit 62af4a1, whose RTL of those
-units is unchanged, made four at a time in 53 min.
+units is unchanged, made four at a time in 53 min. `spk_bypass` and
+`spk_recover` were synthesized again with the full-ROB flush mends, from the
+RTL of commit 6bf754d, four at a time beside a layout and top-level tests,
+which gave the long wall time of `spk_bypass`. The five `spk_iq` rows are
+those of the tree before these mends.
 
 | Run | Cells | Area | Flops | Setup WC | Setup BC | Hold WC | Hold BC | Time | Worst setup path at WC |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
@@ -673,9 +677,9 @@ units is unchanged, made four at a time in 53 min.
 | `spk_iq_ld` | 223,565 | 26,724 | 12,600 | +484.4 | +1163.4 | +31.1 | +30.8 | 25 min 51 s | `rob_all_scan_rt[4]` to `iq_prf_select_is[15]` |
 | `spk_iq_fp` | 237,869 | 28,231 | 12,667 | +590.5 | +1213.1 | +31.1 | +36.9 | 25 min 13 s | `rob_all_scan_rt[4]` to `iq_wake_is[30]` |
 | `spk_iq_st` | 80,826 | 10,441 | 6,005 | +1043.0 | +1434.6 | +31.1 | +36.1 | 6 min 45 s | `byp_all_cancel_is[1]` to `iq_prf_select_is[13]` |
-| `spk_bypass` | 79,801 | 10,524 | 6,629 | +693.6 | +955.3 | +31.1 | +38.5 | 4 min 11 s | `exe_byp_fp_result[344]` to `byp_exe_uop_ex[2139]$_DFFE_PP_/D` |
+| `spk_bypass` | 80,500 | 10,691 | 6,629 | +689.4 | +952.4 | +31.1 | +38.5 | 58 min 38 s | `exe_byp_fp_result[266]` to `byp_exe_uop_ex[2219]$_DFFE_PP_/D` |
 | `spk_rob` | 218,019 | 24,384 | 15,054 | +753.3 | +1373.9 | +31.1 | +32.4 | 37 min 14 s | `head_place[5]$_DFFE_PN0N_/QN` to `rob_rcv_head_ftag_rt[5]` |
-| `spk_recover` | 2,665 | 326 | 163 | +1122.0 | +1475.5 | +31.1 | +38.5 | 0 min 18 s | `rob_rcv_exc_rt[21]` to `rcv_all_restore_rs[8]` |
+| `spk_recover` | 2,661 | 327 | 163 | +1113.5 | +1468.9 | +31.1 | +38.5 | 2 min 57 s | `rob_rcv_slot_rs[15]` to `rcv_all_restore_rs[13]` |
 | `spk_perf` | 14,696 | 1,961 | 1,668 | +1679.0 | +2058.7 | +31.1 | +36.5 | 1 min 12 s | `rat_perf_stall_rn2[1]` to `perf_count_q[1215]$_DFFE_PN0P_/D` |
 
 Every run has positive setup and hold slack at both corners. In `spk_rob`
@@ -745,6 +749,27 @@ Each line is a missed target, a failing check or a feature not built yet.
   tried) because a seed misses one of the scenarios that the test requires
   (a bound restore, a retirement-map restore or three checkpoint restores),
   with no mismatch. CI runs it at seed 11, which reaches all of them.
+- The `spk_iq` unit test fails at seed 3 because that seed never reaches
+  two cases that the test requires (a cancel of a squashed load and a
+  divide killed by a load cancel), with no mismatch. It fails the same way
+  on the tree before the full-ROB flush cases were added. CI runs it at
+  seed 11, which passes, as do seeds 1, 2, 7 and 23.
+- `make sta` was not run on the tree with the full-ROB flush mends, which
+  change `spk_iq`, `spk_bypass` and `spk_recover`. Of their runs,
+  `spk_bypass` and `spk_recover` were synthesized again alone (see the
+  table of unit runs), and the `spk_iq` runs were started and stopped to
+  free the machine for CI and the layout. The stitched figures in Results
+  are those of the tree before. The mends add one id compare to each flush
+  test and one to the choice between two branch restore points, from
+  registered inputs, so the named paths are not expected to move, but this
+  was not measured.
+- The random parts of the `spk_iq` and `spk_recover` unit tests never
+  fill the ROB to 224 micro-ops (they keep at most 190 and 64), and no
+  random top-level test is known to restore with a full ROB. A restore
+  whose flush id is a whole ROB ahead of the head, and a bound point a
+  whole ROB behind the youngest branch, are reached by the directed cases
+  `full_rob_flush`, `bound_point_full` and those of the two unit tests, and
+  the age rule alone by the proof `rob_age`.
 - The directed check that constant reads take no bank read (`idiom_read`)
   looks only at groups whose sources are all constants, x0 or unused.
 
