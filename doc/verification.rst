@@ -407,8 +407,9 @@ the first cycle after it ends.
 Seed sweep
 ----------
 
-The seed sweep runs the rate, recovery, load-miss, device-read and cosim tests on
-many more seeds than ``make test``. It is not part of CI. You start it with
+The seed sweep runs the rate, recovery, load-miss, device-read and cosim
+tests on many more seeds than ``make test``. It is not part of CI. You
+start it with
 
 .. code-block:: sh
 
@@ -416,19 +417,26 @@ many more seeds than ``make test``. It is not part of CI. You start it with
 
 which reads ``dv/top/sweep.txt``, a test list in the layout of
 ``dv/top/tests.txt`` in which a seed may be written as a range (``1-100``).
-The top-level testbench is built once, four tests run at a time (``JOBS``),
-and each run has a wall-clock limit of 900 s (``TEST_TIMEOUT``). The commit
+The top-level testbench is built once, four tests run at a time (``JOBS``,
+or ``RUN_JOBS`` where it is set), and each run has a wall-clock limit of 900 s (``TEST_TIMEOUT``). The commit
 log of each cosim program is made once and used for all of its seeds. Each
 run writes its log in ``build/top`` as in ``make test``, and the sweep ends
 with the ``N passed, N failed`` line of ``make test``. Known failures are
-matched as in ``make test`` (see Known failures). To sweep other seeds, you can pass a
-list of your own with ``python3 scripts/run_tests.py --list <file>``.
+matched as in ``make test`` (see Known failures). To sweep other seeds, you
+can pass a list of your own with
+``python3 scripts/run_tests.py --list <file>``.
 
-The sweep was run on the RTL of this tree with the constant registers, and
-took 14 min with four runs at a time. Every run passed but ``load_miss`` at
-seed 20, whose scripts never reach the case of a woken dependent held off
-behind an older micro-op, which the test requires. It has no mismatch and is
-listed in ``dv/known_failures.txt``:
+The sweep was last run on the RTL of this tree with move elimination, three
+runs at a time on a loaded machine, and took 89 min. It ended with 261
+passed and 2 failed, and 8 known failures that each reported only their
+listed failures, with no operand or retirement mismatch. ``rand_stream``
+misses the rate at six seeds (the figures are in the known issues of the
+README). ``load_miss`` at seed 20 never reaches the case of a woken
+dependent held off behind an older micro-op, and ``redirect_replay`` at seed
+13 never has a mispredict meet a checkpoint in RN2 and a bank stall. The 2
+failures were time-outs of ``redirect_exc`` at seeds 29 and 30 while the
+machine was at a load of 37, and both passed in under a minute when run
+again:
 
 .. list-table::
    :header-rows: 1
@@ -437,22 +445,26 @@ listed in ``dv/known_failures.txt``:
      - Seeds
      - Passed
      - Failed
+   * - ``rand_stream``
+     - 1 to 11
+     - 5
+     - 1, 2, 3, 5, 8 and 10 (rate under 5.4, known failures)
    * - ``redirect_storm``
      - 1 to 100
      - 100
      - none
    * - ``redirect_replay``
      - 1 to 30
-     - 30
-     - none
+     - 29
+     - 13 (case not reached, known failure)
    * - ``redirect_exc``
      - 1 to 30
-     - 30
-     - none
+     - 28
+     - 29 and 30 (time-outs, passed when run again)
    * - ``load_miss``
      - 1 to 20
      - 19
-     - 20 (case not reached)
+     - 20 (case not reached, known failure)
    * - ``nonrep_random``
      - 1 to 20
      - 20

@@ -249,8 +249,8 @@ A top-level test prints an `ERROR` line for each check that fails, as it
 fails, and ends with `TEST PASSED` or with
 `TEST FAILED: N errors, the first at cycle C: <message>`. `rand_stream`
 fails when the rename or the retire rate is under 5.4, when the ready share
-lies outside 38% to 42%, or when bank-conflict stalls reach 1% of rename
-cycles.
+lies outside 38% to 42%, when bank-conflict stalls reach 1% of rename
+cycles, or when it measures fewer than 50,000 cycles.
 
 A run that fails in a known way is listed in `dv/known_failures.txt`, with
 one line for each failure that it may report. A line gives the run
@@ -289,8 +289,10 @@ OpenROAD-flow-scripts with the ASAP7 platform, with `FLOW_HOME` set to its
 
 `make sweep` also runs outside CI and needs only the tools of `make test`.
 It runs the top-level tests of `dv/top/sweep.txt` over their seed ranges,
-260 runs that took 14 minutes with four at a time, and ends with
-`N passed, N failed` (see Seed sweep in the verification plan).
+271 runs, and ends with `N passed, N failed` (see Seed sweep in the
+verification plan). The 271 runs took 89 minutes three at a time
+(`RUN_JOBS=3`) on a machine loaded with a layout run, and the 260 runs
+before `rand_stream` joined the sweep took 14 minutes with four at a time.
 
 ### Synthesis
 
@@ -698,14 +700,18 @@ Each line is a missed target, a failing check or a feature not built yet.
   of `spk_ready` off the late source tag, so that `spk_rat` alone sets
   constant sources ready from its early flags, brought it back to
   +125.5 ps. Where the rest of the margin went was not traced.
-- `make sweep` on the final RTL passed 258 of its 260 runs. `load_miss` at
-  seed 20 fails because its scripts never reach one case that the test
-  requires, a woken dependent of a missing load held off behind an older
-  micro-op, with no operand or retirement mismatch. Twelve rounds instead of
-  six did not reach it either. `redirect_replay` at seed 13 no longer has a
-  mispredict meet a checkpoint in RN2 and a bank stall since moves entered
-  its stream, again with no mismatch. Both runs are listed in
-  `dv/known_failures.txt`.
+- `make sweep` on the final RTL ended with 261 passed and 2 failed, and 8
+  runs counted as known failures, each of which reported only the failures
+  listed for it in `dv/known_failures.txt`. Six are the `rand_stream` seeds
+  that miss the rate (see below). `load_miss` at seed 20 fails because its
+  scripts never reach one case that the test requires, a woken dependent of
+  a missing load held off behind an older micro-op, with no operand or
+  retirement mismatch. Twelve rounds instead of six did not reach it
+  either. `redirect_replay` at seed 13 no longer has a mispredict meet a
+  checkpoint in RN2 and a bank stall since moves entered its stream, again
+  with no mismatch. The 2 failures were `redirect_exc` at seeds 29 and 30,
+  which timed out at 900 s with the machine at a load of 37 and passed in
+  54 s and 52 s when run again.
 - Two directed move tests fail on cases that they require and never reach,
   with every operand, retirement and register count matching, and each case
   is listed in `dv/known_failures.txt`. `move_read` never has the source of
