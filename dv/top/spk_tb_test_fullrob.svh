@@ -70,10 +70,6 @@
     return n;
   endfunction
 
-  function string rob_text(rob_id_t r);
-    return $sformatf("%0d.%0d", r.idx, r.wrap);
-  endfunction
-
   // Check the flushes of one case against the model. The mispredict of the youngest micro-op
   // flushes nothing older than the micro-op after it. A UC_SYS head adds its serializing flush
   // of every younger micro-op and the second mispredict of the refetched branch.
