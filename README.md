@@ -305,7 +305,11 @@ forwarding of every bank, which repeat 16 times in the block, and at about
 24,000 cells it routes in one to two hours. Its layout of
 `make pnr UNIT=spk_prf_bank` took 2 h 59 min on a loaded machine, including
 a detailed route that was stopped by the machine running out of memory and
-run again from the global route. The constraints give every port a budget by its group.
+run again from the global route. The report of `make pnr`
+(`syn/pnr_report.tcl`) fails on an unrouted net, a router DRC violation or
+negative slack, and also when the router's DRC report is missing or when
+setup or hold at either corner times no path at all, because such a check
+has not run. The constraints give every port a budget by its group.
 The result buses arrive 1800 ps into the cycle, and every other port is
 taken to be registered at the unit boundary, with 600 ps outside on each
 side. A path that crosses two units in one cycle (the RN1 freelist offer into
@@ -631,7 +635,7 @@ Each figure below names the make target that measured it.
 | design lines and branches covered | 90% each, every cover point of the test plan hit | 99.3% of lines (2,975 of 2,996) and 96.9% of branches (12,159 of 12,548) after the 32 reasoned exclusions, and 57 of 59 cover points hit (among them integer and FP moves eliminated, a move left to execute by the group rule, a reader taking the snoop state of a move held in RN2, an FP share count of 31, a shared register freed, a pending free meeting a retirement-map restore and a checkpoint restore, and a checkpoint copy inside a group after a move), the other two unreachable by design | `make coverage` |
 | mutants caught | 30, at most 2 waived | 68 rows: 67 killed and m40 waived as equivalent, all in the clean-clone `.ci/run` of the final tree. m29, m62 and m63 left the table because rename rewrites removed their lines, m56 to m61 were drawn from the constant-register lines, and m64 to m75 and m80 to m85 from the move-elimination lines of `spk_share`, `spk_freelist`, `spk_rat`, `spk_live` and `spk_rob` | `make mutants` |
 | three or more writes into a full write queue at the top level | the queue of one bank reaches 8 entries with three or more writes | 8 separate bursts filled a write queue to 8, 40 cycles of three or more writes to one bank, every result written in order | `make test TEST=wq_full_burst SEED=1` |
-| `spk_prf_bank` layout | routed, no DRC, no negative slack | every net routed, 0 router DRC, setup +592.3 ps and hold +63.9 ps at the slow corner, setup +1176.9 ps and hold +33.1 ps at the fast corner, 23,865 cells after synthesis and 59,793 instances after placement | `make pnr UNIT=spk_prf_bank` at commit dfcc3d3. Of the files that the layout reads, only `rtl/spk_pkg.sv` has changed since, and the flow's synthesis of `spk_prf_bank` from this tree gives the same netlist as from commit dfcc3d3 (23,865 cells, equal line for line once the source attributes are removed), so the layout was not run again |
+| `spk_prf_bank` layout | routed, no DRC, no negative slack | every net routed, 0 router DRC, setup +592.3 ps and hold +63.9 ps at the slow corner, setup +1176.9 ps and hold +33.1 ps at the fast corner, 23,865 cells after synthesis and 59,793 instances after placement | `make pnr UNIT=spk_prf_bank` at commit dfcc3d3, with the report of that time, which passed a corner that timed no path and counted a missing DRC report as no violation. Its four slack figures show that every corner and check timed a path. Of the files that the layout reads, only `rtl/spk_pkg.sv` has changed since, and the flow's synthesis of `spk_prf_bank` from this tree (commit 6bf754d) gives the same netlist as from commit c7cc78c and as from commit dfcc3d3 (23,865 cells, equal line for line once the source attributes are removed). A new layout with the repaired report did not finish (see Known issues) |
 | unit synthesis at 333 MHz | no negative slack in every one of the 19 runs | met: every run has positive setup and hold slack at both corners, the least being +484.4 ps setup (`spk_iq_ld`) and +31.1 ps hold at the slow corner (see the table below). The nine runs that move elimination changed took 43 min five at a time | `make synth` |
 | whole-block synthesis at 333 MHz | no negative slack | not measured: the flat run and the hierarchical run (`SYNTH_HIERARCHICAL=1`, every module kept) were started, and neither finished technology mapping (the hierarchical run was stopped after 2 h 55 min, at the sixth of the nine per-port issue queues of an earlier design) | the stock flow on `spk_top` |
 | whole-block stitched timing at 333 MHz | no negative slack, and a figure for each named path | met before placement with move elimination, on the tree before the full-ROB flush mends, which was not timed again (see Known issues): setup +66.7 ps at the slow corner and +955.3 ps at the fast corner, hold +31.1 ps and +30.8 ps, 2,571,114 cells and 185,968 flops. Named paths `select_room` +66.7 ps (the worst path, from the ROB scan point through an issue queue's select into the bank room count of a register file), `freelist_offer_rename` +88.2 (from the decode-queue count through the RN1 take, the freelist offer and the ready lookup into the RN2 group register), `share_free_decision` +518.5 (from the ROB head through the retire slots into the share counts), `wake_select_loop` +1830.3, `retire_take` +229.6, `retire_limit_search` +1016.0, `bound_lookup_restore` +143.4, `cancel_kill` +2305.2, `history_compare` +2358.8 and `history_mux` +2385.4. The run took 12 min and 12.6 GB beside two proofs and a seed sweep. With the constant registers alone: setup +71.5 ps, `freelist_offer_rename` +125.5 ps, and +433.7 ps before them | `make sta` |
@@ -776,6 +780,15 @@ Each line is a missed target, a failing check or a feature not built yet.
   whole ROB behind the youngest branch, are reached by the directed cases
   `full_rob_flush`, `bound_point_full` and those of the two unit tests, and
   the age rule alone by the proof `rob_age`.
+- The layout of `spk_prf_bank` has not been signed off with the repaired
+  report of `make pnr`. A new run of `make pnr UNIT=spk_prf_bank`, from a
+  netlist equal to that of this tree, reached the third optimization pass
+  of the detailed route, with 1,950 violations left after the second, in
+  2 h 45 min on a machine loaded with synthesis, the seed sweep and CI. It
+  was stopped there to give CI the machine. The figures in Results are
+  those of the layout at commit dfcc3d3, whose report gave a slack for each
+  of the four corner checks but did not record whether its router DRC
+  report was present.
 - The directed check that constant reads take no bank read (`idiom_read`)
   looks only at groups whose sources are all constants, x0 or unused.
 
