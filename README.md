@@ -612,14 +612,14 @@ Each figure below names the make target that measured it.
 | --- | --- | --- | --- |
 | micro-ops per cycle through rename | at least 5.4, with 38% to 42% of sources ready at rename | 5.415, met at seed 11. Missed at seeds 1, 2, 3, 5, 8 and 10 with 5.371 to 5.388 (see Known issues) | `make test TEST=rand_stream SEED=11`, and `make sweep` for seeds 1 to 10 |
 | micro-ops per cycle through retire | at least 5.4, with 38% to 42% of sources ready at rename | 5.415, met at seed 11. Missed at the same seeds | `make test TEST=rand_stream SEED=11`, and `make sweep` for seeds 1 to 10 |
-| micro-ops per cycle with one unpipelined divider on I3 and on F1 | for information | 4.823 over 10,000 cycles | `make test TEST=rand_stream SEED=11` |
+| micro-ops per cycle with one unpipelined divider on I3 and on F1 | for information | 4.820 over 10,000 cycles | `make test TEST=rand_stream SEED=11` |
 | sources ready at rename | 38% to 42% | 40.0% at seed 11 and 39.8% to 40.2% at seeds 1 to 10, with the dependence span calibrated on the block at seed 11 | `make test TEST=rand_stream SEED=11`, and `make sweep` for seeds 1 to 10 |
 | dataflow bound of the stream (ideal machine) | at least 5.4 | 5.811 | `make test TEST=rand_stream SEED=11` |
-| bound of the stream with the checkpoint, region and issue queue limits (ideal machine) | for information | 5.661 with branches that bind when no slot is free, 5.500 with branches that wait | `make test TEST=rand_stream SEED=11` |
+| bound of the stream with the checkpoint, region and issue queue limits (ideal machine) | for information | 5.662 with branches that bind when no slot is free, 5.500 with branches that wait | `make test TEST=rand_stream SEED=11` |
 | sources ready at rename in the dataflow model with the stream renamed at 5.4 | for information | 43.7% | `make test TEST=rand_stream SEED=11` |
 | bank-conflict stalls | under 1% of rename cycles | 0.718% at seed 11 and 0.612% to 0.722% at seeds 1 to 10, with ready sources of results up to 4 cycles old forwarded from the history | `make test TEST=rand_stream SEED=11`, and `make sweep` for seeds 1 to 10 |
-| bank-conflict stalls with uniform register choice | for information | 1.750% | `make test TEST=rand_stream SEED=11` |
-| filtered writes | for information | 9.71% of writes with a destination | `make test TEST=rand_stream SEED=11` |
+| bank-conflict stalls with uniform register choice | for information | 1.520% | `make test TEST=rand_stream SEED=11` |
+| filtered writes | for information | 9.72% of writes with a destination | `make test TEST=rand_stream SEED=11` |
 | bank-conflict stalls, every slot reading one register | none | none in 20,051 cycles | `make test TEST=same_reg SEED=11` |
 | mispredict to first correct-path micro-op in RN1 | 2 cycles with 200 in flight | 2 cycles with 238 to 240 in flight for a branch with its own checkpoint, and 2 cycles with 216 to 238 in flight for a branch bound to an older checkpoint for want of a slot | `make test TEST=mispredict_latency SEED=1`, `make test TEST=mispredict_latency_bound SEED=1` |
 | dependent single-cycle ALU micro-ops | consecutive cycles | 368 of 368 pairs one cycle apart (96 on the producer's port, 35 on the other port of its pair, 237 in the other queue) | `make test TEST=b2b_alu SEED=1` |
