@@ -208,12 +208,16 @@ mutant of `spk_rat` (m58) hit on only 3 of 28 and took 14.5 s, because a
 mutant changes the model header that every other generated file includes,
 so mostly the Verilator run-time library is shared between builds.
 
-On a clean clone of the tree with move elimination, on this 8-core machine
-with an empty `HOME` and nothing else running, `bash .ci/run` passed in
-3,109 s (51 min 49 s): lint 245 s, elab 334 s, formal 2,530 s (27 tasks,
-up to 3 at once), coverage 2,712 s, test 3,000 s (121 runs, the two known
-failures among them) and mutants 3,102 s (80 jobs), with 490 compiler-cache
-hits and 397 misses. Before move elimination and before the job slots, the
+On a clean clone of the tree with the full-ROB flush mends, with an empty
+`HOME`, `taskset -c 1-7 bash .ci/run` passed on 7 cores in 3,751 s
+(62 min 31 s): lint 343 s, elab 353 s, formal 3,054 s (29 tasks, up to 2 at
+once), coverage 3,401 s, test 3,462 s (123 runs, the two known failures
+among them) and mutants 3,694 s (80 jobs: 67 killed, m40 waived), with 502
+compiler-cache hits and 385 misses. In its first 10 minutes a stopped
+layout run still held 8.7 GB of the memory. On the tree with move
+elimination, on all 8 cores with nothing else running, the same run took
+3,109 s (lint 245 s, elab 334 s, formal 2,530 s, coverage 2,712 s, test
+3,000 s, mutants 3,102 s). Before move elimination and before the job slots, the
 same run took 1,623 s (lint 84 s, elab 521 s, formal 571 s, test 836 s,
 coverage 944 s, mutants 1,622 s, 10,046 s of processor time), and 3,102 s
 before the earlier changes to how CI builds and runs.
@@ -872,7 +876,9 @@ Each line is a missed target, a failing check or a feature not built yet.
   one queue into the others) is timed end to end only by `make sta`, from
   the unit netlists.
 - `.ci/run` misses both of its time targets after two attempts to speed it
-  up. On 8 cores the final tree took 3,109 s against half an hour. Its best
+  up. On 8 cores the tree with move elimination took 3,109 s against half an
+  hour, and the tree with the full-ROB flush mends took 3,751 s on 7 cores
+  with a layout run holding memory at its start. Its best
   figure, 1,623 s, was on the tree before move elimination, whose tests,
   unit testbench and proofs (the `reg_conserve` and `filter_safe` tasks now
   take up to 1,351 s each) added the rest. On two cores
