@@ -636,7 +636,7 @@ Each figure below names the make target that measured it.
 | moves in the random recovery streams | every operand and retirement as the reference model predicts, with register conservation | `redirect_storm` at seed 3 eliminates 2,504 moves (834 retired) with 2,056 operands read through one, 635 moves in chains and 642 overwrites of a move's source or destination, and every recovery test of `dv/top/tests.txt` passes | `make test TEST=redirect_storm SEED=3` |
 | directed move tests | each case of the design review passes | `move_x0`, `move_filter`, `move_chain`, `move_share` and `perf_move` pass. `move_read` and `move_precise` fail on a required case that they never reach, with every check matching (see Known issues) | `make test TEST=move_share SEED=1` (and the others of `dv/top/tests.txt`) |
 | formal proofs at 16 registers and 4 checkpoints | register conservation, filter safety and arbiter order proved | all pass with constant and move marks in the rename groups: `fl_conserve` unbounded (k-induction at depth 2) with frees from the share counts, `filter_safe` bounded at 5 steps with full groups and 6 with groups of two and of three, `reg_conserve` with the restated invariant (each name in exactly one place, free exactly when unnamed, a pending free counted as named, share count equal to retirement names less one) bounded at 4 steps with full groups, 6 with groups of two and 5 with groups of three (see Known issues), `arb_order` bounded at 4 steps, and every cover reached within those depths, among them a share count of two, a shared register freed, a pending free meeting a checkpoint restore and a retirement-map restore (at 8 steps), and a shared register's write kept after its names were overwritten. In the clean-clone CI run the longest tasks took 1,351 s (`reg_conserve` with groups of two) and 1,266 s (`filter_safe` with full groups). `room_equiv` proves the bank room count equal to its earlier form for both files | `make formal PROP=reg_conserve` (and `filter_safe`, `fl_conserve`, `arb_order`, `room_equiv`) |
-| design lines and branches covered | 90% each, every cover point of the test plan hit | 99.3% of lines (2,979 of 3,000) and 96.9% of branches (12,163 of 12,552) after the 32 reasoned exclusions, and 60 of 62 cover points hit (among them a restore whose flush id is a whole ROB ahead of the head, alone and with a result of the head in its restore and flush cycles, integer and FP moves eliminated, a move left to execute by the group rule, a reader taking the snoop state of a move held in RN2, an FP share count of 31, a shared register freed, a pending free meeting a retirement-map restore and a checkpoint restore, and a checkpoint copy inside a group after a move), the other two unreachable by design | `make coverage` |
+| design lines and branches covered | 90% each, every cover point of the test plan hit | 99.3% of lines (2,979 of 3,000) and 96.9% of branches (12,163 of 12,552) after the 32 reasoned exclusions, and 59 of the 61 cover points of `dv/coverage/cover_points.txt` hit (among them a restore whose flush id is a whole ROB ahead of the head, alone and with a result of the head in its restore and flush cycles, integer and FP moves eliminated, a move left to execute by the group rule, a reader taking the snoop state of a move held in RN2, an FP share count of 31, a shared register freed, a pending free meeting a retirement-map restore and a checkpoint restore, and a checkpoint copy inside a group after a move), the other two unreachable by design | `make coverage` |
 | mutants caught | 30, at most 2 waived | 68 rows: 67 killed and m40 waived as equivalent, all in the clean-clone `.ci/run` of the final tree. m29, m62 and m63 left the table because rename rewrites removed their lines, m56 to m61 were drawn from the constant-register lines, and m64 to m75 and m80 to m85 from the move-elimination lines of `spk_share`, `spk_freelist`, `spk_rat`, `spk_live` and `spk_rob` | `make mutants` |
 | three or more writes into a full write queue at the top level | the queue of one bank reaches 8 entries with three or more writes | 8 separate bursts filled a write queue to 8, 40 cycles of three or more writes to one bank, every result written in order | `make test TEST=wq_full_burst SEED=1` |
 | `spk_prf_bank` layout | routed, no DRC, no negative slack | every net routed, 0 router DRC, setup +592.3 ps and hold +63.9 ps at the slow corner, setup +1176.9 ps and hold +33.1 ps at the fast corner, 23,865 cells after synthesis and 59,793 instances after placement | `make pnr UNIT=spk_prf_bank` at commit dfcc3d3, with the report of that time, which passed a corner that timed no path and counted a missing DRC report as no violation. Its four slack figures show that every corner and check timed a path. Of the files that the layout reads, only `rtl/spk_pkg.sv` has changed since, and the flow's synthesis of `spk_prf_bank` from this tree (commit 6bf754d) gives the same netlist as from commit c7cc78c and as from commit dfcc3d3 (23,865 cells, equal line for line once the source attributes are removed). A new layout with the repaired report did not finish (see Known issues) |
