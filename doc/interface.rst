@@ -26,6 +26,10 @@ ROB head, so it is compared by the rule given under Redirect.
 Reset
 -----
 
+``rst_n`` can fall at any time. It must rise synchronously with ``clk``,
+from your reset synchronizer and with the input timing of the other ports,
+because the block has no synchronizer of its own.
+
 While ``rst_n`` is low, no port accepts a transfer: ``spk_dec_ready_dq`` is
 low, no issue port is valid, the commit port is not valid, and the flush and
 trap outputs are idle. Result buses, reports, resolutions, credits and the
@@ -97,7 +101,8 @@ at least six of the 18 decode-queue entries are free.
        full addresses
    * - ``exc_valid``, ``exc_cause``
      - decode-time exception. The micro-op does not execute and traps when
-       its region is the oldest
+       its region is the oldest. Its destination is never written, so its
+       readers wait until the exception's restore flushes them
    * - ``idiom``
      - idiom mark (``idiom_t``): ``kind`` is ``ID_NONE``, ``ID_CONST`` or
        ``ID_MOVE``, and ``const_idx`` names the constant of an ``ID_CONST``
@@ -359,9 +364,8 @@ Decode follows branch resolutions itself, by the rule in Recovery requests
 in one cycle, and offers the restart of the resolution it follows from the
 next cycle on, as the first group of a new stream (``new_stream`` set). The
 restart of a branch with its own checkpoint is the branch's correct
-successor. The restart of a branch without one (``bound`` set) is given by
-``bound_pt.ftag`` of its resolution: the micro-op after that fetch tag, or
-the micro-op with that fetch tag when ``bound_pt.at`` is set. From there
+successor. The restart of a branch without one (``bound`` set) is the
+micro-op after the fetch tag ``bound_pt.ftag`` of its resolution. From there
 decode fetches the correct path again, and at the branch (``ftag`` of the
 resolution) it follows the target that the branch unit resolved. The decode
 queue treats both kinds alike:
@@ -376,7 +380,9 @@ queue treats both kinds alike:
   flush cycle are discarded, because they belong to a resolution that lost.
   Decode restarts at ``flush.rob`` and offers it from the cycle after the
   flush cycle. Every group is discarded until one with ``new_stream`` set is
-  offered from that cycle on.
+  offered from that cycle on. A flush cycle that is also the restore cycle of
+  a followed resolution follows the first bullet instead, so a group with
+  ``new_stream`` set that is offered in it is taken.
 * The flush of a resolution (kind ``RK_MISPREDICT`` or ``RK_BOUND``) is never
   a restart. It names the oldest squashed micro-op for the execution units,
   and for ``RK_BOUND`` also the branch.
@@ -649,8 +655,8 @@ a checkpoint at rename, its checkpoint is restored and every younger
 micro-op is flushed (kind ``RK_MISPREDICT``). If it took none (``bound`` set),
 its bound checkpoint is restored and every micro-op after that checkpoint is
 flushed, the branch included (kind ``RK_BOUND``). The bound checkpoint is the
-nearest older live checkpoint, or the committed checkpoint. Rename records
-it in ``bound_pt`` (``bound_pt_t``):
+nearest older live checkpoint. Rename records it in ``bound_pt``
+(``bound_pt_t``):
 
 .. list-table::
    :header-rows: 1
@@ -658,24 +664,19 @@ it in ``bound_pt`` (``bound_pt_t``):
    * - Field
      - Meaning
    * - ``committed``
-     - the bound checkpoint was the committed checkpoint at rename
+     - always clear, because rename never binds a branch to the committed
+       checkpoint. The block asserts this
    * - ``rob``
-     - ROB id of the micro-op that took the bound checkpoint (when
-       ``committed`` is clear)
+     - ROB id of the micro-op that took the bound checkpoint
    * - ``at``
-     - decode restarts at the micro-op with fetch tag ``ftag``, not after it
-       (a committed checkpoint written by reset, a trap, an interrupt or a
-       retirement-map restore)
+     - always clear
    * - ``ftag``
-     - fetch tag of the restart point
+     - fetch tag of the micro-op that took the bound checkpoint
 
-For a bound branch the flush starts at the micro-op after ``bound_pt.rob``,
-or at the ROB head when ``committed`` is set. The *restore point* of a
-resolution, which orders the resolutions of one cycle, is the branch itself
-for a branch with its own checkpoint, and ``bound_pt`` for a bound branch. A restore point with ``committed`` set is older than
-every other. No branch is bound to the committed checkpoint in precise mode,
-because precise mode begins with a restore that frees every slot and the
-first branch renamed after it takes one. The block asserts this.
+For a bound branch the flush starts at the micro-op after ``bound_pt.rob``.
+The *restore point* of a resolution, which orders the resolutions of one
+cycle, is the branch itself for a branch with its own checkpoint, and
+``bound_pt`` for a bound branch.
 
 Memory-order violation
 ----------------------
@@ -706,13 +707,18 @@ once its region is the oldest and every older micro-op has completed, with
 ``rob_exc_t.replay`` set. The block then restores the committed checkpoint
 (flush kind ``RK_EXCEPTION``), flushes every micro-op from the ROB head and
 starts precise mode, and decode restarts at the oldest flushed micro-op. No
-trap is presented. The load runs again with every older micro-op retiring
-one by one. A load that must wait for an older store of its own region to
-drain must ask this way, because the store can only drain after it retires,
-and outside precise mode its region cannot retire before the load completes.
-``spk_lsu_precise_rt`` shows whether precise mode is on. Precise mode ends
-when the first checkpoint taken after it began is committed, or with a trap
-or an interrupt restore. A serializing restore leaves it on.
+trap is presented, and the load runs again in precise mode. In precise mode
+a micro-op retires once it and every older micro-op have completed without
+an exception, up to six a cycle, and a retire group ends at the first region
+end. A load that must wait for an older store of its own region to drain
+must ask this way, because the store can only drain after it retires, and
+outside precise mode its region cannot retire before the load completes.
+
+``spk_lsu_precise_rt`` is high while precise mode is on. It rises in the
+flush cycle of the restore that starts precise mode. It falls in the flush
+cycle of a trap or interrupt restore, and otherwise in the cycle after the
+retire that commits the first checkpoint taken after precise mode began. A
+serializing restore leaves it high.
 
 A report with ``precise`` set must arrive no later than the cycle in which
 the load's result or completion report is presented, or, when an older store
@@ -738,14 +744,14 @@ repeat this without end. The block asserts this rule.
 
 In precise mode a violation on a load bound to the committed checkpoint,
 with or without ``precise`` set, also marks the load's ROB entry, the load
-cannot retire, and the micro-ops older than the load go on retiring one by
-one. The mark reaches the ROB before the load can reach a retire slot
-because the violation comes no later than the completion report of the
-older store. When the load is at the ROB head and everything older has
-retired, the ROB offers it with ``rob_exc_t.replay`` set. In precise mode
-this restores the retirement map and flushes every micro-op from the load
-on (kind ``RK_REPLAY``, ``flush.rob`` names the load), so decode restarts at
-the load. Precise mode stays on. Such a restore does not put loads in order,
+cannot retire, and the micro-ops older than the load go on retiring. The
+mark reaches the ROB before the load can reach a retire slot because the
+violation comes no later than the completion report of the older store. When
+the load is at the ROB head and everything older has retired, the ROB offers
+it with ``rob_exc_t.replay`` set. In precise mode this restores the
+retirement map and flushes every micro-op from the load on (kind
+``RK_REPLAY``, ``flush.rob`` names the load), so decode restarts at the
+load. Precise mode stays on. Such a restore does not put loads in order,
 because the store that found the violation is older than the load and has
 retired. A violation on a load bound to a live checkpoint is replayed at
 once in precise mode.
@@ -787,9 +793,10 @@ Exception and completion reports
      - reports from L0, L1, S0 and the integer cluster
 
 A report with ``complete`` set completes the named micro-op (stores complete
-this way). A report with ``exc_valid`` set marks an exception with
-``exc_cause``. An exception must be reported no later than the micro-op's
-completion.
+this way). A store's completion report may come in the cycle in which the
+store is presented on S0, or later. A report with ``exc_valid`` set marks an
+exception with ``exc_cause``. An exception must be reported no later than
+the micro-op's completion.
 
 Load and store queue credits
 ----------------------------
@@ -824,11 +831,12 @@ Commit
      - logic
      - the record is taken
 
-A commit record is made for every cycle in which micro-ops retire. Records
-are presented in order, and each holds until taken. Up to two records wait in
-the block, and retire stalls while two are waiting, so retire runs at most one
-record ahead of a port that stops taking them. Loads and stores retire in
-program order, so the counts name the oldest entries of the LQ and SQ.
+A commit record is made for every cycle in which micro-ops retire, and it is
+presented from the next cycle on. Records are presented in order, and each
+holds until taken. Up to two records wait in the block, and retire stalls
+while two are waiting, so retire runs at most one record ahead of a port
+that stops taking them. Loads and stores retire in program order, so the
+counts name the oldest entries of the LQ and SQ.
 
 Redirect
 --------
@@ -848,7 +856,9 @@ Redirect
    * - ``spk_fe_trap_rs``
      - out
      - ``trap_t``
-     - one-cycle trap: cause, interrupt flag, fetch tag of the trapping micro-op
+     - one-cycle trap: cause, interrupt flag, fetch tag of the trapping
+       micro-op. Valid in the flush cycle of an ``RK_TRAP`` or
+       ``RK_INTERRUPT`` flush, together with the flush
    * - ``spk_lsu_precise_rt``
      - out
      - logic
@@ -882,8 +892,7 @@ neither order, so that test would drop the head, which must stay.
        successor
    * - ``RK_BOUND``
      - mispredict of a branch without a checkpoint
-     - the micro-op after the bound checkpoint, or the ROB head when the
-       branch is bound to the committed checkpoint
+     - the micro-op after ``bound_pt.rob``
      - none, decode restarted from the resolution at ``bound_pt``, with the
        branch (``branch_rob``, ``branch_ftag``) steered to its resolved
        target
@@ -933,10 +942,9 @@ and an interrupt that arrives before the restore is taken at a region
 boundary as usual. Start the access only while ``spk_lsu_precise_rt`` is
 high and the load is the oldest micro-op. A load that you reported while
 precise mode was off is always flushed by the restore that starts precise
-mode, so never perform it. ``spk_lsu_precise_rt`` rises in the flush cycle
-of that restore, so apply the flush before you look for the oldest
-micro-op. The block asserts that ``lsu_spk_nonrep_rt`` rises only in
-precise mode.
+mode, so never perform it. In the flush cycle of that restore, apply the
+flush before you look for the oldest micro-op. The block asserts that
+``lsu_spk_nonrep_rt`` rises only in precise mode.
 
 From the cycle the load-store unit starts such an access until the commit
 port names the load, it holds ``lsu_spk_nonrep_rt`` high, and the block
@@ -950,11 +958,11 @@ Memory-order violation), and every other request restores a checkpoint
 younger than the head. The load-store unit can therefore report every
 violation as soon as it finds it.
 
-Precise mode ends when the first checkpoint taken after it began retires,
-and on the second run a branch ahead of the load can take a checkpoint that
-it did not take on the first. Precise mode can therefore end before the load
-is the oldest micro-op. If ``spk_lsu_precise_rt`` falls while you hold such
-a load that has not started, report it again with ``precise`` set.
+On the second run a branch ahead of the load can take a checkpoint that it
+did not take on the first, and precise mode ends when that checkpoint
+retires. Precise mode can therefore end before the load is the oldest
+micro-op. If ``spk_lsu_precise_rt`` falls while you hold such a load that
+has not started, report it again with ``precise`` set.
 
 Event counters
 --------------
@@ -1045,8 +1053,10 @@ cycle in which the named signal shows it.
      - read/write
      - results in the result registers that name a destination: valid
        entries of ``byp_all_int_wb`` and ``byp_all_fp_wb`` whose ``dst``
-       class is not ``RC_NONE`` (0 to 10). Results of flushed micro-ops are
-       already removed there
+       class is not ``RC_NONE`` (0 to 10), in the cycle after the result was
+       on its bus. A result is not counted when the restore of its bus cycle
+       flushes its micro-op, and a restore in the cycle after does not
+       remove it
    * - 0x15
      - ``FILTERED_WRITES``
      - read/write
@@ -1118,14 +1128,15 @@ cycle in which the named signal shows it.
    * - 0x24
      - ``ELIM_CONST``
      - read/write
-     - micro-ops that RN1 takes and renames to a constant, as counted in
-       ``UOPS_RENAMED`` (``rat_perf_const_rn1``, 0 to 6). Wrong-path
-       micro-ops count
+     - micro-ops that RN1 takes and renames to a constant by an ``ID_CONST``
+       mark or as a move of x0, as counted in ``UOPS_RENAMED``
+       (``rat_perf_const_rn1``, 0 to 6). Wrong-path micro-ops count
    * - 0x25
      - ``ELIM_MOVE``
      - read/write
      - move-marked micro-ops that RN1 takes and renames to the register or
-       constant of their source 0 (``rat_perf_move_rn1``, 0 to 6).
+       constant of their source 0 (``rat_perf_move_rn1``, 0 to 6). A move
+       whose source names a constant counts here and not in ``ELIM_CONST``.
        Wrong-path micro-ops count
    * - 0x26
      - ``MOVE_EXEC``
@@ -1284,17 +1295,12 @@ Recovery and the decode queue):
    older branch wins.
 2. A resolution presented in the cycle after a followed one is followed only
    if its branch is older than the oldest micro-op that the followed one
-   squashes. That micro-op is the one after the branch, after
-   ``bound_pt.rob``, or every micro-op when ``bound_pt.committed`` is set.
+   squashes. That micro-op is the one after the branch, or after
+   ``bound_pt.rob``.
 
 An older branch never has a younger restore point, so rule 1 picks the older
-branch with one exception. When the micro-op that took a bound branch's
-checkpoint retires after the branch was renamed, a younger branch bound to
-the same checkpoint carries ``bound_pt.committed``, and it wins over the
-older one. Both restore the same checkpoint and flush from the ROB head.
-
-A ``bound_pt.rob`` whose micro-op has retired is one behind the ROB head.
-When the ROB is full, that point is 224 entries behind the youngest
+branch. A ``bound_pt.rob`` whose micro-op has retired is one behind the ROB
+head. When the ROB is full, that point is 224 entries behind the youngest
 micro-op, at its index with the other wrap bit, and ``rob_older()`` holds in
 neither order. The retired point is then the older restore point, because
 no other point can lie that far back.
@@ -1315,9 +1321,7 @@ whose restore point is older than the load.
 The table gives the outcome for every pair. A branch with a checkpoint is one
 that took a checkpoint at rename, a replay is a violation handled as a plain
 replay, an exception includes the offer of a marked load outside precise
-mode, a head replay is the replay of a marked load at the ROB head, and a
-branch bound to the committed checkpoint is one with ``bound_pt.committed``
-set.
+mode, and a head replay is the replay of a marked load at the ROB head.
 
 .. list-table::
    :header-rows: 1
@@ -1339,11 +1343,8 @@ set.
    * - exception and replay
      - the replay wins if its load is bound to the committed checkpoint and
        is older than the faulting micro-op, otherwise the exception wins
-   * - exception and branch with a checkpoint
+   * - exception and a branch of either kind
      - the exception wins
-   * - exception and branch without a checkpoint
-     - the branch wins if it is bound to the committed checkpoint and is
-       older than the faulting micro-op, otherwise the exception wins
    * - replay and branch with a checkpoint
      - the older micro-op wins. When the load is bound to the branch's
        checkpoint, the branch wins
