@@ -140,8 +140,8 @@ performance target or timing budget, and minor otherwise.
        is in flight) and ``redirect_irq``. Both pass
    * - 9
      - A replay bound to a live checkpoint requests precise mode. Older
-       micro-ops with filtered writes stay in flight and retire one by one
-       in precise mode, and a later trap restores a retirement map that
+       micro-ops with filtered writes stay in flight and retire in precise
+       mode as they complete, and a later trap restores a retirement map that
        names a register that was never written.
      - critical
      - Precise mode always begins with a restore of the committed

@@ -200,7 +200,8 @@ stages is younger than any restore point.
        flushed ROB id. Nothing retires in a restore cycle, so the restore is
        decided from registered state only
    * - ``rcv_all_precise_rt``
-     - precise mode is on: no write is filtered, micro-ops retire one by one
+     - precise mode is on: no write is filtered, and micro-ops retire as they
+       complete, not by whole regions
    * - ``rat_perf_stall_rn2``
      - why RN1 left an offered micro-op behind in the previous cycle
        (registered, at most one reason set), for the event counters
@@ -481,10 +482,7 @@ precise mode.
    * - Last completion
      - Found
      - Retire from
-   * - result bus in cycle w
-     - w+1
-     - w+2
-   * - completion report in cycle w
+   * - result bus or completion report in cycle w
      - w+2
      - w+3
 
@@ -662,8 +660,8 @@ precise mode. That restore differs from a slot restore in three ways:
   vector, and the retirement map still names it.
 - The oldest flushed micro-op is the ROB head (after a serializing retire,
   the micro-op after the serializing one, which is then the head). Micro-ops
-  after the committed checkpoint can have retired one by one, so a restart
-  after the checkpoint would run them again.
+  after the committed checkpoint can have retired, so a restart after the
+  checkpoint would run them again.
 
 The same restore also rewrites the committed slot from the retirement map.
 ``spk_rat`` writes the map into it, ``spk_live`` writes the retirement-map

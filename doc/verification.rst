@@ -898,9 +898,9 @@ checks of the reference model and register conservation stay on.
        flush from the ROB head, which is the writer.
    * - a bound branch mispredicts in precise mode
      - ``bound_precise``
-     - A device read enters precise mode. The read and a writer of x5 retire
-       one by one, while the first of four branches in a group waits on a
-       held divide, so that precise mode stays on. The fourth branch reads a
+     - A device read enters precise mode. The read and a writer of x5
+       retire, while the first of four branches in a group waits on a held
+       divide, so that precise mode stays on. The fourth branch reads a
        held missing load and mispredicts. The restore must take the third
        branch's slot while ``spk_lsu_precise_rt`` is high, and the read must
        be performed once. Every precise-mode entry restores the committed
@@ -1491,6 +1491,51 @@ or interrupts.
 After the measurement window, the test gives I3 and F1 the unpipelined
 dividers of the other tests for 12,000 cycles and prints, for information,
 the micro-ops accepted and retired a cycle over the last 10,000 of them.
+
+Every micro-op after the prologue takes its class at random with the
+default weights of ``spk_tb_knobs`` (``dv/top/spk_tb_base.svh``), which
+``rand_stream`` does not change:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Class
+     - Weight
+     - Share
+   * - ``UC_ALU``
+     - 330
+     - 33.9%
+   * - ``UC_FPU``
+     - 190
+     - 19.5%
+   * - ``UC_LOAD``
+     - 160
+     - 16.4%
+   * - ``UC_BRANCH``
+     - 115
+     - 11.8%
+   * - ``UC_STORE``
+     - 80
+     - 8.2%
+   * - ``UC_MUL``
+     - 30
+     - 3.1%
+   * - ``UC_F2I``
+     - 30
+     - 3.1%
+   * - ``UC_JAL``, ``UC_JALR``, ``UC_NOP``
+     - 10 each
+     - 1.0% each
+   * - ``UC_DIV``, ``UC_FDIV``
+     - 4 each
+     - 0.4% each
+   * - ``UC_SYS``
+     - 0
+     - none
+
+Of the loads, 30% write an FP register, and 40% of the stores take their
+data from an FP register. One ``UC_FPU`` micro-op in ten reads one integer
+source and no FP source. No idiom is marked unless you give ``+IDIOM_PM``.
 
 The register model is the following:
 
@@ -3483,7 +3528,8 @@ guide:
   destination, previous mapping and checkpoint. ``rob_rat_free_rn1`` counts
   the RN2 group as allocated.
 * Retire takes up to six micro-ops in order, only whole regions, with at
-  most two region ends a cycle, and one micro-op a cycle in precise mode.
+  most two region ends a cycle. In precise mode the harness retires one
+  micro-op a cycle, which is fewer than the block can.
   A checkpoint commits when its micro-op retires.
 * A restore goes to the checkpoint of a live micro-op that does not retire
   in that cycle, to the committed checkpoint for an interrupt or an

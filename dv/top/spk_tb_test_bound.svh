@@ -402,7 +402,7 @@
   //--------------------------------------------------------------------------
 
   // A device read enters precise mode through the committed checkpoint. The read and a writer
-  // retire one by one, then the fourth branch of a group mispredicts and restores the third
+  // retire, then the fourth branch of a group mispredicts and restores the third
   // one's slot while precise mode is still on, because the first branch waits on a held divide.
   // Every restore in precise mode after the entry frees every slot, so a bound branch there is
   // always bound to a live checkpoint taken after the entry

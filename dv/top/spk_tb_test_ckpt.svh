@@ -843,7 +843,7 @@
   // precise_retired_replay
   //--------------------------------------------------------------------------
 
-  // A device read enters precise mode. The read and a writer retire one by one, then a store
+  // A device read enters precise mode. The read and a writer retire, then a store
   // finds a violation on a younger load of the same region, bound to the committed checkpoint.
   // The violation marks the load, and once the load is the oldest micro-op the retirement map
   // is restored from it. The restore must rewrite the committed checkpoint, because the writer

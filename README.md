@@ -651,8 +651,9 @@ every unit returns at its stated latency, loads hit at the load hit latency
 (result two cycles after the load is on its port) and never miss, and one
 integer source in five names the stack pointer. The other
 sources take their producer at a distance drawn from one fixed distribution.
-The verification plan (`doc/verification.rst`, Throughput measurement) gives
-the conditions, the calibration and the ideal machine.
+Each micro-op class is drawn at a fixed weight. The verification plan
+(`doc/verification.rst`, Throughput measurement) gives the class mix, the
+conditions, the calibration and the ideal machine.
 
 Each unit below was synthesized alone by `make synth` with the budgets of
 `syn/constraints.sdc`, and timed by OpenSTA at the slow (WC) and fast (BC)
