@@ -155,7 +155,8 @@ Top-level tests
      - Stimulus
    * - ``rand_stream``
      - random micro-op groups at full width, mixed integer and FP, 40% of
-       sources ready at rename, one branch per eight micro-ops, no
+       sources ready at rename, one conditional branch in 8.5 micro-ops and
+       one branch or jump in 7.2 (see Throughput measurement), no
        mispredicts, execution models always ready
    * - ``redirect_storm``
      - mispredicts, memory-order replays (plain ones bound to a live

@@ -747,6 +747,14 @@ Each line is a missed target, a failing check or a feature not built yet.
   registers rename picks and so the banks of the reads. Every target holds
   at seed 11, but the figures are not the same as before, as the plan
   wanted.
+- The class mix of `rand_stream` gives one conditional branch in 8.5
+  micro-ops (11.8%), and one branch or jump in 7.2 with `UC_JAL` and
+  `UC_JALR`, where the rate target is stated for one branch in eight. The
+  rate figures in Results are measured with this mix, and the stream was
+  not tuned to one branch in eight.
+- The formal harnesses retire one micro-op a cycle in precise mode, where
+  the block retires up to six, so no proof sees several precise-mode
+  retires in one cycle. The top-level tests reach such retires.
 - The register-conservation proofs with the restated share-count invariant
   did not finish at the earlier depths of their full-group and three-slot
   tasks (5 and 6 steps) within 40 minutes on a loaded machine, so those two
