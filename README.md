@@ -289,7 +289,7 @@ OpenROAD-flow-scripts with the ASAP7 platform, with `FLOW_HOME` set to its
 | `make synth` | synthesis of every unit alone (or of the units named in `UNIT`), two at a time, with cell, area and flop counts, worst setup and hold slack at 333 MHz from OpenSTA at the slow and fast corners, and the five worst setup paths of each unit, in `build/syn/summary.txt`, and each unit netlist under its run name in `build/syn/netlists` | 53 min for the 18 runs before move elimination with `SYNTH_JOBS=4` on five cores, and 43 min for the nine runs it changed, five at a time |
 | `make sta` | the unit netlists of `make synth` linked into `spk_top` with a netlist of its own glue, and timed as one block at both corners, with the worst setup and hold slack, the ten worst setup paths with the units that each one crosses and the worst path of each named path of `syn/paths.tcl`, in `build/sta/summary.txt` | 6 min 53 s, and 12.9 GB in an earlier run, so it must not run beside CI |
 | `make netsim UNIT=<unit>` | the named units from their netlists inside the RTL of `spk_top` (every unit when `UNIT` is empty), on the top-level tests of `TEST` (`b2b_alu` by default), with every unit from its netlist also the first test from two random initial states, which must give the same outputs at the top's ports, then an Icarus run of each netlist out of reset from X | 9 min 13 s for the whole block once its 18 libraries were built, which took 1 to 8 min each (see Netlist simulation) |
-| `make pnr UNIT=spk_prf_bank` | the stock flow on one unit from `syn/config.mk` and `syn/constraints.sdc`, reporting unrouted nets, router DRC and slack at both corners | 2 h 59 min on a loaded machine, at commit dfcc3d3 |
+| `make pnr UNIT=spk_prf_bank` | the stock flow on one unit from `syn/config.mk` and `syn/constraints.sdc`, reporting unrouted nets, router DRC and slack at both corners | 33 min at commit 5cc1444, beside a few top-level test builds |
 
 `make sweep` also runs outside CI and needs only the tools of `make test`.
 It runs the top-level tests of `dv/top/sweep.txt` over their seed ranges,
@@ -306,10 +306,8 @@ whole block from the unit netlists, each from `syn/config.mk` and
 `syn/constraints.sdc`. `make pnr` lays out one unit. `spk_prf_bank` is the
 unit laid out, because it holds the array, the write ports and the
 forwarding of every bank, which repeat 16 times in the block, and at about
-24,000 cells it routes in one to two hours. Its layout of
-`make pnr UNIT=spk_prf_bank` took 2 h 59 min on a loaded machine, including
-a detailed route that was stopped by the machine running out of memory and
-run again from the global route. The report of `make pnr`
+24,000 cells it routes in about half an hour, with up to 9 GB of memory in
+the detailed route. The report of `make pnr`
 (`syn/pnr_report.tcl`) fails on an unrouted net, a router DRC violation or
 negative slack, and also when the router's DRC report is missing or when
 setup or hold at either corner times no path at all, because such a check
@@ -639,7 +637,7 @@ Each figure below names the make target that measured it.
 | design lines and branches covered | 90% each, every cover point of the test plan hit | 99.3% of lines (2,979 of 3,000) and 96.9% of branches (12,163 of 12,552) after the 32 reasoned exclusions, and 59 of the 61 cover points of `dv/coverage/cover_points.txt` hit (among them a restore whose flush id is a whole ROB ahead of the head, alone and with a result of the head in its restore and flush cycles, integer and FP moves eliminated, a move left to execute by the group rule, a reader taking the snoop state of a move held in RN2, an FP share count of 31, a shared register freed, a pending free meeting a retirement-map restore and a checkpoint restore, and a checkpoint copy inside a group after a move), the other two unreachable by design | `make coverage` |
 | mutants caught | 30, at most 2 waived | 68 rows: 67 killed and m40 waived as equivalent, all in the clean-clone `.ci/run` of the final tree. m29, m62 and m63 left the table because rename rewrites removed their lines, m56 to m61 were drawn from the constant-register lines, and m64 to m75 and m80 to m85 from the move-elimination lines of `spk_share`, `spk_freelist`, `spk_rat`, `spk_live` and `spk_rob` | `make mutants` |
 | three or more writes into a full write queue at the top level | the queue of one bank reaches 8 entries with three or more writes | 8 separate bursts filled a write queue to 8, 40 cycles of three or more writes to one bank, every result written in order | `make test TEST=wq_full_burst SEED=1` |
-| `spk_prf_bank` layout | routed, no DRC, no negative slack | every net routed, 0 router DRC, setup +592.3 ps and hold +63.9 ps at the slow corner, setup +1176.9 ps and hold +33.1 ps at the fast corner, 23,865 cells after synthesis and 59,793 instances after placement | `make pnr UNIT=spk_prf_bank` at commit dfcc3d3, with the report of that time, which passed a corner that timed no path and counted a missing DRC report as no violation. Its four slack figures show that every corner and check timed a path. Of the files that the layout reads, only `rtl/spk_pkg.sv` has changed since, and the flow's synthesis of `spk_prf_bank` from this tree (commit 6bf754d) gives the same netlist as from commit c7cc78c and as from commit dfcc3d3 (23,865 cells, equal line for line once the source attributes are removed). A new layout with the repaired report did not finish (see Known issues) |
+| `spk_prf_bank` layout | routed, no DRC, no negative slack | every net routed, 0 router DRC, setup +592.3 ps and hold +63.9 ps at the slow corner, setup +1176.9 ps and hold +33.1 ps at the fast corner, 23,865 cells after synthesis and 59,793 instances after placement | `make pnr UNIT=spk_prf_bank` at commit 5cc1444, whose RTL is that of this tree |
 | unit synthesis at 333 MHz | no negative slack in every one of the 19 runs | met: every run has positive setup and hold slack at both corners, the least being +484.4 ps setup (`spk_iq_ld`) and +31.1 ps hold at the slow corner (see the table below). The nine runs that move elimination changed took 43 min five at a time | `make synth` |
 | whole-block synthesis at 333 MHz | no negative slack | not measured: the flat run and the hierarchical run (`SYNTH_HIERARCHICAL=1`, every module kept) were started, and neither finished technology mapping (the hierarchical run was stopped after 2 h 55 min, at the sixth of the nine per-port issue queues of an earlier design) | the stock flow on `spk_top` |
 | whole-block stitched timing at 333 MHz | no negative slack, and a figure for each named path | met before placement with move elimination, on the tree before the full-ROB flush mends, which was not timed again (see Known issues): setup +66.7 ps at the slow corner and +955.3 ps at the fast corner, hold +31.1 ps and +30.8 ps, 2,571,114 cells and 185,968 flops. Named paths `select_room` +66.7 ps (the worst path, from the ROB scan point through an issue queue's select into the bank room count of a register file), `freelist_offer_rename` +88.2 (from the decode-queue count through the RN1 take, the freelist offer and the ready lookup into the RN2 group register), `share_free_decision` +518.5 (from the ROB head through the retire slots into the share counts), `wake_select_loop` +1830.3, `retire_take` +229.6, `retire_limit_search` +1016.0, `bound_lookup_restore` +143.4, `cancel_kill` +2305.2, `history_compare` +2358.8 and `history_mux` +2385.4. The run took 12 min and 12.6 GB beside two proofs and a seed sweep. With the constant registers alone: setup +71.5 ps, `freelist_offer_rename` +125.5 ps, and +433.7 ps before them | `make sta` |
@@ -793,15 +791,6 @@ Each line is a missed target, a failing check or a feature not built yet.
   whole ROB behind the youngest branch, are reached by the directed cases
   `full_rob_flush`, `bound_point_full` and those of the two unit tests, and
   the age rule alone by the proof `rob_age`.
-- The layout of `spk_prf_bank` has not been signed off with the repaired
-  report of `make pnr`. A new run of `make pnr UNIT=spk_prf_bank`, from a
-  netlist equal to that of this tree, reached the third optimization pass
-  of the detailed route, with 1,950 violations left after the second, in
-  2 h 45 min on a machine loaded with synthesis, the seed sweep and CI. It
-  was stopped there to give CI the machine. The figures in Results are
-  those of the layout at commit dfcc3d3, whose report gave a slack for each
-  of the four corner checks but did not record whether its router DRC
-  report was present.
 - The directed check that constant reads take no bank read (`idiom_read`)
   looks only at groups whose sources are all constants, x0 or unused.
 
