@@ -286,8 +286,8 @@ OpenROAD-flow-scripts with the ASAP7 platform, with `FLOW_HOME` set to its
 
 | Command | Result | Time here |
 | --- | --- | --- |
-| `make synth` | synthesis of every unit alone (or of the units named in `UNIT`), two at a time, with cell, area and flop counts, worst setup and hold slack at 333 MHz from OpenSTA at the slow and fast corners, and the five worst setup paths of each unit, in `build/syn/summary.txt`, and each unit netlist under its run name in `build/syn/netlists` | 53 min for the 18 runs before move elimination with `SYNTH_JOBS=4` on five cores, and 43 min for the nine runs it changed, five at a time |
-| `make sta` | the unit netlists of `make synth` linked into `spk_top` with a netlist of its own glue, and timed as one block at both corners, with the worst setup and hold slack, the ten worst setup paths with the units that each one crosses and the worst path of each named path of `syn/paths.tcl`, in `build/sta/summary.txt` | 6 min 53 s, and 12.9 GB in an earlier run, so it must not run beside CI |
+| `make synth` | synthesis of every unit alone (or of the units named in `UNIT`), two at a time, with cell, area and flop counts, worst setup and hold slack at 333 MHz from OpenSTA at the slow and fast corners, and the five worst setup paths of each unit, in `build/syn/summary.txt`, and each unit netlist under its run name in `build/syn/netlists` | 45 min for the 19 runs with `SYNTH_JOBS=4` |
+| `make sta` | the unit netlists of `make synth` linked into `spk_top` with a netlist of its own glue, and timed as one block at both corners, with the worst setup and hold slack, the ten worst setup paths with the units that each one crosses and the worst path of each named path of `syn/paths.tcl`, in `build/sta/summary.txt` | 7 min 4 s, and 12.9 GB in an earlier run, so it must not run beside CI |
 | `make netsim UNIT=<unit>` | the named units from their netlists inside the RTL of `spk_top` (every unit when `UNIT` is empty), on the top-level tests of `TEST` (`b2b_alu` by default), with every unit from its netlist also the first test from two random initial states, which must give the same outputs at the top's ports, then an Icarus run of each netlist out of reset from X | 9 min 13 s for the whole block once its 18 libraries were built, which took 1 to 8 min each (see Netlist simulation) |
 | `make pnr UNIT=spk_prf_bank` | the stock flow on one unit from `syn/config.mk` and `syn/constraints.sdc`, reporting unrouted nets, router DRC and slack at both corners | 33 min at commit 5cc1444, beside a few top-level test builds |
 
@@ -638,9 +638,9 @@ Each figure below names the make target that measured it.
 | mutants caught | 30, at most 2 waived | 68 rows: 67 killed and m40 waived as equivalent, all in the clean-clone `.ci/run` of the final tree. m29, m62 and m63 left the table because rename rewrites removed their lines, m56 to m61 were drawn from the constant-register lines, and m64 to m75 and m80 to m85 from the move-elimination lines of `spk_share`, `spk_freelist`, `spk_rat`, `spk_live` and `spk_rob` | `make mutants` |
 | three or more writes into a full write queue at the top level | the queue of one bank reaches 8 entries with three or more writes | 8 separate bursts filled a write queue to 8, 40 cycles of three or more writes to one bank, every result written in order | `make test TEST=wq_full_burst SEED=1` |
 | `spk_prf_bank` layout | routed, no DRC, no negative slack | every net routed, 0 router DRC, setup +592.3 ps and hold +63.9 ps at the slow corner, setup +1176.9 ps and hold +33.1 ps at the fast corner, 23,865 cells after synthesis and 59,793 instances after placement | `make pnr UNIT=spk_prf_bank` at commit 5cc1444, whose RTL is that of this tree |
-| unit synthesis at 333 MHz | no negative slack in every one of the 19 runs | met: every run has positive setup and hold slack at both corners, the least being +484.4 ps setup (`spk_iq_ld`) and +31.1 ps hold at the slow corner (see the table below). The nine runs that move elimination changed took 43 min five at a time | `make synth` |
+| unit synthesis at 333 MHz | no negative slack in every one of the 19 runs | met: every run has positive setup and hold slack at both corners, the least being +479.9 ps setup (`spk_iq_ld`) and +31.1 ps hold at the slow corner (see the table below). The 19 runs took 45 min four at a time | `make synth` |
 | whole-block synthesis at 333 MHz | no negative slack | not measured: the flat run and the hierarchical run (`SYNTH_HIERARCHICAL=1`, every module kept) were started, and neither finished technology mapping (the hierarchical run was stopped after 2 h 55 min, at the sixth of the nine per-port issue queues of an earlier design) | the stock flow on `spk_top` |
-| whole-block stitched timing at 333 MHz | no negative slack, and a figure for each named path | met before placement with move elimination, on the tree before the full-ROB flush mends, which was not timed again (see Known issues): setup +66.7 ps at the slow corner and +955.3 ps at the fast corner, hold +31.1 ps and +30.8 ps, 2,571,114 cells and 185,968 flops. Named paths `select_room` +66.7 ps (the worst path, from the ROB scan point through an issue queue's select into the bank room count of a register file), `freelist_offer_rename` +88.2 (from the decode-queue count through the RN1 take, the freelist offer and the ready lookup into the RN2 group register), `share_free_decision` +518.5 (from the ROB head through the retire slots into the share counts), `wake_select_loop` +1830.3, `retire_take` +229.6, `retire_limit_search` +1016.0, `bound_lookup_restore` +143.4, `cancel_kill` +2305.2, `history_compare` +2358.8 and `history_mux` +2385.4. The run took 12 min and 12.6 GB beside two proofs and a seed sweep. With the constant registers alone: setup +71.5 ps, `freelist_offer_rename` +125.5 ps, and +433.7 ps before them | `make sta` |
+| whole-block stitched timing at 333 MHz | no negative slack, and a figure for each named path | met before placement: setup +52.7 ps at the slow corner and +952.4 ps at the fast corner, hold +31.1 ps and +30.8 ps, 2,571,401 cells and 185,968 flops. Named paths `select_room` +52.7 ps (the worst path, from the ROB scan point through an issue queue's select into the bank room count of a register file), `freelist_offer_rename` +88.2 (from the decode-queue count through the RN1 take, the freelist offer and the ready lookup into the RN2 group register), `share_free_decision` +518.5 (from the ROB head through the retire slots into the share counts), `wake_select_loop` +1796.9, `retire_take` +245.6, `retire_limit_search` +1016.0, `bound_lookup_restore` +200.4, `cancel_kill` +2238.0, `history_compare` +2358.8 and `history_mux` +2381.8. The run took 7 min 4 s on the unit netlists of commit 5cc1444 | `make sta` |
 | whole-block netlist simulation | `b2b_alu` passes, every control output known out of reset from X | met with one substitution, on the netlists before move elimination, and not run again since. With all 18 units from their netlists, `b2b_alu` and `mispredict_latency` pass at seed 11, and `b2b_alu` from two random initial states gives the same outputs at the top's ports in all 619 cycles from the end of reset. Each of the 18 unit netlists leaves reset from X in Icarus with every checked output known. The Icarus check of the whole block needs about 26.5 GB and was not run (see Known issues). A copy with one flop's output inverted fails `b2b_alu` | `make netsim TEST="b2b_alu mispredict_latency"` |
 
 `rand_stream` counts a micro-op as renamed when it enters RN2, and measures
@@ -656,40 +656,31 @@ conditions, the calibration and the ideal machine.
 Each unit below was synthesized alone by `make synth` with the budgets of
 `syn/constraints.sdc`, and timed by OpenSTA at the slow (WC) and fast (BC)
 corners before placement. Slack is in picoseconds at a 3000 ps clock, area
-in square microns, and the time is the wall time of the run. With move
-elimination, the nine units whose RTL or ports changed (`spk_rat`,
-`spk_freelist`, the new `spk_share`, `spk_live`, `spk_ready`, `spk_arb`,
-`spk_dispatch`, `spk_rob` and `spk_perf`) were synthesized again from the
-RTL of commit e94abe2, which the later commits leave unchanged, five at a
-time on a machine loaded with top-level tests and proofs, in 43 min all
-told. The other ten runs are those of commit 62af4a1, whose RTL of those
-units is unchanged, made four at a time in 53 min. `spk_bypass` and
-`spk_recover` were synthesized again with the full-ROB flush mends, from the
-RTL of commit 6bf754d, four at a time beside a layout and top-level tests,
-which gave the long wall time of `spk_bypass`. The five `spk_iq` rows are
-those of the tree before these mends.
+in square microns, and the time is the wall time of the run. All 19 runs
+are from the RTL of commit 5cc1444, which the later commits leave
+unchanged, made four at a time (`SYNTH_JOBS=4`) in 45 min.
 
 | Run | Cells | Area | Flops | Setup WC | Setup BC | Hold WC | Hold BC | Time | Worst setup path at WC |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `spk_decode_queue` | 18,638 | 2,591 | 1,754 | +1768.1 | +2102.0 | +68.8 | +41.3 | 0 min 53 s | `dq_count_q[2]$_DFF_PN0_/QN` to `dq_rat_head_rn1[442]` |
-| `spk_rat` | 200,697 | 24,397 | 19,240 | +970.3 | +1401.1 | +55.6 | +33.1 | 36 min 40 s | `dq_rat_head_rn1[441]` to `rat_rdy_src_rn1[125]` |
-| `spk_freelist` | 124,636 | 16,507 | 17,552 | +1025.7 | +1426.5 | +61.5 | +36.1 | 25 min 42 s | `rat_fl_req_rn1[1]` to `fl_rat_preg_rn1[47]` |
-| `spk_share` | 46,984 | 5,711 | 2,490 | +1552.1 | +1991.7 | +79.0 | +36.9 | 10 min 40 s | `rob_all_retire_rt[53]` to `int_count_q[353]$_DFFE_PN0P_/D` |
-| `spk_live` | 203,798 | 24,353 | 15,398 | +968.8 | +1395.9 | +42.7 | +39.4 | 53 min 33 s | `byp_all_int_wb[515]` to `live_prf_int_keep_wb[5]` |
-| `spk_ready` | 126,287 | 15,460 | 6,032 | +1023.4 | +1429.6 | +60.6 | +47.4 | 43 min 11 s | `byp_all_fp_wb[251]` to `rdy_rat_ready_rn1[7]` |
-| `spk_arb` | 24,747 | 3,427 | 2,963 | +1331.0 | +1602.8 | +38.9 | +35.6 | 8 min 12 s | `ar_uop_q[112]$_DFFE_PP_/Q` to `arb_rat_stall_rn2` |
-| `spk_prf_int` | 237,376 | 27,577 | 19,072 | +520.0 | +1403.8 | +87.3 | +42.1 | 8 min 30 s | `byp_prf_result_wb[345]` to `g_bank[2].u_room.room_prf_count_wb[0]$_DFF_PN0_/D` |
-| `spk_prf_fp` | 210,505 | 24,200 | 17,024 | +568.3 | +1418.4 | +87.3 | +41.6 | 7 min 04 s | `live_prf_keep_wb[1]` to `g_bank[0].u_room.room_prf_count_wb[1]$_DFF_PN0_/D` |
-| `spk_dispatch` | 45,509 | 5,765 | 3,709 | +962.8 | +1394.5 | +31.1 | +36.5 | 8 min 49 s | `iq_dsp_count_ds[6]` to `dsp_iq_write_ds[1067]` |
-| `spk_iq_ia` | 237,630 | 28,358 | 13,341 | +542.0 | +1185.2 | +31.1 | +34.1 | 25 min 13 s | `rob_all_head_rt[0]` to `iq_wake_is[18]` |
-| `spk_iq_ib` | 236,764 | 28,211 | 12,607 | +578.1 | +1207.8 | +31.1 | +34.1 | 25 min 51 s | `rob_all_scan_rt[1]` to `iq_wake_is[18]` |
-| `spk_iq_ld` | 223,565 | 26,724 | 12,600 | +484.4 | +1163.4 | +31.1 | +30.8 | 25 min 51 s | `rob_all_scan_rt[4]` to `iq_prf_select_is[15]` |
-| `spk_iq_fp` | 237,869 | 28,231 | 12,667 | +590.5 | +1213.1 | +31.1 | +36.9 | 25 min 13 s | `rob_all_scan_rt[4]` to `iq_wake_is[30]` |
-| `spk_iq_st` | 80,826 | 10,441 | 6,005 | +1043.0 | +1434.6 | +31.1 | +36.1 | 6 min 45 s | `byp_all_cancel_is[1]` to `iq_prf_select_is[13]` |
-| `spk_bypass` | 80,500 | 10,691 | 6,629 | +689.4 | +952.4 | +31.1 | +38.5 | 58 min 38 s | `exe_byp_fp_result[266]` to `byp_exe_uop_ex[2219]$_DFFE_PP_/D` |
-| `spk_rob` | 218,019 | 24,384 | 15,054 | +753.3 | +1373.9 | +31.1 | +32.4 | 37 min 14 s | `head_place[5]$_DFFE_PN0N_/QN` to `rob_rcv_head_ftag_rt[5]` |
-| `spk_recover` | 2,661 | 327 | 163 | +1113.5 | +1468.9 | +31.1 | +38.5 | 2 min 57 s | `rob_rcv_slot_rs[15]` to `rcv_all_restore_rs[13]` |
-| `spk_perf` | 14,696 | 1,961 | 1,668 | +1679.0 | +2058.7 | +31.1 | +36.5 | 1 min 12 s | `rat_perf_stall_rn2[1]` to `perf_count_q[1215]$_DFFE_PN0P_/D` |
+| `spk_decode_queue` | 18,638 | 2,591 | 1,754 | +1768.1 | +2102.0 | +68.8 | +41.3 | 0 min 54 s | `dq_count_q[2]$_DFF_PN0_/QN` to `dq_rat_head_rn1[442]` |
+| `spk_rat` | 200,697 | 24,397 | 19,240 | +970.3 | +1401.1 | +55.6 | +33.1 | 9 min 55 s | `dq_rat_head_rn1[441]` to `rat_rdy_src_rn1[125]` |
+| `spk_freelist` | 124,636 | 16,507 | 17,552 | +1025.7 | +1426.5 | +61.5 | +36.1 | 7 min 22 s | `rat_fl_req_rn1[1]` to `fl_rat_preg_rn1[47]` |
+| `spk_share` | 46,984 | 5,711 | 2,490 | +1552.1 | +1991.7 | +79.0 | +36.9 | 3 min 34 s | `rob_all_retire_rt[53]` to `int_count_q[353]$_DFFE_PN0P_/D` |
+| `spk_live` | 203,798 | 24,353 | 15,398 | +968.8 | +1395.9 | +42.7 | +39.4 | 19 min 23 s | `byp_all_int_wb[515]` to `live_prf_int_keep_wb[5]` |
+| `spk_ready` | 126,287 | 15,460 | 6,032 | +1023.4 | +1429.6 | +60.6 | +47.4 | 11 min 42 s | `byp_all_fp_wb[251]` to `rdy_rat_ready_rn1[7]` |
+| `spk_arb` | 24,747 | 3,427 | 2,963 | +1331.0 | +1602.8 | +38.9 | +35.6 | 1 min 50 s | `ar_uop_q[112]$_DFFE_PP_/Q` to `arb_rat_stall_rn2` |
+| `spk_prf_int` | 237,376 | 27,577 | 19,072 | +520.0 | +1403.8 | +87.3 | +42.1 | 8 min 58 s | `byp_prf_result_wb[345]` to `g_bank[2].u_room.room_prf_count_wb[0]$_DFF_PN0_/D` |
+| `spk_prf_fp` | 210,505 | 24,200 | 17,024 | +568.3 | +1418.4 | +87.3 | +41.6 | 7 min 24 s | `live_prf_keep_wb[1]` to `g_bank[0].u_room.room_prf_count_wb[1]$_DFF_PN0_/D` |
+| `spk_dispatch` | 45,509 | 5,765 | 3,709 | +962.8 | +1394.5 | +31.1 | +36.5 | 3 min 16 s | `iq_dsp_count_ds[6]` to `dsp_iq_write_ds[1067]` |
+| `spk_iq_ia` | 237,528 | 28,261 | 13,341 | +501.5 | +1173.5 | +31.1 | +34.1 | 15 min 17 s | `rob_all_scan_rt[1]` to `iq_wake_is[25]` |
+| `spk_iq_ib` | 236,411 | 28,327 | 12,607 | +550.5 | +1194.1 | +31.1 | +34.1 | 15 min 31 s | `rob_all_scan_rt[1]` to `iq_wake_is[27]` |
+| `spk_iq_ld` | 224,522 | 26,759 | 12,600 | +479.9 | +1158.8 | +31.1 | +30.8 | 16 min 10 s | `rob_all_scan_rt[7]` to `iq_prf_select_is[15]` |
+| `spk_iq_fp` | 237,398 | 28,298 | 12,667 | +578.3 | +1203.1 | +31.1 | +36.9 | 15 min 38 s | `rob_all_scan_rt[7]` to `iq_wake_is[19]` |
+| `spk_iq_st` | 80,387 | 10,358 | 6,005 | +1089.8 | +1455.7 | +31.1 | +36.6 | 6 min 58 s | `byp_all_cancel_is[0]` to `iq_prf_select_is[13]` |
+| `spk_bypass` | 80,500 | 10,691 | 6,629 | +689.4 | +952.4 | +31.1 | +38.5 | 4 min 07 s | `exe_byp_fp_result[266]` to `byp_exe_uop_ex[2219]$_DFFE_PP_/D` |
+| `spk_rob` | 218,019 | 24,384 | 15,054 | +753.3 | +1373.9 | +31.1 | +32.4 | 10 min 23 s | `head_place[5]$_DFFE_PN0N_/QN` to `rob_rcv_head_ftag_rt[5]` |
+| `spk_recover` | 2,661 | 327 | 163 | +1113.5 | +1468.9 | +31.1 | +38.5 | 0 min 20 s | `rob_rcv_slot_rs[15]` to `rcv_all_restore_rs[13]` |
+| `spk_perf` | 14,696 | 1,961 | 1,668 | +1679.0 | +2058.7 | +31.1 | +36.5 | 0 min 55 s | `rat_perf_stall_rn2[1]` to `perf_count_q[1215]$_DFFE_PN0P_/D` |
 
 Every run has positive setup and hold slack at both corners. In `spk_rob`
 the worst path runs from the head pointer into the retire slots, in `spk_rat`
@@ -775,15 +766,6 @@ Each line is a missed target, a failing check or a feature not built yet.
   divide killed by a load cancel), with no mismatch. It fails the same way
   on the tree before the full-ROB flush cases were added. CI runs it at
   seed 11, which passes, as do seeds 1, 2, 7 and 23.
-- `make sta` was not run on the tree with the full-ROB flush mends, which
-  change `spk_iq`, `spk_bypass` and `spk_recover`. Of their runs,
-  `spk_bypass` and `spk_recover` were synthesized again alone (see the
-  table of unit runs), and the `spk_iq` runs were started and stopped to
-  free the machine for CI and the layout. The stitched figures in Results
-  are those of the tree before. The mends add one id compare to each flush
-  test and one to the choice between two branch restore points, from
-  registered inputs, so the named paths are not expected to move, but this
-  was not measured.
 - The random parts of the `spk_iq` and `spk_recover` unit tests never
   fill the ROB to 224 micro-ops (they keep at most 190 and 64), and no
   random top-level test is known to restore with a full ROB. A restore
@@ -891,7 +873,7 @@ Each line is a missed target, a failing check or a feature not built yet.
   now taken after a random wait, which the 8-core run above used.
 
 - The whole-block timing of `make sta` meets the clock before placement by
-  +66.7 ps at the slow corner, on the path from the ROB scan point through
+  +52.7 ps at the slow corner, on the path from the ROB scan point through
   the select of an issue queue into the bank room count of a register file.
   Placement, wires and clock skew are not in that figure,
   and the block is laid out only as `spk_prf_bank`, so the margin of the
