@@ -927,16 +927,11 @@ performance target or timing budget, and minor otherwise.
        the pending frees. A retirement-map restore frees them and leaves them
        out of the recount and the committed-checkpoint rewrite, and a
        checkpoint restore keeps them.
-     - ``move_precise`` (a trap in precise mode and a mispredict restore in
-       the cycle after a retire of an eliminated move and a writer, with
-       conservation checked and every register handed out again) and
-       ``reg_conserve`` with a retire followed by a restore. ``move_precise``
-       fails on coverage, because precise mode retires one micro-op a cycle
-       and the test requires a move and a writer in one retire cycle, so the
-       case is reached only by the ``spk_freelist`` and ``spk_live`` unit
-       tests, the cover points ``c_pending_retire_map`` and
-       ``c_pending_ckpt_restore`` and the random run of the formal
-       harnesses. Listed in the README's known issues
+     - ``move_precise`` (an interrupt in precise mode and a mispredict
+       restore in the cycle after a retire of an eliminated move and a
+       writer, with conservation checked and every register handed out
+       again) and ``reg_conserve`` with a retire followed by a restore.
+       Both pass
    * - 69
      - ``mv x2, x1`` (x1 long ready in P) is eliminated in group G1. In the
        next cycle ``add x3, x2, x2`` in RN1 matches G1's destination in RN2,

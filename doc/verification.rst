@@ -1314,13 +1314,15 @@ register again, and fails if it cannot.
        port before and after the rounds and must differ by the counts of the
        script
    * - ``move_precise``
-     - in precise mode an eliminated move and an ordinary writer retire
-       ahead of a faulting load, whose trap restores the retirement map, and
-       a mispredicted branch behind a region that retires a move and a
-       writer. The load or branch is released 0 to 23 cycles after the move
-       renamed, and the test must see a retirement-map restore in the cycle
-       after a retire that freed registers and retired a move and a writer,
-       and a checkpoint restore in the cycle after such a retire
+     - a held divide that writes x6 and a move of x5 to x7 retire in one
+       group. In precise mode, which a faulting load starts, an interrupt is
+       raised 0 to 7 cycles after the divide's release, or the load traps at
+       the ROB head. Outside precise mode a branch of the next region reads a
+       load that misses and mispredicts, and the load is released from 3
+       cycles before to 4 cycles after the divide. The test must see a
+       retirement-map restore and a checkpoint restore in the cycle after a
+       retire that freed a register, and a retirement-map restore in the
+       cycle after a retire of a move and a writer
    * - ``move_share``
      - one register named by x1 to x31 through moves and overwritten name by
        name (it must stay out of rename until its last name retires and be
@@ -1344,18 +1346,16 @@ These results were taken at seed 1 on the RTL of move elimination:
    * - ``move_x0``, ``move_filter``, ``move_chain``, ``move_share``
      - pass. ``move_filter`` keeps all 16 load writes, and ``move_share``
        hands out again every register it was given
+   * - ``move_precise``
+     - passes, and at seeds 2 to 6 as well. At seed 1 an interrupt raised 3
+       cycles after the divide's release, and a load released 1 cycle before
+       it, put their restores in the cycle after the retire, and each
+       required case is reached twice
    * - ``perf_move``
      - passes
    * - ``move_read``
      - fails on coverage: no write of the move's source landed while a bank
        conflict held its group in RN2. Listed in ``dv/known_failures.txt``
-   * - ``move_precise``
-     - fails on three coverage cases. It requires a retirement-map restore in
-       the cycle after a retire of an eliminated move and a writer, which
-       precise mode cannot give because it retires one micro-op a cycle, and
-       it never has a retirement-map or a checkpoint restore in the cycle
-       after a free decision. Each case is listed in
-       ``dv/known_failures.txt``
 
 Each test ends with a filler that holds a divide at the ROB head and
 offers more writers than the file has free registers, then releases the

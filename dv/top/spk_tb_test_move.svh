@@ -34,6 +34,7 @@
       "move_precise": begin
         k.allow_mp  = 1;
         k.allow_exc = 1;
+        k.allow_irq = 1;
       end
       default: ;
     endcase
@@ -856,10 +857,23 @@
   // move_precise
   //--------------------------------------------------------------------------
 
-  // In precise mode an eliminated move and an ordinary writer retire ahead of a faulting load,
-  // whose trap restores the retirement map. Other rounds mispredict a branch of the region
-  // behind a retiring move and writer. The load or branch is held for a different number of
-  // cycles in each round, to move the restore against the retire that frees registers
+  // Live instance of a marked micro-op that waits only for the release of its result
+  function spk_tb_uop move_held(int mark);
+    spk_tb_uop u;
+    u = move_live(mark);
+    if (u == null || !u.issued || u.has_result || u.due >= cycle) return null;
+    return u;
+  endfunction
+
+  // A held divide writes x6 ahead of a move of x5 to x7. In trap and interrupt rounds a faulting
+  // load follows, whose first exception starts precise mode. On the rerun the divide is held
+  // again, and once released it retires in one group with the move. Interrupt rounds raise the
+  // interrupt a swept number of cycles after that release, and trap rounds release the load a
+  // swept number of cycles around it. Mispredict rounds stay outside precise mode. A branch of
+  // the next region reads a load that misses, and the load is released a swept number of cycles
+  // around the divide, to move the branch's checkpoint restore against the retire of the region.
+  // The divide goes ahead of the move because precise retire stops at the first micro-op that
+  // has not completed, and the move, complete when renamed, would otherwise retire alone.
   task test_move_precise();
     string needed[$];
     log.note("move_precise: restores in the cycle after retires of moves and frees");
@@ -867,14 +881,24 @@
     for (int r = 0; r < 48 && !aborted; r++) begin
       spk_tb_item group[$];
       spk_tb_item it;
-      spk_tb_uop move;
+      bit trap_round;
+      bit irq_round;
+      bit mp_round;
+      int delay;
       int base;
-      int hold;
       int flushes;
-      bit trap;
-      bit rerun;
-      trap = r % 2 == 0;
-      hold = (r / 2) % 24;
+      bit armed;
+      int load_mark;
+      longint armed_cycle;
+      longint start_cycle;
+      longint release_cycle;
+      longint raise_cycle;
+      longint divide_at;
+      string first_restore;
+      trap_round = r % 3 == 0;
+      irq_round = r % 3 == 1;
+      mp_round = r % 3 == 2;
+      delay = (r / 3) % 8;
       base = 74000 + 100 * r;
 
       // Commit a checkpoint that maps x5, x6 and x7
@@ -884,29 +908,33 @@
       group.push_back(item(UC_BRANCH, xr(2), xr(5), none(), 0));
       push_group(group, 20);
 
-      // A move, a writer and the faulting load, or a region of its own before the branch
+      // Queue the divide and the move, then the faulting load or the next region
       group.delete();
+      group.push_back(item(UC_DIV, xr(6), xr(2), xr(6), base + 2));
       group.push_back(move_copy(RC_INT, 5, 7, base + 1));
-      group.push_back(item(UC_ALU, xr(6), xr(2), xr(6), base + 2));
-      if (trap) begin
+      if (!mp_round) begin
         it = item(UC_LOAD, xr(11), none(), xr(9), base + 3);
         it.exec_fault = 1;
         it.cause = CAUSE_W'(5);
+        if (trap_round) exec.miss_mark[base+3] = 1;
       end else begin
         group.push_back(item(UC_BRANCH, xr(2), xr(2), none(), 0));
         push_group(group);
         group.delete();
-        it = item(UC_BRANCH, xr(6), xr(2), none(), base + 3);
+        group.push_back(item(UC_LOAD, xr(2), none(), xr(15), base + 4));
+        exec.miss_mark[base+4] = 1;
+        exec.hold_mark[base+4] = 1;
+        exec.hold_mark[base+2] = 1;
+        it = item(UC_BRANCH, xr(15), xr(2), none(), base + 3);
         it.force_mp = 1;
-        it.wrong_path.push_back(move_copy(RC_INT, 7, 10, base + 4));
+        it.wrong_path.push_back(move_copy(RC_INT, 7, 10, base + 5));
         it.wrong_path.push_back(item(UC_ALU, xr(10), xr(2), xr(11), 0));
         it.wrong_path[1].end_group = 1;
-        exec.hold_mark[base+3] = 1;
       end
       group.push_back(it);
       push_group(group);
 
-      // Readers after the restore
+      // Queue readers after the restore
       group.delete();
       group.push_back(item(UC_ALU, xr(7), xr(6), xr(12), base + 10));
       group.push_back(move_copy(RC_INT, 7, 13, base + 11));
@@ -914,30 +942,72 @@
       group.push_back(item(UC_BRANCH, xr(14), xr(2), none(), base + 20));
       push_group(group, 20);
 
-      // Hold the rerun load, or the branch, and release it some cycles after the move renamed
+      // Hold the divide, on the rerun in precise mode, until it waits only for its release
+      load_mark = trap_round ? base + 3 : base + 4;
       flushes = flush_cycle_log.size();
-      rerun = !trap;
+      armed = mp_round;
+      armed_cycle = cycle;
+      start_cycle = -1;
+      release_cycle = -1;
+      raise_cycle = -1;
+      divide_at = -1;
+      first_restore = "no restore";
       for (int waited = 0; waited < 3000 && !aborted && !mark_retired(base + 20); waited++) begin
+        spk_tb_uop div;
         move_tick();
         for (; flushes < flush_cycle_log.size(); flushes++)
-        if (trap && !rerun && flush_kind_log[flushes] == RK_EXCEPTION) begin
-          rerun = 1;
-          exec.hold_mark[base+3] = 1;
+        if (!armed && flush_kind_log[flushes] == RK_EXCEPTION) begin
+          armed = 1;
+          armed_cycle = cycle;
+          exec.hold_mark[base+2] = 1;
+          if (trap_round) exec.hold_mark[base+3] = 1;
         end
-        move = move_live(base + 1);
-        if (waited > 600) exec.hold_mark.delete(base + 3);
-        else if (rerun && move != null && move.rn2_cycle >= 0 && cycle >= move.rn2_cycle + hold &&
-                 (!trap || move.accept_cycle > flush_cycle_log[$]))
-          exec.hold_mark.delete(base + 3);
+
+        // Note the first restore after the release against the retire of the move
+        if (release_cycle >= 0 && first_restore == "no restore" && vif.probe_restore_rs.valid)
+          first_restore = move_last_move_retire >= release_cycle ?
+              $sformatf("%s restore at the move's retire + %0d",
+                        vif.probe_restore_rs.kind.name(), cycle - move_last_move_retire) :
+              $sformatf("%s restore before the move retired", vif.probe_restore_rs.kind.name());
+
+        // Start once the divide and the load wait only for their release
+        div = move_held(base + 2);
+        if (armed && start_cycle < 0 && div != null && div.accept_cycle > armed_cycle &&
+            (irq_round || move_held(load_mark) != null)) begin
+          start_cycle = cycle + 1;
+          divide_at = irq_round ? start_cycle : start_cycle + 3;
+        end
+
+        // Release the divide, the load and the interrupt at their offsets from the start
+        if (start_cycle >= 0 && release_cycle < 0 && cycle + 1 >= divide_at) begin
+          exec.hold_mark.delete(base + 2);
+          release_cycle = cycle + 1;
+        end
+        if (start_cycle >= 0 && !irq_round && cycle + 1 >= start_cycle + delay)
+          exec.hold_mark.delete(load_mark);
+        if (irq_round && release_cycle >= 0 && raise_cycle < 0 &&
+            cycle + 1 >= release_cycle + delay) begin
+          exec.irq = 1'b1;
+          raise_cycle = cycle + 1;
+        end
+        if (waited > 600) begin
+          exec.hold_mark.delete(base + 2);
+          exec.hold_mark.delete(load_mark);
+        end
       end
+      exec.irq = 1'b0;
+      exec.hold_mark.delete(base + 2);
       exec.hold_mark.delete(base + 3);
+      exec.hold_mark.delete(base + 4);
       if (!mark_retired(base + 20)) log.fail($sformatf("round %0d did not retire", r));
       move_check_round(base, base + 99);
       log.note($sformatf(
-               "round %0d: %s held %0d, %0d retirement-map and %0d checkpoint restores after a free",
+               "round %0d: %s delay %0d, divide released at %0d, %s, %0d retirement-map and %0d checkpoint restores after a free",
                r,
-               trap ? string'("trap") : string'("mispredict"),
-               hold,
+               trap_round ? string'("trap") : irq_round ? string'("interrupt") : string'("mispredict"),
+               delay,
+               release_cycle,
+               first_restore,
                move_seen("retirement-map restore after a free decision"),
                move_seen("checkpoint restore after a free decision")
                ));

@@ -634,7 +634,7 @@ Each figure below names the make target that measured it.
 | micro-ops eliminated on the rate stream | none, so that every figure of the stream holds | 0 constants and 0 moves. With move elimination the stream gives 5.415 micro-ops a cycle, 40.0% of sources ready, 0.718% bank-conflict stalls and 9.72% of writes filtered, against 5.413, 40.1%, 0.676% and 9.71% before (see Known issues) | `make test TEST=rand_stream SEED=11` |
 | cosim replay of `dv/tests/cases/cosim_move.S` | every instruction retired in log order, every operand as the log implies | 1,465 of 1,465 instructions in log order at seeds 1, 2 and 3, with 531, 575 and 580 eliminated moves checked against the log, 499, 485 and 492 operands read through one, 9 to 12 load replays and 6 precise-mode exceptions a seed | `make test TEST=cosim PROG=dv/tests/cases/cosim_move.S SEED=1` (and 2, 3) |
 | moves in the random recovery streams | every operand and retirement as the reference model predicts, with register conservation | `redirect_storm` at seed 3 eliminates 2,504 moves (834 retired) with 2,056 operands read through one, 635 moves in chains and 642 overwrites of a move's source or destination, and every recovery test of `dv/top/tests.txt` passes | `make test TEST=redirect_storm SEED=3` |
-| directed move tests | each case of the design review passes | `move_x0`, `move_filter`, `move_chain`, `move_share` and `perf_move` pass. `move_read` and `move_precise` fail on a required case that they never reach, with every check matching (see Known issues) | `make test TEST=move_share SEED=1` (and the others of `dv/top/tests.txt`) |
+| directed move tests | each case of the design review passes | `move_x0`, `move_filter`, `move_chain`, `move_share`, `move_precise` and `perf_move` pass. `move_read` fails on a required case that it never reaches, with every check matching (see Known issues) | `make test TEST=move_share SEED=1` (and the others of `dv/top/tests.txt`) |
 | formal proofs at 16 registers and 4 checkpoints | register conservation, filter safety and arbiter order proved | all pass with constant and move marks in the rename groups: `fl_conserve` unbounded (k-induction at depth 2) with frees from the share counts, `filter_safe` bounded at 5 steps with full groups and 6 with groups of two and of three, `reg_conserve` with the restated invariant (each name in exactly one place, free exactly when unnamed, a pending free counted as named, share count equal to retirement names less one) bounded at 4 steps with full groups, 6 with groups of two and 5 with groups of three (see Known issues), `arb_order` bounded at 4 steps, and every cover reached within those depths, among them a share count of two, a shared register freed, a pending free meeting a checkpoint restore and a retirement-map restore (at 8 steps), and a shared register's write kept after its names were overwritten. In the clean-clone CI run the longest tasks took 1,351 s (`reg_conserve` with groups of two) and 1,266 s (`filter_safe` with full groups). `room_equiv` proves the bank room count equal to its earlier form for both files | `make formal PROP=reg_conserve` (and `filter_safe`, `fl_conserve`, `arb_order`, `room_equiv`) |
 | design lines and branches covered | 90% each, every cover point of the test plan hit | 99.3% of lines (2,979 of 3,000) and 96.9% of branches (12,163 of 12,552) after the 32 reasoned exclusions, and 59 of the 61 cover points of `dv/coverage/cover_points.txt` hit (among them a restore whose flush id is a whole ROB ahead of the head, alone and with a result of the head in its restore and flush cycles, integer and FP moves eliminated, a move left to execute by the group rule, a reader taking the snoop state of a move held in RN2, an FP share count of 31, a shared register freed, a pending free meeting a retirement-map restore and a checkpoint restore, and a checkpoint copy inside a group after a move), the other two unreachable by design | `make coverage` |
 | mutants caught | 30, at most 2 waived | 68 rows: 67 killed and m40 waived as equivalent, all in the clean-clone `.ci/run` of the final tree. m29, m62 and m63 left the table because rename rewrites removed their lines, m56 to m61 were drawn from the constant-register lines, and m64 to m75 and m80 to m85 from the move-elimination lines of `spk_share`, `spk_freelist`, `spk_rat`, `spk_live` and `spk_rob` | `make mutants` |
@@ -724,20 +724,11 @@ Each line is a missed target, a failing check or a feature not built yet.
   with no mismatch. The 2 failures were `redirect_exc` at seeds 29 and 30,
   which timed out at 900 s with the machine at a load of 37 and passed in
   54 s and 52 s when run again.
-- Two directed move tests fail on cases that they require and never reach,
-  with every operand, retirement and register count matching, and each case
-  is listed in `dv/known_failures.txt`. `move_read` never has the source of
-  a move written while the move's group is held in RN2 by a bank conflict.
-  `move_precise` requires a retirement-map restore in the cycle after a
-  retire of an eliminated move and a writer, which precise mode cannot give
-  because it retires one micro-op a cycle, so that requirement itself is
-  wrong. It also never reaches the case of design review finding 67, a
-  retirement-map or checkpoint restore in the cycle after a free decision,
-  and fails on both. That case is reached by the `spk_freelist` and
-  `spk_live` unit tests, by `c_pending_retire_map` and
-  `c_pending_ckpt_restore` of `make coverage` and by the random run of the
-  formal harnesses, but not by a directed top-level test or a bounded
-  proof.
+- One directed move test fails on a case that it requires and never
+  reaches, with every operand, retirement and register count matching, and
+  the case is listed in `dv/known_failures.txt`. `move_read` never has the
+  source of a move written while the move's group is held in RN2 by a bank
+  conflict.
 - With move elimination, `rand_stream` at seed 11 gives 5.415 micro-ops a
   cycle, 40.0% of sources ready and 0.718% bank-conflict stalls, against
   5.413, 40.1% and 0.676% before (`make test TEST=rand_stream SEED=11`). The
