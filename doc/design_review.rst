@@ -216,9 +216,9 @@ performance target or timing budget, and minor otherwise.
        deadlocks.
      - critical
      - The load-store unit never holds a load for a store to drain. It
-       reports such a load as a replay with precise set. Precise mode
-       retires one micro-op at a time, so the store retires and drains
-       before the load runs again.
+       reports such a load as a replay with precise set. In precise mode
+       micro-ops retire as they complete, not by whole regions, so the
+       store retires and drains before the load runs again.
      - ``precise_drain``. Passes
    * - 16
      - A device read that must happen exactly once executes, and then an
@@ -918,7 +918,7 @@ performance target or timing budget, and minor otherwise.
    * - 68
      - The share count cannot fit the retire free's +43.8 ps, so the free
        decision lands one cycle after retire. In precise mode ``li x5, 1``
-       retires in t with previous mapping P7, and in t+1 a head exception
+       retires in t with previous mapping P7, and in t+1 an interrupt
        restores the retirement map from a column that still names P7. P7 is
        either lost for good or free while the rewritten committed
        checkpoint names it.
