@@ -208,13 +208,14 @@ mutant of `spk_rat` (m58) hit on only 3 of 28 and took 14.5 s, because a
 mutant changes the model header that every other generated file includes,
 so mostly the Verilator run-time library is shared between builds.
 
-On a clean clone of the tree with the full-ROB flush mends, with an empty
-`HOME`, `taskset -c 1-7 bash .ci/run` passed on 7 cores in 3,751 s
-(62 min 31 s): lint 343 s, elab 353 s, formal 3,054 s (29 tasks, up to 2 at
-once), coverage 3,401 s, test 3,462 s (123 runs, the two known failures
-among them) and mutants 3,694 s (80 jobs: 67 killed, m40 waived), with 502
-compiler-cache hits and 385 misses. In its first 10 minutes a stopped
-layout run still held 8.7 GB of the memory. On the tree with move
+On a clean clone of this tree, with an empty `HOME`, `bash .ci/run` passed
+on all 8 cores with nothing else running in 1,951 s (32 min 31 s): lint
+135 s, elab 222 s, formal 1,504 s (29 tasks, up to 3 at once), coverage
+1,645 s, test 1,638 s (123 runs, the one known failure among them) and
+mutants 1,935 s (67 killed, m40 waived), with 500 compiler-cache hits and
+387 misses and 15,260 s of processor time. The tree with the full-ROB flush
+mends took 3,751 s on 7 cores with a stopped layout run holding 8.7 GB of
+the memory in its first 10 minutes. On the tree with move
 elimination, on all 8 cores with nothing else running, the same run took
 3,109 s (lint 245 s, elab 334 s, formal 2,530 s, coverage 2,712 s, test
 3,000 s, mutants 3,102 s). Before move elimination and before the job slots, the
@@ -847,9 +848,9 @@ Each line is a missed target, a failing check or a feature not built yet.
   one queue into the others) is timed end to end only by `make sta`, from
   the unit netlists.
 - `.ci/run` misses both of its time targets after two attempts to speed it
-  up. On 8 cores the tree with move elimination took 3,109 s against half an
-  hour, and the tree with the full-ROB flush mends took 3,751 s on 7 cores
-  with a layout run holding memory at its start. Its best
+  up. On 8 cores with nothing else running this tree took 1,951 s against
+  half an hour. Its processor time of 15,260 s is more than two cores give
+  in 120 minutes, so on two cores it would likely miss that limit. Its best
   figure, 1,623 s, was on the tree before move elimination, whose tests,
   unit testbench and proofs (the `reg_conserve` and `filter_safe` tasks now
   take up to 1,351 s each) added the rest. On two cores
@@ -857,9 +858,8 @@ Each line is a missed target, a failing check or a feature not built yet.
   7,079 s, inside the 120-minute limit but not the 100 minutes aimed at:
   lint 101 s, elab 153 s, formal 3,269 s, coverage 6,113 s, test 7,070 s and
   mutants 7,079 s. Neither core was idle from the 16th minute on, so that run
-  was bound by processor time. The final tree was not measured on two cores,
-  and by the 8-core figures it would likely take longer than 120 minutes
-  there. In the two-core run a thread that had freed a job slot took it
+  was bound by processor time. This tree was not measured on two cores. In
+  the two-core run a thread that had freed a job slot took it
   straight back, so the test lane ran no test for its first hour. Slots are
   now taken after a random wait, which the 8-core run above used.
 
