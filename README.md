@@ -842,7 +842,7 @@ Each line is a missed target, a failing check or a feature not built yet.
   stock flow on `spk_top`. The flat run did not finish technology mapping in
   an hour, and the hierarchical run (`SYNTH_HIERARCHICAL=1`, every module
   kept) was stopped after 2 h 55 min, still mapping the issue queues. Alone,
-  each unit takes 1 to 21 minutes. The unit runs of `make synth` take every
+  each unit takes 20 s to 20 min. The unit runs of `make synth` take every
   port but the result buses as registered, so a path that crosses units in
   one cycle (the RN1 freelist offer into rename, the wakeup broadcast from
   one queue into the others) is timed end to end only by `make sta`, from
